@@ -1,0 +1,133 @@
+# Lint, elaboration, simulation, model checking and synthesis
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+MAKEFLAGS += --no-builtin-rules
+
+# Shipped builds, each described by rtl/<build>.f
+BUILDS ?= cmb_top
+
+# Top modules of a build whose name is not its top
+TOPS_cmb_wrappers := cmb_sync_2ff cmb_reset_sync cmb_rf_1r1w
+tops = $(or $(TOPS_$(1)),$(1))
+
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+SEED ?=
+TESTS ?=
+MODELS ?= $(wildcard model/*.m)
+MODEL_TIMEOUT ?= 300
+
+SYNTH_TOP ?= cmb_top
+SYNTH_F ?= rtl/$(SYNTH_TOP).f
+
+# Verilog-2005 keywords for every .v file, so SystemVerilog stays out of the RTL
+VERILATOR_LINT := verilator --lint-only -Wall --quiet +1364-2005ext+v \
+  rtl/lint/verilator_waivers.vlt
+SLANG_LINT := slang --quiet -Weverything -Werror \
+  --map-keyword-version '1364-2005+.../*.v' -f rtl/lint/slang_waivers.f
+
+# ASAP7 slow corner (SS, 0.63 V, 100 C), RVT
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SS_LIBS = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+.PHONY: all lint elab test model synth clean
+all: lint elab test
+
+define require_filelist
+test -f $(1) || { echo "$(1) not found"; exit 1; }
+endef
+
+# Lint
+LINT_TARGETS := $(addprefix lint-,$(BUILDS))
+.PHONY: $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%:
+	@$(call require_filelist,rtl/$*.f)
+	@for top in $(call tops,$*); do \
+	  echo "lint $*: verilator --top-module $$top"; \
+	  $(VERILATOR_LINT) --top-module $$top -F rtl/$*.f; \
+	done
+	@echo "lint $*: slang"
+	@$(SLANG_LINT) $(addprefix --top ,$(call tops,$*)) -F rtl/$*.f
+
+# Elaboration
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+.PHONY: $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%:
+	@$(call require_filelist,rtl/$*.f)
+	@mkdir -p $(BUILD_DIR)/elab
+	@for top in $(call tops,$*); do \
+	  echo "elab $*: $$top"; \
+	  log=$(BUILD_DIR)/elab/$$top.log; \
+	  ELAB_F=rtl/$*.f ELAB_TOP=$$top yosys -q -l $$log -c syn/elab.tcl > /dev/null || { \
+	    echo "elab $*: $$top failed, last lines of $$log:"; \
+	    tail -n 40 $$log; \
+	    exit 1; \
+	  }; \
+	done
+
+# Simulation
+test:
+	@python3 dv/run_tests.py --build-dir $(BUILD_DIR)/sim -j $(JOBS) \
+	  $(if $(SEED),--seed $(SEED)) $(TESTS)
+
+# Murphi models, outside CI
+model:
+	@test -n "$(strip $(MODELS))" || { echo "model: no Murphi models"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/model
+	@for source in $(MODELS); do \
+	  name=$$(basename $$source .m); \
+	  out=$(BUILD_DIR)/model/$$name; \
+	  echo "model $$name"; \
+	  rumur --output $$out.c $$source; \
+	  cc -O2 -mcx16 -o $$out $$out.c -lpthread; \
+	  status=0; \
+	  timeout $(MODEL_TIMEOUT) $$out < /dev/null > $$out.log 2>&1 || status=$$?; \
+	  cat $$out.log; \
+	  if [ $$status -eq 124 ]; then \
+	    echo; echo "model $$name: timed out after $(MODEL_TIMEOUT) s"; exit 1; \
+	  elif [ $$status -ne 0 ]; then \
+	    echo; echo "model $$name: failed with status $$status"; exit 1; \
+	  fi; \
+	done
+
+# Synthesis and static timing at the ASAP7 slow corner, outside CI
+SYNTH_OUT = $(BUILD_DIR)/synth/$(SYNTH_TOP)
+
+synth:
+	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@$(call require_filelist,$(SYNTH_F))
+	@for lib in $(ASAP7_SS_LIBS); do \
+	  test -f $$lib || { echo "synth: $$lib not found"; exit 1; }; \
+	done
+	@mkdir -p $(SYNTH_OUT)
+	@echo "synth $(SYNTH_TOP): yosys"
+	@# abc can hang with a long TMPDIR when TERM is unset or dumb
+	@TMPDIR=/tmp SYNTH_TOP=$(SYNTH_TOP) SYNTH_F=$(SYNTH_F) SYNTH_OUT=$(SYNTH_OUT) \
+	  SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
+	  yosys -q -l $(SYNTH_OUT)/synth.log -c syn/synth.tcl > /dev/null || { \
+	    echo "synth: yosys failed, last lines of $(SYNTH_OUT)/synth.log:"; \
+	    tail -n 40 $(SYNTH_OUT)/synth.log; \
+	    exit 1; \
+	  }
+	@echo "synth $(SYNTH_TOP): sta"
+	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT=$(SYNTH_OUT) SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
+	  sta -no_init -no_splash -exit syn/sta.tcl < /dev/null > $(SYNTH_OUT)/sta.log 2>&1 || { \
+	    echo "synth: sta failed, last lines of $(SYNTH_OUT)/sta.log:"; \
+	    tail -n 40 $(SYNTH_OUT)/sta.log; \
+	    exit 1; \
+	  }
+	@cat $(SYNTH_OUT)/summary.txt
+
+clean:
+	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth

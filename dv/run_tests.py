@@ -1,0 +1,320 @@
+#!/usr/bin/env python3
+"""Build and run the Verilator tests listed in dv/tests.txt."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+BUILDS_FILE = REPO / "dv" / "builds.txt"
+TESTS_FILE = REPO / "dv" / "tests.txt"
+KNOWN_FAILURES_FILE = REPO / "dv" / "known_failures.txt"
+
+DEFAULT_SEED = 1
+TAIL_LINES = 30
+
+# Verilator puts the simulation time in front of assertion messages
+FAILURE_LINE = re.compile(r"^(\[\d+\] )?(TEST FAILED|%Error|%Fatal)")
+
+# Every build gets a random initial state, so tests catch state that is
+# never reset. The runtime half of this is in run_test.
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "-Wno-fatal",
+    "--quiet",
+    "--timescale",
+    "1ns/1ps",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+]
+
+
+@dataclass
+class Build:
+    name: str
+    top: str
+    sources: list
+    flags: list
+
+    def binary(self, build_dir):
+        return build_dir / self.name / f"V{self.top}"
+
+
+@dataclass
+class Test:
+    name: str
+    build: str
+    timeout: int
+    plusargs: list = field(default_factory=list)
+
+
+class ListError(Exception):
+    pass
+
+
+def list_lines(path):
+    """Yield (line number, fields) for each line that is not blank or a comment."""
+    if not path.is_file():
+        raise ListError(f"{path.relative_to(REPO)} not found")
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if line:
+            yield number, line.split()
+
+
+def read_builds():
+    builds = {}
+    for number, fields in list_lines(BUILDS_FILE):
+        where = f"dv/builds.txt:{number}"
+        if len(fields) < 3:
+            raise ListError(f"{where}: expected name, top module and file lists")
+        name, top, lists = fields[0], fields[1], fields[2]
+        if name in builds:
+            raise ListError(f"{where}: build {name} listed twice")
+        sources = []
+        for entry in lists.split(","):
+            path = REPO / entry
+            if not path.is_file():
+                raise ListError(f"{where}: {entry} not found")
+            sources += ["-F", str(path)] if entry.endswith(".f") else [str(path)]
+        builds[name] = Build(name, top, sources, fields[3:])
+    return builds
+
+
+def read_tests(builds):
+    tests = {}
+    for number, fields in list_lines(TESTS_FILE):
+        where = f"dv/tests.txt:{number}"
+        if len(fields) < 3:
+            raise ListError(f"{where}: expected name, build and timeout")
+        name, build, timeout = fields[0], fields[1], fields[2]
+        if name in tests:
+            raise ListError(f"{where}: test {name} listed twice")
+        if build not in builds:
+            raise ListError(f"{where}: unknown build {build}")
+        if not timeout.isdigit() or int(timeout) == 0:
+            raise ListError(f"{where}: timeout must be a positive number of seconds")
+        tests[name] = Test(name, build, int(timeout), fields[3:])
+    return tests
+
+
+def read_known_failures(tests):
+    known = {}
+    for number, fields in list_lines(KNOWN_FAILURES_FILE):
+        where = f"dv/known_failures.txt:{number}"
+        if fields[0] not in tests:
+            raise ListError(f"{where}: unknown test {fields[0]}")
+        if len(fields) < 2:
+            raise ListError(f"{where}: {fields[0]} has no reason")
+        known[fields[0]] = " ".join(fields[1:])
+    return known
+
+
+def tail(text, count=TAIL_LINES):
+    return "\n".join(text.splitlines()[-count:])
+
+
+def run_logged(command, log_path, timeout=None, env=None):
+    """Run command in its own process group, writing its output to log_path.
+
+    Return (exit status or None on time-out, output).
+    """
+    with open(log_path, "w") as log:
+        log.write("$ " + shlex.join(str(part) for part in command) + "\n")
+        log.flush()
+        process = subprocess.Popen(
+            [str(part) for part in command],
+            stdin=subprocess.DEVNULL,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            cwd=REPO,
+            env=env,
+            start_new_session=True,
+        )
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = None
+    return status, Path(log_path).read_text(errors="replace")
+
+
+def verilator_env():
+    # Keep the C++ build out of any compiler cache in HOME
+    env = dict(os.environ)
+    env["OBJCACHE"] = ""
+    return env
+
+
+def build_one(build, build_dir, jobs):
+    out = build_dir / build.name
+    out.mkdir(parents=True, exist_ok=True)
+    command = (
+        ["verilator"]
+        + VERILATOR_FLAGS
+        + ["-j", str(jobs), "--top-module", build.top, "-Mdir", out]
+        + build.sources
+        + build.flags
+    )
+    status, output = run_logged(command, out / "build.log", env=verilator_env())
+    if status == 0 and not build.binary(build_dir).is_file():
+        return False, output + "\nbuild produced no binary"
+    return status == 0, output
+
+
+def judge(status, output):
+    """Return None if the test passed, or the reason it failed."""
+    if status is None:
+        return "timed out"
+    lines = [line.strip() for line in output.splitlines()]
+    for line in lines:
+        if FAILURE_LINE.match(line):
+            return line
+    if status != 0:
+        return f"exit status {status}"
+    if "TEST PASSED" not in lines:
+        return "no TEST PASSED line"
+    return None
+
+
+def run_test(test, build, build_dir, seed_override):
+    seed = DEFAULT_SEED
+    plusargs = []
+    for plusarg in test.plusargs:
+        if plusarg.startswith("+seed="):
+            seed = int(plusarg.split("=", 1)[1])
+        else:
+            plusargs.append(plusarg)
+    if seed_override is not None:
+        seed = seed_override
+    command = [
+        build.binary(build_dir),
+        f"+seed={seed}",
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{seed}",
+    ] + plusargs
+    log_dir = build_dir / "logs"
+    started = time.monotonic()
+    status, output = run_logged(command, log_dir / f"{test.name}.log", test.timeout)
+    return judge(status, output), output, seed, time.monotonic() - started
+
+
+def select_tests(tests, patterns):
+    if not patterns:
+        return list(tests.values())
+    return [
+        test
+        for test in tests.values()
+        if any(fnmatch.fnmatchcase(test.name, pattern) for pattern in patterns)
+    ]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("patterns", nargs="*", metavar="TEST", help="test names or shell patterns")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--seed", type=int, help="seed for every selected test")
+    parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
+    parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "sim")
+    args = parser.parse_args()
+    jobs = max(1, args.jobs)
+    build_dir = args.build_dir if args.build_dir.is_absolute() else REPO / args.build_dir
+
+    try:
+        builds = read_builds()
+        tests = read_tests(builds)
+        known = read_known_failures(tests)
+    except ListError as error:
+        print(f"error: {error}")
+        print("0 passed, 0 failed")
+        return 2
+
+    selected = select_tests(tests, args.patterns)
+    if args.list:
+        for test in selected:
+            print(f"{test.name}  {test.build}  {test.timeout}  {' '.join(test.plusargs)}".rstrip())
+        return 0
+    if not selected:
+        print("error: no test selected")
+        print("0 passed, 0 failed")
+        return 1
+
+    # Builds
+    needed = sorted({test.build for test in selected})
+    (build_dir / "logs").mkdir(parents=True, exist_ok=True)
+    parallel_builds = min(jobs, len(needed))
+    build_jobs = max(1, jobs // parallel_builds)
+    failed_builds = set()
+    print_lock = threading.Lock()
+
+    def do_build(name):
+        started = time.monotonic()
+        ok, output = build_one(builds[name], build_dir, build_jobs)
+        with print_lock:
+            if ok:
+                print(f"BUILT {name} ({time.monotonic() - started:.0f} s)", flush=True)
+            else:
+                failed_builds.add(name)
+                print(f"BUILD FAILED {name}, log in {build_dir / name / 'build.log'}")
+                print(tail(output), flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(parallel_builds) as pool:
+        list(pool.map(do_build, needed))
+
+    # Tests
+    passed = 0
+    failed = 0
+    known_failed = 0
+    runnable = [test for test in selected if test.build not in failed_builds]
+    for test in selected:
+        if test.build in failed_builds:
+            failed += 1
+            print(f"FAIL {test.name}: build {test.build} failed")
+
+    def do_test(test):
+        reason, output, seed, seconds = run_test(test, builds[test.build], build_dir, args.seed)
+        return test, reason, output, seed, seconds
+
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        for test, reason, output, seed, seconds in pool.map(do_test, runnable):
+            timing = f"seed {seed}, {seconds:.1f} s"
+            if reason is None:
+                passed += 1
+                if test.name in known:
+                    print(f"UNEXPECTED-PASS {test.name} ({timing}): listed as {known[test.name]}")
+                else:
+                    print(f"PASS {test.name} ({timing})")
+            elif test.name in known:
+                known_failed += 1
+                print(f"KNOWN-FAIL {test.name}: {known[test.name]}")
+            else:
+                failed += 1
+                print(f"FAIL {test.name} ({timing}): {reason}")
+                print(f"  log {build_dir / 'logs' / (test.name + '.log')}, last {TAIL_LINES} lines:")
+                print(tail(output))
+            sys.stdout.flush()
+
+    if known_failed:
+        print(f"{known_failed} known failures")
+    print(f"{passed} passed, {failed} failed")
+    ran = passed + failed + known_failed > 0
+    return 0 if failed == 0 and not failed_builds and ran else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

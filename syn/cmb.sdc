@@ -1,0 +1,58 @@
+# Timing constraints for cmb_top and its units, in ASAP7 units (ps)
+
+set clk_period 2222
+set tck_period 20000
+
+# Port delays as a fraction of the period of the port's clock
+set io_max_fraction 0.3
+set io_min_delay 0
+
+# TAP pins, timed to TCK when the block has them
+set tck_port_names {tdi tms trst_n tdo}
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# TCK and clk meet only through the synchronizer wrappers
+if {[llength [get_ports -quiet tck]] > 0} {
+  create_clock -name tck -period $tck_period [get_ports tck]
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+}
+
+# Split the data ports by clock
+set clk_inputs {}
+set tck_inputs {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {$name eq "clk" || $name eq "tck"} {
+    continue
+  }
+  if {$name in $tck_port_names} {
+    lappend tck_inputs $port
+  } else {
+    lappend clk_inputs $port
+  }
+}
+set clk_outputs {}
+set tck_outputs {}
+foreach port [all_outputs] {
+  if {[get_full_name $port] in $tck_port_names} {
+    lappend tck_outputs $port
+  } else {
+    lappend clk_outputs $port
+  }
+}
+
+# Port delays
+foreach {clock period inputs outputs} [list \
+    clk $clk_period $clk_inputs $clk_outputs \
+    tck $tck_period $tck_inputs $tck_outputs] {
+  set max_delay [expr {$io_max_fraction * $period}]
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock -max $max_delay $inputs
+    set_input_delay -clock $clock -min $io_min_delay $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock -max $max_delay $outputs
+    set_output_delay -clock $clock -min $io_min_delay $outputs
+  }
+}

@@ -1,0 +1,55 @@
+# Synthesis onto the ASAP7 RVT cells at the slow corner
+
+set top $::env(SYNTH_TOP)
+set filelist $::env(SYNTH_F)
+set out $::env(SYNTH_OUT)
+set libs $::env(SYNTH_LIBS)
+
+# Target for abc in ps, the 450 MHz test clock
+set clk_period 2222
+
+# Cells the ASAP7 platform keeps out of synthesis
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+set lib_args {}
+foreach lib $libs {
+  lappend lib_args -liberty $lib
+}
+set dont_use_args {}
+foreach cell $dont_use {
+  lappend dont_use_args -dont_use $cell
+}
+
+# Read
+foreach lib $libs {
+  yosys read_liberty -lib $lib
+}
+yosys read_slang -F $filelist --top $top
+yosys hierarchy -check -top $top
+
+# Generic synthesis
+yosys synth -top $top -flatten
+
+# Map to cells
+yosys dfflibmap {*}$lib_args {*}$dont_use_args
+yosys opt_clean
+
+# abc buffers high-fanout nets only when given a driver and a load, which
+# are the platform's own ABC_DRIVER_CELL and ABC_LOAD_IN_FF (fF)
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+yosys abc -D $clk_period -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
+yosys setundef -zero
+yosys splitnets
+yosys opt_clean -purge
+yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+yosys insbuf -buf BUFx2_ASAP7_75t_R A Y
+
+# Anything left unmapped
+yosys select -assert-none t:\$*
+
+# Reports and netlist
+yosys tee -q -o $out/area.rpt stat {*}$lib_args
+yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
