@@ -1,0 +1,215 @@
+=============
+Design review
+=============
+
+The plan was worked through by reviewers who had no part in it and were given
+only the requirements and the plan. They ran concrete cases through it step by
+step and reported only faults they could show. A second look at the plan
+added cases 19 to 24, and the two protocol models added cases 25 to 31. The
+plan and the specification carry every fix below.
+
+The last column names the test, proof or run that covers the case. Where it
+says *none yet*, nothing in the suite covers the case so far, and the README's
+known issues say why.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A parallel run of group 0 counts one box over every shape. Type A gets
+       an idle slot for each row above 511, and counting at A's shape leaves
+       rows 512 to 1023 of type B untested while every collar reports pass.
+     - serious
+     - A parallel run takes one memory type at a time.
+     - none yet
+   * - 2
+     - After a START through the TAP, a ``rst_n`` pulse lets the request run
+       again, and a ``trst_n`` after an odd number of accesses invents one.
+     - serious
+     - Four-phase level handshake with idle reset values, busy capture and
+       rescan.
+     - none yet
+   * - 3
+     - A warm ``rst_n`` clears soft repair under functional traffic.
+     - serious
+     - Repair state resets only on ``por_n``.
+     - none yet (repair not built)
+   * - 4
+     - A power-on start is accepted while the fuse autoload is still running.
+     - serious
+     - Start, apply and RESOURCE writes are refused while the repair
+       controller is busy.
+     - none yet (repair not built)
+   * - 5
+     - After a diagnosis run with drops, the analyser's repair is applied and
+       the resume replay reads the spares, so the rest of the log never
+       appears.
+     - serious
+     - Pending result until an explicit apply; replays keep the original
+       repair state and do not feed the analyser.
+     - none yet (diagnosis capture not built)
+   * - 6
+     - Records c1 to c32 fill the buffer, c33 to c35 drop, a pop frees space,
+       c36 to c40 are logged, and resume suppresses all of them.
+     - serious
+     - After the first drop every later record of the pass is dropped.
+     - ``model/credit.m``; RTL test none yet
+   * - 7
+     - The datalog has only physical coordinates, and the logical address is
+       known only in the collars.
+     - serious
+     - The diagnosis capture holds a scrambler for each type of its group.
+     - none yet (diagnosis capture not built)
+   * - 8
+     - STATUS bits cross one by one, so done can be captured without fail.
+     - serious
+     - The summary crosses as one snapshot under the handshake.
+     - none yet
+   * - 9
+     - The analyser's one-cycle loop estimates 2.65 ns against 2.222 ns.
+     - serious
+     - A state-free first stage, then a one-cycle decision stage.
+     - none yet (analyser not built)
+   * - 10
+     - 32 records of 208 bits exceed the flop-array limit.
+     - serious
+     - Depth per group is its deepest latency plus 8 plus 2.
+     - ``model/credit.m`` (no-stall bound); RTL test none yet
+   * - 11
+     - Three cells of one I/O in one row of a mux-4 memory make the row
+       must-repair, and a repairable map is called unrepairable.
+     - minor
+     - Fault list keyed by physical row and I/O, repeats merged.
+     - none yet (analyser not built)
+   * - 12
+     - Collar enables can change while a controller is pending, and launching
+       several controllers in one cycle chains five adders.
+     - minor
+     - Demand registered at start, configuration locked, one launch a cycle.
+     - none yet
+   * - 13
+     - Ring reads cannot choose a collar during a run.
+     - minor
+     - SELECT updates are allowed during a run.
+     - none yet
+   * - 14
+     - An abort in the first cycle of an erase pulse, or a pulse of one cycle,
+       lets a command into a busy bank.
+     - minor
+     - Busy is treated as high for a fixed window after every command and
+       pulse edge.
+     - none yet (flash not built)
+   * - 15
+     - Reads past the 64th set no syndrome bit, silently.
+     - minor
+     - A syndrome-truncated status bit.
+     - none yet
+   * - 16
+     - APB hangs while ``rst_n`` is asserted.
+     - minor
+     - Every transfer in reset completes with ``pslverr``; an access phase
+       without setup completes with ``pslverr``.
+     - none yet
+   * - 17
+     - The test bus carries no repeat index.
+     - minor
+     - The bus carries it.
+     - none yet
+   * - 18
+     - A retention pause is limited to 37 ms.
+     - minor
+     - A pure-pause element repeats the 24-bit pause, with a 34-bit test
+       cycle.
+     - none yet
+   * - 19
+     - A scan that reported busy still issues its access at Update-DR if the
+       earlier access finished during the shift, so a rescanned pop runs
+       twice.
+     - serious
+     - The busy value captured at Capture-DR is latched, and a scan that saw
+       busy issues nothing.
+     - ``model/regaccess.m``; RTL test none yet
+   * - 20
+     - With TCK stopped, the TCK-side request flop keeps its level across
+       ``trst_n`` and ``rst_n``, so an access is invented at power-on or
+       replayed after a warm reset.
+     - serious
+     - The ``clk`` side arms only after seeing the request low and answers an
+       unarmed request with an error.
+     - ``model/regaccess.m``; RTL test none yet
+   * - 21
+     - Five TCKs with TMS high from Shift-DR pass Update-DR and issue a
+       corrupt access.
+     - serious
+     - The request is held until Run-Test/Idle, Capture-DR or Capture-IR and
+       discarded at Test-Logic-Reset.
+     - ``model/regaccess.m``; RTL test none yet
+   * - 22
+     - A controller rejected for its demand, or a flash run that timed out,
+       leaves ``bist_done`` high and ``bist_fail`` low.
+     - serious
+     - ``bist_fail`` includes every rejected, timed-out or aborted
+       controller.
+     - none yet
+   * - 23
+     - A failure inside an applied spare is masked as covered, so the memory
+       fails forever and is never marked unrepairable.
+     - serious
+     - Only spares allocated in this run are masked; a failure in an applied
+       spare needs a spare of the other kind or marks the memory
+       unrepairable.
+     - none yet (analyser not built)
+   * - 24
+     - A broken bit line fails 1,024 words, and only the first eight can ever
+       get a March syndrome.
+     - minor
+     - A programmable address range limits which words take a syndrome
+       entry.
+     - none yet (diagnosis capture not built)
+   * - 25
+     - ``rst_n`` clears the acknowledge, so one request is answered twice and
+       a later access runs after it was reported failed.
+     - serious
+     - ``rst_n`` clears only the armed flag.
+     - ``model/regaccess.m``; RTL test none yet
+   * - 26
+     - Test-Logic-Reset lowers the request, so the abandoned access runs while
+       the request register is rewritten.
+     - serious
+     - A TCK-side reset leaves the request alone and discards the result.
+     - ``model/regaccess.m``; RTL test none yet
+   * - 27
+     - ``rst_n`` resets the request synchronizer, so a stranded request runs
+       again.
+     - serious
+     - The synchronizers reset on ``por_n`` only.
+     - ``model/regaccess.m``; RTL test none yet
+   * - 28
+     - ``rst_n`` clears the snapshot register while the TCK side copies it.
+     - minor
+     - Result and snapshot registers reset on ``por_n`` only.
+     - ``model/regaccess.m``; RTL test none yet
+   * - 29
+     - Dropping only while the buffer is full leaves a gap that resume cannot
+       fill.
+     - serious
+     - Drop every later record of the pass after the first drop.
+     - ``model/credit.m``
+   * - 30
+     - Resume that suppresses only cycles below the resume cycle logs it
+       twice.
+     - minor
+     - Suppress up to and including the resume cycle.
+     - ``model/credit.m``
+   * - 31
+     - A passing result that keeps its credit until a pop stalls a fault-free
+       run.
+     - serious
+     - A passing result returns its credit in its capture cycle.
+     - ``model/credit.m``
