@@ -534,10 +534,11 @@ Element Direction Operations    ELEM_OPS
 9       up        r1 r1         32'h0000_0077
 ======= ========= ============= ==============
 
-Reads are numbered in program order for March syndromes, counting each read
-operation of each element once whatever its repeat count. The diagnosis
-sequence numbers its reads 0 to 13, element 1 holding reads 0 to 2. A program
-with more than 64 reads sets ``SEQ_STATUS.truncated``.
+Compare-enabled reads are numbered in program order for March syndromes,
+counting each read operation of each element once whatever its repeat count.
+The diagnosis sequence numbers its reads 0 to 13, element 1 holding reads 0 to
+2. A program with more than 64 compare-enabled reads sets
+``SEQ_STATUS.truncated``.
 
 Register map
 ------------
@@ -570,7 +571,8 @@ Global window
 ====== ============= ====== ============ =========================================
 Offset Register      Access Reset        Fields
 ====== ============= ====== ============ =========================================
-0x000  ID            RO     32'hC3B10100 part number 16'hC3B1, version 1.0
+0x000  ID            RO     32'hC3B10100 [31:16] part number 16'hC3B1,
+                                         [15:8] major 1, [7:0] minor 0
 0x004  SCHED_CTRL    RW     32'h00001F00 [0] start (W), [1] abort (W), [2] parallel,
                                          [12:8] request mask (sequencers 0 to 3,
                                          flash)
@@ -586,7 +588,9 @@ Offset Register      Access Reset        Fields
                                          instances ``4w`` to ``4w + 3``, byte
                                          ``k`` = instance ``4w + k``;
                                          instances 64 and 65 are flash banks 0
-                                         and 1; locked
+                                         and 1, and the two upper bytes of
+                                         WEIGHT16 read 0 and ignore writes;
+                                         locked
 ====== ============= ====== ============ =========================================
 
 ``SCHED_CTRL`` while the scheduler is busy accepts only a write with
@@ -606,7 +610,7 @@ Bits   Field        Meaning
 2      fail         a controller failed, or any ``ctrl_error`` bit is set
 3      error        any ``ctrl_error`` bit is set
 4      repair_busy  the repair controller is busy
-5      repair_load  the repair registers hold a loaded or applied repair
+5      repair_load  mirrors ``REPAIR_STATUS.loaded``
 12:8   ctrl_done    per controller, done in this run
 20:16  ctrl_fail    per controller, a memory failed
 28:24  ctrl_error   per controller: rejected (demand over budget), timed out
@@ -659,7 +663,8 @@ Offset      Register      Access Reset        Fields
 0xA00-0xAFF syndromes     RW     0            see `Diagnosis capture`_
 =========== ============= ====== ============ ==================================
 
-A ``PROG_LENGTH`` write of 0 or above 32 completes with an error.
+A ``PROG_LENGTH`` write of 0 or above 32, and a ``RUN_CFG`` write with program
+3, complete with an error.
 ``RUN_CFG`` bits 3 to 7 act only once the diagnosis capture and the analyser
 are present, as listed in the README's known issues.
 
@@ -674,8 +679,8 @@ Bits   Field        Meaning
 3      aborted      the last run was aborted
 4      invalid      at least one enabled collar was invalid
 5      truncated    the selected program has more than 64 reads
-6      log_overflow see `Diagnosis capture`_
-7      syn_overflow see `Diagnosis capture`_
+6      log_overflow mirrors ``DLOG_STATUS[10]``
+7      syn_overflow mirrors ``SYN_STATUS[8]``
 8      stalled      issue is held for a datalog credit
 19:16  collar       collar of the current or last pass (sequential runs)
 22:20  type         memory type of the current or last pass
@@ -687,7 +692,8 @@ current pass while running, and the count of slots of the last pass after it.
 
 ``PROG_SUMMARY`` follows the selected program: [0] column-fast used, [1]
 bank-fast used, [2] masked operation used, [3] diagnosis element present, [7:4]
-largest stride exponent used in stride mode, [15:8] read count saturated at 255.
+largest stride exponent used in stride mode, [15:8] compare-enabled read count
+saturated at 255.
 The reset value is that of March C-: 32'h0000_0500.
 
 Ring window
@@ -712,8 +718,9 @@ Bits   Field     Meaning
 
 A write to ``RING_CTRL``, ``RING_DATA_LO`` or ``RING_DATA_HI`` while busy
 completes with an error. A start with register 0, 6 or 7 completes with an
-error. A start that would write STATUS, SIGNATURE or RESOURCE of an enabled
-collar while the sequencer runs is refused: the register write completes with
+error, and so does a start that writes EXEC_STATUS or DIAGNOSIS, which are
+read only. A start that would write STATUS, SIGNATURE or RESOURCE of a collar
+enabled in ``COLLAR_EN`` while the sequencer runs is refused: the register write completes with
 an error, ``RING_CTRL.error`` is set and nothing moves on the ring. Reads are
 allowed at any time. When the access ends, busy falls and, for a read,
 ``RING_DATA`` holds the register right-aligned.

@@ -1,0 +1,318 @@
+==========================
+Corsham-MBIST architecture
+==========================
+
+Corsham-MBIST tests, diagnoses and repairs the 64 SRAMs and the two NOR-flash
+banks of the zonal SoC. The SRAMs form four groups of 16, and each group has
+one RAM sequencer that broadcasts operations to its 16 collars. A single flash
+controller serves both banks. The scheduler starts these five controllers
+within a power budget. A tester reaches the block through the 1149.1 TAP and
+the safety processor through APB, and both land in one register space in the
+test clock domain. Cycle counts, bit fields and reset values live in the
+*Corsham-MBIST interface specification*, which wins wherever this page
+differs.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+     tck tms tdi trst_n                                  APB4 (psel ...)
+           |                                                   |
+   +-------v---------+                                         |
+   | cmb_tap         |                                         |
+   | cmb_tap_regif   |                                         |
+   +-------+---------+                                         |
+  .........|..... request/acknowledge, status snapshot ........|... TCK | clk
+   +-------v-----------+                             +---------v-------+
+   | cmb_tap_regif_clk |                             | cmb_apb_slave   |
+   +-------+-----------+                             +---------+-------+
+           +----------------------+    +-----------------------+
+                                  |    |
+                           +------v----v-----+
+                           | cmb_reg_arbiter |
+                           +--------+--------+
+                                    | register port, one window per block
+        +-----------------+---------+---------+--------------------+
+        | 0x0000          | 0x1000 * (g + 1)  | 0x5000             | 0x6000
+  +-----v---------+       |                   |                    |
+  | cmb_scheduler |       |                   |                    |
+  +-----+---------+       |                   |                    |
+        | start, abort, done, fail, demand    |                    |
+        +------------+----|-----------+       |                    |
+                     |    |           |       |                    |
+  +------------------v----v-----+  +--v-------v-----+  +-----------v-----+
+  | cmb_ram_group (x4)          |  | cmb_flash_bist |  | cmb_repair_ctrl |
+  |                             |  +--+---------+---+  +--+----------+---+
+  |  cmb_ram_sequencer          |     |         |        |          |
+  |    cmb_addr_gen             |  +--v----+ +--v----+   |     fuse_req,
+  |    cmb_diag_capture         |  | flash | | flash |   |     fuse_sdo,
+  |    cmb_ring_master          |  | collar| | collar|   |     fuse_sdi
+  |      |        ^      |  ^   |  +--+----+ +--+----+   |
+  |   test bus  fail   ring |   |     |         |        |
+  |      |     return    |  |   |   bank 0    bank 1     |
+  |  +---v--------+------v--+-+ |                        |
+  |  | cmb_ram_collar (x16)   | |                        |
+  |  +---+--------------------+ |                        |
+  |      | collars 0 to 7 of    |                        |
+  |      | groups 0 to 2        |                        |
+  |  +---v--------------------+ |      repair chain      |
+  |  | cmb_redundancy_analyzer| |     (24 registers)     |
+  |  | cmb_repair_register    |--------------------------+
+  |  +---+--------------------+ |
+  +------|----------------------+
+         v
+     mem_repair, and mem_* from the collars
+
+The ring runs from the master through collars 0 to 15 and back. The repair
+chain threads through all 24 repair registers before it returns to the repair
+controller.
+
+Units
+-----
+
+=========================== ===== ============================================
+Module                      Count Job
+=========================== ===== ============================================
+``cmb_tap``                 1     TAP controller, IR, IDCODE, BYPASS, STATUS
+``cmb_tap_regif``           1     REG_ACCESS and the TCK side of the crossing
+``cmb_tap_regif_clk``       1     ``clk`` side of the crossing
+``cmb_apb_slave``           1     APB4 transfers onto the register bus
+``cmb_reg_arbiter``         1     TAP or APB, window decode, timeout
+``cmb_scheduler``           1     global window, demand, launch, summary
+``cmb_ram_group``           4     a sequencer, 16 collars, fail return OR
+``cmb_ram_sequencer``       4     program store, passes, issue, credits
+``cmb_addr_gen``            4     bank, row and column order, validity flags
+``cmb_ring_master``         4     one collar register access at a time
+``cmb_diag_capture``        4     datalog, drop and resume, syndromes
+``cmb_ram_collar``          64    test mux, alignment, compare, MISR
+``cmb_addr_scramble``       64    physical to logical address
+``cmb_data_gen``            64    background, mask and expected data
+``cmb_ring_node``           64    SELECT, BYPASS and the collar registers
+``cmb_redundancy_analyzer`` 24    must-repair, fault list, final allocation
+``cmb_repair_register``     24    soft repair on ``mem_repair``, chain stage
+``cmb_repair_ctrl``         1     repair window, APPLY, CLEAR, fuse transfers
+``cmb_flash_bist``          1     flash steps, pulses, verify, busy, log
+``cmb_flash_collar``        2     bank port registers, functional bypass
+``cmb_sync_2ff``                  level synchronizer
+``cmb_reset_sync``                reset synchronizer
+``cmb_rf_1r1w``             4     datalog register file
+``cmb_top``                 1     the whole block at its final ports
+=========================== ===== ============================================
+
+The address generator and ring master sit inside the sequencer, and the
+scrambler, data generator and ring node inside each collar. The diagnosis
+capture holds one more ``cmb_addr_scramble`` for each memory type of its group.
+
+Every memory dimension, bus offset and repair index comes from the constant
+functions in ``rtl/include/cmb_memory_map.vh``. The RTL and the testbench both
+read that file, so nobody retypes the inventory.
+
+The only synchronizers are ``cmb_sync_2ff`` and ``cmb_reset_sync``, and the
+only storage array is ``cmb_rf_1r1w``. There are no clock gates. Each datalog
+buffer is sized to stay in flops after synthesis, and the microcode store,
+syndrome table, fault lists and flash log are plain flops.
+
+The operation path
+------------------
+
+A RAM test is a stream of operations from the sequencer's issue register to
+every active collar of the group, one per cycle and with no handshake. A
+collar captures the operation in its input register, which drives the macro
+pins, compares the read data and returns a fail flag with the failing bits.
+The group ORs these into the sequencer's fail return register.
+
+================ ================================ =======================
+Stage            Register                         Held in
+================ ================================ =======================
+issue            operation and its indices        ``cmb_ram_sequencer``
+capture          input register, macro pins       ``cmb_ram_collar``
+macro            I input and O output stages      SRAM macro
+compare          fail flag and failing bits       ``cmb_ram_collar``
+fail return      OR over the group's collars      ``cmb_ram_sequencer``
+datalog push     record into the buffer           ``cmb_diag_capture``
+================ ================================ =======================
+
+The cycle of each stage counted from issue depends on I + O and is given in
+the specification (sections *Test pipeline and issue schedule* and
+*Records*).
+
+The test bus carries coordinates and never data. Per cycle it holds the
+physical bank, row and column, read or write, the compare and masked flags,
+the element's background, the data polarity and the element, operation and
+repeat indices. Each collar turns the coordinate into its own logical address
+with ``cmb_addr_scramble`` and computes the write data from the background
+through the same table with ``cmb_data_gen``. Both are wiring and an XOR level
+in front of the input register, so the macro is still driven from flops. For
+the compare the collar delays only the short descriptor and rebuilds the
+expected word at the compare stage. We do this to avoid carrying a 144-bit
+word down the alignment pipeline.
+
+Every operation takes the same path, so a write and a later read of one
+address stay in order with no check. The sequencer prepares the next element
+and the last-address flags a cycle early and issues across address, element
+and repeat boundaries without a gap. Only a pause leaves the bus idle, and
+each pause cycle still counts as a slot.
+
+Passes
+~~~~~~
+
+A run is made of passes, and the test cycle restarts at 0 in each. In a
+parallel run each memory type of the group is one pass, in which every enabled
+collar of that type takes every operation at the type's own shape. In a
+sequential run each collar is its own pass. A full parallel run of group 0
+therefore takes three passes (A, B and C) and a sequential run sixteen.
+
+We run one type at a time because the types of a group have different shapes.
+Counted over a box that fits every type of group 0, type A would idle on every
+row above its own 512 and each element would take nearly twice as long.
+Counted at A's shape, half of B's rows would never be touched. A complement
+element would also pair different addresses on different types and could skip
+whole banks while every collar reported pass. One type per pass gives every
+collar exactly its own address sequence, and it also means the fail return OR
+only ever combines results of one issue cycle.
+
+A program with a diagnosis element always runs sequentially, because the group
+has one datalog and one syndrome table and a record names one collar.
+
+Before a pass the sequencer checks the program against each collar's shape
+(column-fast order on a memory with column mux 1 is one case that cannot run).
+A collar that fails the check is skipped and reads invalid rather than pass or
+fail. The check works from a program summary that is updated as elements are
+written, so it is a few gates per collar and never a scan of the store.
+
+Clocking and resets
+-------------------
+
+=========== ========== ======================= ================================
+Domain      Clock      Reset                   Contains
+=========== ========== ======================= ================================
+test clock  ``clk``    ``rst_n``, ``por_n``    everything except the TAP side
+TCK         ``tck``    ``trst_n``              ``cmb_tap``, ``cmb_tap_regif``
+=========== ========== ======================= ================================
+
+The APB slave runs on ``clk``, so the one crossing is between
+``cmb_tap_regif`` and ``cmb_tap_regif_clk``. A four-phase level handshake
+carries the register access, and a second one brings over a snapshot of
+``SCHED_STATUS`` taken in one ``clk`` cycle. Only single-bit levels pass
+through ``cmb_sync_2ff``. The command, result and snapshot sit in registers
+that hold still while the other side may sample them. The handshake rules were
+settled with the Murphi model in ``model/regaccess.m`` before the RTL, and the
+specification lists what it found. The rule that matters most is that a reset
+on one side alone can neither replay an access nor invent one. For that reason
+``rst_n`` leaves the acknowledge, the result and snapshot registers and the
+request synchronizers alone, and they reset on ``por_n`` only.
+
+Each reset input goes through ``cmb_reset_sync`` (asynchronous assertion,
+synchronous release), and every flop behind it resets synchronously. ``rst_n``
+is the warm reset of the ``clk`` domain. It returns every controller, collar,
+ring, log and the scheduler to idle and puts every macro back on its
+functional port. ``por_n`` does all of that and also clears the repair
+registers, the repair controller and the loaded flag. Soft repair therefore
+survives a warm reset under functional traffic. The TAP state machine and
+instruction register are the one exception to synchronous reset. 1149.1 needs
+``trst_n`` to force Test-Logic-Reset without TCK running, so those flops reset
+asynchronously.
+
+Flow control
+------------
+
+Backpressure exists in only a few places, and each follows one rule.
+
+================= ============================================================
+Where             Rule
+================= ============================================================
+Register bus      One access in the whole space at a time. The TAP wins a tie
+                  and a waiting master goes next. Every access ends in done
+                  or error, and a silent window is timed out.
+TAP access        A scan whose capture showed busy issues nothing, and
+                  software scans it again.
+Test bus          One operation a cycle with no handshake. The only hold is
+                  the datalog credit, taken between two addresses.
+Fail return       Fixed latency per memory type, no handshake.
+Datalog           At most one push a cycle. The stall policy holds issue on
+                  credits, and the drop policy never holds. Reads have no
+                  side effect, and a record leaves only on a pop write.
+Analyser          One failing word a cycle, no hold.
+Collar ring       One access per group at a time. During a run an enabled
+                  collar takes only captures and SELECT updates.
+Flash port        One command at a time, never while the bank may be busy.
+Repair chain      One transfer at a time, refused while the scheduler runs.
+================= ============================================================
+
+Software and running hardware meet only through locked registers. A
+controller's program and configuration, the budget and the weights can be
+written only while the scheduler is idle, so the demand registered at start
+stays true until the run ends.
+
+Diagnosis
+---------
+
+Logging runs are sequential, so one collar is active. In a diagnosis element
+every failing compare-enabled read makes one datalog record. The collar
+returns only the fail flag and failing bits, and the sequencer's shadow
+pipeline supplies the test cycle, the indices and the physical coordinate,
+aligned to the active collar's latency. ``cmb_diag_capture`` maps that
+coordinate to the logical address with its own scrambler for the collar's
+type.
+
+The buffer is a short FIFO in ``cmb_rf_1r1w``. Under the stall policy the
+sequencer reserves credits for every loggable read of an address before the
+first one issues, and stalls at the address boundary when there are too few.
+A stall therefore never splits the back-to-back operations that sensitize a
+dynamic fault, and issue picks up with exactly the operation that was next.
+The depth covers the deepest latency of the group plus a full address group
+with some margin, so a fault-free run never stalls.
+
+A stall stretches the time between two addresses and can hide or expose a
+retention fault. Retention work uses the drop policy, which never stalls.
+After the first drop every later record of the pass is dropped too, so the
+log is a clean prefix with no holes. A resume run then replays the pass from
+the start and suppresses records up to the last one software holds. A replay
+does not feed the analysers and cannot change the repair state, and a status
+flag tells software when the repair state has changed since the original
+pass.
+
+The same logging runs fill an eight-entry March syndrome table keyed by collar
+and logical address. Independently of logging, each collar's own registers
+(reached over the ring) hold its first failure, per-element fail flags and a
+MISR signature.
+
+Repair
+------
+
+Types A, B and D are repairable, which gives the 24 instances in groups 0 to 2.
+Each has its own analyser fed from the collar's compare register, so analysis
+works in parallel runs too. An analyser has two stages. The first reads no
+analyser state and registers the row, a saturated count of failing I/Os and the
+lowest four I/O indices. The second stage applies the must-repair rules against
+an eight-entry fault list in one cycle. We split it this way so that one
+failing word a cycle fits the 450 MHz clock. After the pass a final allocation
+tries the orders of the spares still free.
+
+The result is held pending and reaches the repair register only on APPLY or
+apply-at-end (which has no effect in a logging run). Loading it on its own
+would put a later resume replay on different spares from the original pass. The
+repair register drives the macro's repair port, and the next analysis starts
+from the spares already applied, so a rerun adds to them.
+
+For the repair chain each repair register carries a 42-bit shadow stage.
+``cmb_repair_ctrl`` shifts the chain out to the fuse controller on STORE and
+in on LOAD, and a LOAD updates all 24 registers in one cycle only when the
+header and CRC check out. Because the chain moves the shadow stages and not
+the registers, the repair ports stay steady under functional traffic.
+
+Flash
+-----
+
+``cmb_flash_bist`` runs a program of up to 16 steps (erase, program, read,
+pause, loop and end) on one or both banks. Each bank has its own engine, so in
+a parallel run the banks proceed independently. A flash collar registers
+every signal once on the way out and once on the way in. Busy reaches the
+controller late, so the controller treats it as high for a fixed window after
+every command and pulse edge. This is what guarantees that no command meets a
+busy bank. Pulse widths, waits, pauses and the busy timeout are 24-bit cycle
+counts, and a pulse is high for exactly its count. An abort cuts a pulse on
+the next cycle, and the bank is released once busy falls, under the same
+timeout. The first four failures are logged in full and later ones are
+counted.
