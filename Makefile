@@ -40,7 +40,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test model synth clean
+.PHONY: all lint elab test model formal synth clean
 all: lint elab test
 
 define require_filelist
@@ -104,6 +104,21 @@ model:
 	  fi; \
 	done
 
+# Proofs, every dv/formal/*.sby; sby exits non-zero on FAIL, UNKNOWN or ERROR.
+# sby runs from dv/formal because the paths in its files are relative to it.
+FORMAL_SBY ?= $(wildcard dv/formal/*.sby)
+formal:
+	@test -n "$(strip $(FORMAL_SBY))" || { echo "formal: no sby files"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/formal
+	@for config in $(FORMAL_SBY); do \
+	  name=$$(basename $$config .sby); \
+	  log=$(abspath $(BUILD_DIR))/formal/$$name.log; \
+	  echo "formal $$name"; \
+	  ( cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$(basename $$config) ) > $$log 2>&1 || { \
+	    grep -E 'summary|DONE' $$log; echo "formal $$name: failed or undecided"; exit 1; }; \
+	  grep -E 'DONE' $$log; \
+	done
+
 # Synthesis and static timing at the ASAP7 slow corner, outside CI
 SYNTH_OUT = $(BUILD_DIR)/synth/$(SYNTH_TOP)
 
@@ -133,4 +148,4 @@ synth:
 	@cat $(SYNTH_OUT)/summary.txt
 
 clean:
-	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth
+	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal

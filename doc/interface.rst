@@ -594,8 +594,9 @@ Offset Register      Access Reset        Fields
 ====== ============= ====== ============ =========================================
 
 ``SCHED_CTRL`` while the scheduler is busy accepts only a write with
-``abort = 1``, which aborts every running controller and ignores the other
-bits. Any other write while busy completes with an error. A write with
+``abort = 1`` and ``start = 0``, which aborts every running controller,
+rejects every pending one and ignores the other bits. An abort while the
+demand is being computed rejects every requested controller. Any other write while busy completes with an error. A write with
 ``start = 1`` while idle clears the previous result and starts the requested
 controllers (see `Scheduler`_). Start and abort both set in one write is an
 error. A start is also refused while the repair controller is busy.

@@ -1,0 +1,331 @@
+// Bound checker for cmb_scheduler
+module cmb_scheduler_checker #(
+    parameter int ABORT_LIMIT = 64
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_reg_valid,
+    input logic        s_reg_write,
+    input logic [11:0] s_reg_addr,
+    input logic [31:0] s_reg_wdata,
+    input logic        s_reg_done,
+    input logic        s_reg_error,
+    input logic [31:0] s_reg_rdata,
+    input logic [ 4:0] ctrl_start,
+    input logic [ 4:0] ctrl_abort,
+    input logic        cfg_locked,
+    input logic [ 4:0] ctrl_done,
+    input logic [ 4:0] ctrl_fail,
+    input logic [ 4:0] ctrl_error,
+    input logic [63:0] seq_collar_enable,
+    input logic [ 3:0] seq_sequential,
+    input logic [ 1:0] flash_bank_enable,
+    input logic        flash_parallel,
+    input logic        repair_busy,
+    input logic        bist_busy,
+    input logic        bist_done,
+    input logic        bist_fail,
+    input logic        irq,
+    input logic [31:0] summary_status
+);
+
+  localparam int CONTROLLERS = 5;
+  localparam int WEIGHTS = 66;
+  localparam int WEIGHT_WORDS = 17;
+  localparam int IDLE_LIMIT = 2 + CONTROLLERS;
+
+  localparam logic [11:0] REG_SCHED_CTRL = 12'h004;
+  localparam logic [11:0] REG_BUDGET = 12'h00C;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] REG_WEIGHT_FIRST = 12'h100;
+
+  // Flops start random, so the checks wait for the first clock edge, which
+  // has applied the reset.
+  logic clk_armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    clk_armed <= 1'b1;
+  end
+
+  // Reference demand
+  function automatic logic [15:0] weight_sum(input logic [15:0][7:0] weight, input logic [15:0] enable,
+                                             input logic [15:0] members);
+    weight_sum = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (enable[i] && members[i]) weight_sum = weight_sum + 16'(weight[i]);
+    end
+  endfunction
+
+  function automatic logic [15:0] larger(input logic [15:0] a, input logic [15:0] b);
+    larger = (a > b) ? a : b;
+  endfunction
+
+  function automatic logic [15:0] largest_weight(input logic [15:0][7:0] weight, input logic [15:0] enable);
+    largest_weight = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (enable[i]) largest_weight = larger(largest_weight, 16'(weight[i]));
+    end
+  endfunction
+
+  // Groups 0, 1 and 3 split their collars into types as 0-3, 4-7, 8-15, and
+  // group 2 as 0-7, 8-15.
+  function automatic logic [15:0] sequencer_demand(input int group, input logic [15:0][7:0] weight,
+                                                   input logic [15:0] enable, input logic sequential);
+    if (sequential) sequencer_demand = largest_weight(weight, enable);
+    else if (group == 2)
+      sequencer_demand = larger(weight_sum(weight, enable, 16'h00FF), weight_sum(weight, enable, 16'hFF00));
+    else
+      sequencer_demand = larger(
+          larger(weight_sum(weight, enable, 16'h000F), weight_sum(weight, enable, 16'h00F0)),
+          weight_sum(weight, enable, 16'hFF00));
+  endfunction
+
+  // Register traffic
+  logic        pending_write_reg;
+  logic [11:0] pending_addr_reg;
+  logic [31:0] pending_wdata_reg;
+  logic        pending_locked_reg;
+  logic        pending_repair_busy_reg;
+
+  always_ff @(posedge clk) begin
+    if (s_reg_valid) begin
+      pending_write_reg       <= s_reg_write;
+      pending_addr_reg        <= s_reg_addr;
+      pending_wdata_reg       <= s_reg_wdata;
+      pending_locked_reg      <= cfg_locked;
+      pending_repair_busy_reg <= repair_busy;
+    end
+  end
+
+  wire       write_taken = s_reg_done && !s_reg_error && pending_write_reg;
+  wire       pending_weight = pending_addr_reg >= REG_WEIGHT_FIRST
+      && pending_addr_reg < REG_WEIGHT_FIRST + 12'(4 * WEIGHT_WORDS);
+  wire [4:0] pending_word = pending_addr_reg[6:2];
+  wire       start_taken = write_taken && pending_addr_reg == REG_SCHED_CTRL && !pending_locked_reg
+      && pending_wdata_reg[0];
+  wire       abort_taken = write_taken && pending_addr_reg == REG_SCHED_CTRL && pending_locked_reg;
+
+  // Configuration as software wrote it
+  logic [WEIGHTS-1:0][7:0] shadow_weight;
+  logic [15:0] shadow_budget;
+  logic shadow_irq_enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WEIGHTS; i++) shadow_weight[i] <= 8'd1;
+      shadow_budget     <= 16'hFFFF;
+      shadow_irq_enable <= 1'b0;
+    end else if (write_taken) begin
+      if (pending_addr_reg == REG_BUDGET) shadow_budget <= pending_wdata_reg[15:0];
+      if (pending_addr_reg == REG_IRQ_ENABLE) shadow_irq_enable <= pending_wdata_reg[0];
+      if (pending_weight) begin
+        for (int k = 0; k < 4; k++) begin
+          if (4 * pending_word + k < WEIGHTS) shadow_weight[4*pending_word+k] <= pending_wdata_reg[8*k+:8];
+        end
+      end
+    end
+  end
+
+  logic [15:0] demand_now[CONTROLLERS];
+
+  always_comb begin
+    for (int group = 0; group < 4; group++) begin
+      demand_now[group] = sequencer_demand(group, shadow_weight[16*group+:16],
+                                           seq_collar_enable[16*group+:16], seq_sequential[group]);
+    end
+    demand_now[4] = flash_parallel
+        ? 16'(flash_bank_enable[0] ? shadow_weight[64] : 8'd0) + 16'(flash_bank_enable[1] ? shadow_weight[65] : 8'd0)
+        : larger(flash_bank_enable[0] ? 16'(shadow_weight[64]) : 16'd0,
+                 flash_bank_enable[1] ? 16'(shadow_weight[65]) : 16'd0);
+  end
+
+  // Controllers as the scheduler sees them
+  logic [CONTROLLERS-1:0] running_reg;
+  logic [CONTROLLERS-1:0] aborted_reg;
+  logic [15:0]            demand_reg [CONTROLLERS];
+  logic [ 7:0]            abort_age_reg [CONTROLLERS];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (!rst_n) begin
+        running_reg[c]   <= 1'b0;
+        aborted_reg[c]   <= 1'b0;
+        abort_age_reg[c] <= '0;
+      end else if (ctrl_start[c]) begin
+        running_reg[c]   <= 1'b1;
+        aborted_reg[c]   <= 1'b0;
+        abort_age_reg[c] <= '0;
+        demand_reg[c]    <= demand_now[c];
+      end else if (running_reg[c]) begin
+        if (ctrl_done[c]) running_reg[c] <= 1'b0;
+        if (ctrl_abort[c]) aborted_reg[c] <= 1'b1;
+        if (aborted_reg[c] && abort_age_reg[c] != 8'hFF) abort_age_reg[c] <= abort_age_reg[c] + 8'd1;
+      end
+    end
+  end
+
+  logic [18:0] running_demand;
+
+  always_comb begin
+    running_demand = '0;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (ctrl_start[c]) running_demand = running_demand + 19'(demand_now[c]);
+      else if (running_reg[c]) running_demand = running_demand + 19'(demand_reg[c]);
+    end
+  end
+
+  // Run bookkeeping
+  logic [CONTROLLERS-1:0] run_request_reg;
+  logic [CONTROLLERS-1:0] run_started_reg;
+  logic [CONTROLLERS-1:0] run_done_reg;
+  logic [CONTROLLERS-1:0] run_fail_reg;
+  logic [CONTROLLERS-1:0] run_error_reg;
+  logic                   run_aborted_reg;
+  logic [ 7:0]            idle_cycles_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_request_reg <= '0;
+      run_started_reg <= '0;
+      run_done_reg    <= '0;
+      run_fail_reg    <= '0;
+      run_error_reg   <= '0;
+      run_aborted_reg <= 1'b0;
+      idle_cycles_reg <= '0;
+    end else if (start_taken) begin
+      run_request_reg <= pending_wdata_reg[12:8];
+      run_started_reg <= '0;
+      run_done_reg    <= '0;
+      run_fail_reg    <= '0;
+      run_error_reg   <= '0;
+      run_aborted_reg <= 1'b0;
+      idle_cycles_reg <= 8'd1;
+    end else begin
+      run_started_reg <= run_started_reg | ctrl_start;
+      run_done_reg    <= run_done_reg | (ctrl_done & running_reg);
+      run_fail_reg    <= run_fail_reg | (ctrl_done & running_reg & ctrl_fail);
+      run_error_reg   <= run_error_reg | (ctrl_done & running_reg & ctrl_error);
+      if (abort_taken) run_aborted_reg <= 1'b1;
+      if (cfg_locked && running_reg == 0 && ctrl_start == 0 && idle_cycles_reg != 8'hFF)
+        idle_cycles_reg <= idle_cycles_reg + 8'd1;
+    end
+  end
+
+  wire [CONTROLLERS-1:0] rejected = run_request_reg & ~run_started_reg;
+  wire [CONTROLLERS-1:0] over_budget;
+
+  for (genvar c = 0; c < CONTROLLERS; c++) begin : g_controller
+    assign over_budget[c] = demand_now[c] > shadow_budget;
+
+    start_once :
+    assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                     ctrl_start[c] |-> !running_reg[c] && !run_started_reg[c] && run_request_reg[c]);
+
+    abort_running_only :
+    assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) ctrl_abort[c] |-> running_reg[c]);
+
+    abort_honoured :
+    assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) abort_age_reg[c] <= 8'(ABORT_LIMIT));
+  end
+
+  // Budget
+  budget_never_exceeded :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) running_demand <= 19'(shadow_budget));
+
+  // Locked configuration
+  locked_write_refused :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   s_reg_done && pending_write_reg && pending_locked_reg
+                   && (pending_addr_reg == REG_BUDGET || pending_weight) |-> s_reg_error);
+
+  busy_ctrl_write_abort_only :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   s_reg_done && pending_write_reg && pending_locked_reg && pending_addr_reg == REG_SCHED_CTRL
+                   |-> s_reg_error == !(pending_wdata_reg[1] && !pending_wdata_reg[0]));
+
+  budget_reads_back :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   s_reg_done && !s_reg_error && !pending_write_reg && pending_addr_reg == REG_BUDGET
+                   |-> s_reg_rdata == {16'd0, shadow_budget});
+
+  weight_reads_back :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   s_reg_done && !s_reg_error && !pending_write_reg && pending_weight
+                   && pending_word < 5'(WEIGHT_WORDS - 1)
+                   |-> s_reg_rdata == shadow_weight[4*pending_word+:4]);
+
+  // Starts
+  start_while_locked :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) ctrl_start != 0 |-> cfg_locked);
+
+  start_not_after_abort :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) ctrl_start != 0 |-> !run_aborted_reg);
+
+  locked_while_running :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) running_reg != 0 |-> cfg_locked);
+
+  start_refused_while_repair_busy :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   start_taken |-> !pending_repair_busy_reg && !pending_wdata_reg[1]);
+
+  // Published status
+  status_changes_with_done :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   !$stable({summary_status[28:24], summary_status[20:16], summary_status[12:8], summary_status[3:2]})
+                   |-> !$stable(summary_status[1]));
+
+  status_outputs :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   bist_busy == summary_status[0] && bist_done == summary_status[1]
+                   && bist_fail == summary_status[2] && bist_busy == cfg_locked);
+
+  result_bits :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   $rose(summary_status[1]) |->
+                   summary_status[12:8] == run_done_reg && summary_status[20:16] == run_fail_reg
+                   && summary_status[28:24] == (run_error_reg | rejected)
+                   && summary_status[2] == (run_fail_reg != 0 || run_error_reg != 0 || rejected != 0)
+                   && (run_request_reg & ~(run_done_reg | rejected)) == 0);
+
+  result_rejected_over_budget :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   $rose(summary_status[1]) && !run_aborted_reg |-> rejected == (run_request_reg & over_budget));
+
+  irq_with_done :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   $rose(summary_status[1]) |-> irq == shadow_irq_enable);
+
+  // Progress: a run spends at most its two setup cycles and one cycle per
+  // controller with nothing running.
+  scheduler_never_stalls :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) idle_cycles_reg <= 8'(IDLE_LIMIT));
+
+endmodule
+
+bind cmb_scheduler cmb_scheduler_checker u_cmb_scheduler_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_reg_valid      (s_reg_valid),
+    .s_reg_write      (s_reg_write),
+    .s_reg_addr       (s_reg_addr),
+    .s_reg_wdata      (s_reg_wdata),
+    .s_reg_done       (s_reg_done),
+    .s_reg_error      (s_reg_error),
+    .s_reg_rdata      (s_reg_rdata),
+    .ctrl_start       (ctrl_start),
+    .ctrl_abort       (ctrl_abort),
+    .cfg_locked       (cfg_locked),
+    .ctrl_done        (ctrl_done),
+    .ctrl_fail        (ctrl_fail),
+    .ctrl_error       (ctrl_error),
+    .seq_collar_enable(seq_collar_enable),
+    .seq_sequential   (seq_sequential),
+    .flash_bank_enable(flash_bank_enable),
+    .flash_parallel   (flash_parallel),
+    .repair_busy      (repair_busy),
+    .bist_busy        (bist_busy),
+    .bist_done        (bist_done),
+    .bist_fail        (bist_fail),
+    .irq              (irq),
+    .summary_status   (summary_status)
+);

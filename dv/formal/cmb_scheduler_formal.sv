@@ -1,0 +1,415 @@
+// Formal harness for cmb_scheduler: free register traffic, abstract controllers
+module cmb_scheduler_formal #(
+    parameter int RUN_LIMIT   = 4,
+    parameter int ABORT_LIMIT = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        s_reg_valid,
+    input logic        s_reg_write,
+    input logic [11:0] s_reg_addr,
+    input logic [31:0] s_reg_wdata,
+
+    input logic [ 4:0] done_choice,
+    input logic [ 4:0] fail_choice,
+    input logic [ 4:0] error_choice,
+    input logic [63:0] seq_collar_enable,
+    input logic [ 3:0] seq_sequential,
+    input logic [ 1:0] flash_bank_enable,
+    input logic        flash_parallel,
+    input logic        repair_busy,
+    input logic        repair_loaded
+);
+
+  localparam int CONTROLLERS = 5;
+  localparam int WEIGHTS = 66;
+  localparam int WEIGHT_WORDS = 17;
+
+  localparam logic [11:0] REG_SCHED_CTRL = 12'h004;
+  localparam logic [11:0] REG_BUDGET = 12'h00C;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] REG_WEIGHT_FIRST = 12'h100;
+
+  // Worst case is series mode: two setup cycles, then per controller a
+  // launch cycle, the start pulse and RUN_LIMIT busy cycles.
+  localparam int RUN_BOUND = 2 + CONTROLLERS * (RUN_LIMIT + 2);
+
+  // Device under proof
+  wire        s_reg_done;
+  wire        s_reg_error;
+  wire [31:0] s_reg_rdata;
+  wire [ 4:0] ctrl_start;
+  wire [ 4:0] ctrl_abort;
+  wire        cfg_locked;
+  wire [ 4:0] ctrl_busy;
+  wire [ 4:0] ctrl_done;
+  wire [ 4:0] ctrl_fail;
+  wire [ 4:0] ctrl_error;
+  wire        bist_busy;
+  wire        bist_done;
+  wire        bist_fail;
+  wire        irq;
+  wire [31:0] summary_status;
+
+  cmb_scheduler dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_reg_valid      (s_reg_valid),
+      .s_reg_write      (s_reg_write),
+      .s_reg_addr       (s_reg_addr),
+      .s_reg_wdata      (s_reg_wdata),
+      .s_reg_done       (s_reg_done),
+      .s_reg_error      (s_reg_error),
+      .s_reg_rdata      (s_reg_rdata),
+      .ctrl_start       (ctrl_start),
+      .ctrl_abort       (ctrl_abort),
+      .cfg_locked       (cfg_locked),
+      .ctrl_busy        (ctrl_busy),
+      .ctrl_done        (ctrl_done),
+      .ctrl_fail        (ctrl_fail),
+      .ctrl_error       (ctrl_error),
+      .seq_collar_enable(seq_collar_enable),
+      .seq_sequential   (seq_sequential),
+      .flash_bank_enable(flash_bank_enable),
+      .flash_parallel   (flash_parallel),
+      .repair_busy      (repair_busy),
+      .repair_loaded    (repair_loaded),
+      .bist_busy        (bist_busy),
+      .bist_done        (bist_done),
+      .bist_fail        (bist_fail),
+      .irq              (irq),
+      .summary_status   (summary_status)
+  );
+
+  // Reference demand, from the weights as written and the controllers' configuration
+  function automatic logic [15:0] weight_sum(input logic [15:0][7:0] weight, input logic [15:0] enable,
+                                             input logic [15:0] members);
+    weight_sum = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (enable[i] && members[i]) weight_sum = weight_sum + 16'(weight[i]);
+    end
+  endfunction
+
+  function automatic logic [15:0] larger(input logic [15:0] a, input logic [15:0] b);
+    larger = (a > b) ? a : b;
+  endfunction
+
+  function automatic logic [15:0] largest_weight(input logic [15:0][7:0] weight, input logic [15:0] enable);
+    largest_weight = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (enable[i]) largest_weight = larger(largest_weight, 16'(weight[i]));
+    end
+  endfunction
+
+  // Groups 0, 1 and 3 split their collars into types as 0-3, 4-7, 8-15, and
+  // group 2 as 0-7, 8-15.
+  function automatic logic [15:0] sequencer_demand(input int group, input logic [15:0][7:0] weight,
+                                                   input logic [15:0] enable, input logic sequential);
+    if (sequential) sequencer_demand = largest_weight(weight, enable);
+    else if (group == 2)
+      sequencer_demand = larger(weight_sum(weight, enable, 16'h00FF), weight_sum(weight, enable, 16'hFF00));
+    else
+      sequencer_demand = larger(
+          larger(weight_sum(weight, enable, 16'h000F), weight_sum(weight, enable, 16'h00F0)),
+          weight_sum(weight, enable, 16'hFF00));
+  endfunction
+
+  logic [WEIGHTS-1:0][7:0] shadow_weight;
+  logic [         15:0]    shadow_budget;
+  logic                    shadow_parallel;
+  logic [CONTROLLERS-1:0]  shadow_request;
+  logic                    shadow_irq_enable;
+
+  logic [15:0] demand_now[CONTROLLERS];
+
+  always_comb begin
+    for (int group = 0; group < 4; group++) begin
+      demand_now[group] = sequencer_demand(group, shadow_weight[16*group+:16],
+                                           seq_collar_enable[16*group+:16], seq_sequential[group]);
+    end
+    demand_now[4] = flash_parallel
+        ? 16'(flash_bank_enable[0] ? shadow_weight[64] : 8'd0) + 16'(flash_bank_enable[1] ? shadow_weight[65] : 8'd0)
+        : larger(flash_bank_enable[0] ? 16'(shadow_weight[64]) : 16'd0,
+                 flash_bank_enable[1] ? 16'(shadow_weight[65]) : 16'd0);
+  end
+
+  // Reset and arming
+  logic armed = 1'b0;
+
+  always_ff @(posedge clk) armed <= 1'b1;
+
+  always_comb begin
+    if (!armed) assume (!rst_n);
+  end
+
+  // Register port master: one access outstanding, no request in reset
+  logic        outstanding_reg;
+  logic        pending_write_reg;
+  logic [11:0] pending_addr_reg;
+  logic [31:0] pending_wdata_reg;
+  logic        pending_locked_reg;
+  logic        pending_repair_busy_reg;
+
+  always_comb begin
+    if (outstanding_reg || !rst_n) assume (!s_reg_valid);
+`ifdef SCHED_NO_ABORT
+    if (cfg_locked && s_reg_addr == REG_SCHED_CTRL) assume (!s_reg_valid);
+`endif
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_reg <= 1'b0;
+    end else if (s_reg_valid) begin
+      outstanding_reg         <= 1'b1;
+      pending_write_reg       <= s_reg_write;
+      pending_addr_reg        <= s_reg_addr;
+      pending_wdata_reg       <= s_reg_wdata;
+      pending_locked_reg      <= cfg_locked;
+      pending_repair_busy_reg <= repair_busy;
+    end else if (s_reg_done) begin
+      outstanding_reg <= 1'b0;
+    end
+  end
+
+  wire write_taken = s_reg_done && !s_reg_error && pending_write_reg;
+  wire pending_weight = pending_addr_reg >= REG_WEIGHT_FIRST
+      && pending_addr_reg < REG_WEIGHT_FIRST + 12'(4 * WEIGHT_WORDS);
+  wire [4:0] pending_word = pending_addr_reg[6:2];
+  wire start_taken = write_taken && pending_addr_reg == REG_SCHED_CTRL && !pending_locked_reg
+      && pending_wdata_reg[0];
+  wire abort_taken = write_taken && pending_addr_reg == REG_SCHED_CTRL && pending_locked_reg;
+
+  // Configuration as software wrote it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WEIGHTS; i++) shadow_weight[i] <= 8'd1;
+      shadow_budget     <= 16'hFFFF;
+      shadow_parallel   <= 1'b0;
+      shadow_request    <= '1;
+      shadow_irq_enable <= 1'b0;
+    end else if (write_taken) begin
+      if (pending_addr_reg == REG_BUDGET) shadow_budget <= pending_wdata_reg[15:0];
+      if (pending_addr_reg == REG_IRQ_ENABLE) shadow_irq_enable <= pending_wdata_reg[0];
+      if (pending_addr_reg == REG_SCHED_CTRL && !pending_locked_reg) begin
+        shadow_parallel <= pending_wdata_reg[2];
+        shadow_request  <= pending_wdata_reg[12:8];
+      end
+      if (pending_weight) begin
+        for (int k = 0; k < 4; k++) begin
+          if (4 * pending_word + k < WEIGHTS) shadow_weight[4*pending_word+k] <= pending_wdata_reg[8*k+:8];
+        end
+      end
+    end
+  end
+
+  // Controller configuration only changes while unlocked
+  logic        locked_past_reg;
+  logic [63:0] collar_enable_past_reg;
+  logic [ 3:0] sequential_past_reg;
+  logic [ 1:0] bank_enable_past_reg;
+  logic        flash_parallel_past_reg;
+
+  always_ff @(posedge clk) begin
+    locked_past_reg         <= cfg_locked && rst_n;
+    collar_enable_past_reg  <= seq_collar_enable;
+    sequential_past_reg     <= seq_sequential;
+    bank_enable_past_reg    <= flash_bank_enable;
+    flash_parallel_past_reg <= flash_parallel;
+  end
+
+  always_comb begin
+    if (armed && locked_past_reg) begin
+      assume (seq_collar_enable == collar_enable_past_reg);
+      assume (seq_sequential == sequential_past_reg);
+      assume (flash_bank_enable == bank_enable_past_reg);
+      assume (flash_parallel == flash_parallel_past_reg);
+    end
+  end
+
+  // Abstract controllers
+  logic [CONTROLLERS-1:0] busy_reg;
+  logic [CONTROLLERS-1:0] aborted_reg;
+  logic [CONTROLLERS-1:0] fail_hold_reg;
+  logic [CONTROLLERS-1:0] error_hold_reg;
+  logic [15:0]            demand_reg         [CONTROLLERS];
+  logic [ 3:0]            age_reg            [CONTROLLERS];
+
+  assign ctrl_busy  = busy_reg;
+  assign ctrl_done  = done_choice & busy_reg;
+  assign ctrl_fail  = ctrl_done & fail_choice | ~ctrl_done & fail_hold_reg;
+  assign ctrl_error = ctrl_done & error_choice | ~ctrl_done & error_hold_reg;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (!rst_n) begin
+        busy_reg[c]       <= 1'b0;
+        aborted_reg[c]    <= 1'b0;
+        fail_hold_reg[c]  <= 1'b0;
+        error_hold_reg[c] <= 1'b0;
+        age_reg[c]        <= '0;
+      end else if (ctrl_start[c]) begin
+        busy_reg[c]       <= 1'b1;
+        aborted_reg[c]    <= 1'b0;
+        fail_hold_reg[c]  <= 1'b0;
+        error_hold_reg[c] <= 1'b0;
+        age_reg[c]        <= '0;
+        demand_reg[c]     <= demand_now[c];
+      end else if (busy_reg[c]) begin
+        if (ctrl_done[c]) begin
+          busy_reg[c]       <= 1'b0;
+          fail_hold_reg[c]  <= fail_choice[c];
+          error_hold_reg[c] <= error_choice[c];
+        end
+        if (ctrl_abort[c]) begin
+          aborted_reg[c] <= 1'b1;
+          age_reg[c]     <= '0;
+        end else if (age_reg[c] != 4'hF) begin
+          age_reg[c] <= age_reg[c] + 4'd1;
+        end
+      end
+    end
+  end
+
+  // An abort is honoured within ABORT_LIMIT cycles. In the progress proof
+  // every run also ends within RUN_LIMIT cycles.
+  always_comb begin
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (aborted_reg[c] && age_reg[c] >= 4'(ABORT_LIMIT - 1)) assume (ctrl_done[c] || !rst_n);
+`ifdef SCHED_PROGRESS
+      if (busy_reg[c] && !aborted_reg[c] && age_reg[c] >= 4'(RUN_LIMIT - 1)) assume (ctrl_done[c] || !rst_n);
+`endif
+    end
+  end
+
+  // Run bookkeeping
+  logic [CONTROLLERS-1:0] run_request_reg;
+  logic [CONTROLLERS-1:0] run_started_reg;
+  logic [CONTROLLERS-1:0] run_done_reg;
+  logic [CONTROLLERS-1:0] run_fail_reg;
+  logic [CONTROLLERS-1:0] run_error_reg;
+  logic                   run_aborted_reg;
+  logic [31:0]            status_past_reg;
+  logic [ 7:0]            run_age_reg;
+  logic                   reset_past_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_request_reg <= '0;
+      run_started_reg <= '0;
+      run_done_reg    <= '0;
+      run_fail_reg    <= '0;
+      run_error_reg   <= '0;
+      run_aborted_reg <= 1'b0;
+      run_age_reg     <= '0;
+    end else begin
+      if (start_taken) begin
+        run_request_reg <= pending_wdata_reg[12:8];
+        run_started_reg <= '0;
+        run_done_reg    <= '0;
+        run_fail_reg    <= '0;
+        run_error_reg   <= '0;
+        run_aborted_reg <= 1'b0;
+      end else begin
+        run_started_reg <= run_started_reg | ctrl_start;
+        run_done_reg    <= run_done_reg | ctrl_done;
+        run_fail_reg    <= run_fail_reg | ctrl_done & fail_choice;
+        run_error_reg   <= run_error_reg | ctrl_done & error_choice;
+        if (abort_taken) run_aborted_reg <= 1'b1;
+      end
+      run_age_reg <= (cfg_locked && run_age_reg != 8'hFF) ? run_age_reg + 8'd1 : 8'd0;
+    end
+    status_past_reg <= summary_status;
+    reset_past_reg  <= !rst_n;
+  end
+
+  // Demand of every running controller, the one being started included
+  logic [18:0] running_demand;
+
+  always_comb begin
+    running_demand = '0;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (ctrl_start[c]) running_demand = running_demand + 19'(demand_now[c]);
+      else if (busy_reg[c]) running_demand = running_demand + 19'(demand_reg[c]);
+    end
+  end
+
+  wire status_done_rose = summary_status[1] && !status_past_reg[1];
+  wire [CONTROLLERS-1:0] rejected = run_request_reg & ~run_started_reg;
+  wire [CONTROLLERS-1:0] over_budget;
+
+  for (genvar c = 0; c < CONTROLLERS; c++) begin : g_over
+    assign over_budget[c] = demand_now[c] > shadow_budget;
+  end
+
+  wire shadow_budget_held = !(outstanding_reg && pending_write_reg && !pending_locked_reg
+      && pending_addr_reg == REG_BUDGET);
+  wire shadow_weight_held = !(outstanding_reg && pending_write_reg && !pending_locked_reg && pending_weight);
+  wire shadow_ctrl_held = !(outstanding_reg && pending_write_reg && !pending_locked_reg
+      && pending_addr_reg == REG_SCHED_CTRL);
+  wire shadow_irq_held = !(outstanding_reg && pending_write_reg && pending_addr_reg == REG_IRQ_ENABLE);
+
+  always_comb begin
+    if (armed && rst_n) begin
+      // Budget
+      budget_never_exceeded : assert (running_demand <= 19'(shadow_budget));
+
+      // Locked configuration
+      if (s_reg_done && pending_write_reg && pending_locked_reg
+          && (pending_addr_reg == REG_BUDGET || pending_weight))
+        locked_write_refused : assert (s_reg_error);
+      if (s_reg_done && pending_write_reg && pending_locked_reg && pending_addr_reg == REG_SCHED_CTRL)
+        busy_ctrl_write_abort_only : assert (s_reg_error == !(pending_wdata_reg[1] && !pending_wdata_reg[0]));
+      if (s_reg_done && !pending_write_reg && !s_reg_error && pending_addr_reg == REG_BUDGET)
+        budget_reads_back : assert (s_reg_rdata == {16'd0, shadow_budget});
+      if (s_reg_done && !pending_write_reg && !s_reg_error && pending_weight && pending_word < 5'(WEIGHT_WORDS - 1))
+        weight_reads_back : assert (s_reg_rdata == shadow_weight[4*pending_word+:4]);
+      if (shadow_budget_held) budget_held : assert (dut.budget_reg == shadow_budget);
+      if (shadow_ctrl_held) begin
+        parallel_held : assert (dut.parallel_reg == shadow_parallel);
+        request_held : assert (dut.request_reg == shadow_request);
+      end
+      if (shadow_weight_held) begin
+        for (int i = 0; i < WEIGHTS; i++) assert (dut.weight_reg[i] == shadow_weight[i]);
+      end
+      if (shadow_irq_held) irq_enable_held : assert (dut.irq_enable_reg == shadow_irq_enable);
+
+      // Starts and aborts
+      for (int c = 0; c < CONTROLLERS; c++) begin
+        if (ctrl_start[c]) begin
+          assert (!busy_reg[c] && !run_started_reg[c]);
+          assert (run_request_reg[c]);
+        end
+        if (ctrl_abort[c]) assert (busy_reg[c]);
+      end
+      if (ctrl_start != 0) begin
+        start_while_locked : assert (cfg_locked);
+        start_not_after_abort : assert (!run_aborted_reg);
+      end
+      if (busy_reg != 0) locked_while_running : assert (cfg_locked);
+      if (start_taken) start_refused_while_repair_busy : assert (!pending_repair_busy_reg && !pending_wdata_reg[1]);
+
+      // Published status
+      if (!reset_past_reg && {status_past_reg[28:24], status_past_reg[20:16], status_past_reg[12:8], status_past_reg[3:2]}
+          != {summary_status[28:24], summary_status[20:16], summary_status[12:8], summary_status[3:2]})
+        status_changes_with_done : assert (status_past_reg[1] != summary_status[1]);
+      status_outputs : assert (bist_busy == summary_status[0] && bist_done == summary_status[1]
+                               && bist_fail == summary_status[2] && bist_busy == cfg_locked);
+      if (status_done_rose && !reset_past_reg) begin
+        result_done_bits : assert (summary_status[12:8] == run_done_reg);
+        result_fail_bits : assert (summary_status[20:16] == run_fail_reg);
+        result_error_bits : assert (summary_status[28:24] == (run_error_reg | rejected));
+        result_fail : assert (summary_status[2] == (run_fail_reg != 0 || run_error_reg != 0 || rejected != 0));
+        result_all_ended : assert ((run_request_reg & ~(run_done_reg | rejected)) == 0);
+        if (!run_aborted_reg) result_rejected_over_budget : assert (rejected == (run_request_reg & over_budget));
+        if (shadow_irq_held) irq_with_done : assert (irq == shadow_irq_enable);
+      end
+
+`ifdef SCHED_PROGRESS
+      run_ends_in_bound : assert (run_age_reg <= 8'(RUN_BOUND));
+`endif
+    end
+  end
+
+endmodule

@@ -1,0 +1,323 @@
+// Unit test of the scheduler and global register window
+module tb_scheduler;
+
+  localparam int CONTROLLERS = 5;
+  localparam int WATCHDOG_CYCLES = 20000;
+  localparam realtime HALF_PERIOD = 1.111ns;
+
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_SCHED_CTRL = 12'h004;
+  localparam logic [11:0] REG_SCHED_STATUS = 12'h008;
+  localparam logic [11:0] REG_BUDGET = 12'h00C;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] REG_DEMAND0 = 12'h020;
+  localparam logic [11:0] REG_WEIGHT0 = 12'h100;
+
+  localparam logic [31:0] CTRL_START = 32'h1;
+  localparam logic [31:0] CTRL_ABORT = 32'h2;
+  localparam logic [31:0] CTRL_PARALLEL = 32'h4;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  initial forever #(HALF_PERIOD) clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Device under test
+  logic                   s_reg_valid = 1'b0;
+  logic                   s_reg_write = 1'b0;
+  logic [           11:0] s_reg_addr = '0;
+  logic [           31:0] s_reg_wdata = '0;
+  wire                    s_reg_done;
+  wire                    s_reg_error;
+  wire  [           31:0] s_reg_rdata;
+  wire  [CONTROLLERS-1:0] ctrl_start;
+  wire  [CONTROLLERS-1:0] ctrl_abort;
+  wire                    cfg_locked;
+  logic [CONTROLLERS-1:0] ctrl_busy;
+  logic [CONTROLLERS-1:0] ctrl_done;
+  logic [CONTROLLERS-1:0] ctrl_fail;
+  logic [CONTROLLERS-1:0] ctrl_error;
+  logic [           63:0] seq_collar_enable = '1;
+  logic [            3:0] seq_sequential = '0;
+  logic [            1:0] flash_bank_enable = 2'b11;
+  logic                   flash_parallel = 1'b1;
+  logic                   repair_busy = 1'b0;
+  logic                   repair_loaded = 1'b0;
+  wire                    bist_busy;
+  wire                    bist_done;
+  wire                    bist_fail;
+  wire                    irq;
+  wire  [           31:0] summary_status;
+
+  cmb_scheduler u_scheduler (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_reg_valid      (s_reg_valid),
+      .s_reg_write      (s_reg_write),
+      .s_reg_addr       (s_reg_addr),
+      .s_reg_wdata      (s_reg_wdata),
+      .s_reg_done       (s_reg_done),
+      .s_reg_error      (s_reg_error),
+      .s_reg_rdata      (s_reg_rdata),
+      .ctrl_start       (ctrl_start),
+      .ctrl_abort       (ctrl_abort),
+      .cfg_locked       (cfg_locked),
+      .ctrl_busy        (ctrl_busy),
+      .ctrl_done        (ctrl_done),
+      .ctrl_fail        (ctrl_fail),
+      .ctrl_error       (ctrl_error),
+      .seq_collar_enable(seq_collar_enable),
+      .seq_sequential   (seq_sequential),
+      .flash_bank_enable(flash_bank_enable),
+      .flash_parallel   (flash_parallel),
+      .repair_busy      (repair_busy),
+      .repair_loaded    (repair_loaded),
+      .bist_busy        (bist_busy),
+      .bist_done        (bist_done),
+      .bist_fail        (bist_fail),
+      .irq              (irq),
+      .summary_status   (summary_status)
+  );
+
+  // Abstract controllers: a run takes run_length cycles and ends with the
+  // programmed result, and an abort ends it two cycles later with an error.
+  int unsigned      run_length      [CONTROLLERS];
+  logic             run_fails       [CONTROLLERS];
+  int unsigned      remaining       [CONTROLLERS];
+  logic             abort_seen      [CONTROLLERS];
+  int unsigned      start_count     [CONTROLLERS];
+  longint unsigned  start_cycle     [CONTROLLERS];
+  int unsigned      most_running;
+
+  always @(posedge clk) begin
+    int unsigned running_now;
+    running_now = 0;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      ctrl_done[c] <= 1'b0;
+      if (!rst_n) begin
+        ctrl_busy[c]  <= 1'b0;
+        ctrl_fail[c]  <= 1'b0;
+        ctrl_error[c] <= 1'b0;
+      end else if (ctrl_start[c]) begin
+        ctrl_busy[c]   <= 1'b1;
+        ctrl_fail[c]   <= 1'b0;
+        ctrl_error[c]  <= 1'b0;
+        remaining[c]   = run_length[c];
+        abort_seen[c]  = ctrl_abort[c];
+        start_count[c] = start_count[c] + 1;
+        start_cycle[c] = cycle;
+      end else if (ctrl_busy[c]) begin
+        if (ctrl_abort[c] && !abort_seen[c]) begin
+          abort_seen[c] = 1'b1;
+          remaining[c]  = (remaining[c] > 2) ? 2 : remaining[c];
+        end
+        if (remaining[c] <= 1) begin
+          ctrl_busy[c]  <= 1'b0;
+          ctrl_done[c]  <= 1'b1;
+          ctrl_fail[c]  <= run_fails[c];
+          ctrl_error[c] <= abort_seen[c];
+        end else begin
+          remaining[c] = remaining[c] - 1;
+        end
+      end
+      if (ctrl_busy[c] && rst_n) running_now++;
+    end
+    if (running_now > most_running) most_running = running_now;
+  end
+
+  // Register port
+  task automatic reg_access(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic error);
+    @(posedge clk);
+    s_reg_valid <= 1'b1;
+    s_reg_write <= write;
+    s_reg_addr  <= addr;
+    s_reg_wdata <= wdata;
+    @(posedge clk);
+    s_reg_valid <= 1'b0;
+    while (!s_reg_done) @(posedge clk);
+    rdata = s_reg_rdata;
+    error = s_reg_error;
+  endtask
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED %s (cycle %0d)", reason, cycle);
+    $finish;
+  endtask
+
+  task automatic write_ok(input logic [11:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic        error;
+    reg_access(1'b1, addr, wdata, rdata, error);
+    if (error) fail($sformatf("write of %h to %h refused", wdata, addr));
+  endtask
+
+  task automatic write_refused(input logic [11:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic        error;
+    reg_access(1'b1, addr, wdata, rdata, error);
+    if (!error) fail($sformatf("write of %h to %h accepted", wdata, addr));
+  endtask
+
+  task automatic expect_read(input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] rdata;
+    logic        error;
+    reg_access(1'b0, addr, 32'd0, rdata, error);
+    if (error) fail($sformatf("read of %h refused", addr));
+    if (rdata !== expected) fail($sformatf("read %h: %h, expected %h", addr, rdata, expected));
+  endtask
+
+  task automatic wait_run_end;
+    while (!bist_done) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic reset_controllers;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      run_length[c]  = 20;
+      run_fails[c]   = 1'b0;
+      start_count[c] = 0;
+      start_cycle[c] = 0;
+    end
+    most_running = 0;
+  endtask
+
+  function automatic logic [31:0] status_word(input logic [4:0] done_bits, input logic [4:0] fail_bits,
+                                              input logic [4:0] error_bits);
+    status_word = {3'b000, error_bits, 3'b000, fail_bits, 3'b000, done_bits, 4'b0000, |error_bits,
+                   (|fail_bits) | (|error_bits), 1'b1, 1'b0};
+  endfunction
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    fail("watchdog");
+  end
+
+  // Scenarios
+  initial begin
+    reset_controllers();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    expect_read(REG_ID, 32'hC3B1_0100);
+    expect_read(REG_SCHED_STATUS, 32'd0);
+    expect_read(REG_BUDGET, 32'h0000_FFFF);
+
+    if ($test$plusargs("abort_early")) begin
+      // Abort written in the first cycles of a run rejects everything
+      write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
+      write_ok(REG_SCHED_CTRL, CTRL_ABORT);
+      wait_run_end();
+      for (int c = 0; c < CONTROLLERS; c++) begin
+        if (start_count[c] != 0) fail($sformatf("controller %0d started after the abort", c));
+      end
+      expect_read(REG_SCHED_STATUS, status_word(5'h00, 5'h00, 5'h1F));
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Parallel launch with headroom. Every collar and bank is enabled at
+    // weight 1, so the sequencers demand 8 each and the flash 2.
+    write_ok(REG_BUDGET, 32'd18);
+    write_ok(REG_IRQ_ENABLE, 32'd1);
+    run_length[0] = 30;
+    run_length[1] = 30;
+    run_length[2] = 10;
+    run_length[3] = 10;
+    run_length[4] = 10;
+    write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
+    if (!bist_busy) fail("not busy after start");
+
+    // Locked registers during the run
+    write_refused(REG_BUDGET, 32'd100);
+    write_refused(REG_WEIGHT0, 32'h0505_0505);
+    write_refused(REG_SCHED_CTRL, CTRL_START);
+    write_refused(REG_SCHED_CTRL, CTRL_PARALLEL);
+    expect_read(REG_BUDGET, 32'd18);
+    expect_read(REG_WEIGHT0, 32'h0101_0101);
+    wait_run_end();
+
+    expect_read(REG_SCHED_STATUS, status_word(5'h1F, 5'h00, 5'h00));
+    for (int c = 0; c < 4; c++) expect_read(REG_DEMAND0 + 12'(4 * c), 32'd8);
+    expect_read(REG_DEMAND0 + 12'd16, 32'd2);
+    if (bist_fail) fail("bist_fail on a passing run");
+    if (!irq) fail("no irq at the end of the run");
+    if (most_running != 3) fail($sformatf("%0d controllers ran at once, expected 3", most_running));
+    if (start_cycle[4] > start_cycle[2]) fail("flash waited behind sequencer 2");
+    write_ok(REG_IRQ_STATUS, 32'd1);
+    @(posedge clk);
+    if (irq) fail("irq still high after clearing");
+
+    // Over budget: the sequencers are rejected and the flash runs
+    reset_controllers();
+    write_ok(REG_BUDGET, 32'd7);
+    write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
+    wait_run_end();
+    for (int c = 0; c < 4; c++) begin
+      if (start_count[c] != 0) fail($sformatf("sequencer %0d started over budget", c));
+    end
+    if (start_count[4] != 1) fail("flash not started");
+    expect_read(REG_SCHED_STATUS, status_word(5'h10, 5'h00, 5'h0F));
+    if (!bist_fail) fail("bist_fail low with rejected controllers");
+
+    // Weights change the demand. Group 2 collar 9 at weight 5 makes its
+    // type E sum 12.
+    reset_controllers();
+    write_ok(REG_BUDGET, 32'hFFFF);
+    write_ok(REG_WEIGHT0 + 12'h24, 32'h0101_0501);
+    seq_sequential = 4'b0001;
+    flash_parallel = 1'b0;
+    write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
+    wait_run_end();
+    expect_read(REG_DEMAND0, 32'd1);
+    expect_read(REG_DEMAND0 + 12'd8, 32'd12);
+    expect_read(REG_DEMAND0 + 12'd16, 32'd1);
+    seq_sequential = 4'b0000;
+    flash_parallel = 1'b1;
+    write_ok(REG_WEIGHT0 + 12'h24, 32'h0101_0101);
+
+    // Series mode with one failing controller
+    reset_controllers();
+    run_fails[2] = 1'b1;
+    write_ok(REG_SCHED_CTRL, CTRL_START | 32'h1F00);
+    wait_run_end();
+    if (most_running != 1) fail("series mode overlapped controllers");
+    for (int c = 1; c < CONTROLLERS; c++) begin
+      if (start_cycle[c] <= start_cycle[c-1]) fail("series mode out of order");
+    end
+    expect_read(REG_SCHED_STATUS, status_word(5'h1F, 5'h04, 5'h00));
+    if (!bist_fail) fail("bist_fail low with a failing controller");
+
+    // Abort with two running and three waiting for headroom
+    reset_controllers();
+    write_ok(REG_BUDGET, 32'd16);
+    for (int c = 0; c < CONTROLLERS; c++) run_length[c] = 200;
+    write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
+    repeat (20) @(posedge clk);
+    write_refused(REG_SCHED_CTRL, CTRL_ABORT | CTRL_START);
+    write_ok(REG_SCHED_CTRL, CTRL_ABORT);
+    wait_run_end();
+    if (start_count[2] != 0 || start_count[3] != 0 || start_count[4] != 0)
+      fail("a waiting controller started after the abort");
+    expect_read(REG_SCHED_STATUS, status_word(5'h03, 5'h00, 5'h1F));
+
+    // Start refusals
+    repair_busy = 1'b1;
+    write_refused(REG_SCHED_CTRL, CTRL_START | 32'h1F00);
+    repair_busy = 1'b0;
+    write_refused(REG_SCHED_CTRL, CTRL_START | CTRL_ABORT);
+    write_refused(REG_SCHED_STATUS, 32'd0);
+    if (bist_busy) fail("refused start made the scheduler busy");
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

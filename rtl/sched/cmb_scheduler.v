@@ -1,0 +1,447 @@
+// Scheduler and global register window.
+//
+// A start registers every requested controller's power demand over two
+// cycles, then launches at most one controller a cycle: in series mode the
+// lowest pending one once nothing runs, in parallel mode the lowest pending
+// one that fits in the headroom left by the running ones. Results are
+// gathered privately and published to SCHED_STATUS in one cycle when the last
+// controller ends, so software never sees done without its fail.
+module cmb_scheduler #(
+    parameter integer CONTROLLERS = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Register port, global window
+    input  wire        s_reg_valid,
+    input  wire        s_reg_write,
+    input  wire [11:0] s_reg_addr,
+    input  wire [31:0] s_reg_wdata,
+    output reg         s_reg_done,
+    output reg         s_reg_error,
+    output reg  [31:0] s_reg_rdata,
+
+    // Controller ports, sequencers 0 to 3 then flash
+    output reg  [CONTROLLERS-1:0] ctrl_start,
+    output reg  [CONTROLLERS-1:0] ctrl_abort,
+    output wire                   cfg_locked,
+    // verilator lint_off UNUSEDSIGNAL
+    // Busy is implied by start and done, and is kept on the port for checkers
+    input  wire [CONTROLLERS-1:0] ctrl_busy,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [CONTROLLERS-1:0] ctrl_done,
+    input  wire [CONTROLLERS-1:0] ctrl_fail,
+    input  wire [CONTROLLERS-1:0] ctrl_error,
+    input  wire [           63:0] seq_collar_enable,
+    input  wire [            3:0] seq_sequential,
+    input  wire [            1:0] flash_bank_enable,
+    input  wire                   flash_parallel,
+
+    // Repair controller state
+    input wire repair_busy,
+    input wire repair_loaded,
+
+    // Summary
+    output wire        bist_busy,
+    output wire        bist_done,
+    output wire        bist_fail,
+    output wire        irq,
+    output wire [31:0] summary_status
+);
+
+  `include "cmb_memory_map.vh"
+
+  localparam integer FLASH = 4;
+  localparam integer WEIGHTS = CMB_INSTANCES + CMB_FLASH_BANKS;
+  localparam integer DEMAND_W = 16;
+  localparam integer SUM_W = 12;
+
+  // Register offsets
+  localparam [11:0] REG_ID = 12'h000;
+  localparam [11:0] REG_SCHED_CTRL = 12'h004;
+  localparam [11:0] REG_SCHED_STATUS = 12'h008;
+  localparam [11:0] REG_BUDGET = 12'h00C;
+  localparam [11:0] REG_IRQ_STATUS = 12'h010;
+  localparam [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam [11:0] REG_DEMAND_FIRST = 12'h020;
+  localparam [11:0] REG_DEMAND_END = 12'h034;
+  localparam [11:0] REG_WEIGHT_FIRST = 12'h100;
+  localparam [11:0] REG_WEIGHT_END = 12'h144;
+  localparam [31:0] ID_VALUE = 32'hC3B1_0100;
+
+  // SCHED_CTRL fields
+  localparam integer CTRL_START = 0;
+  localparam integer CTRL_ABORT = 1;
+  localparam integer CTRL_PARALLEL = 2;
+  localparam integer CTRL_MASK_LSB = 8;
+
+  // Run states
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_SUM = 2'd1;
+  localparam [1:0] STATE_DEMAND = 2'd2;
+  localparam [1:0] STATE_RUN = 2'd3;
+
+  // Configuration
+  reg                      parallel_reg;
+  reg  [CONTROLLERS-1:0]   request_reg;
+  reg  [             15:0] budget_reg;
+  reg                      irq_status_reg;
+  reg                      irq_enable_reg;
+  reg  [              7:0] weight_reg           [0:WEIGHTS-1];
+
+  // Run state
+  reg  [              1:0] state_reg;
+  reg  [CONTROLLERS-1:0]   pending_reg;
+  reg  [CONTROLLERS-1:0]   running_reg;
+  reg  [     DEMAND_W-1:0] demand_reg           [0:CONTROLLERS-1];
+  reg  [     DEMAND_W:0]   headroom_reg;
+  reg  [CONTROLLERS-1:0]   run_done_reg;
+  reg  [CONTROLLERS-1:0]   run_fail_reg;
+  reg  [CONTROLLERS-1:0]   run_error_reg;
+  reg                      abort_seen_reg;
+
+  // Published status
+  reg                      status_done_reg;
+  reg  [CONTROLLERS-1:0]   status_ctrl_done_reg;
+  reg  [CONTROLLERS-1:0]   status_ctrl_fail_reg;
+  reg  [CONTROLLERS-1:0]   status_ctrl_error_reg;
+
+  // Demand pipeline: per-type sums and the largest single weight
+  reg  [        SUM_W-1:0] type_sum_reg         [0:3][0:CMB_TYPES-1];
+  reg  [              7:0] max_weight_reg       [0:3];
+  reg  [        SUM_W-1:0] flash_sum_reg;
+  reg  [              7:0] flash_max_reg;
+
+  wire                     busy = (state_reg != STATE_IDLE);
+  assign cfg_locked = busy;
+
+  // Demand stage 1
+  integer group_index;
+  integer type_index;
+  integer collar_index;
+  reg [SUM_W-1:0] type_sum_next[0:3][0:CMB_TYPES-1];
+  reg [7:0] max_weight_next[0:3];
+  reg [7:0] collar_weight;
+
+  always @(*) begin
+    for (group_index = 0; group_index < 4; group_index = group_index + 1) begin
+      max_weight_next[group_index] = 8'd0;
+      for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
+        type_sum_next[group_index][type_index] = {SUM_W{1'b0}};
+      end
+      for (collar_index = 0; collar_index < CMB_COLLARS; collar_index = collar_index + 1) begin
+        collar_weight = seq_collar_enable[group_index*CMB_COLLARS+collar_index]
+            ? weight_reg[group_index*CMB_COLLARS+collar_index] : 8'd0;
+        for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
+          if (cmb_collar_type(group_index, collar_index) == type_index) begin
+            type_sum_next[group_index][type_index] = type_sum_next[group_index][type_index]
+                + {{(SUM_W - 8) {1'b0}}, collar_weight};
+          end
+        end
+        if (collar_weight > max_weight_next[group_index]) begin
+          max_weight_next[group_index] = collar_weight;
+        end
+      end
+    end
+  end
+
+  wire [7:0] flash_weight_0 = flash_bank_enable[0] ? weight_reg[CMB_INSTANCES] : 8'd0;
+  wire [7:0] flash_weight_1 = flash_bank_enable[1] ? weight_reg[CMB_INSTANCES+1] : 8'd0;
+
+  always @(posedge clk) begin
+    for (group_index = 0; group_index < 4; group_index = group_index + 1) begin
+      max_weight_reg[group_index] <= max_weight_next[group_index];
+      for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
+        type_sum_reg[group_index][type_index] <= type_sum_next[group_index][type_index];
+      end
+    end
+    flash_sum_reg <= {{(SUM_W - 8) {1'b0}}, flash_weight_0} + {{(SUM_W - 8) {1'b0}}, flash_weight_1};
+    flash_max_reg <= (flash_weight_0 > flash_weight_1) ? flash_weight_0 : flash_weight_1;
+  end
+
+  // Demand stage 2
+  reg [DEMAND_W-1:0] demand_next[0:CONTROLLERS-1];
+  always @(*) begin
+    for (group_index = 0; group_index < 4; group_index = group_index + 1) begin
+      demand_next[group_index] = {DEMAND_W{1'b0}};
+      if (seq_sequential[group_index]) begin
+        demand_next[group_index] = {8'd0, max_weight_reg[group_index]};
+      end else begin
+        for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
+          if ({4'd0, type_sum_reg[group_index][type_index]} > demand_next[group_index]) begin
+            demand_next[group_index] = {4'd0, type_sum_reg[group_index][type_index]};
+          end
+        end
+      end
+    end
+    demand_next[FLASH] = flash_parallel ? {4'd0, flash_sum_reg} : {8'd0, flash_max_reg};
+  end
+
+  // Launch choice
+  integer controller;
+  reg [CONTROLLERS-1:0] fits;
+  reg [CONTROLLERS-1:0] over_budget;
+  reg [CONTROLLERS-1:0] launch;
+  reg [CONTROLLERS-1:0] reject;
+  reg [DEMAND_W:0] launch_demand;
+  reg [DEMAND_W:0] finish_demand;
+
+  always @(*) begin
+    for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
+      over_budget[controller] = pending_reg[controller]
+          && (demand_reg[controller] > budget_reg);
+      fits[controller] = pending_reg[controller] && !over_budget[controller]
+          && ({1'b0, demand_reg[controller]} <= headroom_reg);
+    end
+
+    launch = {CONTROLLERS{1'b0}};
+    reject = {CONTROLLERS{1'b0}};
+    if (state_reg == STATE_RUN) begin
+      if (parallel_reg) begin
+        launch = fits & ~(fits - 1'b1);
+        reject = over_budget & ~(over_budget - 1'b1);
+      end else if (running_reg == {CONTROLLERS{1'b0}}) begin
+        launch = pending_reg & ~(pending_reg - 1'b1) & ~over_budget;
+        reject = pending_reg & ~(pending_reg - 1'b1) & over_budget;
+      end
+    end
+
+    launch_demand = {(DEMAND_W + 1) {1'b0}};
+    finish_demand = {(DEMAND_W + 1) {1'b0}};
+    for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
+      if (launch[controller]) launch_demand = launch_demand | {1'b0, demand_reg[controller]};
+      if (ctrl_done[controller] && running_reg[controller]) begin
+        finish_demand = finish_demand + {1'b0, demand_reg[controller]};
+      end
+    end
+  end
+
+  // Register access decode
+  wire        access = s_reg_valid;
+  wire        is_weight = (s_reg_addr >= REG_WEIGHT_FIRST) && (s_reg_addr < REG_WEIGHT_END);
+  wire        is_demand = (s_reg_addr >= REG_DEMAND_FIRST) && (s_reg_addr < REG_DEMAND_END);
+  wire [ 6:0] weight_base = {s_reg_addr[6:2], 2'b00};
+  wire [ 2:0] demand_index = s_reg_addr[4:2];
+  wire        ctrl_write = access && s_reg_write && (s_reg_addr == REG_SCHED_CTRL);
+  wire        start_bit = s_reg_wdata[CTRL_START];
+  wire        abort_bit = s_reg_wdata[CTRL_ABORT];
+  wire        ctrl_write_ok = busy ? (abort_bit && !start_bit)
+      : !(start_bit && abort_bit) && !(start_bit && repair_busy);
+  wire        start_request = ctrl_write && ctrl_write_ok && !busy && start_bit;
+  wire        abort_request = ctrl_write && ctrl_write_ok && busy && abort_bit;
+
+  wire [31:0] status_word = {
+    3'b000,
+    status_ctrl_error_reg,
+    3'b000,
+    status_ctrl_fail_reg,
+    3'b000,
+    status_ctrl_done_reg,
+    2'b00,
+    repair_loaded,
+    repair_busy,
+    |status_ctrl_error_reg,
+    (|status_ctrl_fail_reg) | (|status_ctrl_error_reg),
+    status_done_reg,
+    busy
+  };
+  assign summary_status = status_word;
+
+  reg        access_error;
+  reg [31:0] access_rdata;
+  integer    byte_index;
+
+  always @(*) begin
+    access_error = 1'b0;
+    access_rdata = 32'd0;
+    if (s_reg_addr[1:0] != 2'b00) begin
+      access_error = 1'b1;
+    end else if (is_weight) begin
+      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
+        if ({25'd0, weight_base} + byte_index < WEIGHTS) begin
+          access_rdata[8*byte_index+:8] = weight_reg[{25'd0, weight_base}+byte_index];
+        end
+      end
+      access_error = s_reg_write && busy;
+    end else if (is_demand) begin
+      access_rdata = {16'd0, demand_reg[demand_index]};
+      access_error = s_reg_write;
+    end else begin
+      case (s_reg_addr)
+        REG_ID: begin
+          access_rdata = ID_VALUE;
+          access_error = s_reg_write;
+        end
+        REG_SCHED_CTRL: begin
+          access_rdata = {19'd0, request_reg, 5'd0, parallel_reg, 2'b00};
+          access_error = s_reg_write && !ctrl_write_ok;
+        end
+        REG_SCHED_STATUS: begin
+          access_rdata = status_word;
+          access_error = s_reg_write;
+        end
+        REG_BUDGET: begin
+          access_rdata = {16'd0, budget_reg};
+          access_error = s_reg_write && busy;
+        end
+        REG_IRQ_STATUS: access_rdata = {31'd0, irq_status_reg};
+        REG_IRQ_ENABLE: access_rdata = {31'd0, irq_enable_reg};
+        default: access_error = 1'b1;
+      endcase
+    end
+  end
+
+  wire write_ok = access && s_reg_write && !access_error;
+
+  // Register port answer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_reg_done  <= 1'b0;
+      s_reg_error <= 1'b0;
+      s_reg_rdata <= 32'd0;
+    end else begin
+      s_reg_done  <= access;
+      s_reg_error <= access && access_error;
+      s_reg_rdata <= (access && !s_reg_write && !access_error) ? access_rdata : 32'd0;
+    end
+  end
+
+  // Configuration registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      parallel_reg   <= 1'b0;
+      request_reg    <= {CONTROLLERS{1'b1}};
+      budget_reg     <= 16'hFFFF;
+      irq_enable_reg <= 1'b0;
+      for (byte_index = 0; byte_index < WEIGHTS; byte_index = byte_index + 1) begin
+        weight_reg[byte_index] <= 8'd1;
+      end
+    end else if (write_ok) begin
+      if (s_reg_addr == REG_SCHED_CTRL && !busy) begin
+        parallel_reg <= s_reg_wdata[CTRL_PARALLEL];
+        request_reg  <= s_reg_wdata[CTRL_MASK_LSB+:CONTROLLERS];
+      end
+      if (s_reg_addr == REG_BUDGET) budget_reg <= s_reg_wdata[15:0];
+      if (s_reg_addr == REG_IRQ_ENABLE) irq_enable_reg <= s_reg_wdata[0];
+      if (is_weight) begin
+        for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
+          if ({25'd0, weight_base} + byte_index < WEIGHTS) begin
+            weight_reg[{25'd0, weight_base}+byte_index] <= s_reg_wdata[8*byte_index+:8];
+          end
+        end
+      end
+    end
+  end
+
+  // Run control
+  wire run_over = (state_reg == STATE_RUN)
+      && ((pending_reg & ~launch & ~reject) == {CONTROLLERS{1'b0}})
+      && ((running_reg & ~ctrl_done) == {CONTROLLERS{1'b0}})
+      && (launch == {CONTROLLERS{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg             <= STATE_IDLE;
+      pending_reg           <= {CONTROLLERS{1'b0}};
+      running_reg           <= {CONTROLLERS{1'b0}};
+      headroom_reg          <= {(DEMAND_W + 1) {1'b0}};
+      run_done_reg          <= {CONTROLLERS{1'b0}};
+      run_fail_reg          <= {CONTROLLERS{1'b0}};
+      run_error_reg         <= {CONTROLLERS{1'b0}};
+      abort_seen_reg        <= 1'b0;
+      status_done_reg       <= 1'b0;
+      status_ctrl_done_reg  <= {CONTROLLERS{1'b0}};
+      status_ctrl_fail_reg  <= {CONTROLLERS{1'b0}};
+      status_ctrl_error_reg <= {CONTROLLERS{1'b0}};
+      irq_status_reg        <= 1'b0;
+      ctrl_start            <= {CONTROLLERS{1'b0}};
+      ctrl_abort            <= {CONTROLLERS{1'b0}};
+      for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
+        demand_reg[controller] <= {DEMAND_W{1'b0}};
+      end
+    end else begin
+      ctrl_start <= {CONTROLLERS{1'b0}};
+      ctrl_abort <= {CONTROLLERS{1'b0}};
+
+      if (write_ok && s_reg_addr == REG_IRQ_STATUS && s_reg_wdata[0]) begin
+        irq_status_reg <= 1'b0;
+      end
+
+      case (state_reg)
+        STATE_IDLE: begin
+          if (start_request) begin
+            state_reg             <= STATE_SUM;
+            status_done_reg       <= 1'b0;
+            status_ctrl_done_reg  <= {CONTROLLERS{1'b0}};
+            status_ctrl_fail_reg  <= {CONTROLLERS{1'b0}};
+            status_ctrl_error_reg <= {CONTROLLERS{1'b0}};
+            run_done_reg          <= {CONTROLLERS{1'b0}};
+            run_fail_reg          <= {CONTROLLERS{1'b0}};
+            run_error_reg         <= {CONTROLLERS{1'b0}};
+            abort_seen_reg        <= 1'b0;
+          end
+        end
+
+        STATE_SUM: begin
+          abort_seen_reg <= abort_request;
+          state_reg      <= STATE_DEMAND;
+        end
+
+        // An abort while the demand is computed rejects every request
+        STATE_DEMAND: begin
+          for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
+            demand_reg[controller] <= request_reg[controller]
+                ? demand_next[controller] : {DEMAND_W{1'b0}};
+          end
+          running_reg  <= {CONTROLLERS{1'b0}};
+          headroom_reg <= {1'b0, budget_reg};
+          state_reg    <= STATE_RUN;
+          if (abort_seen_reg || abort_request) begin
+            pending_reg   <= {CONTROLLERS{1'b0}};
+            run_error_reg <= request_reg;
+          end else begin
+            pending_reg <= request_reg;
+          end
+        end
+
+        default: begin
+          run_done_reg <= run_done_reg | (ctrl_done & running_reg);
+          run_fail_reg <= run_fail_reg | (ctrl_done & running_reg & ctrl_fail);
+
+          // An abort launches nothing in its cycle, so no start meets it
+          if (abort_request) begin
+            ctrl_abort    <= running_reg & ~ctrl_done;
+            pending_reg   <= {CONTROLLERS{1'b0}};
+            running_reg   <= running_reg & ~ctrl_done;
+            headroom_reg  <= headroom_reg + finish_demand;
+            run_error_reg <= run_error_reg | pending_reg
+                | (ctrl_done & running_reg & ctrl_error);
+          end else begin
+            ctrl_start    <= launch;
+            pending_reg   <= pending_reg & ~launch & ~reject;
+            running_reg   <= (running_reg | launch) & ~ctrl_done;
+            headroom_reg  <= headroom_reg - launch_demand + finish_demand;
+            run_error_reg <= run_error_reg | reject
+                | (ctrl_done & running_reg & ctrl_error);
+          end
+
+          if (run_over && !abort_request) begin
+            state_reg             <= STATE_IDLE;
+            status_done_reg       <= 1'b1;
+            status_ctrl_done_reg  <= run_done_reg | (ctrl_done & running_reg);
+            status_ctrl_fail_reg  <= run_fail_reg | (ctrl_done & running_reg & ctrl_fail);
+            status_ctrl_error_reg <= run_error_reg | reject
+                | (ctrl_done & running_reg & ctrl_error);
+            irq_status_reg        <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign bist_busy = busy;
+  assign bist_done = status_done_reg;
+  assign bist_fail = (|status_ctrl_fail_reg) | (|status_ctrl_error_reg);
+  assign irq = irq_status_reg && irq_enable_reg;
+
+endmodule
