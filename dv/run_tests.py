@@ -187,7 +187,7 @@ def judge(status, output):
             return line
     if status != 0:
         return f"exit status {status}"
-    if "TEST PASSED" not in lines:
+    if not any(line == "TEST PASSED" or line.startswith("TEST PASSED ") for line in lines):
         return "no TEST PASSED line"
     return None
 
