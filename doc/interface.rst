@@ -954,10 +954,11 @@ Reset        Effect
 ============ =================================================================
 ``rst_n``    Every controller, collar, ring, log and the scheduler return to
              idle. From the first clock edge in reset every macro is on its
-             functional port. Memory contents and soft repair are kept. The
-             TAP side reports an error for an access that was in flight and
-             for every access made during the reset. APB completes every
-             transfer with ``pslverr``.
+             functional port. Memory contents and soft repair are kept. A
+             TAP access in flight on the register bus is aborted and answered
+             with the error bit, one already performed reports success, and
+             every access made during the reset reports an error. APB
+             completes every transfer with ``pslverr``.
 ``por_n``    Everything ``rst_n`` resets, plus the repair registers, the
              repair controller and its loaded flag. After release the repair
              chain is loaded from the fuse controller if ``fuse_autoload`` is
@@ -980,7 +981,12 @@ a stopped TCK, or from a flop that powered up high) is answered with the error
 bit, the result data unchanged, and performs nothing. So a reset on one side
 alone can neither replay nor invent an access. A Capture-DR reports busy while
 a request is held, while the request line is high, and while the TCK side
-still sees the acknowledge high.
+still sees the acknowledge high. The TCK-side handshake flops and the status
+request reset on ``por_n`` only, through a synchronizer on TCK. The ``clk`` side
+arms only once its synchronizers show levels sampled after ``por_n``, because
+their reset value would otherwise read as a low request. After a TAP reset,
+captures report busy, with done, error and data at 0, until an abandoned access
+has completed.
 
 In the first cycle after any reset ends, every port accepts a transfer
 normally. A register access in that cycle is served, and an APB transfer whose

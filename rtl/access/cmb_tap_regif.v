@@ -2,11 +2,12 @@
 // Update-DR leaves the command pending, and it is committed to the crossing
 // only in Run-Test/Idle, Capture-DR or Capture-IR, so a scan cut short by a
 // TAP reset issues nothing. A four-phase request carries the command across,
-// and a second one keeps the STATUS snapshot fresh. After a TCK-side reset or
-// Test-Logic-Reset we run a resync handshake before the next request, because
-// the clk side may still be finishing the access that was abandoned.
+// and a second one keeps the STATUS snapshot fresh. A TAP reset never ends a
+// handshake. It marks the outstanding access unwanted, and we drop its result
+// when the acknowledge arrives.
 module cmb_tap_regif (
     input tck,
+    input tck_por_rst_n,
     input tck_rst_n,
     input tdi,
 
@@ -21,6 +22,7 @@ module cmb_tap_regif (
     output [31:0] status_snapshot,
 
     input clk,
+    input por_rst_n,
     input rst_n,
     input [31:0] summary_status,
 
@@ -41,18 +43,10 @@ module cmb_tap_regif (
   localparam WDATA_LSB = 17;
   localparam CAPTURE_PAD_WIDTH = 14;
 
-  // Link states
-  localparam [1:0] LINK_RESYNC = 2'd0;
-  localparam [1:0] LINK_DRAIN = 2'd1;
-  localparam [1:0] LINK_READY = 2'd2;
-  localparam [1:0] LINK_REQUEST = 2'd3;
-
+  wire sync_settled;
   wire access_ack_sync;
-  wire flush_ack_sync;
   wire status_ack_sync;
-  wire clk_ready_sync;
   wire access_ack;
-  wire flush_ack;
   wire status_ack;
   wire result_error;
   wire [DATA_WIDTH-1:0] result_rdata;
@@ -66,27 +60,28 @@ module cmb_tap_regif (
   reg pending_next;
   reg issue_reg;
   reg issue_next;
-  reg [1:0] link_reg;
-  reg [1:0] link_next;
-  reg access_req_reg;
-  reg access_req_next;
-  reg resync_req_reg;
-  reg fault_reg;
-  reg fault_next;
+  reg answered_reg;
+  reg answered_next;
   reg done_reg;
   reg done_next;
   reg error_reg;
   reg error_next;
   reg [DATA_WIDTH-1:0] rdata_reg;
   reg [DATA_WIDTH-1:0] rdata_next;
+  reg access_req_reg;
+  reg access_req_next;
+  reg wanted_reg;
+  reg wanted_next;
   reg status_req_reg;
   reg status_req_next;
   reg [DATA_WIDTH-1:0] snapshot_reg;
   reg [DATA_WIDTH-1:0] snapshot_next;
 
-  // Command registers are data only and carry no reset. The crossing copy
-  // changes only when a request is raised, never while the clk side may
-  // sample it.
+  // Command and answer registers are data only and carry no reset. The
+  // crossing copy changes only when a request is raised, never while the clk
+  // side may sample it.
+  reg answer_error_reg;
+  reg [DATA_WIDTH-1:0] answer_rdata_reg;
   reg pending_write_reg;
   reg [ADDR_WIDTH-1:0] pending_addr_reg;
   reg [DATA_WIDTH-1:0] pending_wdata_reg;
@@ -95,23 +90,29 @@ module cmb_tap_regif (
   reg [DATA_WIDTH-1:0] command_wdata_reg;
 
   // Synchronizers from clk
+  // The constant bit rises when the other bits first show sampled levels, so
+  // a request is never raised on the reset value of an acknowledge.
   cmb_sync_2ff #(
-      .WIDTH(4),
-      .RESET_VALUE(4'b0000)
+      .WIDTH(3),
+      .RESET_VALUE(3'b000)
   ) u_sync_from_clk (
       .clk(tck),
-      .rst_n(tck_rst_n),
-      .d({rst_n, access_ack, flush_ack, status_ack}),
-      .q({clk_ready_sync, access_ack_sync, flush_ack_sync, status_ack_sync})
+      .rst_n(tck_por_rst_n),
+      .d({1'b1, access_ack, status_ack}),
+      .q({sync_settled, access_ack_sync, status_ack_sync})
   );
 
-  wire busy = pending_reg || issue_reg || link_reg == LINK_REQUEST;
+  // trst_n, Test-Logic-Reset and power-on clear the TAP side only
+  wire tap_clear = !tck_rst_n || !tck_por_rst_n || tap_reset;
+
+  wire busy = pending_reg || issue_reg || access_req_reg || access_ack_sync || answered_reg;
   wire capture_access = reg_access_select && tap_capture_dr;
   wire shift_access = reg_access_select && tap_shift_dr;
   wire update_access = reg_access_select && tap_update_dr && !capture_busy_reg;
   wire commit = pending_reg && (tap_idle || tap_capture_dr || tap_capture_ir);
-  wire raise = issue_reg && clk_ready_sync && link_reg == LINK_READY && !access_ack_sync;
-  wire complete = link_reg == LINK_REQUEST && access_ack_sync;
+  wire raise = issue_reg && !tap_clear && sync_settled && !access_req_reg && !access_ack_sync;
+  wire complete = access_req_reg && access_ack_sync;
+  wire finish = answered_reg && !access_ack_sync;
 
   // Shift register
   always @* begin
@@ -125,96 +126,71 @@ module cmb_tap_regif (
     end
   end
 
-  // Access control
+  // Pending, committed, raised, then answered
+  // The answer is copied while the acknowledge is seen high, which is when
+  // the clk side holds it still. It is shown only once that view has fallen,
+  // because a capture reports busy until then and must show the result of
+  // the access before. busy also covers the edge that moves the answer
+  // across, so no capture can see the old result with busy clear.
   always @* begin
     pending_next = pending_reg;
     issue_next = issue_reg;
-    link_next = link_reg;
-    access_req_next = access_req_reg;
-    fault_next = fault_reg;
+    answered_next = answered_reg;
     done_next = done_reg;
     error_next = error_reg;
     rdata_next = rdata_reg;
-
-    // Pending, then committed
     if (update_access) begin
       pending_next = 1'b1;
     end else if (commit) begin
       pending_next = 1'b0;
-      if (clk_ready_sync) begin
-        issue_next = 1'b1;
-      end else begin
-        done_next  = 1'b1;
-        error_next = 1'b1;
-        rdata_next = {DATA_WIDTH{1'b0}};
-      end
+      issue_next   = 1'b1;
     end
-
-    // Committed, then raised
-    if (issue_reg && !clk_ready_sync) begin
+    if (raise) begin
       issue_next = 1'b0;
-      done_next  = 1'b1;
-      error_next = 1'b1;
-      rdata_next = {DATA_WIDTH{1'b0}};
-    end else if (raise) begin
-      issue_next = 1'b0;
-      access_req_next = 1'b1;
-      fault_next = 1'b0;
-      link_next = LINK_REQUEST;
     end
-
-    case (link_reg)
-      LINK_RESYNC: begin
-        if (flush_ack_sync) begin
-          link_next = LINK_DRAIN;
-        end
-      end
-      LINK_DRAIN: begin
-        if (!flush_ack_sync) begin
-          link_next = LINK_READY;
-        end
-      end
-      LINK_REQUEST: begin
-        // A clk reset seen while the request is out makes the access fail,
-        // whatever the answer says.
-        if (!clk_ready_sync) begin
-          fault_next = 1'b1;
-        end
-        if (complete) begin
-          access_req_next = 1'b0;
-          link_next = LINK_READY;
-          done_next = 1'b1;
-          error_next = result_error || fault_reg || !clk_ready_sync;
-          rdata_next = error_next ? {DATA_WIDTH{1'b0}} : result_rdata;
-        end
-      end
-      default: ;
-    endcase
+    if (complete && wanted_reg) begin
+      answered_next = 1'b1;
+    end else if (finish) begin
+      answered_next = 1'b0;
+      done_next = 1'b1;
+      error_next = answer_error_reg;
+      rdata_next = answer_error_reg ? {DATA_WIDTH{1'b0}} : answer_rdata_reg;
+    end
   end
 
-  // Status snapshot channel
+  // Access handshake
+  always @* begin
+    access_req_next = access_req_reg;
+    wanted_next = wanted_reg;
+    if (raise) begin
+      access_req_next = 1'b1;
+      wanted_next = 1'b1;
+    end else if (complete) begin
+      access_req_next = 1'b0;
+    end
+    if (tap_clear) begin
+      wanted_next = 1'b0;
+    end
+  end
+
+  // Status snapshot handshake
   always @* begin
     status_req_next = status_req_reg;
     snapshot_next   = snapshot_reg;
     if (status_req_reg && status_ack_sync) begin
       status_req_next = 1'b0;
       snapshot_next   = status_hold;
-    end else if (!status_req_reg && !status_ack_sync && clk_ready_sync) begin
+    end else if (!status_req_reg && !status_ack_sync && sync_settled) begin
       status_req_next = 1'b1;
     end
   end
 
-  // Test-Logic-Reset drops the request and discards the pending and
-  // outstanding access, the same as trst_n.
   always @(posedge tck) begin
-    if (!tck_rst_n || tap_reset) begin
+    if (tap_clear) begin
       capture_busy_reg <= 1'b0;
       pending_reg <= 1'b0;
       issue_reg <= 1'b0;
-      link_reg <= LINK_RESYNC;
-      access_req_reg <= 1'b0;
-      resync_req_reg <= 1'b1;
-      fault_reg <= 1'b0;
+      answered_reg <= 1'b0;
       done_reg <= 1'b0;
       error_reg <= 1'b0;
       rdata_reg <= {DATA_WIDTH{1'b0}};
@@ -222,10 +198,7 @@ module cmb_tap_regif (
       capture_busy_reg <= capture_busy_next;
       pending_reg <= pending_next;
       issue_reg <= issue_next;
-      link_reg <= link_next;
-      access_req_reg <= access_req_next;
-      resync_req_reg <= link_next == LINK_RESYNC;
-      fault_reg <= fault_next;
+      answered_reg <= answered_next;
       done_reg <= done_next;
       error_reg <= error_next;
       rdata_reg <= rdata_next;
@@ -233,12 +206,25 @@ module cmb_tap_regif (
   end
 
   always @(posedge tck) begin
-    if (!tck_rst_n) begin
+    if (!tck_rst_n || !tck_por_rst_n) begin
       shift_reg <= {ACCESS_WIDTH{1'b0}};
+    end else begin
+      shift_reg <= shift_next;
+    end
+  end
+
+  // The handshakes reset on power-on only, because a TAP reset that lowered
+  // a request could let the clk side perform it after the TCK side had moved
+  // on to the next access.
+  always @(posedge tck) begin
+    if (!tck_por_rst_n) begin
+      access_req_reg <= 1'b0;
+      wanted_reg <= 1'b0;
       status_req_reg <= 1'b0;
       snapshot_reg <= {DATA_WIDTH{1'b0}};
     end else begin
-      shift_reg <= shift_next;
+      access_req_reg <= access_req_next;
+      wanted_reg <= wanted_next;
       status_req_reg <= status_req_next;
       snapshot_reg <= snapshot_next;
     end
@@ -249,6 +235,10 @@ module cmb_tap_regif (
       pending_write_reg <= shift_reg[0];
       pending_addr_reg  <= shift_reg[ADDR_LSB+:ADDR_WIDTH];
       pending_wdata_reg <= shift_reg[WDATA_LSB+:DATA_WIDTH];
+    end
+    if (complete) begin
+      answer_error_reg <= result_error;
+      answer_rdata_reg <= result_rdata;
     end
     if (raise) begin
       command_write_reg <= pending_write_reg;
@@ -263,16 +253,14 @@ module cmb_tap_regif (
   // clk side
   cmb_tap_regif_clk u_clk_side (
       .clk(clk),
+      .por_rst_n(por_rst_n),
       .rst_n(rst_n),
-      .tck_rst_n(tck_rst_n),
       .access_req(access_req_reg),
-      .resync_req(resync_req_reg),
       .status_req(status_req_reg),
       .command_write(command_write_reg),
       .command_addr(command_addr_reg),
       .command_wdata(command_wdata_reg),
       .access_ack(access_ack),
-      .flush_ack(flush_ack),
       .result_error(result_error),
       .result_rdata(result_rdata),
       .status_ack(status_ack),

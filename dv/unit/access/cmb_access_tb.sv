@@ -32,22 +32,32 @@ module cmb_access_tb;
   // Clocks and resets
   logic clk = 1'b0;
   logic rst_in_n = 1'b1;
+  logic por_in_n = 1'b1;
   logic rst_n;
+  logic por_rst_n;
   logic tck;
   logic tms;
   logic tdi;
   logic trst_n;
   logic tck_rst_n;
+  logic tck_por_rst_n;
   logic tdo;
   logic tdo_en;
   logic [31:0] summary_status = 32'h0;
 
   always #(CLK_HALF_PS) clk = ~clk;
 
+  // As in the top, por_n also asserts the warm reset
   cmb_reset_sync u_clk_reset (
       .clk(clk),
-      .rst_in_n(rst_in_n),
+      .rst_in_n(rst_in_n && por_in_n),
       .rst_out_n(rst_n)
+  );
+
+  cmb_reset_sync u_por_reset (
+      .clk(clk),
+      .rst_in_n(por_in_n),
+      .rst_out_n(por_rst_n)
   );
 
   cmb_reset_sync u_tck_reset (
@@ -55,6 +65,16 @@ module cmb_access_tb;
       .rst_in_n(trst_n),
       .rst_out_n(tck_rst_n)
   );
+
+  cmb_reset_sync u_tck_por_reset (
+      .clk(tck),
+      .rst_in_n(por_in_n),
+      .rst_out_n(tck_por_rst_n)
+  );
+
+  // The scheduler clears its summary in reset
+  logic [31:0] summary_in_reset;
+  assign summary_in_reset = rst_n ? summary_status : 32'h0;
 
   // TAP and crossing
   logic tap_reset;
@@ -97,6 +117,7 @@ module cmb_access_tb;
 
   cmb_tap_regif u_regif (
       .tck(tck),
+      .tck_por_rst_n(tck_por_rst_n),
       .tck_rst_n(tck_rst_n),
       .tdi(tdi),
       .tap_reset(tap_reset),
@@ -109,8 +130,9 @@ module cmb_access_tb;
       .reg_access_tdo(reg_access_tdo),
       .status_snapshot(status_snapshot),
       .clk(clk),
+      .por_rst_n(por_rst_n),
       .rst_n(rst_n),
-      .summary_status(summary_status),
+      .summary_status(summary_in_reset),
       .m_reg_valid(tap_valid),
       .m_reg_write(tap_write),
       .m_reg_addr(tap_addr),
@@ -338,11 +360,15 @@ module cmb_access_tb;
   logic tap_previous_error;
   logic [31:0] tap_previous_rdata;
   bit tap_outstanding = 0;
+  bit tap_abandoned = 0;
   bit tap_last_unknown = 0;
   int tap_issued = 0;
   int tap_busy_captures = 0;
 
+  // After a TAP reset an abandoned access may still hold the handshake, so
+  // captures may report busy until it has completed.
   function automatic void tap_forget();
+    tap_abandoned = tap_abandoned || tap_outstanding;
     tap_have_last = 0;
     tap_have_previous = 0;
     tap_outstanding = 0;
@@ -374,7 +400,7 @@ module cmb_access_tb;
     if (data_out[16:3] != 14'd0) fail("REG_ACCESS capture padding not zero");
     if (captured.busy) begin
       tap_busy_captures++;
-      if (!tap_outstanding) fail("busy with nothing outstanding");
+      if (!tap_outstanding && !tap_abandoned) fail("busy with nothing outstanding");
       if (captured.done) fail("done together with busy");
       if (tap_have_previous) begin
         if (captured.error !== tap_previous_error || captured.rdata !== tap_previous_rdata) begin
@@ -391,6 +417,7 @@ module cmb_access_tb;
       end
     end else begin
       tap_outstanding = 0;
+      tap_abandoned   = 0;
       if (tap_last_unknown) begin
         if (!captured.done) fail("capture after an unknown result is not done");
       end else if (tap_have_last) begin
@@ -714,6 +741,24 @@ module cmb_access_tb;
     rst_in_n <= 1'b1;
   endtask
 
+  // Check a pop whose result is known only from its capture: success means
+  // it was performed once, and nothing lands after the result was reported.
+  task automatic check_reported_pop(input int window, input int pops_before,
+                                    input capture_t captured);
+    int pops_reported = u_blocks.pops[window];
+    if (!captured.error && pops_reported != pops_before + 1) begin
+      fail($sformatf("window %0d pop reported done but not performed", window));
+    end
+    if (captured.error && captured.rdata != 0) fail("failed pop returned data");
+    settle();
+    tap.idle(20);
+    settle();
+    if (u_blocks.pops[window] != pops_reported) begin
+      fail($sformatf("window %0d pop performed after its result was reported", window));
+    end
+    accept_pops(window, pops_before, 1);
+  endtask
+
   task automatic test_clk_reset();
     logic error;
     logic [31:0] rdata;
@@ -737,15 +782,7 @@ module cmb_access_tb;
       join
       tap_last_unknown = 1;
       do access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured); while (captured.busy);
-      if (!captured.error && u_blocks.pops[1] != pops_before + 1) begin
-        fail("pop reported done but not performed");
-      end
-      if (captured.error && captured.rdata != 0) fail("failed pop returned data");
-      settle();
-      accept_pops(1, pops_before, 1);
-      tap.idle(20);
-      settle();
-      accept_pops(1, pops_before, 1);
+      check_reported_pop(1, pops_before, captured);
     end
     u_blocks.min_latency = 1;
     u_blocks.max_latency = 8;
@@ -760,14 +797,14 @@ module cmb_access_tb;
       clk_cycles($urandom_range(14));
       pulse_clk_reset($urandom_range(12, 1));
       clk_cycles($urandom_range(100, 20));
-      tap_expect_error();
+      tap_last_unknown = 1;
       do access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured); while (captured.busy);
-      tap.idle(20);
-      settle();
-      accept_pops(1, pops_before, 1);
+      check_reported_pop(1, pops_before, captured);
     end
 
-    // New access while the clk side is held in reset
+    // New access while the clk side is held in reset. The refusal takes the
+    // whole handshake, and 8 TCKs in Run-Test/Idle are enough for it when clk
+    // is at least four times faster than TCK.
     @(posedge clk);
     rst_in_n <= 1'b0;
     clk_cycles(10);
@@ -776,10 +813,18 @@ module cmb_access_tb;
       access_scan(1'b1, 16'h0020, 32'h1, 1'b1, captured);
       expected_registers[0][8] = u_blocks.registers[0][8];
       tap_expect_error();
-      tap.idle(4);
-      access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured);
-      if (captured.busy) fail("access during clk reset reported busy");
+      tap.idle(8);
+      do begin
+        access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured);
+        if (captured.busy) begin
+          if (tap.half_period_ps >= 4 * CLK_HALF_PS) begin
+            fail("access during clk reset still busy after 8 TCKs");
+          end
+          tap.idle(2);
+        end
+      end while (captured.busy);
       tap_expect_error();
+      tap.idle(8);
       if (total_requests() != requests) fail("access during clk reset reached a block");
     end
     rst_in_n <= 1'b1;
@@ -847,44 +892,290 @@ module cmb_access_tb;
   endtask
 
   // -------------------------------------------------------------------------
-  // Test-Logic-Reset abandons a request that the clk side is still serving,
-  // and the next request follows at once. TCK runs faster than clk here so
-  // that the next request is raised before the slow block answers.
+  // A TAP reset abandons a write that the clk side is still serving. The write
+  // may land once, its result is dropped, and the next access waits for it
+  // and then gets its own result. TCK runs faster than clk here so that the
+  // next scan comes while the slow block is still busy.
   task automatic test_abandon();
     capture_t captured;
+    int waited_rounds = 0;
     tap.half_period_ps = 700;
-    for (int round = 0; round < 24; round++) begin
-      logic [15:0] first_address = 16'h1000 + 16'(round % 16) * 8;
-      logic [15:0] second_address = first_address + 16'h4;
+    for (int round = 0; round < 36; round++) begin
+      int kind = round % 3;
+      int word = round % 16;
+      logic [15:0] first_address = 16'h1000 + 16'(word) * 4;
+      logic [15:0] second_address = 16'h2000 + 16'(word) * 4;
       logic [31:0] first_old;
       logic [31:0] first_new = $urandom;
-      logic [31:0] second_new = $urandom;
+      logic [31:0] second_value = $urandom | 32'h1;
+      int first_performed;
+      int second_performed;
+      int first_at_issue;
+      bit waited = 0;
       tap_select(IR_REG_ACCESS);
       settle();
-      first_old = u_blocks.registers[1][first_address[7:2]];
+      u_blocks.registers[2][word] = second_value;
+      expected_registers[2][word] = second_value;
+      first_old = u_blocks.registers[1][word];
+      first_performed = u_blocks.performed[1];
+      second_performed = u_blocks.performed[2];
+
+      // Abandon the first write
       u_blocks.min_latency = 56;
       u_blocks.max_latency = 64;
       do access_scan(1'b1, first_address, first_new, 1'b1, captured); while (captured.busy);
       tap.idle($urandom_range(5, 2));
-      tap.reset_tms();
+      case (kind)
+        0: tap.reset_tms();
+        1: begin
+          tap.reset_trst($urandom_range(3000, 100));
+          tap.idle(3);
+        end
+        default: begin
+          #($urandom_range(150000));
+          tap.reset_trst($urandom_range(80000, 100));
+          #($urandom_range(20000));
+          tap.idle(3);
+        end
+      endcase
       tap_forget();
       u_blocks.min_latency = 1;
       u_blocks.max_latency = 4;
+
+      // The second access waits for the first
       tap_select(IR_REG_ACCESS);
-      access_scan(1'b1, second_address, second_new, 1'b1, captured);
+      do begin
+        access_scan(1'b0, second_address, 32'h0, 1'b1, captured);
+        if (captured.busy) begin
+          waited = 1;
+          tap.idle($urandom_range(3));
+        end
+      end while (captured.busy);
+      first_at_issue = u_blocks.performed[1] - first_performed;
+      if (kind == 0 && !waited) fail("scan after a TMS reset did not wait for the abandoned write");
+      waited_rounds += int'(waited);
+
+      // Its own result, never the abandoned one's
       do begin
         access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured);
-        if (captured.busy) tap.idle(4);
+        if (captured.busy) tap.idle(2);
       end while (captured.busy);
       settle();
-      if (u_blocks.registers[1][first_address[7:2]] != first_old &&
-          u_blocks.registers[1][first_address[7:2]] != first_new) begin
-        fail("abandoned write left a wrong value");
+      if (first_at_issue > 1) fail("abandoned write performed twice");
+      if (u_blocks.performed[1] - first_performed != first_at_issue) begin
+        fail("abandoned write performed after the next access was issued");
       end
-      expected_registers[1][first_address[7:2]] = u_blocks.registers[1][first_address[7:2]];
+      if (u_blocks.performed[2] - second_performed != 1) fail("next access not performed once");
+      expected_registers[1][word] = first_at_issue == 1 ? first_new : first_old;
       check_registers();
     end
+    $display("%0d of 36 rounds waited for the abandoned write", waited_rounds);
     check_pops();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Two rst_n pulses close together around the acknowledge of pop A, while
+  // the TAP issues pop C as soon as A's result is shown. Neither pop lands
+  // twice, and neither lands after it was reported failed.
+  task automatic test_ack_reset();
+    tap_select(IR_REG_ACCESS);
+    for (int round = 0; round < 48; round++) begin
+      capture_t captured;
+      int first_before = u_blocks.pops[1];
+      int second_before = u_blocks.pops[2];
+      capture_t first_result;
+      capture_t second_result;
+      int first_reported;
+      int second_reported;
+      u_blocks.min_latency = 4;
+      u_blocks.max_latency = 12;
+      fork
+        begin
+          do access_scan(1'b1, {4'h1, OFFSET_POP}, 32'h0, 1'b1, captured); while (captured.busy);
+          tap_last_unknown = 1;
+          do begin
+            access_scan(1'b1, {4'h2, OFFSET_POP}, 32'h0, 1'b1, captured);
+            if (captured.busy) tap.idle($urandom_range(2));
+          end while (captured.busy);
+          first_result = captured;
+          first_reported = u_blocks.pops[1];
+          tap_last_unknown = 1;
+          do begin
+            access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured);
+            if (captured.busy) tap.idle($urandom_range(2));
+          end while (captured.busy);
+          second_result   = captured;
+          second_reported = u_blocks.pops[2];
+        end
+        begin
+          wait (tap_valid);
+          clk_cycles($urandom_range(20));
+          pulse_clk_reset($urandom_range(3, 1));
+          clk_cycles($urandom_range(40));
+          pulse_clk_reset($urandom_range(3, 1));
+        end
+      join
+      tap.idle(20);
+      settle();
+      if (!first_result.error && first_reported != first_before + 1) begin
+        fail("pop A reported done but not performed");
+      end
+      if (!second_result.error && second_reported != second_before + 1) begin
+        fail("pop C reported done but not performed");
+      end
+      if (u_blocks.pops[1] != first_reported) fail("pop A performed after its result was shown");
+      if (u_blocks.pops[2] != second_reported) fail("pop C performed after its result was shown");
+      accept_pops(1, first_before, 1);
+      accept_pops(2, second_before, 1);
+    end
+    u_blocks.min_latency = 1;
+    u_blocks.max_latency = 8;
+    check_pops();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // A request stranded by a stopped TCK, answered or not, is not performed
+  // again by rst_n pulses
+  task automatic test_stranded_reset();
+    capture_t captured;
+    tap_select(IR_REG_ACCESS);
+    for (int round = 0; round < 24; round++) begin
+      int pops_before = u_blocks.pops[1];
+      int pops_answered;
+      u_blocks.min_latency = 1;
+      u_blocks.max_latency = 20;
+      do access_scan(1'b1, {4'h1, OFFSET_POP}, 32'h0, 1'b1, captured); while (captured.busy);
+      tap.step(1'b0);
+      tap.step(1'b0);
+      clk_cycles($urandom_range(60));
+      repeat ($urandom_range(
+          4, 1
+      )) begin
+        pulse_clk_reset($urandom_range(6, 1));
+        clk_cycles($urandom_range(30));
+      end
+      clk_cycles(60);
+      pops_answered = u_blocks.pops[1];
+      if (pops_answered - pops_before > 1) fail("stranded pop performed twice");
+      repeat ($urandom_range(
+          3, 1
+      )) begin
+        pulse_clk_reset($urandom_range(6, 1));
+        clk_cycles($urandom_range(30));
+      end
+      clk_cycles(60);
+      if (u_blocks.pops[1] != pops_answered) fail("stranded pop performed again after reset");
+      tap_last_unknown = 1;
+      do access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured); while (captured.busy);
+      check_reported_pop(1, pops_before, captured);
+    end
+    u_blocks.max_latency = 8;
+    check_pops();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // STATUS never shows done without fail while rst_n pulses during snapshot
+  // copies. The summary is done and fail together, or clear in reset.
+  task automatic test_status_reset();
+    logic [63:0] data_out;
+    logic [31:0] final_word = {$urandom, 3'b011} & 32'hFFFF_FFFB;
+    int cleared = 0;
+    int shown = 0;
+    tap_select(IR_STATUS);
+    @(posedge clk);
+    summary_status <= final_word;
+    clk_cycles(20);
+    fork
+      begin
+        for (int poll = 0; poll < 300; poll++) begin
+          tap.dr_scan(32, 64'h0, 1'b1, data_out);
+          if (data_out[31:0] == 32'h0) cleared++;
+          else if (data_out[31:0] == final_word) shown++;
+          else fail($sformatf("STATUS 0x%08h is neither the summary nor clear", data_out[31:0]));
+          if (data_out[SUMMARY_DONE] && !data_out[SUMMARY_FAIL]) begin
+            fail("STATUS shows done without fail");
+          end
+          if ($urandom_range(7) == 0) #($urandom_range(30000));
+        end
+      end
+      begin
+        repeat (200) begin
+          clk_cycles($urandom_range(40));
+          pulse_clk_reset($urandom_range(4, 1));
+        end
+      end
+    join
+    $display("STATUS clear %0d times, summary %0d times", cleared, shown);
+    if (cleared == 0 || shown == 0) fail("STATUS polls did not see both values");
+    summary_status <= 32'h0;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // por_n alone: with TCK running and idle, with an access in flight, and with
+  // a request left high by a stopped TCK. Nothing lands after por_n.
+  task automatic pulse_por(input int low_cycles);
+    @(posedge clk);
+    por_in_n <= 1'b0;
+    clk_cycles(low_cycles);
+    por_in_n <= 1'b1;
+  endtask
+
+  task automatic test_por_reset();
+    capture_t captured;
+    logic error;
+    logic [31:0] rdata;
+    tap_select(IR_REG_ACCESS);
+    tap_access(1'b1, 16'h3010, 32'h0BAD_CAFE, error, rdata);
+    for (int round = 0; round < 18; round++) begin
+      int kind = round % 3;
+      int pops_before = u_blocks.pops[1];
+      int pops_released;
+      u_blocks.min_latency = 10;
+      u_blocks.max_latency = 30;
+      if (kind == 0) begin
+        fork
+          tap.idle(20);
+          pulse_por($urandom_range(10, 1));
+        join
+      end else begin
+        do access_scan(1'b1, {4'h1, OFFSET_POP}, 32'h0, 1'b1, captured); while (captured.busy);
+        if (kind == 1) begin
+          fork
+            tap.idle(30);
+            begin
+              wait (tap_valid);
+              clk_cycles($urandom_range(20));
+              pulse_por($urandom_range(10, 1));
+            end
+          join
+        end else begin
+          tap.step(1'b0);
+          tap.step(1'b0);
+          clk_cycles($urandom_range(40));
+          pulse_por($urandom_range(10, 1));
+          clk_cycles($urandom_range(60, 5));
+        end
+      end
+      clk_cycles(3);
+      pops_released = u_blocks.pops[1];
+      tap.idle(4);
+      tap_forget();
+      clk_cycles(100);
+      if (u_blocks.pops[1] != pops_released) fail("pop performed after por_n");
+      accept_pops(1, pops_before, 1);
+
+      // Normal traffic afterwards
+      u_blocks.min_latency = 1;
+      u_blocks.max_latency = 8;
+      tap_access(1'b1, 16'h3014, 32'(round), error, rdata);
+      tap_access(1'b0, 16'h3014, 32'h0, error, rdata);
+      if (error || rdata != 32'(round)) fail("access after por_n failed");
+    end
+    tap_access(1'b0, 16'h3010, 32'h0, error, rdata);
+    if (error || rdata != 32'h0BAD_CAFE) fail("register lost across por_n");
+    settle();
+    check_pops();
+    check_registers();
   endtask
 
   // -------------------------------------------------------------------------
@@ -1180,13 +1471,16 @@ module cmb_access_tb;
       for (int word = 0; word < REGISTER_COUNT; word++) expected_registers[window][word] = 32'h0;
     end
 
-    // Power-up with both resets asserted. The falling edges start the
-    // asynchronous reset of the synchronizers, whose flops start random.
+    // Power-up with every reset asserted and TCK stopped. The falling edges
+    // start the asynchronous reset of the synchronizers, whose flops start
+    // random, so the TCK side comes up with a random request.
     #1 rst_in_n = 1'b0;
+    por_in_n = 1'b0;
     #($urandom_range(40000, 20000));
     tap.trst_n = 1'b1;
     clk_cycles($urandom_range(30, 5));
     rst_in_n <= 1'b1;
+    por_in_n <= 1'b1;
     clk_cycles(4);
     tap.idle(4);
 
@@ -1197,6 +1491,10 @@ module cmb_access_tb;
       "clk_reset": test_clk_reset();
       "trst_stopped": test_trst_stopped();
       "abandon": test_abandon();
+      "ack_reset": test_ack_reset();
+      "stranded_reset": test_stranded_reset();
+      "status_reset": test_status_reset();
+      "por_reset": test_por_reset();
       "status": test_status();
       "apb": test_apb();
       "tie": test_tie();
