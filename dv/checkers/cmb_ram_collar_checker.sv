@@ -1,0 +1,136 @@
+// Bound checker for cmb_ram_collar
+module cmb_ram_collar_checker #(
+    parameter int W        = 144,
+    parameter int AW       = 14,
+    parameter int DW       = 144,
+    parameter int STAGES   = 5,
+    parameter int TWO_PORT = 0,
+    parameter int BIT_MASK = 1
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          tb_valid,
+    input logic          tb_write,
+    input logic          tb_compare,
+    input logic          tb_masked,
+    input logic          collar_test,
+    input logic          collar_active,
+    input logic          take_compare,
+    input logic          compare_valid,
+    input logic          test_me_reg,
+    input logic          test_we_reg,
+    input logic          func_me,
+    input logic          func_we,
+    input logic [AW-1:0] func_addr,
+    input logic [AW-1:0] func_waddr,
+    input logic [DW-1:0] func_wdata,
+    input logic [DW-1:0] func_bmask,
+    input logic          mem_me,
+    input logic          mem_we,
+    input logic [AW-1:0] mem_addr,
+    input logic [AW-1:0] mem_waddr,
+    input logic [DW-1:0] mem_wdata,
+    input logic [DW-1:0] mem_bmask,
+    input logic          mem_test,
+    input logic          fail_flag,
+    input logic [ W-1:0] fail_bits
+);
+
+  // Checks start at the first edge in reset, because the flops hold random
+  // values before it.
+  logic armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  // Reference alignment line, cleared by reset like the collar's own
+  logic [STAGES-1:0] compare_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) compare_line <= '0;
+    else compare_line <= {compare_line[STAGES-2:0], take_compare};
+  end
+
+  // Functional pass-through
+  functional_pins :
+  assert property (@(posedge clk) disable iff (!armed)
+    !mem_test |-> mem_me == func_me && mem_we == func_we && mem_addr == func_addr
+        && mem_waddr == func_waddr && mem_wdata == func_wdata && mem_bmask == func_bmask);
+
+  // Test side quiet outside test
+  test_pins_only_in_test :
+  assert property (@(posedge clk) disable iff (!armed) (test_me_reg || test_we_reg) |-> mem_test);
+
+  // One operation per cycle
+  if (TWO_PORT != 0) begin : g_two_port
+    one_port_operation :
+    assert property (@(posedge clk) disable iff (!armed) !(test_me_reg && test_we_reg));
+  end else begin : g_single_port
+    write_enables_macro :
+    assert property (@(posedge clk) disable iff (!armed) test_we_reg |-> test_me_reg);
+  end
+
+  // Test bus legality for this collar
+  operation_in_test :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+    tb_valid && collar_active |-> collar_test);
+
+  compare_only_reads :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+    tb_valid && collar_active && tb_write |-> !tb_compare);
+
+  masked_needs_mask :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+    tb_valid && collar_active && tb_masked |-> BIT_MASK != 0);
+
+  // Descriptor alignment and compare register
+  descriptor_aligned :
+  assert property (@(posedge clk) disable iff (!armed) compare_valid == compare_line[STAGES-1]);
+
+  fail_flag_matches_bits :
+  assert property (@(posedge clk) disable iff (!armed) fail_flag == |fail_bits);
+
+  if (W > DW) begin : g_pad
+    fail_bits_padded :
+    assert property (@(posedge clk) disable iff (!armed) fail_bits[W-1:DW] == '0);
+  end
+
+endmodule
+
+bind cmb_ram_collar cmb_ram_collar_checker #(
+    .W       (W),
+    .AW      (AW),
+    .DW      (DW),
+    .STAGES  (STAGES),
+    .TWO_PORT(TWO_PORT),
+    .BIT_MASK(BIT_MASK)
+) u_cmb_ram_collar_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tb_valid     (tb_valid),
+    .tb_write     (tb_write),
+    .tb_compare   (tb_compare),
+    .tb_masked    (tb_masked),
+    .collar_test  (collar_test),
+    .collar_active(collar_active),
+    .take_compare (take_compare),
+    .compare_valid(compare_valid),
+    .test_me_reg  (test_me_reg),
+    .test_we_reg  (test_we_reg),
+    .func_me      (func_me),
+    .func_we      (func_we),
+    .func_addr    (func_addr),
+    .func_waddr   (func_waddr),
+    .func_wdata   (func_wdata),
+    .func_bmask   (func_bmask),
+    .mem_me       (mem_me),
+    .mem_we       (mem_we),
+    .mem_addr     (mem_addr),
+    .mem_waddr    (mem_waddr),
+    .mem_wdata    (mem_wdata),
+    .mem_bmask    (mem_bmask),
+    .mem_test     (mem_test),
+    .fail_flag    (fail_flag),
+    .fail_bits    (fail_bits)
+);

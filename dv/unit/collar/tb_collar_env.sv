@@ -1,0 +1,1068 @@
+// One collar with its SRAM model, test-bus and ring drivers, a reference
+// model written from the specification, and the checks
+module tb_collar_env #(
+    parameter int GROUP  = 0,
+    parameter int COLLAR = 0
+) (
+    input  logic clk,
+    output bit   finished,
+    output int   errors
+);
+
+  `include "cmb_memory_map.vh"
+
+  localparam int W = cmb_group_width(GROUP);
+  localparam int MEM_TYPE = cmb_collar_type(GROUP, COLLAR);
+  localparam int AW = cmb_type_addr_bits(MEM_TYPE);
+  localparam int DW = cmb_type_width(MEM_TYPE);
+  localparam int HISTORY = 64;
+  localparam int MAX_W = 144;
+
+  // Inventory as the specification tabulates it
+  localparam int SPEC_WIDTH[7] = '{144, 72, 32, 72, 64, 128, 32};
+  localparam int SPEC_BANK_BITS[7] = '{2, 0, 0, 1, 0, 0, 0};
+  localparam int SPEC_ROW_BITS[7] = '{9, 10, 9, 10, 8, 9, 8};
+  localparam int SPEC_COL_BITS[7] = '{3, 2, 0, 2, 3, 1, 1};
+  localparam int SPEC_IN[7] = '{2, 1, 0, 1, 0, 3, 0};
+  localparam int SPEC_OUT[7] = '{1, 1, 0, 0, 1, 2, 0};
+  localparam bit SPEC_TWO_PORT[7] = '{0, 0, 1, 0, 0, 1, 0};
+  localparam bit SPEC_MASK[7] = '{1, 1, 0, 1, 1, 0, 1};
+  localparam bit SPEC_REPAIRABLE[7] = '{1, 1, 0, 1, 0, 0, 0};
+
+  function automatic int spec_type(int group, int collar);
+    case (group)
+      0, 1: return collar < 4 ? 0 : collar < 8 ? 1 : 2;
+      2: return collar < 8 ? 3 : 4;
+      default: return collar < 4 ? 5 : collar < 8 ? 4 : 6;
+    endcase
+  endfunction
+
+  localparam int T = spec_type(GROUP, COLLAR);
+  localparam int LATENCY = SPEC_IN[T] + SPEC_OUT[T];
+  localparam bit TWO_PORT = SPEC_TWO_PORT[T];
+  localparam bit HAS_MASK = SPEC_MASK[T];
+
+  // Scrambling table
+  function automatic logic [15:0] spec_address(logic [1:0] b, logic [9:0] r, logic [2:0] c);
+    logic [9:0] rm;
+    case (T)
+      0: begin
+        rm = b[0] ? r ^ 10'h1FF : r;
+        return {2'b0, b[1], rm[8:2], rm[0], rm[1], c[2], b[0], c[1:0]};
+      end
+      1: begin
+        rm = r[9] ? r ^ 10'h1FF : r;
+        return {4'b0, rm[9:0], c[1:0]};
+      end
+      2: return {7'b0, r[8:0]};
+      3: begin
+        rm = b[0] ? r ^ 10'h3FF : r;
+        return {3'b0, b[0], rm[9:0], c[1:0]};
+      end
+      4: begin
+        rm = r[7] ? r ^ 10'h07F : r;
+        return {5'b0, rm[7:0], c[1], c[0], c[2]};
+      end
+      5: return {6'b0, r[8:0], c[0]};
+      default: return {7'b0, c[0], r[7:0]};
+    endcase
+  endfunction
+
+  // Data of one word: background ^ polarity ^ inverted, per bit line
+  function automatic logic [MAX_W-1:0] spec_data(logic [9:0] r, logic [2:0] c, logic [2:0] bg,
+                                                 bit pol, logic [MAX_W-1:0] user_a,
+                                                 logic [MAX_W-1:0] user_b);
+    int mux = 1 << SPEC_COL_BITS[T];
+    bit mirrored = T == 0 || T == 3 || T == 5;
+    logic [MAX_W-1:0] word = '0;
+    for (int i = 0; i < SPEC_WIDTH[T]; i++) begin
+      int column = int'(c) % mux;
+      int pcol;
+      bit pattern;
+      bit inverted;
+      if (mirrored && i % 2 == 1) column = mux - 1 - column;
+      pcol = i * mux + column;
+      case (bg)
+        3'd0: pattern = 0;
+        3'd1: pattern = r[0] ^ pcol[0];
+        3'd2: pattern = r[0];
+        3'd3: pattern = pcol[0];
+        3'd4: pattern = user_a[i];
+        3'd5: pattern = user_b[i];
+        default: pattern = 0;
+      endcase
+      case (T)
+        0: inverted = pcol[1];
+        1: inverted = r[0];
+        3: inverted = pcol[0];
+        4: inverted = r[1];
+        5: inverted = pcol[0];
+        default: inverted = 0;
+      endcase
+      word[i] = pattern ^ pol ^ inverted;
+    end
+    return word;
+  endfunction
+
+  function automatic logic [31:0] misr(logic [31:0] signature, logic [MAX_W-1:0] word);
+    logic [31:0] folded = '0;
+    for (int slice = 0; slice < (SPEC_WIDTH[T] + 31) / 32; slice++) begin
+      for (int i = 0; i < 32; i++) begin
+        if (slice * 32 + i < SPEC_WIDTH[T]) folded[i] ^= word[slice*32+i];
+      end
+    end
+    return {signature[30:0], 1'b0} ^ (signature[31] ? 32'h0040_0007 : 32'd0) ^ folded;
+  endfunction
+
+  // Error counting
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20)
+      $display("ERROR type %0d collar %0d.%0d at %0t: %s", T, GROUP, COLLAR, $time, what);
+  endtask
+
+  // Device under test
+  logic                    rst_n;
+  logic                    tb_valid;
+  logic                    tb_write;
+  logic                    tb_compare;
+  logic                    tb_masked;
+  logic [             1:0] tb_bank;
+  logic [             9:0] tb_row;
+  logic [             2:0] tb_col;
+  logic [             2:0] tb_background;
+  logic                    tb_polarity;
+  logic [             4:0] tb_element;
+  logic [             2:0] tb_operation;
+  logic [             3:0] tb_repeat;
+  logic                    run_start;
+  logic                    collar_test;
+  logic                    collar_invalid;
+  logic                    collar_active;
+  logic                    pass_end;
+  logic [           W-1:0] user_bg_a;
+  logic [           W-1:0] user_bg_b;
+  logic [           W-1:0] user_mask;
+  wire                     fail_flag;
+  wire  [           W-1:0] fail_bits;
+  logic [             1:0] ring_cmd;
+  logic [             2:0] ring_reg;
+  logic                    ring_si;
+  wire  [            16:0] ring_chain;
+  logic                    func_me;
+  logic                    func_we;
+  logic [          AW-1:0] func_addr;
+  logic [          AW-1:0] func_waddr;
+  logic [          DW-1:0] func_wdata;
+  logic [          DW-1:0] func_bmask;
+  wire                     mem_me;
+  wire                     mem_we;
+  wire  [          AW-1:0] mem_addr;
+  wire  [          AW-1:0] mem_waddr;
+  wire  [          DW-1:0] mem_wdata;
+  wire  [          DW-1:0] mem_bmask;
+  wire  [          DW-1:0] model_rdata;
+  logic [          DW-1:0] rdata_flip;
+  wire  [          DW-1:0] mem_rdata = model_rdata ^ rdata_flip;
+  wire                     mem_test;
+  logic [CMB_REPAIR_W-1:0] repair_bundle;
+  logic [             1:0] repair_state;
+  wire                     resource_write;
+  wire  [CMB_REPAIR_W-1:0] resource_data;
+  int                      sram_errors;
+
+  assign ring_chain[0] = ring_si;
+
+  genvar position;
+  generate
+    for (position = 0; position < 16; position++) begin : g_ring
+      if (position == COLLAR) begin : g_dut
+        cmb_ram_collar #(
+            .GROUP (GROUP),
+            .COLLAR(COLLAR)
+        ) u_dut (
+            .clk           (clk),
+            .rst_n         (rst_n),
+            .tb_valid      (tb_valid),
+            .tb_write      (tb_write),
+            .tb_compare    (tb_compare),
+            .tb_masked     (tb_masked),
+            .tb_bank       (tb_bank),
+            .tb_row        (tb_row),
+            .tb_col        (tb_col),
+            .tb_background (tb_background),
+            .tb_polarity   (tb_polarity),
+            .tb_element    (tb_element),
+            .tb_operation  (tb_operation),
+            .tb_repeat     (tb_repeat),
+            .run_start     (run_start),
+            .collar_test   (collar_test),
+            .collar_invalid(collar_invalid),
+            .collar_active (collar_active),
+            .pass_end      (pass_end),
+            .user_bg_a     (user_bg_a),
+            .user_bg_b     (user_bg_b),
+            .user_mask     (user_mask),
+            .fail_flag     (fail_flag),
+            .fail_bits     (fail_bits),
+            .ring_cmd      (ring_cmd),
+            .ring_reg      (ring_reg),
+            .ring_si       (ring_chain[position]),
+            .ring_so       (ring_chain[position+1]),
+            .func_me       (func_me),
+            .func_we       (func_we),
+            .func_addr     (func_addr),
+            .func_waddr    (func_waddr),
+            .func_wdata    (func_wdata),
+            .func_bmask    (func_bmask),
+            .mem_me        (mem_me),
+            .mem_we        (mem_we),
+            .mem_addr      (mem_addr),
+            .mem_waddr     (mem_waddr),
+            .mem_wdata     (mem_wdata),
+            .mem_bmask     (mem_bmask),
+            .mem_rdata     (mem_rdata),
+            .mem_test      (mem_test),
+            .repair_bundle (repair_bundle),
+            .repair_state  (repair_state),
+            .resource_write(resource_write),
+            .resource_data (resource_data)
+        );
+      end else begin : g_stub
+        tb_collar_ring_stub u_stub (
+            .clk     (clk),
+            .rst_n   (rst_n),
+            .ring_cmd(ring_cmd),
+            .ring_si (ring_chain[position]),
+            .ring_so (ring_chain[position+1])
+        );
+      end
+    end
+  endgenerate
+
+  tb_collar_sram #(
+      .AW        (AW),
+      .DW        (DW),
+      .IN_STAGES (SPEC_IN[T]),
+      .OUT_STAGES(SPEC_OUT[T]),
+      .TWO_PORT  (int'(TWO_PORT)),
+      .BIT_MASK  (int'(HAS_MASK)),
+      .SEED      (GROUP * 16 + COLLAR + 1)
+  ) u_sram (
+      .clk            (clk),
+      .me             (mem_me),
+      .we             (mem_we),
+      .addr           (mem_addr),
+      .waddr          (mem_waddr),
+      .wdata          (mem_wdata),
+      .bmask          (mem_bmask),
+      .rdata          (model_rdata),
+      .protocol_errors(sram_errors)
+  );
+
+  // Operation history, indexed by issue cycle
+  typedef struct {
+    bit               take;
+    bit               write;
+    bit               compare;
+    bit               masked;
+    logic [1:0]       bank;
+    logic [9:0]       row;
+    logic [2:0]       col;
+    logic [2:0]       bg;
+    bit               pol;
+    logic [4:0]       element;
+    logic [2:0]       operation;
+    logic [3:0]       repeat_index;
+    logic [MAX_W-1:0] flip;
+    bit               clean;
+    bit               example;
+  } op_t;
+
+  op_t              history_op            [HISTORY];
+  logic             history_rst           [HISTORY];
+  logic             history_test          [HISTORY];
+  logic [MAX_W-1:0] history_rdata         [HISTORY];
+  logic [MAX_W-1:0] history_raw           [HISTORY];
+
+  // Side information of the operation being driven
+  logic [MAX_W-1:0] drive_flip;
+  bit               drive_clean;
+  bit               drive_example;
+
+  // Ring write that the update carries
+  bit               update_select;
+  logic [     63:0] update_value;
+
+  // Reference state, as it stands in the current cycle
+  int               cycle = 0;
+  bit               armed = 0;
+  int               last_reset = -1000;
+  bit               model_hold;
+  bit               model_done;
+  bit               model_pass;
+  bit               model_fail;
+  bit               model_invalid;
+  logic [      4:0] model_element;
+  logic [      2:0] model_operation;
+  logic [      3:0] model_repeat;
+  logic [      4:0] model_fail_element;
+  logic [      2:0] model_fail_operation;
+  logic [      3:0] model_fail_repeat;
+  logic [     15:0] model_fail_address;
+  logic [     31:0] model_element_fail;
+  logic [      7:0] model_low_bit;
+  logic [      7:0] model_bit_count;
+  logic [     31:0] model_signature;
+  bit               expect_resource_write;
+  logic [     41:0] expect_resource_data;
+  int               compares_seen;
+  int               fails_seen;
+
+  function automatic logic [MAX_W-1:0] wide(logic [W-1:0] value);
+    logic [MAX_W-1:0] result = '0;
+    result[W-1:0] = value;
+    return result;
+  endfunction
+
+  function automatic logic [MAX_W-1:0] expected_word(op_t op);
+    logic [MAX_W-1:0] word = spec_data(
+        op.row, op.col, op.bg, op.pol, wide(user_bg_a), wide(user_bg_b)
+    );
+    if (op.masked) word ^= ~wide(user_mask);
+    return word & ((MAX_W'(1) << DW) - 1);
+  endfunction
+
+  function automatic bit compared(int issue);
+    return issue >= 0 && history_op[issue%HISTORY].take && history_op[issue%HISTORY].compare
+        && !history_op[issue%HISTORY].write && last_reset < issue;
+  endfunction
+
+  function automatic logic [63:0] register_image(logic [2:0] register);
+    case (register)
+      3'd1: return {56'd0, 2'b00, repair_state, model_invalid, model_fail, model_pass, model_done};
+      3'd2:
+      return {
+        10'd0,
+        model_element_fail,
+        model_invalid,
+        model_fail,
+        model_fail_operation,
+        model_fail_element,
+        model_repeat,
+        model_operation,
+        model_element
+      };
+      3'd3:
+      return {
+        19'd0,
+        model_bit_count,
+        model_low_bit,
+        model_fail_address,
+        model_fail_repeat,
+        model_fail_operation,
+        model_fail_element,
+        model_fail
+      };
+      3'd4: return {32'd0, model_signature};
+      default:
+      return {
+        6'd0,
+        repair_bundle,
+        2'b00,
+        2'(SPEC_COL_BITS[T]),
+        4'(SPEC_ROW_BITS[T]),
+        2'(SPEC_BANK_BITS[T]),
+        SPEC_REPAIRABLE[T],
+        SPEC_MASK[T],
+        SPEC_TWO_PORT[T],
+        3'(T)
+      };
+    endcase
+  endfunction
+
+  task automatic clear_model();
+    model_done = 0;
+    model_pass = 0;
+    model_fail = 0;
+    model_invalid = 0;
+    model_element = '0;
+    model_operation = '0;
+    model_repeat = '0;
+    model_fail_element = '0;
+    model_fail_operation = '0;
+    model_fail_repeat = '0;
+    model_fail_address = '0;
+    model_element_fail = '0;
+    model_low_bit = '0;
+    model_bit_count = '0;
+  endtask
+
+  // Outputs of the cycle that ends at this edge
+  task automatic check_outputs(int m);
+    op_t op;
+    bit expect_test = history_rst[(m-1)%HISTORY] && history_test[(m-1)%HISTORY];
+    int issue = m - 3 - LATENCY;
+    logic [MAX_W-1:0] expect_bits = '0;
+
+    if (mem_test !== expect_test)
+      fail($sformatf("mem_test %0b, expected %0b", mem_test, expect_test));
+
+    // Pins
+    if (!expect_test) begin
+      if (mem_me !== func_me || mem_we !== func_we || mem_addr !== func_addr
+          || mem_waddr !== func_waddr || mem_wdata !== func_wdata || mem_bmask !== func_bmask)
+        fail("memory pins differ from the functional side out of test");
+    end else begin
+      bit expect_me;
+      bit expect_we;
+      op = history_op[(m-1)%HISTORY];
+      if (!history_rst[(m-1)%HISTORY]) op.take = 0;
+      expect_we = op.take && op.write;
+      expect_me = op.take && (!TWO_PORT || !op.write);
+      if (mem_me !== expect_me || mem_we !== expect_we)
+        fail($sformatf("me %0b we %0b, expected %0b %0b", mem_me, mem_we, expect_me, expect_we));
+      if (op.take) begin
+        logic [  15:0] address = spec_address(op.bank, op.row, op.col);
+        logic [AW-1:0] pin_address = TWO_PORT && op.write ? mem_waddr : mem_addr;
+        if (pin_address !== address[AW-1:0])
+          fail($sformatf("address %h, expected %h", pin_address, address[AW-1:0]));
+        if (op.example && (16'(mem_addr) !== 16'h0025 || mem_wdata[3] !== 1'b1))
+          fail("worked example: address or inverted bit 3 wrong");
+        if (op.write) begin
+          logic [MAX_W-1:0] data = spec_data(
+              op.row, op.col, op.bg, op.pol, wide(user_bg_a), wide(user_bg_b)
+          );
+          logic [MAX_W-1:0] mask = op.masked ? wide(user_mask) : '1;
+          if (mem_wdata !== data[DW-1:0])
+            fail($sformatf("write data %h, expected %h", mem_wdata, data[DW-1:0]));
+          if (HAS_MASK && mem_bmask !== mask[DW-1:0]) fail("bit mask wrong");
+          if (!HAS_MASK && mem_bmask !== '1) fail("bit mask not all ones");
+        end
+      end
+    end
+
+    // Compare register
+    if (compared(issue) && last_reset < issue) begin
+      op = history_op[issue%HISTORY];
+      expect_bits = history_rdata[(m-1)%HISTORY] ^ expected_word(op);
+      if (op.clean && (history_raw[(m-1)%HISTORY] ^ expected_word(op)) != 0)
+        fail("read back differs from the written data");
+    end
+    if (fail_flag !== (expect_bits != 0) || fail_bits !== expect_bits[W-1:0])
+      fail($sformatf("fail flag %0b bits %h, expected %h", fail_flag, fail_bits, expect_bits[W-1:0]
+           ));
+
+    // Repair hook
+    if (resource_write !== expect_resource_write) fail("resource_write wrong");
+    if (expect_resource_write && resource_data !== expect_resource_data)
+      fail("resource_data wrong");
+  endtask
+
+  // Reference registers for the next cycle
+  task automatic update_model(int m);
+    int issue = m - 2 - LATENCY;
+    bit clear;
+    bit write_allowed;
+
+    expect_resource_write = 0;
+    if (!rst_n) begin
+      clear_model();
+      model_hold = 0;
+      model_signature = '0;
+      return;
+    end
+
+    write_allowed = ring_cmd == 2'd3 && model_hold && (!collar_test || ring_reg == 3'd0);
+    clear = (run_start && (collar_test || collar_invalid))
+        || (write_allowed && ring_reg == 3'd1 && update_value[6]);
+    if (clear) clear_model();
+    if (run_start && collar_invalid && (collar_test || collar_invalid)) begin
+      model_done = 1;
+      model_invalid = 1;
+    end
+
+    if (tb_valid && collar_active && collar_test) begin
+      model_element = tb_element;
+      model_operation = tb_operation;
+      model_repeat = tb_repeat;
+    end
+
+    if (compared(issue)) begin
+      op_t op = history_op[issue%HISTORY];
+      logic [MAX_W-1:0] bits = wide(W'(mem_rdata)) ^ expected_word(op);
+      compares_seen++;
+      model_signature = misr(model_signature, wide(W'(mem_rdata)));
+      if (bits != 0) begin
+        fails_seen++;
+        if (!model_fail) begin
+          int count = 0;
+          int low = -1;
+          for (int i = 0; i < DW; i++) begin
+            if (bits[i]) begin
+              count++;
+              if (low < 0) low = i;
+            end
+          end
+          model_fail_element = op.element;
+          model_fail_operation = op.operation;
+          model_fail_repeat = op.repeat_index;
+          model_fail_address = spec_address(op.bank, op.row, op.col);
+          model_low_bit = 8'(low);
+          model_bit_count = 8'(count);
+        end
+        model_fail = 1;
+        model_element_fail[op.element] = 1;
+      end
+    end
+
+    if (pass_end && collar_active) begin
+      model_done = 1;
+      model_pass = !model_fail && !model_invalid;
+    end
+
+    if (ring_cmd == 2'd3) begin
+      if (write_allowed && ring_reg == 3'd4) model_signature = update_value[31:0];
+      if (write_allowed && ring_reg == 3'd5 && SPEC_REPAIRABLE[T]) begin
+        expect_resource_write = 1;
+        expect_resource_data  = update_value[57:16];
+      end
+      model_hold = update_select;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    int  m;
+    op_t op;
+
+    m = cycle;
+
+    op.take = tb_valid && collar_active && collar_test;
+    op.write = tb_write;
+    op.compare = tb_compare;
+    op.masked = tb_masked;
+    op.bank = tb_bank;
+    op.row = tb_row;
+    op.col = tb_col;
+    op.bg = tb_background;
+    op.pol = tb_polarity;
+    op.element = tb_element;
+    op.operation = tb_operation;
+    op.repeat_index = tb_repeat;
+    op.flip = drive_flip;
+    op.clean = drive_clean;
+    op.example = drive_example;
+    history_op[m%HISTORY] = op;
+    history_rst[m%HISTORY] = rst_n;
+    history_test[m%HISTORY] = collar_test;
+    history_rdata[m%HISTORY] = wide(W'(mem_rdata));
+    history_raw[m%HISTORY] = wide(W'(model_rdata));
+
+    if (armed) check_outputs(m);
+    update_model(m);
+    if (!rst_n) begin
+      last_reset = m;
+      armed = 1;
+    end
+    cycle = m + 1;
+  end
+
+  // Flip read bits on the cycle the read data is at the macro output
+  always @(negedge clk) begin
+    int issue;
+    issue = cycle - 2 - LATENCY;
+    rdata_flip <= '0;
+    if (issue >= 0 && history_op[issue%HISTORY].take && !history_op[issue%HISTORY].write)
+      rdata_flip <= history_op[issue%HISTORY].flip[DW-1:0];
+  end
+
+  // Functional traffic, always running
+  always @(negedge clk) begin
+    logic [159:0] data;
+    logic [159:0] mask;
+    for (int i = 0; i < 160; i += 32) begin
+      data[i+:32] = $urandom;
+      mask[i+:32] = $urandom;
+    end
+    func_me <= 1'($urandom);
+    func_we <= 1'($urandom);
+    func_addr <= AW'($urandom);
+    func_waddr <= AW'($urandom);
+    func_wdata <= data[DW-1:0];
+    func_bmask <= mask[DW-1:0];
+  end
+
+  // Test bus driver
+  function automatic logic [W-1:0] random_word();
+    logic [W-1:0] word;
+    for (int i = 0; i < W; i++) word[i] = 1'($urandom);
+    return word;
+  endfunction
+
+  function automatic logic [MAX_W-1:0] random_flip();
+    logic [MAX_W-1:0] flip = '0;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: for (int i = 0; i < DW; i++) flip[i] = 1'($urandom);
+      default: begin
+        int bits = $urandom_range(1, 3);
+        for (int i = 0; i < bits; i++) flip[$urandom_range(0, DW-1)] = 1'b1;
+      end
+    endcase
+    return flip;
+  endfunction
+
+  task automatic drive_idle();
+    @(negedge clk);
+    tb_valid = 0;
+    tb_write = 1'($urandom);
+    tb_compare = 1'($urandom);
+    tb_masked = 1'($urandom);
+    tb_bank = 2'($urandom);
+    tb_row = 10'($urandom);
+    tb_col = 3'($urandom);
+    tb_background = 3'($urandom_range(0, 5));
+    tb_polarity = 1'($urandom);
+    tb_element = 5'($urandom);
+    tb_operation = 3'($urandom);
+    tb_repeat = 4'($urandom);
+    drive_flip = '0;
+    drive_clean = 0;
+    drive_example = 0;
+    run_start = 0;
+    pass_end = 0;
+  endtask
+
+  task automatic drive_op(input op_t op);
+    @(negedge clk);
+    tb_valid = 1;
+    tb_write = op.write;
+    tb_compare = op.compare;
+    tb_masked = op.masked;
+    tb_bank = op.bank;
+    tb_row = op.row;
+    tb_col = op.col;
+    tb_background = op.bg;
+    tb_polarity = op.pol;
+    tb_element = op.element;
+    tb_operation = op.operation;
+    tb_repeat = op.repeat_index;
+    drive_flip = op.flip;
+    drive_clean = op.clean;
+    drive_example = op.example;
+    run_start = 0;
+    pass_end = 0;
+  endtask
+
+  function automatic op_t random_op();
+    op_t op;
+    op.take = 1;
+    op.write = 1'($urandom);
+    op.compare = !op.write && $urandom_range(0, 3) != 0;
+    op.masked = HAS_MASK && $urandom_range(0, 3) == 0;
+    op.bank = 2'($urandom);
+    op.row = 10'($urandom);
+    op.col = 3'($urandom);
+    op.bg = 3'($urandom_range(0, 5));
+    op.pol = 1'($urandom);
+    op.element = 5'($urandom);
+    op.operation = 3'($urandom);
+    op.repeat_index = 4'($urandom);
+    op.flip = op.compare && $urandom_range(0, 4) == 0 ? random_flip() : '0;
+    op.clean = 0;
+    op.example = 0;
+    return op;
+  endfunction
+
+  int last_issue;
+
+  task automatic start_run(input bit test, input bit invalid);
+    user_bg_a = random_word();
+    user_bg_b = random_word();
+    user_mask = random_word();
+    drive_idle();
+    run_start = 1;
+    collar_test = test;
+    collar_invalid = invalid;
+    repeat (3) drive_idle();
+  endtask
+
+  task automatic issue(input op_t op);
+    drive_op(op);
+    last_issue = cycle;
+  endtask
+
+  // pass_end falls in the cycle after the last fail return register
+  task automatic end_pass();
+    while (cycle < last_issue + 4 + LATENCY) drive_idle();
+    @(negedge clk);
+    tb_valid = 0;
+    pass_end = 1;
+    drive_idle();
+    collar_active = 0;
+    drive_idle();
+    collar_test = 0;
+    collar_invalid = 0;
+    drive_idle();
+  endtask
+
+  // Ring master: chain of 16 collars, this one at position COLLAR
+  function automatic int register_length(logic [2:0] register);
+    case (register)
+      3'd1: return 8;
+      3'd4: return 32;
+      default: return 64;
+    endcase
+  endfunction
+
+  task automatic ring_scan(input logic [2:0] register, input bit select_in,
+                           input logic [63:0] value_in, input bit update,
+                           output logic [63:0] value_out, input string what);
+    int length;
+    int chain;
+    int select_at[16];
+    int data_at[16];
+    int at;
+    logic [63:0] snapshot;
+    bit hold;
+    bit in_image[];
+    bit capture_image[];
+    bit out_image[];
+
+    @(negedge clk);
+    hold = model_hold;
+    length = hold && register >= 3'd1 && register <= 3'd5 ? register_length(register) : 1;
+    snapshot = length > 1 ? register_image(register) : '0;
+    ring_cmd = 2'd1;
+    ring_reg = register;
+
+    at = 0;
+    for (int k = 0; k < 16; k++) begin
+      select_at[k] = at;
+      data_at[k]   = at + 1;
+      at += 1 + (k == COLLAR ? length : 1);
+    end
+    chain = at;
+    in_image = new[chain];
+    capture_image = new[chain];
+    out_image = new[chain];
+    for (int p = 0; p < chain; p++) begin
+      in_image[p] = 0;
+      capture_image[p] = 0;
+    end
+    in_image[select_at[COLLAR]] = select_in;
+    capture_image[select_at[COLLAR]] = hold;
+    if (length > 1) begin
+      for (int i = 0; i < length; i++) begin
+        in_image[data_at[COLLAR]+length-1-i] = value_in[i];
+        capture_image[data_at[COLLAR]+length-1-i] = snapshot[i];
+      end
+    end
+
+    for (int t = 0; t < chain; t++) begin
+      @(negedge clk);
+      out_image[t] = ring_chain[16];
+      ring_cmd = 2'd2;
+      ring_si = in_image[chain-1-t];
+    end
+    @(negedge clk);
+    ring_si = 1'($urandom);
+    if (update) begin
+      ring_cmd = 2'd3;
+      update_select = select_in;
+      update_value = value_in;
+      @(negedge clk);
+    end
+    ring_cmd  = 2'd0;
+    ring_reg  = 3'($urandom_range(0, 5));
+
+    value_out = '0;
+    for (int p = 0; p < chain; p++) begin
+      if (out_image[chain-1-p] != capture_image[p]) begin
+        fail($sformatf(
+             "%s: ring position %0d captured %0b, expected %0b",
+             what,
+             p,
+             out_image[chain-1-p],
+             capture_image[p]
+             ));
+        break;
+      end
+    end
+    if (length > 1) begin
+      for (int i = 0; i < length; i++)
+      value_out[i] = out_image[chain-1-(data_at[COLLAR]+length-1-i)];
+    end
+  endtask
+
+  task automatic ring_select(input bit select_in);
+    logic [63:0] ignored;
+    ring_scan(3'd0, select_in, '0, 1, ignored, "select scan");
+  endtask
+
+  task automatic ring_write(input logic [2:0] register, input logic [63:0] value);
+    logic [63:0] ignored;
+    ring_select(1);
+    ring_scan(register, 1, value, 1, ignored, $sformatf("write of register %0d", register));
+  endtask
+
+  // A read compares every captured bit with the reference snapshot
+  task automatic check_register(input logic [2:0] register, input string what);
+    logic [63:0] ignored;
+    ring_select(1);
+    ring_scan(register, 1, '0, 0, ignored, what);
+  endtask
+
+  // Test sequence
+  initial begin
+    op_t op;
+    logic [63:0] value;
+    logic [31:0] signature_before;
+    finished = 0;
+    errors = 0;
+    compares_seen = 0;
+    fails_seen = 0;
+    rst_n = 0;
+    collar_test = 0;
+    collar_invalid = 0;
+    collar_active = 0;
+    ring_cmd = 0;
+    ring_reg = 0;
+    ring_si = 0;
+    update_select = 0;
+    update_value = '0;
+    repair_bundle = 42'($urandom) << 10 ^ 42'($urandom);
+    repair_state = 2'($urandom);
+    user_bg_a = random_word();
+    user_bg_b = random_word();
+    user_mask = random_word();
+    rdata_flip = '0;
+    repeat (4) drive_idle();
+    rst_n = 1;
+    repeat (2) drive_idle();
+
+    // Worked example of the scrambling table
+    if (T == 0) begin
+      logic [MAX_W-1:0] data;
+      data = spec_data(10'h1FE, 3'd1, 3'd0, 0, '0, '0);
+      if (spec_address(2'd1, 10'h1FE, 3'd1) != 16'h0025 || !data[3])
+        fail("reference model disagrees with the worked example");
+    end
+
+    // Registers after reset, shape and repair hook
+    check_register(3'd1, "status after reset");
+    check_register(3'd2, "exec status after reset");
+    check_register(3'd3, "diagnosis after reset");
+    check_register(3'd4, "signature after reset");
+    check_register(3'd5, "resource");
+    ring_write(3'd5, {$urandom, $urandom});
+    repeat (3) drive_idle();
+    check_register(3'd5, "resource after write");
+    ring_write(3'd4, {32'd0, $urandom});
+    check_register(3'd4, "seeded signature");
+
+    // Deselected collar takes the bypass
+    ring_select(0);
+    ring_scan(3'd2, 0, '0, 0, value, "bypass capture");
+
+    // Run 1: another collar's pass, then random operations with failures
+    start_run(1, 0);
+    for (int i = 0; i < 20; i++) begin
+      op = random_op();
+      drive_op(op);
+    end
+    collar_active = 1;
+    fork
+      begin
+        for (int i = 0; i < 500; i++) begin
+          if ($urandom_range(0, 4) == 0) drive_idle();
+          else issue(random_op());
+        end
+      end
+      begin
+        repeat (20) @(negedge clk);
+        check_register(3'd2, "exec status in test");
+        signature_before = model_signature;
+        ring_write(3'd1, 64'h40);
+        ring_write(3'd4, {32'd0, $urandom});
+        ring_write(3'd5, {$urandom, $urandom});
+        check_register(3'd1, "status after refused clear");
+        check_register(3'd2, "exec status in test");
+      end
+    join
+    op = random_op();
+    op.write = 0;
+    op.compare = 1;
+    op.flip = random_flip();
+    issue(op);
+    end_pass();
+    check_register(3'd1, "status after failing run");
+    check_register(3'd2, "exec status after failing run");
+    check_register(3'd3, "diagnosis after failing run");
+    check_register(3'd4, "signature after failing run");
+    if (!model_fail || !model_done || model_pass) fail("failing run did not end failed");
+
+    // Run 2: March-like elements that must pass
+    ring_write(3'd4, {32'd0, $urandom});
+    start_run(1, 0);
+    collar_active = 1;
+    begin
+      op_t coordinate[8];
+      logic [2:0] background;
+      bit polarity;
+      background = 3'($urandom_range(0, 5));
+      polarity   = 1'($urandom);
+      // Distinct words, so every read sees its own write
+      for (int a = 0; a < 8; a++) begin
+        bit unique_word;
+        do begin
+          coordinate[a] = random_op();
+          unique_word   = 1;
+          for (int b = 0; b < a; b++) begin
+            if (spec_address(
+                    coordinate[a].bank, coordinate[a].row, coordinate[a].col
+                ) == spec_address(
+                    coordinate[b].bank, coordinate[b].row, coordinate[b].col
+                ))
+              unique_word = 0;
+          end
+        end while (!unique_word);
+      end
+      if (T == 0) begin
+        coordinate[0].bank = 2'd1;
+        coordinate[0].row  = 10'h1FE;
+        coordinate[0].col  = 3'd1;
+      end
+      for (int element = 0; element < 5; element++) begin
+        if (element == 3 && !HAS_MASK) break;
+        for (int a = 0; a < 8; a++) begin
+          op = coordinate[a];
+          op.bg = background;
+          op.element = 5'(element);
+          op.repeat_index = 4'(element);
+          op.flip = '0;
+          op.clean = 1;
+          op.masked = 0;
+          op.example = 0;
+          case (element)
+            0: begin
+              op.write = 1;
+              op.compare = 0;
+              op.pol = polarity;
+              op.operation = 0;
+              op.example = T == 0 && a == 0 && !polarity && background == 0;
+              issue(op);
+            end
+            1, 2: begin
+              op.write = 0;
+              op.compare = 1;
+              op.pol = element == 1 ? polarity : !polarity;
+              op.operation = 0;
+              issue(op);
+              op.compare   = 0;
+              op.operation = 1;
+              issue(op);
+              if (element == 1) begin
+                op.write = 1;
+                op.pol = !polarity;
+                op.operation = 2;
+                issue(op);
+              end
+            end
+            3: begin
+              op.write = 1;
+              op.compare = 0;
+              op.masked = 1;
+              op.pol = polarity;
+              issue(op);
+            end
+            default: begin
+              op.write = 0;
+              op.compare = 1;
+              op.masked = 1;
+              op.pol = polarity;
+              issue(op);
+            end
+          endcase
+          if ($urandom_range(0, 5) == 0) drive_idle();
+        end
+      end
+      if (T == 0) begin
+        op = coordinate[0];
+        op.write = 1;
+        op.compare = 0;
+        op.masked = 0;
+        op.bg = 0;
+        op.pol = 0;
+        op.flip = '0;
+        op.clean = 0;
+        op.example = 1;
+        issue(op);
+      end
+    end
+    end_pass();
+    check_register(3'd1, "status after passing run");
+    check_register(3'd2, "exec status after passing run");
+    check_register(3'd3, "diagnosis after passing run");
+    check_register(3'd4, "signature after passing run");
+    if (model_fail || !model_pass) fail("passing run did not pass");
+
+    // Run 3: invalid test
+    start_run(0, 1);
+    repeat (10) drive_idle();
+    end_pass();
+    check_register(3'd1, "status after invalid run");
+    check_register(3'd2, "exec status after invalid run");
+    if (!model_invalid || !model_done) fail("invalid run not reported");
+
+    // Clear out of test, then a run start that does not enable the collar
+    signature_before = model_signature;
+    ring_write(3'd1, 64'h40);
+    check_register(3'd1, "status after clear");
+    check_register(3'd2, "exec status after clear");
+    check_register(3'd3, "diagnosis after clear");
+    check_register(3'd4, "signature after clear");
+    if (model_signature != signature_before) fail("clear changed the signature");
+    start_run(1, 0);
+    collar_active = 1;
+    op = random_op();
+    op.write = 0;
+    op.compare = 1;
+    op.flip = random_flip();
+    issue(op);
+    end_pass();
+    start_run(0, 0);
+    end_pass();
+    check_register(3'd1, "status kept by a run without the collar");
+
+    // Run 4: reset in mid-run, then a short run
+    start_run(1, 0);
+    collar_active = 1;
+    for (int i = 0; i < 40; i++) issue(random_op());
+    rst_n = 0;
+    for (int i = 0; i < 3; i++) issue(random_op());
+    @(negedge clk);
+    rst_n = 1;
+    collar_active = 0;
+    collar_test = 0;
+    repeat (2) drive_idle();
+    for (logic [2:0] register = 1; register <= 5; register++)
+    check_register(register, "after reset");
+    start_run(1, 0);
+    collar_active = 1;
+    for (int i = 0; i < 60; i++) issue(random_op());
+    end_pass();
+    check_register(3'd1, "status after the run following reset");
+    check_register(3'd3, "diagnosis after the run following reset");
+
+    repeat (10) drive_idle();
+    errors += sram_errors;
+    if (compares_seen < 100 || fails_seen < 10)
+      fail($sformatf("too few compares (%0d) or failures (%0d)", compares_seen, fails_seen));
+    $display("type %0d collar %0d.%0d: %0d compares, %0d failing, %0d errors", T, GROUP, COLLAR,
+             compares_seen, fails_seen, errors);
+    finished = 1;
+  end
+
+endmodule

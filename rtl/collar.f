@@ -1,0 +1,5 @@
++incdir+include
+collar/cmb_addr_scramble.v
+collar/cmb_data_gen.v
+collar/cmb_ring_node.v
+collar/cmb_ram_collar.v

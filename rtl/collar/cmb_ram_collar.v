@@ -1,0 +1,382 @@
+// RAM collar: functional and test mux, input register, compare pipeline and
+// the collar's ring registers. In test the input register drives the macro
+// with the logical address, write data and mask that we compute from the
+// test bus. The compare descriptor travels 2 + I + O stages to meet the read
+// data, where the expected word is regenerated and the compare register
+// holds the fail flag and failing bits.
+module cmb_ram_collar (
+    clk,
+    rst_n,
+    tb_valid,
+    tb_write,
+    tb_compare,
+    tb_masked,
+    tb_bank,
+    tb_row,
+    tb_col,
+    tb_background,
+    tb_polarity,
+    tb_element,
+    tb_operation,
+    tb_repeat,
+    run_start,
+    collar_test,
+    collar_invalid,
+    collar_active,
+    pass_end,
+    user_bg_a,
+    user_bg_b,
+    user_mask,
+    fail_flag,
+    fail_bits,
+    ring_cmd,
+    ring_reg,
+    ring_si,
+    ring_so,
+    func_me,
+    func_we,
+    func_addr,
+    func_waddr,
+    func_wdata,
+    func_bmask,
+    mem_me,
+    mem_we,
+    mem_addr,
+    mem_waddr,
+    mem_wdata,
+    mem_bmask,
+    mem_rdata,
+    mem_test,
+    repair_bundle,
+    repair_state,
+    resource_write,
+    resource_data
+);
+
+  parameter integer GROUP = 0;
+  parameter integer COLLAR = 0;
+
+  `include "cmb_memory_map.vh"
+
+  parameter integer W = cmb_group_width(GROUP);
+
+  localparam integer MEM_TYPE = cmb_collar_type(GROUP, COLLAR);
+  localparam integer AW = cmb_type_addr_bits(MEM_TYPE);
+  localparam integer DW = cmb_type_width(MEM_TYPE);
+  localparam integer TWO_PORT = cmb_type_two_port(MEM_TYPE);
+  localparam integer BIT_MASK = cmb_type_bit_mask(MEM_TYPE);
+  localparam integer IN_STAGES = cmb_type_in_stages(MEM_TYPE);
+  localparam integer OUT_STAGES = cmb_type_out_stages(MEM_TYPE);
+
+  // Descriptor stage 0 is the input register (cycle 1), the last stage meets
+  // the read data (cycle 2 + I + O).
+  localparam integer STAGES = 2 + IN_STAGES + OUT_STAGES;
+  localparam integer LAST = STAGES - 1;
+
+  localparam integer ELEMENT_W = 5;
+  localparam integer OPERATION_W = 3;
+  localparam integer REPEAT_W = 4;
+  localparam integer BACKGROUND_W = 3;
+
+  // Descriptor fields
+  localparam integer D_MASKED = 0;
+  localparam integer D_POLARITY = D_MASKED + 1;
+  localparam integer D_BACKGROUND = D_POLARITY + 1;
+  localparam integer D_COL = D_BACKGROUND + BACKGROUND_W;
+  localparam integer D_ROW = D_COL + CMB_COL_W;
+  localparam integer D_BANK = D_ROW + CMB_ROW_W;
+  localparam integer D_ELEMENT = D_BANK + CMB_BANK_W;
+  localparam integer D_OPERATION = D_ELEMENT + ELEMENT_W;
+  localparam integer D_REPEAT = D_OPERATION + OPERATION_W;
+  localparam integer DESC_W = D_REPEAT + REPEAT_W;
+
+  input clk;
+  input rst_n;
+
+  // Test bus
+  input tb_valid;
+  input tb_write;
+  input tb_compare;
+  input tb_masked;
+  input [CMB_BANK_W-1:0] tb_bank;
+  input [CMB_ROW_W-1:0] tb_row;
+  input [CMB_COL_W-1:0] tb_col;
+  input [BACKGROUND_W-1:0] tb_background;
+  input tb_polarity;
+  input [ELEMENT_W-1:0] tb_element;
+  input [OPERATION_W-1:0] tb_operation;
+  input [REPEAT_W-1:0] tb_repeat;
+  input run_start;
+  input collar_test;
+  input collar_invalid;
+  input collar_active;
+  input pass_end;
+  input [W-1:0] user_bg_a;
+  input [W-1:0] user_bg_b;
+  // The group's mask is as wide as its widest word
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [W-1:0] user_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Fail return
+  output fail_flag;
+  output [W-1:0] fail_bits;
+
+  // Ring
+  input [1:0] ring_cmd;
+  input [2:0] ring_reg;
+  input ring_si;
+  output ring_so;
+
+  // Functional side
+  input func_me;
+  input func_we;
+  input [AW-1:0] func_addr;
+  input [AW-1:0] func_waddr;
+  input [DW-1:0] func_wdata;
+  input [DW-1:0] func_bmask;
+
+  // Memory side
+  output mem_me;
+  output mem_we;
+  output [AW-1:0] mem_addr;
+  output [AW-1:0] mem_waddr;
+  output [DW-1:0] mem_wdata;
+  output [DW-1:0] mem_bmask;
+  input [DW-1:0] mem_rdata;
+  output mem_test;
+
+  // Repair hooks
+  input [CMB_REPAIR_W-1:0] repair_bundle;
+  input [1:0] repair_state;
+  output resource_write;
+  output [CMB_REPAIR_W-1:0] resource_data;
+
+  reg mem_test_reg;
+  reg test_me_reg;
+  reg test_me_next;
+  reg test_we_reg;
+  reg test_we_next;
+  reg [AW-1:0] test_addr_reg;
+  reg [DW-1:0] test_wdata_reg;
+  reg [DW-1:0] test_bmask_reg;
+  reg [STAGES-1:0] compare_pipe_reg;
+  reg [DESC_W-1:0] desc_pipe_reg[0:LAST];
+  reg fail_flag_reg;
+  reg [DW-1:0] fail_bits_reg;
+
+  // Issue side
+  // An operation is taken only in test, so the pins never see it otherwise.
+  wire take = tb_valid && collar_active && collar_test;
+  wire take_compare = take && !tb_write && tb_compare;
+  wire [AW-1:0] issue_addr;
+  wire [DW-1:0] issue_data;
+  wire [DW-1:0] issue_bmask;
+
+  cmb_addr_scramble #(
+      .MEM_TYPE(MEM_TYPE)
+  ) u_issue_scramble (
+      .bank(tb_bank),
+      .row (tb_row),
+      .col (tb_col),
+      .addr(issue_addr)
+  );
+
+  cmb_data_gen #(
+      .MEM_TYPE(MEM_TYPE),
+      .WIDTH   (W)
+  ) u_issue_data (
+      .row       (tb_row),
+      .col       (tb_col),
+      .background(tb_background),
+      .polarity  (tb_polarity),
+      .user_bg_a (user_bg_a),
+      .user_bg_b (user_bg_b),
+      .data      (issue_data)
+  );
+
+  generate
+    if (BIT_MASK != 0) begin : g_mask
+      assign issue_bmask = tb_masked ? user_mask[DW-1:0] : {DW{1'b1}};
+    end else begin : g_no_mask
+      assign issue_bmask = {DW{1'b1}};
+    end
+  endgenerate
+
+  // Input register
+  always @(*) begin
+    if (TWO_PORT != 0) begin
+      test_me_next = take && !tb_write;
+    end else begin
+      test_me_next = take;
+    end
+    test_we_next = take && tb_write;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_test_reg <= 1'b0;
+      test_me_reg  <= 1'b0;
+      test_we_reg  <= 1'b0;
+    end else begin
+      mem_test_reg <= collar_test;
+      test_me_reg  <= test_me_next;
+      test_we_reg  <= test_we_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      test_addr_reg <= issue_addr;
+    end
+    if (take && tb_write) begin
+      test_wdata_reg <= issue_data;
+      test_bmask_reg <= issue_bmask;
+    end
+  end
+
+  // Pin mux
+  // The select is a flop, so functional paths see only this mux.
+  assign mem_me = mem_test_reg ? test_me_reg : func_me;
+  assign mem_we = mem_test_reg ? test_we_reg : func_we;
+  assign mem_addr = mem_test_reg ? test_addr_reg : func_addr;
+  assign mem_waddr = mem_test_reg ? test_addr_reg : func_waddr;
+  assign mem_wdata = mem_test_reg ? test_wdata_reg : func_wdata;
+  assign mem_bmask = mem_test_reg ? test_bmask_reg : func_bmask;
+  assign mem_test = mem_test_reg;
+
+  // Descriptor alignment
+  wire [DESC_W-1:0] issue_desc = {
+    tb_repeat,
+    tb_operation,
+    tb_element,
+    tb_bank,
+    tb_row,
+    tb_col,
+    tb_background,
+    tb_polarity,
+    tb_masked
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      compare_pipe_reg <= {STAGES{1'b0}};
+    end else begin
+      compare_pipe_reg <= {compare_pipe_reg[STAGES-2:0], take_compare};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_compare) begin
+      desc_pipe_reg[0] <= issue_desc;
+    end
+  end
+
+  genvar stage;
+  generate
+    for (stage = 1; stage < STAGES; stage = stage + 1) begin : g_align
+      always @(posedge clk) begin
+        if (compare_pipe_reg[stage-1]) begin
+          desc_pipe_reg[stage] <= desc_pipe_reg[stage-1];
+        end
+      end
+    end
+  endgenerate
+
+  // Compare stage
+  wire compare_valid = compare_pipe_reg[LAST];
+  wire [DESC_W-1:0] compare_desc = desc_pipe_reg[LAST];
+  wire compare_masked = compare_desc[D_MASKED];
+  wire [CMB_BANK_W-1:0] compare_bank = compare_desc[D_BANK+:CMB_BANK_W];
+  wire [CMB_ROW_W-1:0] compare_row = compare_desc[D_ROW+:CMB_ROW_W];
+  wire [CMB_COL_W-1:0] compare_col = compare_desc[D_COL+:CMB_COL_W];
+  wire [ELEMENT_W-1:0] compare_element = compare_desc[D_ELEMENT+:ELEMENT_W];
+  wire [OPERATION_W-1:0] compare_operation = compare_desc[D_OPERATION+:OPERATION_W];
+  wire [REPEAT_W-1:0] compare_repeat = compare_desc[D_REPEAT+:REPEAT_W];
+  wire [DW-1:0] compare_data;
+  wire [DW-1:0] expected;
+  wire [AW-1:0] compare_addr;
+
+  cmb_data_gen #(
+      .MEM_TYPE(MEM_TYPE),
+      .WIDTH   (W)
+  ) u_compare_data (
+      .row       (compare_row),
+      .col       (compare_col),
+      .background(compare_desc[D_BACKGROUND+:BACKGROUND_W]),
+      .polarity  (compare_desc[D_POLARITY]),
+      .user_bg_a (user_bg_a),
+      .user_bg_b (user_bg_b),
+      .data      (compare_data)
+  );
+
+  cmb_addr_scramble #(
+      .MEM_TYPE(MEM_TYPE)
+  ) u_compare_scramble (
+      .bank(compare_bank),
+      .row (compare_row),
+      .col (compare_col),
+      .addr(compare_addr)
+  );
+
+  // A masked read expects the inverse on mask-zero bits
+  assign expected = compare_data ^ (compare_masked ? ~user_mask[DW-1:0] : {DW{1'b0}});
+
+  wire [DW-1:0] compare_diff = compare_valid ? (mem_rdata ^ expected) : {DW{1'b0}};
+  wire compare_fail = |compare_diff;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fail_flag_reg <= 1'b0;
+      fail_bits_reg <= {DW{1'b0}};
+    end else begin
+      fail_flag_reg <= compare_fail;
+      fail_bits_reg <= compare_diff;
+    end
+  end
+
+  generate
+    if (W > DW) begin : g_fail_pad
+      assign fail_bits = {{(W - DW) {1'b0}}, fail_bits_reg};
+    end else begin : g_fail_full
+      assign fail_bits = fail_bits_reg;
+    end
+  endgenerate
+
+  assign fail_flag = fail_flag_reg;
+
+  // Collar registers and ring segment
+  wire enabled = collar_test || collar_invalid;
+
+  cmb_ring_node #(
+      .MEM_TYPE(MEM_TYPE)
+  ) u_ring_node (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ring_cmd         (ring_cmd),
+      .ring_reg         (ring_reg),
+      .ring_si          (ring_si),
+      .ring_so          (ring_so),
+      .test_mode        (collar_test),
+      .run_clear        (run_start && enabled),
+      .run_invalid      (collar_invalid),
+      .pass_done        (pass_end && collar_active),
+      .op_received      (take),
+      .op_element       (tb_element),
+      .op_operation     (tb_operation),
+      .op_repeat        (tb_repeat),
+      .compare_valid    (compare_valid),
+      .compare_fail     (compare_fail),
+      .compare_data     (mem_rdata),
+      .compare_element  (compare_element),
+      .compare_operation(compare_operation),
+      .compare_repeat   (compare_repeat),
+      .compare_address  ({{(CMB_LADDR_W - AW) {1'b0}}, compare_addr}),
+      .fail_bits        (fail_bits_reg),
+      .repair_bundle    (repair_bundle),
+      .repair_state     (repair_state),
+      .resource_write   (resource_write),
+      .resource_data    (resource_data)
+  );
+
+endmodule

@@ -1,0 +1,528 @@
+// Collar registers and their segment of the collar ring. A capture loads the
+// addressed register into the shift stage when this collar is selected, and
+// the one-bit bypass otherwise. An update writes STATUS, SIGNATURE or
+// RESOURCE from the shift stage, except while the collar is in test. The
+// lowest failing bit and the failing-bit count of DIAGNOSIS are derived in
+// two stages behind the compare register of the first failing read.
+module cmb_ring_node (
+    clk,
+    rst_n,
+    ring_cmd,
+    ring_reg,
+    ring_si,
+    ring_so,
+    test_mode,
+    run_clear,
+    run_invalid,
+    pass_done,
+    op_received,
+    op_element,
+    op_operation,
+    op_repeat,
+    compare_valid,
+    compare_fail,
+    compare_data,
+    compare_element,
+    compare_operation,
+    compare_repeat,
+    compare_address,
+    fail_bits,
+    repair_bundle,
+    repair_state,
+    resource_write,
+    resource_data
+);
+
+  parameter integer MEM_TYPE = 0;
+
+  `include "cmb_memory_map.vh"
+
+  localparam integer DATA_W = cmb_type_width(MEM_TYPE);
+  localparam integer REPAIRABLE = cmb_type_repairable(MEM_TYPE);
+
+  // Ring commands and registers
+  localparam [1:0] CMD_CAPTURE = 2'd1;
+  localparam [1:0] CMD_SHIFT = 2'd2;
+  localparam [1:0] CMD_UPDATE = 2'd3;
+
+  localparam [2:0] REG_SELECT = 3'd0;
+  localparam [2:0] REG_STATUS = 3'd1;
+  localparam [2:0] REG_EXEC_STATUS = 3'd2;
+  localparam [2:0] REG_DIAGNOSIS = 3'd3;
+  localparam [2:0] REG_SIGNATURE = 3'd4;
+  localparam [2:0] REG_RESOURCE = 3'd5;
+
+  localparam integer SHIFT_W = 64;
+  localparam integer STATUS_W = 8;
+  localparam integer SIGNATURE_W = 32;
+
+  // Register fields
+  localparam integer STATUS_CLEAR = 6;
+  localparam integer ELEMENT_W = 5;
+  localparam integer OPERATION_W = 3;
+  localparam integer REPEAT_W = 4;
+  localparam integer ELEMENTS = 32;
+  localparam integer BIT_INDEX_W = 8;
+  localparam integer REPAIR_LSB = 16;
+  localparam [31:0] MISR_TAPS = 32'h0040_0007;
+
+  // Fail summary chunks
+  localparam integer CHUNK_W = 16;
+  localparam integer CHUNK_COUNT_W = 5;
+  localparam integer CHUNK_INDEX_W = 4;
+  localparam integer CHUNKS = (DATA_W + CHUNK_W - 1) / CHUNK_W;
+  localparam integer CHUNK_SLOTS = 16;
+  localparam integer PADDED_W = CHUNKS * CHUNK_W;
+  localparam integer FOLD_SLICES = (DATA_W + SIGNATURE_W - 1) / SIGNATURE_W;
+  localparam integer FOLD_W = FOLD_SLICES * SIGNATURE_W;
+
+  // Read-only RESOURCE fields
+  localparam integer SHAPE_TWO_PORT = cmb_type_two_port(MEM_TYPE) * 8;
+  localparam integer SHAPE_BIT_MASK = cmb_type_bit_mask(MEM_TYPE) * 16;
+  localparam integer SHAPE_REPAIRABLE = REPAIRABLE * 32;
+  localparam integer SHAPE_BANKS = cmb_type_bank_bits(MEM_TYPE) * 64;
+  localparam integer SHAPE_ROWS = cmb_type_row_bits(MEM_TYPE) * 256;
+  localparam integer SHAPE_COLUMNS = cmb_type_col_bits(MEM_TYPE) * 4096;
+  localparam integer RESOURCE_SHAPE = MEM_TYPE + SHAPE_TWO_PORT + SHAPE_BIT_MASK
+      + SHAPE_REPAIRABLE + SHAPE_BANKS + SHAPE_ROWS + SHAPE_COLUMNS;
+
+  input clk;
+  input rst_n;
+
+  input [1:0] ring_cmd;
+  input [2:0] ring_reg;
+  input ring_si;
+  output ring_so;
+
+  input test_mode;
+  input run_clear;
+  input run_invalid;
+  input pass_done;
+
+  input op_received;
+  input [ELEMENT_W-1:0] op_element;
+  input [OPERATION_W-1:0] op_operation;
+  input [REPEAT_W-1:0] op_repeat;
+
+  input compare_valid;
+  input compare_fail;
+  input [DATA_W-1:0] compare_data;
+  input [ELEMENT_W-1:0] compare_element;
+  input [OPERATION_W-1:0] compare_operation;
+  input [REPEAT_W-1:0] compare_repeat;
+  input [CMB_LADDR_W-1:0] compare_address;
+  input [DATA_W-1:0] fail_bits;
+
+  input [CMB_REPAIR_W-1:0] repair_bundle;
+  input [1:0] repair_state;
+  output resource_write;
+  output [CMB_REPAIR_W-1:0] resource_data;
+
+  // Ring stages
+  reg select_hold_reg;
+  reg select_hold_next;
+  reg select_stage_reg;
+  reg select_stage_next;
+  reg bypass_reg;
+  reg bypass_next;
+  reg [SHIFT_W-1:0] shift_reg;
+  reg [SHIFT_W-1:0] shift_next;
+
+  // Registers
+  reg done_reg;
+  reg done_next;
+  reg pass_reg;
+  reg pass_next;
+  reg fail_reg;
+  reg fail_next;
+  reg invalid_reg;
+  reg invalid_next;
+  reg [ELEMENT_W-1:0] element_reg;
+  reg [ELEMENT_W-1:0] element_next;
+  reg [OPERATION_W-1:0] operation_reg;
+  reg [OPERATION_W-1:0] operation_next;
+  reg [REPEAT_W-1:0] repeat_reg;
+  reg [REPEAT_W-1:0] repeat_next;
+  reg [ELEMENT_W-1:0] fail_element_reg;
+  reg [ELEMENT_W-1:0] fail_element_next;
+  reg [OPERATION_W-1:0] fail_operation_reg;
+  reg [OPERATION_W-1:0] fail_operation_next;
+  reg [REPEAT_W-1:0] fail_repeat_reg;
+  reg [REPEAT_W-1:0] fail_repeat_next;
+  reg [CMB_LADDR_W-1:0] fail_address_reg;
+  reg [CMB_LADDR_W-1:0] fail_address_next;
+  reg [ELEMENTS-1:0] element_fail_reg;
+  reg [ELEMENTS-1:0] element_fail_next;
+  reg [BIT_INDEX_W-1:0] low_bit_reg;
+  reg [BIT_INDEX_W-1:0] low_bit_next;
+  reg [BIT_INDEX_W-1:0] bit_count_reg;
+  reg [BIT_INDEX_W-1:0] bit_count_next;
+  reg [SIGNATURE_W-1:0] signature_reg;
+  reg [SIGNATURE_W-1:0] signature_next;
+  reg resource_write_reg;
+  reg resource_write_next;
+  reg [CMB_REPAIR_W-1:0] resource_data_reg;
+  reg [CMB_REPAIR_W-1:0] resource_data_next;
+
+  // Fail summary pipeline
+  reg summary_start_reg;
+  reg summary_start_next;
+  reg summary_ready_reg;
+  reg summary_ready_next;
+  reg [CHUNK_SLOTS*CHUNK_COUNT_W-1:0] chunk_count_reg;
+  reg [CHUNK_SLOTS*CHUNK_COUNT_W-1:0] chunk_count_next;
+  reg [CHUNK_SLOTS-1:0] chunk_any_reg;
+  reg [CHUNK_SLOTS-1:0] chunk_any_next;
+  reg [CHUNK_SLOTS*CHUNK_INDEX_W-1:0] chunk_low_reg;
+  reg [CHUNK_SLOTS*CHUNK_INDEX_W-1:0] chunk_low_next;
+
+  // Ring decode
+  wire cmd_capture = ring_cmd == CMD_CAPTURE;
+  wire cmd_shift = ring_cmd == CMD_SHIFT;
+  wire cmd_update = ring_cmd == CMD_UPDATE;
+  wire reg_addressed = ring_reg >= REG_STATUS && ring_reg <= REG_RESOURCE;
+  wire path_register = select_hold_reg && reg_addressed;
+
+  // A register update needs this collar selected before the update, and is
+  // refused in test for everything but SELECT.
+  wire write_refused = test_mode && ring_reg != REG_SELECT;
+  wire write_allowed = cmd_update && select_hold_reg && !write_refused;
+  wire write_status = write_allowed && ring_reg == REG_STATUS;
+  wire write_signature = write_allowed && ring_reg == REG_SIGNATURE;
+  wire write_resource = write_allowed && ring_reg == REG_RESOURCE && REPAIRABLE != 0;
+  wire status_clear = write_status && shift_reg[STATUS_CLEAR];
+  wire clear = run_clear || status_clear;
+
+  // Register images
+  wire [STATUS_W-1:0] status_image = {
+    2'b00, repair_state, invalid_reg, fail_reg, pass_reg, done_reg
+  };
+  wire [SHIFT_W-1:0] exec_image = {
+    10'd0,
+    element_fail_reg,
+    invalid_reg,
+    fail_reg,
+    fail_operation_reg,
+    fail_element_reg,
+    repeat_reg,
+    operation_reg,
+    element_reg
+  };
+  wire [SHIFT_W-1:0] diagnosis_image = {
+    19'd0,
+    bit_count_reg,
+    low_bit_reg,
+    fail_address_reg,
+    fail_repeat_reg,
+    fail_operation_reg,
+    fail_element_reg,
+    fail_reg
+  };
+  wire [SHIFT_W-1:0] resource_image = {6'd0, repair_bundle, RESOURCE_SHAPE[REPAIR_LSB-1:0]};
+
+  reg [SHIFT_W-1:0] capture_image;
+
+  always @(*) begin
+    case (ring_reg)
+      REG_STATUS:      capture_image = {{(SHIFT_W - STATUS_W) {1'b0}}, status_image};
+      REG_EXEC_STATUS: capture_image = exec_image;
+      REG_DIAGNOSIS:   capture_image = diagnosis_image;
+      REG_SIGNATURE:   capture_image = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, signature_reg};
+      default:         capture_image = resource_image;
+    endcase
+  end
+
+  // Shift toward so, the top of the addressed length takes the select stage
+  reg [SHIFT_W-1:0] shift_image;
+
+  always @(*) begin
+    shift_image = {1'b0, shift_reg[SHIFT_W-1:1]};
+    case (ring_reg)
+      REG_STATUS:    shift_image[STATUS_W-1] = select_stage_reg;
+      REG_SIGNATURE: shift_image[SIGNATURE_W-1] = select_stage_reg;
+      default:       shift_image[SHIFT_W-1] = select_stage_reg;
+    endcase
+  end
+
+  // Ring segment
+  always @(*) begin
+    select_hold_next = select_hold_reg;
+    select_stage_next = select_stage_reg;
+    bypass_next = bypass_reg;
+    shift_next = shift_reg;
+
+    if (cmd_capture) begin
+      select_stage_next = select_hold_reg;
+      if (path_register) begin
+        shift_next = capture_image;
+      end else begin
+        bypass_next = 1'b0;
+      end
+    end
+
+    if (cmd_shift) begin
+      select_stage_next = ring_si;
+      if (path_register) begin
+        shift_next = shift_image;
+      end else begin
+        bypass_next = select_stage_reg;
+      end
+    end
+
+    if (cmd_update) begin
+      select_hold_next = select_stage_reg;
+    end
+  end
+
+  assign ring_so = path_register ? shift_reg[0] : bypass_reg;
+
+  // Signature
+  reg [FOLD_W-1:0] fold_padded;
+  reg [SIGNATURE_W-1:0] fold;
+  integer slice;
+
+  always @(*) begin
+    fold_padded = {FOLD_W{1'b0}};
+    fold_padded[DATA_W-1:0] = compare_data;
+    fold = {SIGNATURE_W{1'b0}};
+    for (slice = 0; slice < FOLD_SLICES; slice = slice + 1) begin
+      fold = fold ^ fold_padded[slice*SIGNATURE_W+:SIGNATURE_W];
+    end
+  end
+
+  always @(*) begin
+    signature_next = signature_reg;
+    if (write_signature) begin
+      signature_next = shift_reg[SIGNATURE_W-1:0];
+    end else if (compare_valid) begin
+      signature_next = {signature_reg[SIGNATURE_W-2:0], 1'b0}
+          ^ (signature_reg[SIGNATURE_W-1] ? MISR_TAPS : 32'd0) ^ fold;
+    end
+  end
+
+  // Status, execution status and first failure
+  wire first_fail = compare_fail && (clear || !fail_reg);
+
+  always @(*) begin
+    done_next = done_reg;
+    pass_next = pass_reg;
+    fail_next = fail_reg;
+    invalid_next = invalid_reg;
+    element_next = element_reg;
+    operation_next = operation_reg;
+    repeat_next = repeat_reg;
+    fail_element_next = fail_element_reg;
+    fail_operation_next = fail_operation_reg;
+    fail_repeat_next = fail_repeat_reg;
+    fail_address_next = fail_address_reg;
+    element_fail_next = element_fail_reg;
+
+    if (clear) begin
+      done_next = 1'b0;
+      pass_next = 1'b0;
+      fail_next = 1'b0;
+      invalid_next = 1'b0;
+      element_next = {ELEMENT_W{1'b0}};
+      operation_next = {OPERATION_W{1'b0}};
+      repeat_next = {REPEAT_W{1'b0}};
+      fail_element_next = {ELEMENT_W{1'b0}};
+      fail_operation_next = {OPERATION_W{1'b0}};
+      fail_repeat_next = {REPEAT_W{1'b0}};
+      fail_address_next = {CMB_LADDR_W{1'b0}};
+      element_fail_next = {ELEMENTS{1'b0}};
+    end
+
+    if (run_clear && run_invalid) begin
+      done_next = 1'b1;
+      invalid_next = 1'b1;
+    end
+
+    if (op_received) begin
+      element_next = op_element;
+      operation_next = op_operation;
+      repeat_next = op_repeat;
+    end
+
+    if (compare_fail) begin
+      fail_next = 1'b1;
+      element_fail_next[compare_element] = 1'b1;
+    end
+
+    if (first_fail) begin
+      fail_element_next = compare_element;
+      fail_operation_next = compare_operation;
+      fail_repeat_next = compare_repeat;
+      fail_address_next = compare_address;
+    end
+
+    if (pass_done) begin
+      done_next = 1'b1;
+      pass_next = !fail_next && !invalid_next;
+    end
+  end
+
+  // Fail summary, first stage: count and lowest index of each 16-bit chunk
+  reg [PADDED_W-1:0] fail_padded;
+  reg [CHUNK_W-1:0] chunk;
+  reg [CHUNK_COUNT_W-1:0] pair_sum[0:7];
+  reg [CHUNK_COUNT_W-1:0] quad_sum[0:3];
+  reg [CHUNK_COUNT_W-1:0] octet_sum[0:1];
+  reg [CHUNK_INDEX_W-1:0] chunk_low;
+  integer chunk_index;
+  integer position;
+
+  always @(*) begin
+    fail_padded = {PADDED_W{1'b0}};
+    fail_padded[DATA_W-1:0] = fail_bits;
+    chunk_count_next = chunk_count_reg;
+    chunk_any_next = chunk_any_reg;
+    chunk_low_next = chunk_low_reg;
+
+    for (chunk_index = 0; chunk_index < CHUNK_SLOTS; chunk_index = chunk_index + 1) begin
+      if (chunk_index < CHUNKS) begin
+        chunk = fail_padded[chunk_index*CHUNK_W+:CHUNK_W];
+      end else begin
+        chunk = {CHUNK_W{1'b0}};
+      end
+
+      for (position = 0; position < 8; position = position + 1) begin
+        pair_sum[position] = {{(CHUNK_COUNT_W - 1) {1'b0}}, chunk[2*position]}
+            + {{(CHUNK_COUNT_W - 1) {1'b0}}, chunk[2*position+1]};
+      end
+      for (position = 0; position < 4; position = position + 1) begin
+        quad_sum[position] = pair_sum[2*position] + pair_sum[2*position+1];
+      end
+      for (position = 0; position < 2; position = position + 1) begin
+        octet_sum[position] = quad_sum[2*position] + quad_sum[2*position+1];
+      end
+
+      chunk_low = {CHUNK_INDEX_W{1'b0}};
+      for (position = CHUNK_W - 1; position >= 0; position = position - 1) begin
+        if (chunk[position]) begin
+          chunk_low = position[CHUNK_INDEX_W-1:0];
+        end
+      end
+
+      if (summary_start_reg) begin
+        chunk_count_next[chunk_index*CHUNK_COUNT_W+:CHUNK_COUNT_W] = octet_sum[0] + octet_sum[1];
+        chunk_any_next[chunk_index] = |chunk;
+        chunk_low_next[chunk_index*CHUNK_INDEX_W+:CHUNK_INDEX_W] = chunk_low;
+      end
+    end
+  end
+
+  // Fail summary, second stage: total count and lowest failing bit
+  reg [BIT_INDEX_W-1:0] count_level1[0:7];
+  reg [BIT_INDEX_W-1:0] count_level2[0:3];
+  reg [BIT_INDEX_W-1:0] count_level3[0:1];
+  reg [BIT_INDEX_W-1:0] low_found;
+
+  always @(*) begin
+    for (position = 0; position < 8; position = position + 1) begin
+      count_level1[position] = {3'd0, chunk_count_reg[2*position*CHUNK_COUNT_W+:CHUNK_COUNT_W]}
+          + {3'd0, chunk_count_reg[(2*position+1)*CHUNK_COUNT_W+:CHUNK_COUNT_W]};
+    end
+    for (position = 0; position < 4; position = position + 1) begin
+      count_level2[position] = count_level1[2*position] + count_level1[2*position+1];
+    end
+    for (position = 0; position < 2; position = position + 1) begin
+      count_level3[position] = count_level2[2*position] + count_level2[2*position+1];
+    end
+
+    low_found = {BIT_INDEX_W{1'b0}};
+    for (position = CHUNK_SLOTS - 1; position >= 0; position = position - 1) begin
+      if (chunk_any_reg[position]) begin
+        low_found = {
+          position[CHUNK_INDEX_W-1:0], chunk_low_reg[position*CHUNK_INDEX_W+:CHUNK_INDEX_W]
+        };
+      end
+    end
+
+    low_bit_next   = low_bit_reg;
+    bit_count_next = bit_count_reg;
+    if (clear) begin
+      low_bit_next   = {BIT_INDEX_W{1'b0}};
+      bit_count_next = {BIT_INDEX_W{1'b0}};
+    end else if (summary_ready_reg) begin
+      low_bit_next   = low_found;
+      bit_count_next = count_level3[0] + count_level3[1];
+    end
+  end
+
+  // Summary control, cancelled by a clear
+  always @(*) begin
+    summary_start_next = first_fail;
+    summary_ready_next = summary_start_reg && !clear;
+  end
+
+  // Repair hook
+  always @(*) begin
+    resource_write_next = write_resource;
+    resource_data_next  = resource_data_reg;
+    if (write_resource) begin
+      resource_data_next = shift_reg[REPAIR_LSB+:CMB_REPAIR_W];
+    end
+  end
+
+  assign resource_write = resource_write_reg;
+  assign resource_data  = resource_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      select_hold_reg <= 1'b0;
+      select_stage_reg <= 1'b0;
+      bypass_reg <= 1'b0;
+      shift_reg <= {SHIFT_W{1'b0}};
+      done_reg <= 1'b0;
+      pass_reg <= 1'b0;
+      fail_reg <= 1'b0;
+      invalid_reg <= 1'b0;
+      element_reg <= {ELEMENT_W{1'b0}};
+      operation_reg <= {OPERATION_W{1'b0}};
+      repeat_reg <= {REPEAT_W{1'b0}};
+      fail_element_reg <= {ELEMENT_W{1'b0}};
+      fail_operation_reg <= {OPERATION_W{1'b0}};
+      fail_repeat_reg <= {REPEAT_W{1'b0}};
+      fail_address_reg <= {CMB_LADDR_W{1'b0}};
+      element_fail_reg <= {ELEMENTS{1'b0}};
+      low_bit_reg <= {BIT_INDEX_W{1'b0}};
+      bit_count_reg <= {BIT_INDEX_W{1'b0}};
+      signature_reg <= {SIGNATURE_W{1'b0}};
+      resource_write_reg <= 1'b0;
+      resource_data_reg <= {CMB_REPAIR_W{1'b0}};
+      summary_start_reg <= 1'b0;
+      summary_ready_reg <= 1'b0;
+      chunk_count_reg <= {(CHUNK_SLOTS * CHUNK_COUNT_W) {1'b0}};
+      chunk_any_reg <= {CHUNK_SLOTS{1'b0}};
+      chunk_low_reg <= {(CHUNK_SLOTS * CHUNK_INDEX_W) {1'b0}};
+    end else begin
+      select_hold_reg <= select_hold_next;
+      select_stage_reg <= select_stage_next;
+      bypass_reg <= bypass_next;
+      shift_reg <= shift_next;
+      done_reg <= done_next;
+      pass_reg <= pass_next;
+      fail_reg <= fail_next;
+      invalid_reg <= invalid_next;
+      element_reg <= element_next;
+      operation_reg <= operation_next;
+      repeat_reg <= repeat_next;
+      fail_element_reg <= fail_element_next;
+      fail_operation_reg <= fail_operation_next;
+      fail_repeat_reg <= fail_repeat_next;
+      fail_address_reg <= fail_address_next;
+      element_fail_reg <= element_fail_next;
+      low_bit_reg <= low_bit_next;
+      bit_count_reg <= bit_count_next;
+      signature_reg <= signature_next;
+      resource_write_reg <= resource_write_next;
+      resource_data_reg <= resource_data_next;
+      summary_start_reg <= summary_start_next;
+      summary_ready_reg <= summary_ready_next;
+      chunk_count_reg <= chunk_count_next;
+      chunk_any_reg <= chunk_any_next;
+      chunk_low_reg <= chunk_low_next;
+    end
+  end
+
+endmodule
