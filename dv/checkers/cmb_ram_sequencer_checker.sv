@@ -1,0 +1,148 @@
+// Bound checker for cmb_ram_sequencer
+module cmb_ram_sequencer_checker #(
+    parameter int CREDIT_DEPTH = 18
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_reg_valid,
+    input logic        s_reg_done,
+    input logic        s_reg_error,
+    input logic        s_reg_write,
+    input logic [31:0] s_reg_rdata,
+    input logic        ctrl_start,
+    input logic        ctrl_busy,
+    input logic        ctrl_done,
+    input logic        run_start,
+    input logic        tb_valid,
+    input logic [15:0] collar_test,
+    input logic [15:0] collar_active,
+    input logic        pass_end,
+    input logic        fail_flag,
+    input logic [15:0] collar_fail,
+    input logic [15:0] fail_map,
+    input logic        shadow_valid,
+    input logic        slot,
+    input logic        pass_setup,
+    input logic        stall,
+    input logic        group_head,
+    input logic [33:0] test_cycle,
+    input logic [ 7:0] credits,
+    input logic [ 7:0] credit_take,
+    input logic [ 1:0] credit_return
+);
+
+  initial begin
+    assert (CREDIT_DEPTH >= 8)
+    else $fatal(1, "cmb_ram_sequencer: datalog depth %0d holds no full address", CREDIT_DEPTH);
+  end
+
+  logic armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    armed <= 1'b1;
+  end
+
+  // Register port: one answer, one cycle after each request
+  register_answer :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) s_reg_valid |=> s_reg_done);
+
+  register_no_spurious_answer :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) s_reg_done |-> $past(s_reg_valid));
+
+  register_write_no_data :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) s_reg_done && ($past(
+      s_reg_write
+  ) || s_reg_error) |-> s_reg_rdata == 32'd0);
+
+  // Test bus only inside a pass, to collars under test
+  issue_in_pass :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_valid |-> ctrl_busy && collar_active != 16'd0 && (collar_active & ~collar_test) == 16'd0);
+
+  shadow_in_run :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) shadow_valid |-> ctrl_busy);
+
+  // Per-collar fail return
+  collar_fail_matches_flag :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) fail_flag == |collar_fail);
+
+  fail_map_under_test :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      ctrl_busy |-> (fail_map & ~collar_test) == 16'd0);
+
+  // Run framing
+  run_start_follows_start :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) run_start |-> $past(
+      ctrl_start
+  ) && ctrl_busy);
+
+  done_ends_run :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      ctrl_done |-> !ctrl_busy ##1 !ctrl_done);
+
+  pass_end_in_run :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      pass_end |-> collar_active != 16'd0 && (ctrl_busy || ctrl_done));
+
+  no_pass_end_after_done :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) ctrl_done |=> !pass_end);
+
+  // Test cycle counts slots, not stalls
+  test_cycle_step :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      slot && !pass_setup |=> test_cycle == $past(
+      test_cycle
+  ) + 34'd1);
+
+  test_cycle_hold :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      !slot && !pass_setup |=> test_cycle == $past(
+      test_cycle
+  ));
+
+  // Credits
+  stall_at_address_boundary :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) stall |-> group_head);
+
+  credits_never_negative :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) credit_take <= credits);
+
+  credits_within_depth :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) int'(credits) <= CREDIT_DEPTH);
+
+  credit_return_legal :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) credit_return != 2'd3);
+
+endmodule
+
+bind cmb_ram_sequencer cmb_ram_sequencer_checker #(
+    .CREDIT_DEPTH(CREDIT_DEPTH)
+) u_cmb_ram_sequencer_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_reg_valid  (s_reg_valid),
+    .s_reg_done   (s_reg_done),
+    .s_reg_error  (s_reg_error),
+    .s_reg_write  (s_reg_write),
+    .s_reg_rdata  (s_reg_rdata),
+    .ctrl_start   (ctrl_start),
+    .ctrl_busy    (ctrl_busy),
+    .ctrl_done    (ctrl_done),
+    .run_start    (run_start),
+    .tb_valid     (tb_valid),
+    .collar_test  (collar_test),
+    .collar_active(collar_active),
+    .pass_end     (pass_end),
+    .fail_flag    (fail_flag),
+    .collar_fail  (collar_fail),
+    .fail_map     (u_pass.fail_map_reg),
+    .shadow_valid (shadow_valid),
+    .slot         (u_issue.slot),
+    .pass_setup   (u_issue.pass_setup),
+    .stall        (u_issue.stall),
+    .group_head   (u_issue.group_head),
+    .test_cycle   (u_issue.cycle_reg),
+    .credits      (u_issue.credits_reg),
+    .credit_take  (u_issue.credit_take),
+    .credit_return(credit_return)
+);

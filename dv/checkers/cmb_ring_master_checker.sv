@@ -1,0 +1,65 @@
+// Bound checker for cmb_ring_master
+module cmb_ring_master_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       start,
+    input logic       busy,
+    input logic       done,
+    input logic [1:0] ring_cmd,
+    input logic [2:0] ring_reg
+);
+
+  localparam logic [1:0] CMD_IDLE = 2'd0;
+  localparam logic [1:0] CMD_CAPTURE = 2'd1;
+  localparam logic [1:0] CMD_SHIFT = 2'd2;
+  localparam logic [1:0] CMD_UPDATE = 2'd3;
+
+  logic armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    armed <= 1'b1;
+  end
+
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) start |-> !busy);
+
+  done_pulse :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) done |-> !busy ##1 !done);
+
+  register_legal :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) ring_reg <= 3'd5);
+
+  // Commands: a capture names a register, an update ends a shift, and
+  // nothing moves while the master is idle
+  capture_names_register :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      ring_cmd == CMD_CAPTURE |-> ring_reg != 3'd0 ##1 ring_cmd == CMD_SHIFT);
+
+  update_after_shift :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) ring_cmd == CMD_UPDATE |-> $past(
+      ring_cmd
+  ) == CMD_SHIFT);
+
+  idle_when_not_busy :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) !busy && !$past(
+      busy
+  ) |-> ring_cmd == CMD_IDLE);
+
+  register_stable_in_scan :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) ring_cmd == CMD_SHIFT && $past(
+      ring_cmd
+  ) == CMD_SHIFT |-> ring_reg == $past(
+      ring_reg
+  ));
+
+endmodule
+
+bind cmb_ring_master cmb_ring_master_checker u_cmb_ring_master_checker (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .start   (start),
+    .busy    (busy),
+    .done    (done),
+    .ring_cmd(ring_cmd),
+    .ring_reg(ring_reg)
+);

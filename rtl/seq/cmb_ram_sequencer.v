@@ -1,0 +1,341 @@
+// RAM sequencer of one collar group. It runs the selected March program on
+// the group's enabled collars in passes, one operation a cycle on the test
+// bus, and collects the OR of the collars' compare results. The register
+// block, the microcode store, the run and pass control, the issue stage and
+// the collar ring master are its parts. LOG_DEPTH 0 takes the group's
+// datalog depth from the memory map.
+module cmb_ram_sequencer #(
+    parameter integer GROUP = 0,
+    parameter integer LOG_DEPTH = 0
+) (
+    input clk,
+    input rst_n,
+
+    input s_reg_valid,
+    input s_reg_write,
+    input [11:0] s_reg_addr,
+    input [31:0] s_reg_wdata,
+    output s_reg_done,
+    output s_reg_error,
+    output [31:0] s_reg_rdata,
+
+    input ctrl_start,
+    input ctrl_abort,
+    input cfg_locked,
+    output ctrl_busy,
+    output ctrl_done,
+    output ctrl_fail,
+    output ctrl_error,
+    output [15:0] seq_collar_enable,
+    output seq_sequential,
+
+    output tb_valid,
+    output tb_write,
+    output tb_compare,
+    output tb_masked,
+    output [1:0] tb_bank,
+    output [9:0] tb_row,
+    output [2:0] tb_col,
+    output [2:0] tb_background,
+    output tb_polarity,
+    output [4:0] tb_element,
+    output [2:0] tb_operation,
+    output [3:0] tb_repeat,
+    output run_start,
+    output [15:0] collar_test,
+    output [15:0] collar_invalid,
+    output [15:0] collar_active,
+    output pass_end,
+    output [cmb_group_width(GROUP)-1:0] user_bg_a,
+    output [cmb_group_width(GROUP)-1:0] user_bg_b,
+    output [cmb_group_width(GROUP)-1:0] user_mask,
+
+    input fail_flag,
+    input [cmb_group_width(GROUP)-1:0] fail_bits,
+    input [15:0] collar_fail,
+
+    input [1:0] credit_return,
+    output shadow_valid,
+    output shadow_loggable,
+    output [33:0] shadow_cycle,
+    output [4:0] shadow_element,
+    output [2:0] shadow_operation,
+    output [3:0] shadow_repeat,
+    output [1:0] shadow_bank,
+    output [9:0] shadow_row,
+    output [2:0] shadow_col,
+    output [3:0] shadow_collar,
+    output [cmb_group_width(GROUP)-1:0] shadow_fail_bits,
+    output shadow_fail,
+
+    output [1:0] ring_cmd,
+    output [2:0] ring_reg,
+    output ring_si,
+    input ring_so
+);
+
+  `include "cmb_memory_map.vh"
+
+  localparam integer CREDIT_DEPTH = LOG_DEPTH > 0 ? LOG_DEPTH : 5 + cmb_group_max_latency(
+      GROUP
+  ) + 8 + 2;
+
+  // Configuration and status
+  wire [1:0] program_select;
+  wire sequential_mode;
+  wire [15:0] collar_enable;
+  wire [5:0] user_length;
+  wire [23:0] pause0;
+  wire [23:0] pause1;
+  wire [23:0] pause2;
+  wire status_done;
+  wire status_fail;
+  wire status_aborted;
+  wire status_invalid;
+  wire status_stalled;
+  wire [15:0] done_map;
+  wire [15:0] fail_map;
+  wire [15:0] collar_invalid_map;
+  wire [33:0] test_cycle;
+  wire [15:0] summary;
+  wire truncated;
+  wire diagnosis;
+  wire [15:0] collar_valid;
+  wire [31:0] slot_map;
+
+  // Store access
+  wire store_write;
+  wire store_ops;
+  wire [4:0] store_index;
+  wire [31:0] store_wdata;
+  wire [4:0] read_index;
+  wire [23:0] read_cfg;
+  wire [31:0] read_ops;
+  wire [4:0] fetch_index;
+  wire [23:0] fetch_cfg;
+  wire [31:0] fetch_ops;
+  wire [3:0] fetch_log_count;
+
+  // Pass control
+  wire slots_done;
+  wire return_fail;
+  wire pass_prime;
+  wire pass_setup;
+  wire issue_stop;
+  wire [2:0] pass_type;
+  wire [3:0] pass_collar;
+  wire [2:0] pass_latency;
+  wire [1:0] pass_bank_bits;
+  wire [3:0] pass_row_bits;
+  wire [1:0] pass_col_bits;
+
+  // Ring window
+  wire ring_start;
+  wire [3:0] ring_collar;
+  wire [2:0] ring_register;
+  wire ring_write;
+  wire [63:0] ring_wdata;
+  wire ring_busy;
+  wire ring_done;
+  wire [63:0] ring_rdata;
+
+  cmb_seq_regs #(
+      .GROUP(GROUP)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_reg_valid    (s_reg_valid),
+      .s_reg_write    (s_reg_write),
+      .s_reg_addr     (s_reg_addr),
+      .s_reg_wdata    (s_reg_wdata),
+      .s_reg_done     (s_reg_done),
+      .s_reg_error    (s_reg_error),
+      .s_reg_rdata    (s_reg_rdata),
+      .cfg_locked     (cfg_locked),
+      .run_busy       (ctrl_busy),
+      .status_done    (status_done),
+      .status_fail    (status_fail),
+      .status_aborted (status_aborted),
+      .status_invalid (status_invalid),
+      .status_stalled (status_stalled),
+      .status_collar  (pass_collar),
+      .status_type    (pass_type),
+      .done_map       (done_map),
+      .fail_map       (fail_map),
+      .invalid_map    (collar_invalid_map),
+      .test_cycle     (test_cycle),
+      .summary        (summary),
+      .truncated      (truncated),
+      .program_select (program_select),
+      .sequential_mode(sequential_mode),
+      .collar_enable  (collar_enable),
+      .user_length    (user_length),
+      .pause0         (pause0),
+      .pause1         (pause1),
+      .pause2         (pause2),
+      .user_bg_a      (user_bg_a),
+      .user_bg_b      (user_bg_b),
+      .user_mask      (user_mask),
+      .store_write    (store_write),
+      .store_ops      (store_ops),
+      .store_index    (store_index),
+      .store_wdata    (store_wdata),
+      .read_index     (read_index),
+      .read_cfg       (read_cfg),
+      .read_ops       (read_ops),
+      .ring_start     (ring_start),
+      .ring_collar    (ring_collar),
+      .ring_register  (ring_register),
+      .ring_write     (ring_write),
+      .ring_wdata     (ring_wdata),
+      .ring_busy      (ring_busy),
+      .ring_done      (ring_done),
+      .ring_rdata     (ring_rdata)
+  );
+
+  cmb_seq_program #(
+      .GROUP(GROUP)
+  ) u_program (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .store_write    (store_write),
+      .store_ops      (store_ops),
+      .store_index    (store_index),
+      .store_wdata    (store_wdata),
+      .read_index     (read_index),
+      .read_cfg       (read_cfg),
+      .read_ops       (read_ops),
+      .program_select (program_select),
+      .user_length    (user_length),
+      .pause0         (pause0),
+      .pause1         (pause1),
+      .pause2         (pause2),
+      .summary        (summary),
+      .truncated      (truncated),
+      .diagnosis      (diagnosis),
+      .collar_valid   (collar_valid),
+      .slot_map       (slot_map),
+      .fetch_index    (fetch_index),
+      .fetch_cfg      (fetch_cfg),
+      .fetch_ops      (fetch_ops),
+      .fetch_log_count(fetch_log_count)
+  );
+
+  cmb_seq_pass #(
+      .GROUP(GROUP)
+  ) u_pass (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl_start     (ctrl_start),
+      .ctrl_abort     (ctrl_abort),
+      .ctrl_busy      (ctrl_busy),
+      .ctrl_done      (ctrl_done),
+      .ctrl_fail      (ctrl_fail),
+      .ctrl_error     (ctrl_error),
+      .seq_sequential (seq_sequential),
+      .collar_enable  (collar_enable),
+      .collar_valid   (collar_valid),
+      .sequential_mode(sequential_mode),
+      .diagnosis      (diagnosis),
+      .slots_done     (slots_done),
+      .fail_flag      (return_fail),
+      .collar_fail    (collar_fail),
+      .pass_prime     (pass_prime),
+      .pass_setup     (pass_setup),
+      .issue_stop     (issue_stop),
+      .pass_type      (pass_type),
+      .pass_collar    (pass_collar),
+      .pass_latency   (pass_latency),
+      .pass_bank_bits (pass_bank_bits),
+      .pass_row_bits  (pass_row_bits),
+      .pass_col_bits  (pass_col_bits),
+      .run_start      (run_start),
+      .collar_test    (collar_test),
+      .collar_invalid (collar_invalid),
+      .collar_active  (collar_active),
+      .pass_end       (pass_end),
+      .status_done    (status_done),
+      .status_fail    (status_fail),
+      .status_aborted (status_aborted),
+      .status_invalid (status_invalid),
+      .done_map       (done_map),
+      .fail_map       (fail_map),
+      .invalid_map    (collar_invalid_map)
+  );
+
+  cmb_seq_issue #(
+      .GROUP       (GROUP),
+      .CREDIT_DEPTH(CREDIT_DEPTH)
+  ) u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run_start       (run_start),
+      .pass_prime      (pass_prime),
+      .pass_setup      (pass_setup),
+      .issue_stop      (issue_stop),
+      .pass_latency    (pass_latency),
+      .pass_collar     (pass_collar),
+      .pass_bank_bits  (pass_bank_bits),
+      .pass_row_bits   (pass_row_bits),
+      .pass_col_bits   (pass_col_bits),
+      .slots_done      (slots_done),
+      .test_cycle      (test_cycle),
+      .stalled         (status_stalled),
+      .slot_map        (slot_map),
+      .fetch_index     (fetch_index),
+      .fetch_cfg       (fetch_cfg),
+      .fetch_ops       (fetch_ops),
+      .fetch_log_count (fetch_log_count),
+      .pause0          (pause0),
+      .pause1          (pause1),
+      .pause2          (pause2),
+      .tb_valid        (tb_valid),
+      .tb_write        (tb_write),
+      .tb_compare      (tb_compare),
+      .tb_masked       (tb_masked),
+      .tb_bank         (tb_bank),
+      .tb_row          (tb_row),
+      .tb_col          (tb_col),
+      .tb_background   (tb_background),
+      .tb_polarity     (tb_polarity),
+      .tb_element      (tb_element),
+      .tb_operation    (tb_operation),
+      .tb_repeat       (tb_repeat),
+      .fail_flag       (fail_flag),
+      .fail_bits       (fail_bits),
+      .credit_return   (credit_return),
+      .return_fail     (return_fail),
+      .shadow_valid    (shadow_valid),
+      .shadow_loggable (shadow_loggable),
+      .shadow_cycle    (shadow_cycle),
+      .shadow_element  (shadow_element),
+      .shadow_operation(shadow_operation),
+      .shadow_repeat   (shadow_repeat),
+      .shadow_bank     (shadow_bank),
+      .shadow_row      (shadow_row),
+      .shadow_col      (shadow_col),
+      .shadow_collar   (shadow_collar),
+      .shadow_fail_bits(shadow_fail_bits),
+      .shadow_fail     (shadow_fail)
+  );
+
+  cmb_ring_master u_ring_master (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (ring_start),
+      .collar  (ring_collar),
+      .register(ring_register),
+      .write   (ring_write),
+      .wdata   (ring_wdata),
+      .busy    (ring_busy),
+      .done    (ring_done),
+      .rdata   (ring_rdata),
+      .ring_cmd(ring_cmd),
+      .ring_reg(ring_reg),
+      .ring_si (ring_si),
+      .ring_so (ring_so)
+  );
+
+  assign seq_collar_enable = collar_enable;
+
+endmodule

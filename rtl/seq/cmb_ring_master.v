@@ -1,0 +1,213 @@
+// Collar ring master. One access makes two scans: the first shifts 32 bits
+// through the 16 select and bypass stages so that only the addressed
+// collar's SELECT is set, and the second captures the addressed register,
+// shifts it past the master and, for a write, updates it. The chain position
+// of the addressed collar's data follows from its index alone, because every
+// other collar inserts one bypass bit.
+module cmb_ring_master (
+    input clk,
+    input rst_n,
+
+    input start,
+    input [3:0] collar,
+    input [2:0] register,
+    input write,
+    input [63:0] wdata,
+    output busy,
+    output done,
+    output [63:0] rdata,
+
+    output [1:0] ring_cmd,
+    output [2:0] ring_reg,
+    output ring_si,
+    input ring_so
+);
+
+  localparam integer DATA_W = 64;
+  localparam integer COUNT_W = 7;
+  localparam [COUNT_W-1:0] SELECT_LENGTH = 7'd32;
+  localparam [COUNT_W-1:0] OTHER_STAGES = 7'd31;
+
+  localparam [1:0] CMD_IDLE = 2'd0;
+  localparam [1:0] CMD_CAPTURE = 2'd1;
+  localparam [1:0] CMD_SHIFT = 2'd2;
+  localparam [1:0] CMD_UPDATE = 2'd3;
+
+  localparam [2:0] REG_STATUS = 3'd1;
+  localparam [2:0] REG_SIGNATURE = 3'd4;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SELECT_SHIFT = 3'd1;
+  localparam [2:0] ST_SELECT_UPDATE = 3'd2;
+  localparam [2:0] ST_CAPTURE = 3'd3;
+  localparam [2:0] ST_SHIFT = 3'd4;
+  localparam [2:0] ST_UPDATE = 3'd5;
+
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+  reg [COUNT_W-1:0] count_reg;
+  reg [COUNT_W-1:0] count_next;
+  reg [3:0] collar_reg;
+  reg [3:0] collar_next;
+  reg [2:0] register_reg;
+  reg [2:0] register_next;
+  reg write_reg;
+  reg write_next;
+  reg [DATA_W-1:0] tx_reg;
+  reg [DATA_W-1:0] tx_next;
+  reg [DATA_W-1:0] rx_reg;
+  reg [DATA_W-1:0] rx_next;
+  reg [1:0] cmd_reg;
+  reg [1:0] cmd_next;
+  reg [2:0] ring_reg_reg;
+  reg [2:0] ring_reg_next;
+  reg si_reg;
+  reg si_next;
+  reg done_reg;
+  reg done_next;
+  reg [DATA_W-1:0] rdata_reg;
+  reg [DATA_W-1:0] rdata_next;
+
+  // Register length and chain positions
+  reg [COUNT_W-1:0] length;
+
+  always @* begin
+    case (register_reg)
+      REG_STATUS: length = 7'd8;
+      REG_SIGNATURE: length = 7'd32;
+      default: length = 7'd64;
+    endcase
+  end
+
+  // Shift k (from 1) of the first scan sets the select stage of collar
+  // 16 - k / 2, and shift k of the second scan moves data bit k - window.
+  wire [COUNT_W-1:0] select_shift = SELECT_LENGTH - {2'd0, collar_reg, 1'b0};
+  wire [COUNT_W-1:0] window_first = OTHER_STAGES - {2'd0, collar_reg, 1'b0};
+  wire [COUNT_W-1:0] window_end = window_first + length;
+  wire [COUNT_W-1:0] scan_length = OTHER_STAGES + length;
+  wire [COUNT_W-1:0] count_step = count_reg + 1'b1;
+  wire in_window = count_reg >= window_first && count_reg < window_end;
+  wire next_in_window = count_step >= window_first && count_step < window_end;
+  wire [DATA_W-1:0] tx_after = in_window ? tx_reg >> 1 : tx_reg;
+  wire [DATA_W-1:0] rx_aligned = rx_reg >> (DATA_W[COUNT_W-1:0] - length);
+
+  always @* begin
+    state_next = state_reg;
+    count_next = count_reg;
+    collar_next = collar_reg;
+    register_next = register_reg;
+    write_next = write_reg;
+    tx_next = tx_reg;
+    rx_next = rx_reg;
+    cmd_next = CMD_IDLE;
+    ring_reg_next = 3'd0;
+    si_next = 1'b0;
+    done_next = 1'b0;
+    rdata_next = rdata_reg;
+
+    case (state_reg)
+      ST_IDLE: begin
+        if (start) begin
+          collar_next = collar;
+          register_next = register;
+          write_next = write;
+          tx_next = wdata;
+          count_next = 7'd1;
+          state_next = ST_SELECT_SHIFT;
+          cmd_next = CMD_SHIFT;
+          si_next = SELECT_LENGTH - {2'd0, collar, 1'b0} == 7'd1;
+        end
+      end
+      ST_SELECT_SHIFT: begin
+        if (count_reg == SELECT_LENGTH) begin
+          state_next = ST_SELECT_UPDATE;
+          cmd_next   = CMD_UPDATE;
+        end else begin
+          count_next = count_step;
+          cmd_next = CMD_SHIFT;
+          si_next = count_step == select_shift;
+        end
+      end
+      ST_SELECT_UPDATE: begin
+        state_next = ST_CAPTURE;
+        cmd_next = CMD_CAPTURE;
+        ring_reg_next = register_reg;
+      end
+      ST_CAPTURE: begin
+        count_next = 7'd1;
+        state_next = ST_SHIFT;
+        cmd_next = CMD_SHIFT;
+        ring_reg_next = register_reg;
+        si_next = window_first == 7'd1 ? tx_reg[0] : 1'b0;
+      end
+      ST_SHIFT: begin
+        if (in_window) begin
+          rx_next = {ring_so, rx_reg[DATA_W-1:1]};
+        end
+        tx_next = tx_after;
+        if (count_reg == scan_length) begin
+          if (write_reg) begin
+            state_next = ST_UPDATE;
+            cmd_next = CMD_UPDATE;
+            ring_reg_next = register_reg;
+          end else begin
+            state_next = ST_IDLE;
+            done_next  = 1'b1;
+            rdata_next = rx_aligned;
+          end
+        end else begin
+          count_next = count_step;
+          cmd_next = CMD_SHIFT;
+          ring_reg_next = register_reg;
+          if (next_in_window) begin
+            si_next = tx_after[0];
+          end else begin
+            si_next = count_step == window_end;
+          end
+        end
+      end
+      default: begin
+        state_next = ST_IDLE;
+        done_next  = 1'b1;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      count_reg <= {COUNT_W{1'b0}};
+      collar_reg <= 4'd0;
+      register_reg <= 3'd0;
+      write_reg <= 1'b0;
+      tx_reg <= {DATA_W{1'b0}};
+      rx_reg <= {DATA_W{1'b0}};
+      cmd_reg <= CMD_IDLE;
+      ring_reg_reg <= 3'd0;
+      si_reg <= 1'b0;
+      done_reg <= 1'b0;
+      rdata_reg <= {DATA_W{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      count_reg <= count_next;
+      collar_reg <= collar_next;
+      register_reg <= register_next;
+      write_reg <= write_next;
+      tx_reg <= tx_next;
+      rx_reg <= rx_next;
+      cmd_reg <= cmd_next;
+      ring_reg_reg <= ring_reg_next;
+      si_reg <= si_next;
+      done_reg <= done_next;
+      rdata_reg <= rdata_next;
+    end
+  end
+
+  assign busy = state_reg != ST_IDLE;
+  assign done = done_reg;
+  assign rdata = rdata_reg;
+  assign ring_cmd = cmd_reg;
+  assign ring_reg = ring_reg_reg;
+  assign ring_si = si_reg;
+
+endmodule

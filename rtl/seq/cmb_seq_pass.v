@@ -1,0 +1,412 @@
+// Run and pass control of the RAM sequencer. A run is split into passes,
+// one per memory type in a parallel run and one per collar in a sequential
+// run, and a pass is chosen in its begin cycle from the collars still to
+// run. The issue stage reports the pass's last slot, and we wait for its
+// fail return register before the next pass begins or the run ends. An
+// abort stops issue at once and ends the run after the deepest latency.
+module cmb_seq_pass #(
+    parameter integer GROUP = 0
+) (
+    input clk,
+    input rst_n,
+
+    input  ctrl_start,
+    input  ctrl_abort,
+    output ctrl_busy,
+    output ctrl_done,
+    output ctrl_fail,
+    output ctrl_error,
+    output seq_sequential,
+
+    input [15:0] collar_enable,
+    input [15:0] collar_valid,
+    input sequential_mode,
+    input diagnosis,
+
+    input slots_done,
+    input fail_flag,
+    input [15:0] collar_fail,
+    output pass_prime,
+    output pass_setup,
+    output issue_stop,
+    output [2:0] pass_type,
+    output [3:0] pass_collar,
+    output [2:0] pass_latency,
+    output [1:0] pass_bank_bits,
+    output [3:0] pass_row_bits,
+    output [1:0] pass_col_bits,
+
+    output run_start,
+    output [15:0] collar_test,
+    output [15:0] collar_invalid,
+    output [15:0] collar_active,
+    output pass_end,
+
+    output status_done,
+    output status_fail,
+    output status_aborted,
+    output status_invalid,
+    output [15:0] done_map,
+    output [15:0] fail_map,
+    output [15:0] invalid_map
+);
+
+  `include "cmb_memory_map.vh"
+
+  localparam integer TYPES = CMB_TYPES;
+  localparam integer COLLARS = CMB_COLLARS;
+  localparam integer COUNT_W = 4;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SELECT = 3'd1;
+  localparam [2:0] ST_SETUP = 3'd2;
+  localparam [2:0] ST_RUN = 3'd3;
+  localparam [2:0] ST_DRAIN = 3'd4;
+  localparam [2:0] ST_ABORT = 3'd5;
+
+  // Group tables. The map returns integers, and the tables keep their low
+  // bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [COLLARS*3-1:0] collar_type_table;
+    input integer group;
+    integer slot;
+    integer mem_type;
+    begin
+      collar_type_table = {COLLARS * 3{1'b0}};
+      for (slot = 0; slot < COLLARS; slot = slot + 1) begin
+        mem_type = cmb_collar_type(group, slot);
+        collar_type_table[slot*3+:3] = mem_type[2:0];
+      end
+    end
+  endfunction
+
+  function [TYPES*COLLARS-1:0] type_collar_table;
+    input integer group;
+    integer slot;
+    integer mem_type;
+    begin
+      type_collar_table = {TYPES * COLLARS{1'b0}};
+      for (slot = 0; slot < COLLARS; slot = slot + 1) begin
+        mem_type = cmb_collar_type(group, slot);
+        type_collar_table[mem_type*COLLARS+slot] = 1'b1;
+      end
+    end
+  endfunction
+
+  function [TYPES*4-1:0] type_shape_table;
+    input integer field;
+    integer mem_type;
+    integer value;
+    begin
+      type_shape_table = {TYPES * 4{1'b0}};
+      for (mem_type = 0; mem_type < TYPES; mem_type = mem_type + 1) begin
+        case (field)
+          0: value = cmb_type_bank_bits(mem_type);
+          1: value = cmb_type_row_bits(mem_type);
+          2: value = cmb_type_col_bits(mem_type);
+          default: value = cmb_type_in_stages(mem_type) + cmb_type_out_stages(mem_type);
+        endcase
+        type_shape_table[mem_type*4+:4] = value[3:0];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam [COLLARS*3-1:0] COLLAR_TYPES = collar_type_table(GROUP);
+  localparam [TYPES*COLLARS-1:0] TYPE_COLLARS = type_collar_table(GROUP);
+  localparam [TYPES*4-1:0] TYPE_BANK_BITS = type_shape_table(0);
+  localparam [TYPES*4-1:0] TYPE_ROW_BITS = type_shape_table(1);
+  localparam [TYPES*4-1:0] TYPE_COL_BITS = type_shape_table(2);
+  localparam [TYPES*4-1:0] TYPE_LATENCY = type_shape_table(3);
+  localparam integer MAX_LATENCY = cmb_group_max_latency(GROUP);
+  localparam [COUNT_W-1:0] DRAIN_BASE = 4'd4;
+  localparam [COUNT_W-1:0] ABORT_COUNT = 4'd3 + MAX_LATENCY[COUNT_W-1:0];
+
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+  reg [COUNT_W-1:0] count_reg;
+  reg [COUNT_W-1:0] count_next;
+  reg sequential_reg;
+  reg sequential_next;
+  reg [COLLARS-1:0] remaining_collars_reg;
+  reg [COLLARS-1:0] remaining_collars_next;
+  reg [TYPES-1:0] remaining_types_reg;
+  reg [TYPES-1:0] remaining_types_next;
+  reg [2:0] pass_type_reg;
+  reg [2:0] pass_type_next;
+  reg [3:0] pass_collar_reg;
+  reg [3:0] pass_collar_next;
+  reg run_start_reg;
+  reg run_start_next;
+  reg [COLLARS-1:0] collar_test_reg;
+  reg [COLLARS-1:0] collar_test_next;
+  reg [COLLARS-1:0] collar_invalid_reg;
+  reg [COLLARS-1:0] collar_invalid_next;
+  reg [COLLARS-1:0] collar_active_reg;
+  reg [COLLARS-1:0] collar_active_next;
+  reg pass_end_reg;
+  reg pass_end_next;
+  reg done_pulse_reg;
+  reg done_pulse_next;
+  reg done_reg;
+  reg done_next;
+  reg fail_reg;
+  reg fail_next;
+  reg aborted_reg;
+  reg aborted_next;
+  reg invalid_reg;
+  reg invalid_next;
+  reg [COLLARS-1:0] done_map_reg;
+  reg [COLLARS-1:0] done_map_next;
+  reg [COLLARS-1:0] fail_map_reg;
+  reg [COLLARS-1:0] fail_map_next;
+  reg [COLLARS-1:0] invalid_map_reg;
+  reg [COLLARS-1:0] invalid_map_next;
+  reg seq_sequential_reg;
+  reg [COLLARS-1:0] collar_fail_reg;
+
+  wire busy = state_reg != ST_IDLE;
+  wire start_run = ctrl_start && !busy;
+  wire abort_run = ctrl_abort && busy && state_reg != ST_ABORT;
+  wire [COLLARS-1:0] tested = collar_enable & collar_valid;
+
+  // Types present among the tested collars
+  reg [TYPES-1:0] tested_types;
+  integer collar;
+
+  always @* begin
+    tested_types = {TYPES{1'b0}};
+    for (collar = 0; collar < COLLARS; collar = collar + 1) begin
+      if (tested[collar]) tested_types[COLLAR_TYPES[collar*3+:3]] = 1'b1;
+    end
+  end
+
+  // Next pass
+  reg [3:0] first_collar;
+  reg [2:0] first_type;
+  reg [3:0] first_active;
+  reg [COLLARS-1:0] first_type_collars;
+  integer index;
+
+  always @* begin
+    first_collar = 4'd0;
+    for (index = COLLARS - 1; index >= 0; index = index - 1) begin
+      if (remaining_collars_reg[index]) first_collar = index[3:0];
+    end
+    first_type = 3'd0;
+    for (index = TYPES - 1; index >= 0; index = index - 1) begin
+      if (remaining_types_reg[index]) first_type = index[2:0];
+    end
+    first_type_collars = {COLLARS{1'b0}};
+    for (index = 0; index < TYPES; index = index + 1) begin
+      if (first_type == index[2:0]) first_type_collars = TYPE_COLLARS[index*COLLARS+:COLLARS];
+    end
+    first_active = 4'd0;
+    for (index = COLLARS - 1; index >= 0; index = index - 1) begin
+      if (first_type_collars[index] && collar_test_reg[index]) first_active = index[3:0];
+    end
+  end
+
+  wire pass_left = sequential_reg ? remaining_collars_reg != {COLLARS{1'b0}}
+      : remaining_types_reg != {TYPES{1'b0}};
+  wire [COLLARS-1:0] first_collar_bit = {{COLLARS - 1{1'b0}}, 1'b1} << first_collar;
+  wire [TYPES-1:0] first_type_bit = {{TYPES - 1{1'b0}}, 1'b1} << first_type;
+  wire [COUNT_W-1:0] latency = TYPE_LATENCY[pass_type_reg*4+:COUNT_W];
+
+  always @* begin
+    state_next = state_reg;
+    count_next = count_reg;
+    sequential_next = sequential_reg;
+    remaining_collars_next = remaining_collars_reg;
+    remaining_types_next = remaining_types_reg;
+    pass_type_next = pass_type_reg;
+    pass_collar_next = pass_collar_reg;
+    run_start_next = 1'b0;
+    collar_test_next = collar_test_reg;
+    collar_invalid_next = collar_invalid_reg;
+    collar_active_next = collar_active_reg;
+    pass_end_next = 1'b0;
+    done_pulse_next = 1'b0;
+    done_next = done_reg;
+    fail_next = fail_reg;
+    aborted_next = aborted_reg;
+    invalid_next = invalid_reg;
+    done_map_next = done_map_reg;
+    fail_map_next = fail_map_reg;
+    invalid_map_next = invalid_map_reg;
+
+    // Run fields end with the cycle of ctrl_done
+    if (done_pulse_reg) begin
+      collar_test_next = {COLLARS{1'b0}};
+      collar_invalid_next = {COLLARS{1'b0}};
+      collar_active_next = {COLLARS{1'b0}};
+    end
+
+    // Failures of the passes, aborted ones included
+    if (busy && fail_flag) begin
+      fail_next = 1'b1;
+    end
+    if (busy) begin
+      fail_map_next = fail_map_reg | (collar_fail_reg & collar_test_reg);
+    end
+
+    if (abort_run) begin
+      state_next = ST_ABORT;
+      count_next = ABORT_COUNT;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (start_run) begin
+            state_next = ST_SELECT;
+            sequential_next = sequential_mode || diagnosis;
+            remaining_collars_next = tested;
+            remaining_types_next = tested_types;
+            run_start_next = 1'b1;
+            collar_test_next = tested;
+            collar_invalid_next = collar_enable & ~collar_valid;
+            collar_active_next = {COLLARS{1'b0}};
+            done_next = 1'b0;
+            fail_next = 1'b0;
+            aborted_next = 1'b0;
+            invalid_next = (collar_enable & ~collar_valid) != {COLLARS{1'b0}};
+            done_map_next = collar_enable & ~collar_valid;
+            fail_map_next = {COLLARS{1'b0}};
+            invalid_map_next = collar_enable & ~collar_valid;
+          end
+        end
+        ST_SELECT: begin
+          if (!pass_left) begin
+            state_next = ST_IDLE;
+            done_pulse_next = 1'b1;
+            done_next = 1'b1;
+          end else if (sequential_reg) begin
+            state_next = ST_SETUP;
+            remaining_collars_next = remaining_collars_reg & ~first_collar_bit;
+            pass_type_next = COLLAR_TYPES[first_collar*3+:3];
+            pass_collar_next = first_collar;
+            collar_active_next = first_collar_bit;
+          end else begin
+            state_next = ST_SETUP;
+            remaining_types_next = remaining_types_reg & ~first_type_bit;
+            pass_type_next = first_type;
+            pass_collar_next = first_active;
+            collar_active_next = collar_test_reg & first_type_collars;
+          end
+        end
+        ST_SETUP, ST_RUN: begin
+          state_next = ST_RUN;
+          if (slots_done) begin
+            state_next = ST_DRAIN;
+            count_next = DRAIN_BASE + latency;
+          end
+        end
+        ST_DRAIN: begin
+          if (count_reg == {COUNT_W{1'b0}}) begin
+            pass_end_next = 1'b1;
+            done_map_next = done_map_reg | collar_active_reg;
+            if (pass_left) begin
+              state_next = ST_SELECT;
+            end else begin
+              state_next = ST_IDLE;
+              done_pulse_next = 1'b1;
+              done_next = 1'b1;
+            end
+          end else begin
+            count_next = count_reg - 1'b1;
+          end
+        end
+        default: begin
+          if (count_reg == {COUNT_W{1'b0}}) begin
+            state_next = ST_IDLE;
+            done_pulse_next = 1'b1;
+            done_next = 1'b1;
+            aborted_next = 1'b1;
+          end else begin
+            count_next = count_reg - 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      count_reg <= {COUNT_W{1'b0}};
+      sequential_reg <= 1'b0;
+      remaining_collars_reg <= {COLLARS{1'b0}};
+      remaining_types_reg <= {TYPES{1'b0}};
+      pass_type_reg <= 3'd0;
+      pass_collar_reg <= 4'd0;
+      run_start_reg <= 1'b0;
+      collar_test_reg <= {COLLARS{1'b0}};
+      collar_invalid_reg <= {COLLARS{1'b0}};
+      collar_active_reg <= {COLLARS{1'b0}};
+      pass_end_reg <= 1'b0;
+      done_pulse_reg <= 1'b0;
+      done_reg <= 1'b0;
+      fail_reg <= 1'b0;
+      aborted_reg <= 1'b0;
+      invalid_reg <= 1'b0;
+      done_map_reg <= {COLLARS{1'b0}};
+      fail_map_reg <= {COLLARS{1'b0}};
+      invalid_map_reg <= {COLLARS{1'b0}};
+      seq_sequential_reg <= 1'b0;
+      collar_fail_reg <= {COLLARS{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      count_reg <= count_next;
+      sequential_reg <= sequential_next;
+      remaining_collars_reg <= remaining_collars_next;
+      remaining_types_reg <= remaining_types_next;
+      pass_type_reg <= pass_type_next;
+      pass_collar_reg <= pass_collar_next;
+      run_start_reg <= run_start_next;
+      collar_test_reg <= collar_test_next;
+      collar_invalid_reg <= collar_invalid_next;
+      collar_active_reg <= collar_active_next;
+      pass_end_reg <= pass_end_next;
+      done_pulse_reg <= done_pulse_next;
+      done_reg <= done_next;
+      fail_reg <= fail_next;
+      aborted_reg <= aborted_next;
+      invalid_reg <= invalid_next;
+      done_map_reg <= done_map_next;
+      fail_map_reg <= fail_map_next;
+      invalid_map_reg <= invalid_map_next;
+      seq_sequential_reg <= sequential_mode || diagnosis;
+      collar_fail_reg <= collar_fail;
+    end
+  end
+
+  assign ctrl_busy = busy;
+  assign ctrl_done = done_pulse_reg;
+  assign ctrl_fail = fail_reg;
+  assign ctrl_error = aborted_reg;
+  assign seq_sequential = seq_sequential_reg;
+
+  assign pass_prime = state_reg == ST_SELECT;
+  assign pass_setup = state_reg == ST_SETUP && !abort_run;
+  assign issue_stop = abort_run;
+  assign pass_type = pass_type_reg;
+  assign pass_collar = pass_collar_reg;
+  assign pass_latency = latency[2:0];
+  assign pass_bank_bits = TYPE_BANK_BITS[pass_type_reg*4+:2];
+  assign pass_row_bits = TYPE_ROW_BITS[pass_type_reg*4+:4];
+  assign pass_col_bits = TYPE_COL_BITS[pass_type_reg*4+:2];
+
+  assign run_start = run_start_reg;
+  assign collar_test = collar_test_reg;
+  assign collar_invalid = collar_invalid_reg;
+  assign collar_active = collar_active_reg;
+  assign pass_end = pass_end_reg;
+
+  assign status_done = done_reg;
+  assign status_fail = fail_reg;
+  assign status_aborted = aborted_reg;
+  assign status_invalid = invalid_reg;
+  assign done_map = done_map_reg;
+  assign fail_map = fail_map_reg;
+  assign invalid_map = invalid_map_reg;
+
+endmodule

@@ -1,0 +1,435 @@
+// Microcode store of the RAM sequencer. The user program sits in flops next
+// to the two default programs, and one program is selected for the run. We
+// keep a summary of the selected program (orders, strides, masks, reads)
+// registered as elements are written, so the per-collar validity and the
+// list of elements that own issue slots are a few gates each at run start.
+module cmb_seq_program #(
+    parameter integer GROUP = 0
+) (
+    input clk,
+    input rst_n,
+
+    input store_write,
+    input store_ops,
+    input [4:0] store_index,
+    input [31:0] store_wdata,
+    input [4:0] read_index,
+    output [23:0] read_cfg,
+    output [31:0] read_ops,
+
+    input [ 1:0] program_select,
+    input [ 5:0] user_length,
+    input [23:0] pause0,
+    input [23:0] pause1,
+    input [23:0] pause2,
+
+    output [15:0] summary,
+    output truncated,
+    output diagnosis,
+    output [15:0] collar_valid,
+    output [31:0] slot_map,
+
+    input  [ 4:0] fetch_index,
+    output [23:0] fetch_cfg,
+    output [31:0] fetch_ops,
+    output [ 3:0] fetch_log_count
+);
+
+  `include "cmb_memory_map.vh"
+
+  localparam integer ELEMENTS = 32;
+  localparam integer CFG_W = 24;
+  localparam integer OPS_W = 32;
+  localparam integer OPS_PER_ELEMENT = 8;
+  localparam integer STRIDES = 16;
+  localparam integer COUNT_W = 4;
+  localparam integer QUARTER_W = 7;
+  localparam integer READS_W = 9;
+  localparam integer TRUNCATE_READS = 64;
+
+  localparam [1:0] PROGRAM_MARCH = 2'd0;
+  localparam [1:0] PROGRAM_DIAGNOSIS = 2'd1;
+  localparam [1:0] PROGRAM_USER = 2'd2;
+  localparam [5:0] MARCH_LENGTH = 6'd6;
+  localparam [5:0] DIAGNOSIS_LENGTH = 6'd10;
+
+  localparam [1:0] ORDER_COLUMN = 2'd1;
+  localparam [1:0] ORDER_BANK = 2'd2;
+  localparam [1:0] MODE_STRIDE = 2'd2;
+
+  localparam integer OP_READ = 0;
+  localparam integer OP_COMPARE = 2;
+  localparam integer OP_MASKED = 3;
+
+  // Default programs
+  function [CFG_W-1:0] march_cfg;
+    input integer position;
+    begin
+      case (position)
+        0: march_cfg = 24'h00_0001;
+        1: march_cfg = 24'h00_0002;
+        2: march_cfg = 24'h00_0002;
+        3: march_cfg = 24'h00_0012;
+        4: march_cfg = 24'h00_0012;
+        5: march_cfg = 24'h00_0001;
+        default: march_cfg = 24'h00_0000;
+      endcase
+    end
+  endfunction
+
+  function [OPS_W-1:0] march_ops;
+    input integer position;
+    begin
+      case (position)
+        1, 3: march_ops = 32'h0000_0025;
+        2, 4: march_ops = 32'h0000_0007;
+        5: march_ops = 32'h0000_0005;
+        default: march_ops = 32'h0000_0000;
+      endcase
+    end
+  endfunction
+
+  // Elements 5 and 8 are pure pauses of PAUSE0
+  function [CFG_W-1:0] diagnosis_cfg;
+    input integer position;
+    begin
+      case (position)
+        0: diagnosis_cfg = 24'h80_0001;
+        1, 2: diagnosis_cfg = 24'h80_0004;
+        3, 4: diagnosis_cfg = 24'h80_0013;
+        5, 8: diagnosis_cfg = 24'h82_0000;
+        6, 9: diagnosis_cfg = 24'h80_0002;
+        7: diagnosis_cfg = 24'h80_0001;
+        default: diagnosis_cfg = 24'h00_0000;
+      endcase
+    end
+  endfunction
+
+  function [OPS_W-1:0] diagnosis_ops;
+    input integer position;
+    begin
+      case (position)
+        1: diagnosis_ops = 32'h0000_7255;
+        2: diagnosis_ops = 32'h0000_5077;
+        3: diagnosis_ops = 32'h0000_0725;
+        4: diagnosis_ops = 32'h0000_0507;
+        6: diagnosis_ops = 32'h0000_0055;
+        7: diagnosis_ops = 32'h0000_0002;
+        9: diagnosis_ops = 32'h0000_0077;
+        default: diagnosis_ops = 32'h0000_0000;
+      endcase
+    end
+  endfunction
+
+  // Shapes of the group's collars. The map returns integers, and the
+  // tables keep their low bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [CMB_COLLARS*4-1:0] collar_shape_table;
+    input integer group;
+    input integer field;
+    integer slot;
+    integer mem_type;
+    integer value;
+    begin
+      collar_shape_table = {CMB_COLLARS * 4{1'b0}};
+      for (slot = 0; slot < CMB_COLLARS; slot = slot + 1) begin
+        mem_type = cmb_collar_type(group, slot);
+        case (field)
+          0: value = cmb_type_row_bits(mem_type);
+          1: value = cmb_type_col_bits(mem_type);
+          2: value = cmb_type_bank_bits(mem_type);
+          default: value = cmb_type_bit_mask(mem_type);
+        endcase
+        collar_shape_table[slot*4+:4] = value[3:0];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam [CMB_COLLARS*4-1:0] COLLAR_ROW_BITS = collar_shape_table(GROUP, 0);
+  localparam [CMB_COLLARS*4-1:0] COLLAR_COL_BITS = collar_shape_table(GROUP, 1);
+  localparam [CMB_COLLARS*4-1:0] COLLAR_BANK_BITS = collar_shape_table(GROUP, 2);
+  localparam [CMB_COLLARS*4-1:0] COLLAR_BIT_MASK = collar_shape_table(GROUP, 3);
+
+  // User store
+  reg [ELEMENTS*CFG_W-1:0] user_cfg_reg;
+  reg [ELEMENTS*OPS_W-1:0] user_ops_reg;
+  integer store_element;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      user_cfg_reg <= {ELEMENTS * CFG_W{1'b0}};
+      user_ops_reg <= {ELEMENTS * OPS_W{1'b0}};
+    end else if (store_write) begin
+      for (store_element = 0; store_element < ELEMENTS; store_element = store_element + 1) begin
+        if (store_index == store_element[4:0]) begin
+          if (store_ops) begin
+            user_ops_reg[store_element*OPS_W+:OPS_W] <= store_wdata;
+          end else begin
+            user_cfg_reg[store_element*CFG_W+:CFG_W] <= store_wdata[CFG_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  reg [CFG_W-1:0] read_cfg_value;
+  reg [OPS_W-1:0] read_ops_value;
+  integer read_element;
+
+  always @* begin
+    read_cfg_value = {CFG_W{1'b0}};
+    read_ops_value = {OPS_W{1'b0}};
+    for (read_element = 0; read_element < ELEMENTS; read_element = read_element + 1) begin
+      if (read_index == read_element[4:0]) begin
+        read_cfg_value = user_cfg_reg[read_element*CFG_W+:CFG_W];
+        read_ops_value = user_ops_reg[read_element*OPS_W+:OPS_W];
+      end
+    end
+  end
+
+  assign read_cfg = read_cfg_value;
+  assign read_ops = read_ops_value;
+
+  // Selected program
+  reg [ELEMENTS*CFG_W-1:0] program_cfg;
+  reg [ELEMENTS*OPS_W-1:0] program_ops;
+  reg [5:0] program_length;
+  integer element;
+
+  always @* begin
+    for (element = 0; element < ELEMENTS; element = element + 1) begin
+      case (program_select)
+        PROGRAM_MARCH: begin
+          program_cfg[element*CFG_W+:CFG_W] = march_cfg(element);
+          program_ops[element*OPS_W+:OPS_W] = march_ops(element);
+        end
+        PROGRAM_DIAGNOSIS: begin
+          program_cfg[element*CFG_W+:CFG_W] = diagnosis_cfg(element);
+          program_ops[element*OPS_W+:OPS_W] = diagnosis_ops(element);
+        end
+        default: begin
+          program_cfg[element*CFG_W+:CFG_W] = user_cfg_reg[element*CFG_W+:CFG_W];
+          program_ops[element*OPS_W+:OPS_W] = user_ops_reg[element*OPS_W+:OPS_W];
+        end
+      endcase
+    end
+    case (program_select)
+      PROGRAM_MARCH: program_length = MARCH_LENGTH;
+      PROGRAM_DIAGNOSIS: program_length = DIAGNOSIS_LENGTH;
+      PROGRAM_USER: program_length = user_length;
+      default: program_length = user_length;
+    endcase
+  end
+
+  // Per-element features
+  reg [ELEMENTS-1:0] element_in_program;
+  reg [ELEMENTS-1:0] element_has_ops;
+  reg [ELEMENTS-1:0] element_masked;
+  reg [ELEMENTS*COUNT_W-1:0] element_reads;
+  reg [ELEMENTS*COUNT_W-1:0] element_log_count;
+  reg [ELEMENTS-1:0] element_slots;
+  reg [3:0] op_count;
+  reg [1:0] pause_select;
+  reg [OPS_W-1:0] ops;
+  reg [3:0] nibble;
+  reg [23:0] pause_value;
+  integer op;
+
+  always @* begin
+    for (element = 0; element < ELEMENTS; element = element + 1) begin
+      op_count = program_cfg[element*CFG_W+:4];
+      pause_select = program_cfg[element*CFG_W+17+:2];
+      ops = program_ops[element*OPS_W+:OPS_W];
+      element_in_program[element] = element[5:0] < program_length;
+      element_has_ops[element] = op_count != 4'd0;
+      element_masked[element] = 1'b0;
+      element_reads[element*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      element_log_count[element*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      for (op = 0; op < OPS_PER_ELEMENT; op = op + 1) begin
+        nibble = ops[op*4+:4];
+        if (op[3:0] < op_count) begin
+          element_masked[element] = element_masked[element] | nibble[OP_MASKED];
+          element_reads[element*COUNT_W+:COUNT_W] = element_reads[element*COUNT_W+:COUNT_W]
+              + {3'd0, nibble[OP_READ]};
+          element_log_count[element*COUNT_W+:COUNT_W] =
+              element_log_count[element*COUNT_W+:COUNT_W]
+              + {3'd0, nibble[OP_READ] & nibble[OP_COMPARE] & program_cfg[element*CFG_W+23]};
+        end
+      end
+      case (pause_select)
+        2'd1: pause_value = pause0;
+        2'd2: pause_value = pause1;
+        2'd3: pause_value = pause2;
+        default: pause_value = 24'd0;
+      endcase
+      element_slots[element] = element_in_program[element]
+          && (element_has_ops[element] || pause_value != 24'd0);
+    end
+  end
+
+  // Program summary
+  reg column_fast;
+  reg bank_fast;
+  reg masked_used;
+  reg diagnosis_used;
+  reg [STRIDES-1:0] row_strides;
+  reg [STRIDES-1:0] column_strides;
+  reg [STRIDES-1:0] bank_strides;
+  reg [4*QUARTER_W-1:0] quarter_reads;
+  reg [1:0] order;
+  reg [1:0] mode;
+  reg [3:0] stride_exponent;
+  integer quarter;
+
+  always @* begin
+    column_fast = 1'b0;
+    bank_fast = 1'b0;
+    masked_used = 1'b0;
+    diagnosis_used = 1'b0;
+    row_strides = {STRIDES{1'b0}};
+    column_strides = {STRIDES{1'b0}};
+    bank_strides = {STRIDES{1'b0}};
+    for (element = 0; element < ELEMENTS; element = element + 1) begin
+      order = program_cfg[element*CFG_W+5+:2];
+      mode = program_cfg[element*CFG_W+7+:2];
+      stride_exponent = program_cfg[element*CFG_W+9+:4];
+      if (element_in_program[element]) begin
+        diagnosis_used = diagnosis_used | program_cfg[element*CFG_W+23];
+        if (element_has_ops[element]) begin
+          column_fast = column_fast | (order == ORDER_COLUMN);
+          bank_fast   = bank_fast | (order == ORDER_BANK);
+          masked_used = masked_used | element_masked[element];
+          if (mode == MODE_STRIDE) begin
+            case (order)
+              ORDER_COLUMN: column_strides[stride_exponent] = 1'b1;
+              ORDER_BANK: bank_strides[stride_exponent] = 1'b1;
+              default: row_strides[stride_exponent] = 1'b1;
+            endcase
+          end
+        end
+      end
+    end
+
+    // Read count, first half of the adder tree
+    quarter_reads = {4 * QUARTER_W{1'b0}};
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+      for (element = quarter * 8; element < quarter * 8 + 8; element = element + 1) begin
+        if (element_in_program[element]) begin
+          quarter_reads[quarter*QUARTER_W+:QUARTER_W] = quarter_reads[quarter*QUARTER_W+:QUARTER_W]
+              + {3'd0, element_reads[element*COUNT_W+:COUNT_W]};
+        end
+      end
+    end
+  end
+
+  reg column_fast_reg;
+  reg bank_fast_reg;
+  reg masked_used_reg;
+  reg diagnosis_used_reg;
+  reg [STRIDES-1:0] row_strides_reg;
+  reg [STRIDES-1:0] column_strides_reg;
+  reg [STRIDES-1:0] bank_strides_reg;
+  reg [4*QUARTER_W-1:0] quarter_reads_reg;
+  reg [READS_W-1:0] reads_reg;
+  reg [ELEMENTS-1:0] slot_map_reg;
+
+  wire [READS_W-1:0] reads_next = {2'd0, quarter_reads_reg[0+:QUARTER_W]}
+      + {2'd0, quarter_reads_reg[QUARTER_W+:QUARTER_W]}
+      + {2'd0, quarter_reads_reg[2*QUARTER_W+:QUARTER_W]}
+      + {2'd0, quarter_reads_reg[3*QUARTER_W+:QUARTER_W]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      column_fast_reg <= 1'b0;
+      bank_fast_reg <= 1'b0;
+      masked_used_reg <= 1'b0;
+      diagnosis_used_reg <= 1'b0;
+      row_strides_reg <= {STRIDES{1'b0}};
+      column_strides_reg <= {STRIDES{1'b0}};
+      bank_strides_reg <= {STRIDES{1'b0}};
+      quarter_reads_reg <= {4 * QUARTER_W{1'b0}};
+      reads_reg <= {READS_W{1'b0}};
+      slot_map_reg <= {ELEMENTS{1'b0}};
+    end else begin
+      column_fast_reg <= column_fast;
+      bank_fast_reg <= bank_fast;
+      masked_used_reg <= masked_used;
+      diagnosis_used_reg <= diagnosis_used;
+      row_strides_reg <= row_strides;
+      column_strides_reg <= column_strides;
+      bank_strides_reg <= bank_strides;
+      quarter_reads_reg <= quarter_reads;
+      reads_reg <= reads_next;
+      slot_map_reg <= element_slots;
+    end
+  end
+
+  // Largest stride exponent
+  wire [STRIDES-1:0] all_strides = row_strides_reg | column_strides_reg | bank_strides_reg;
+  reg [3:0] stride_max;
+  integer stride;
+
+  always @* begin
+    stride_max = 4'd0;
+    for (stride = 0; stride < STRIDES; stride = stride + 1) begin
+      if (all_strides[stride]) stride_max = stride[3:0];
+    end
+  end
+
+  wire [7:0] read_summary = reads_reg[8] ? 8'hFF : reads_reg[7:0];
+
+  assign summary = {
+    read_summary, stride_max, diagnosis_used_reg, masked_used_reg, bank_fast_reg, column_fast_reg
+  };
+  assign truncated = reads_reg > TRUNCATE_READS[READS_W-1:0];
+  assign diagnosis = diagnosis_used_reg;
+  assign slot_map = slot_map_reg;
+
+  // Validity rules per collar
+  reg [CMB_COLLARS-1:0] valid;
+  reg [3:0] row_bits;
+  reg [3:0] col_bits;
+  reg [3:0] bank_bits;
+  integer collar;
+
+  always @* begin
+    for (collar = 0; collar < CMB_COLLARS; collar = collar + 1) begin
+      row_bits = COLLAR_ROW_BITS[collar*4+:4];
+      col_bits = COLLAR_COL_BITS[collar*4+:4];
+      bank_bits = COLLAR_BANK_BITS[collar*4+:4];
+      valid[collar] = !(column_fast_reg && col_bits == 4'd0)
+          && !(bank_fast_reg && bank_bits == 4'd0)
+          && (row_strides_reg >> row_bits) == {STRIDES{1'b0}}
+          && (column_strides_reg >> col_bits) == {STRIDES{1'b0}}
+          && (bank_strides_reg >> bank_bits) == {STRIDES{1'b0}}
+          && !(masked_used_reg && COLLAR_BIT_MASK[collar*4] == 1'b0);
+    end
+  end
+
+  assign collar_valid = valid;
+
+  // Element fetch for the issue stage
+  reg [CFG_W-1:0] fetch_cfg_value;
+  reg [OPS_W-1:0] fetch_ops_value;
+  reg [COUNT_W-1:0] fetch_log_value;
+  integer fetch_element;
+
+  always @* begin
+    fetch_cfg_value = {CFG_W{1'b0}};
+    fetch_ops_value = {OPS_W{1'b0}};
+    fetch_log_value = {COUNT_W{1'b0}};
+    for (fetch_element = 0; fetch_element < ELEMENTS; fetch_element = fetch_element + 1) begin
+      if (fetch_index == fetch_element[4:0]) begin
+        fetch_cfg_value = program_cfg[fetch_element*CFG_W+:CFG_W];
+        fetch_ops_value = program_ops[fetch_element*OPS_W+:OPS_W];
+        fetch_log_value = element_log_count[fetch_element*COUNT_W+:COUNT_W];
+      end
+    end
+  end
+
+  assign fetch_cfg = fetch_cfg_value;
+  assign fetch_ops = fetch_ops_value;
+  assign fetch_log_count = fetch_log_value;
+
+endmodule
