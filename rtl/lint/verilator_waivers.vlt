@@ -2,3 +2,7 @@
 // Every waiver names its rule and file and has its reason on the line above.
 
 `verilator_config
+
+// The group leaves open the shadow and RESOURCE-write outputs that feed the
+// diagnosis capture and repair register, which are not built yet
+lint_off -rule PINCONNECTEMPTY -file "*/top/cmb_ram_group.v"

@@ -1,0 +1,23 @@
++incdir+include
+wrappers/cmb_sync_2ff.v
+wrappers/cmb_reset_sync.v
+wrappers/cmb_rf_1r1w.v
+access/cmb_tap.v
+access/cmb_tap_regif_clk.v
+access/cmb_tap_regif.v
+access/cmb_reg_arbiter.v
+access/cmb_apb_slave.v
+sched/cmb_scheduler.v
+seq/cmb_addr_gen.v
+seq/cmb_ring_master.v
+seq/cmb_seq_pass.v
+seq/cmb_seq_program.v
+seq/cmb_seq_issue.v
+seq/cmb_seq_regs.v
+seq/cmb_ram_sequencer.v
+collar/cmb_addr_scramble.v
+collar/cmb_data_gen.v
+collar/cmb_ring_node.v
+collar/cmb_ram_collar.v
+top/cmb_ram_group.v
+top/cmb_top.v

@@ -1,0 +1,276 @@
+// One RAM group: a sequencer and its 16 collars on a shared test bus.
+//
+// The group's slices of the top-level memory buses are contiguous, so each
+// collar's field sits at its inventory offset less the group's first offset.
+// The top passes the slice widths, because the inventory functions are not
+// yet visible in the port list.
+// The fail return is the OR of every collar's compare register, which is safe
+// because a pass only ever runs one memory type.
+module cmb_ram_group #(
+    parameter integer GROUP = 0,
+    parameter integer ADDR_SPAN = 1,
+    parameter integer WADDR_SPAN_PORT = 1,
+    parameter integer DATA_SPAN = 1,
+    parameter integer MASK_SPAN_PORT = 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Register port
+    input  wire        s_reg_valid,
+    input  wire        s_reg_write,
+    input  wire [11:0] s_reg_addr,
+    input  wire [31:0] s_reg_wdata,
+    output wire        s_reg_done,
+    output wire        s_reg_error,
+    output wire [31:0] s_reg_rdata,
+
+    // Controller port
+    input  wire        ctrl_start,
+    input  wire        ctrl_abort,
+    input  wire        cfg_locked,
+    output wire        ctrl_busy,
+    output wire        ctrl_done,
+    output wire        ctrl_fail,
+    output wire        ctrl_error,
+    output wire [15:0] seq_collar_enable,
+    output wire        seq_sequential,
+
+    // Functional side
+    input wire [ 15:0] func_me,
+    input wire [ 15:0] func_we,
+    input wire [ADDR_SPAN-1:0] func_addr,
+    // verilator lint_off UNUSEDSIGNAL
+    // Group 2 has no two-port memory and ignores its one-bit stub
+    input wire [WADDR_SPAN_PORT-1:0] func_waddr,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire [DATA_SPAN-1:0] func_wdata,
+    input wire [MASK_SPAN_PORT-1:0] func_bmask,
+
+    // Memory side
+    output wire [ 15:0] mem_me,
+    output wire [ 15:0] mem_we,
+    output wire [ADDR_SPAN-1:0] mem_addr,
+    output wire [WADDR_SPAN_PORT-1:0] mem_waddr,
+    output wire [DATA_SPAN-1:0] mem_wdata,
+    output wire [MASK_SPAN_PORT-1:0] mem_bmask,
+    input  wire [DATA_SPAN-1:0] mem_rdata,
+    output wire [ 15:0] mem_test
+);
+
+  `include "cmb_memory_map.vh"
+
+  localparam integer FIRST = GROUP * CMB_COLLARS;
+  localparam integer LAST = FIRST + CMB_COLLARS;
+  localparam integer W = cmb_group_width(GROUP);
+  localparam integer WADDR_SPAN = cmb_waddr_offset(LAST) - cmb_waddr_offset(FIRST);
+  localparam integer MASK_SPAN = cmb_mask_offset(LAST) - cmb_mask_offset(FIRST);
+
+  // Test bus
+  wire         tb_valid;
+  wire         tb_write;
+  wire         tb_compare;
+  wire         tb_masked;
+  wire [  1:0] tb_bank;
+  wire [  9:0] tb_row;
+  wire [  2:0] tb_col;
+  wire [  2:0] tb_background;
+  wire         tb_polarity;
+  wire [  4:0] tb_element;
+  wire [  2:0] tb_operation;
+  wire [  3:0] tb_repeat;
+  wire         run_start;
+  wire [ 15:0] collar_test;
+  wire [ 15:0] collar_invalid;
+  wire [ 15:0] collar_active;
+  wire         pass_end;
+  wire [W-1:0] user_bg_a;
+  wire [W-1:0] user_bg_b;
+  wire [W-1:0] user_mask;
+
+  // Fail return and shadow
+  wire [ 15:0] collar_fail_flag;
+  wire [W-1:0] collar_fail_bits [0:CMB_COLLARS-1];
+  reg          fail_flag;
+  reg  [W-1:0] fail_bits;
+  wire         shadow_valid;
+  wire         shadow_loggable;
+
+  // Ring chain, collar c drives ring_chain[c + 1]
+  wire [  1:0] ring_cmd;
+  wire [  2:0] ring_reg;
+  wire [ 16:0] ring_chain;
+
+  cmb_ram_sequencer #(
+      .GROUP(GROUP)
+  ) u_sequencer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_reg_valid      (s_reg_valid),
+      .s_reg_write      (s_reg_write),
+      .s_reg_addr       (s_reg_addr),
+      .s_reg_wdata      (s_reg_wdata),
+      .s_reg_done       (s_reg_done),
+      .s_reg_error      (s_reg_error),
+      .s_reg_rdata      (s_reg_rdata),
+      .ctrl_start       (ctrl_start),
+      .ctrl_abort       (ctrl_abort),
+      .cfg_locked       (cfg_locked),
+      .ctrl_busy        (ctrl_busy),
+      .ctrl_done        (ctrl_done),
+      .ctrl_fail        (ctrl_fail),
+      .ctrl_error       (ctrl_error),
+      .seq_collar_enable(seq_collar_enable),
+      .seq_sequential   (seq_sequential),
+      .tb_valid         (tb_valid),
+      .tb_write         (tb_write),
+      .tb_compare       (tb_compare),
+      .tb_masked        (tb_masked),
+      .tb_bank          (tb_bank),
+      .tb_row           (tb_row),
+      .tb_col           (tb_col),
+      .tb_background    (tb_background),
+      .tb_polarity      (tb_polarity),
+      .tb_element       (tb_element),
+      .tb_operation     (tb_operation),
+      .tb_repeat        (tb_repeat),
+      .run_start        (run_start),
+      .collar_test      (collar_test),
+      .collar_invalid   (collar_invalid),
+      .collar_active    (collar_active),
+      .pass_end         (pass_end),
+      .user_bg_a        (user_bg_a),
+      .user_bg_b        (user_bg_b),
+      .user_mask        (user_mask),
+      .fail_flag        (fail_flag),
+      .fail_bits        (fail_bits),
+      .collar_fail      (collar_fail_flag),
+      .credit_return    ({1'b0, shadow_valid & shadow_loggable}),
+      .shadow_valid     (shadow_valid),
+      .shadow_loggable  (shadow_loggable),
+      .shadow_cycle     (),
+      .shadow_element   (),
+      .shadow_operation (),
+      .shadow_repeat    (),
+      .shadow_bank      (),
+      .shadow_row       (),
+      .shadow_col       (),
+      .shadow_collar    (),
+      .shadow_fail_bits (),
+      .shadow_fail      (),
+      .ring_cmd         (ring_cmd),
+      .ring_reg         (ring_reg),
+      .ring_si          (ring_chain[0]),
+      .ring_so          (ring_chain[CMB_COLLARS])
+  );
+
+  // Fail return OR over the collars
+  integer collar_index;
+  always @(*) begin
+    fail_flag = |collar_fail_flag;
+    fail_bits = {W{1'b0}};
+    for (collar_index = 0; collar_index < CMB_COLLARS; collar_index = collar_index + 1) begin
+      fail_bits = fail_bits | collar_fail_bits[collar_index];
+    end
+  end
+
+  genvar collar;
+  generate
+    for (collar = 0; collar < CMB_COLLARS; collar = collar + 1) begin : g_collar
+      localparam integer INST = FIRST + collar;
+      localparam integer MEM_TYPE = cmb_inst_type(INST);
+      localparam integer AW = cmb_type_addr_bits(MEM_TYPE);
+      localparam integer DW = cmb_type_width(MEM_TYPE);
+      localparam integer ADDR_AT = cmb_addr_offset(INST) - cmb_addr_offset(FIRST);
+      localparam integer DATA_AT = cmb_data_offset(INST) - cmb_data_offset(FIRST);
+      localparam integer WADDR_AT = cmb_waddr_offset(INST) - cmb_waddr_offset(FIRST);
+      localparam integer MASK_AT = cmb_mask_offset(INST) - cmb_mask_offset(FIRST);
+
+      wire [AW-1:0] collar_func_waddr;
+      wire [DW-1:0] collar_func_bmask;
+      // verilator lint_off UNUSEDSIGNAL
+      // A single-port or unmasked collar drives pins its macro does not have
+      wire [AW-1:0] collar_mem_waddr;
+      wire [DW-1:0] collar_mem_bmask;
+      // verilator lint_on UNUSEDSIGNAL
+
+      // Second port and bit mask exist only on some types
+      if (cmb_type_two_port(MEM_TYPE) != 0) begin : g_two_port
+        assign collar_func_waddr = func_waddr[WADDR_AT+:AW];
+        assign mem_waddr[WADDR_AT+:AW] = collar_mem_waddr;
+      end else begin : g_single_port
+        assign collar_func_waddr = {AW{1'b0}};
+      end
+
+      if (cmb_type_bit_mask(MEM_TYPE) != 0) begin : g_mask
+        assign collar_func_bmask = func_bmask[MASK_AT+:DW];
+        assign mem_bmask[MASK_AT+:DW] = collar_mem_bmask;
+      end else begin : g_no_mask
+        assign collar_func_bmask = {DW{1'b1}};
+      end
+
+      cmb_ram_collar #(
+          .GROUP (GROUP),
+          .COLLAR(collar)
+      ) u_collar (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .tb_valid      (tb_valid),
+          .tb_write      (tb_write),
+          .tb_compare    (tb_compare),
+          .tb_masked     (tb_masked),
+          .tb_bank       (tb_bank),
+          .tb_row        (tb_row),
+          .tb_col        (tb_col),
+          .tb_background (tb_background),
+          .tb_polarity   (tb_polarity),
+          .tb_element    (tb_element),
+          .tb_operation  (tb_operation),
+          .tb_repeat     (tb_repeat),
+          .run_start     (run_start),
+          .collar_test   (collar_test[collar]),
+          .collar_invalid(collar_invalid[collar]),
+          .collar_active (collar_active[collar]),
+          .pass_end      (pass_end),
+          .user_bg_a     (user_bg_a),
+          .user_bg_b     (user_bg_b),
+          .user_mask     (user_mask),
+          .fail_flag     (collar_fail_flag[collar]),
+          .fail_bits     (collar_fail_bits[collar]),
+          .ring_cmd      (ring_cmd),
+          .ring_reg      (ring_reg),
+          .ring_si       (ring_chain[collar]),
+          .ring_so       (ring_chain[collar+1]),
+          .func_me       (func_me[collar]),
+          .func_we       (func_we[collar]),
+          .func_addr     (func_addr[ADDR_AT+:AW]),
+          .func_waddr    (collar_func_waddr),
+          .func_wdata    (func_wdata[DATA_AT+:DW]),
+          .func_bmask    (collar_func_bmask),
+          .mem_me        (mem_me[collar]),
+          .mem_we        (mem_we[collar]),
+          .mem_addr      (mem_addr[ADDR_AT+:AW]),
+          .mem_waddr     (collar_mem_waddr),
+          .mem_wdata     (mem_wdata[DATA_AT+:DW]),
+          .mem_bmask     (collar_mem_bmask),
+          .mem_rdata     (mem_rdata[DATA_AT+:DW]),
+          .mem_test      (mem_test[collar]),
+          .repair_bundle ({CMB_REPAIR_W{1'b0}}),
+          .repair_state  (2'b00),
+          .resource_write(),
+          .resource_data ()
+      );
+    end
+  endgenerate
+
+  // Groups without a second port or bit mask drive their one-bit stubs low
+  generate
+    if (WADDR_SPAN == 0) begin : g_no_waddr
+      assign mem_waddr = 1'b0;
+    end
+    if (MASK_SPAN == 0) begin : g_no_bmask
+      assign mem_bmask = 1'b0;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,443 @@
+// Corsham-MBIST top: test access, scheduler, four RAM groups, flash and repair.
+//
+// Register accesses arrive from the TAP (through the TCK crossing) or from APB
+// and are decoded by the arbiter into seven windows. The scheduler starts the
+// controllers, and each RAM group drives its 16 collars. The packed memory
+// buses follow the inventory in cmb_memory_map.vh.
+module cmb_top #(
+    parameter integer ADDR_BUS_W = 700,
+    parameter integer WADDR_BUS_W = 184,
+    parameter integer DATA_BUS_W = 4352,
+    parameter integer MASK_BUS_W = 3328,
+    parameter integer REPAIR_BUS_W = 1008
+) (
+    // Clocks and resets
+    input wire clk,
+    input wire rst_n,
+    input wire por_n,
+    input wire tck,
+    input wire trst_n,
+
+    // TAP
+    input  wire tms,
+    input  wire tdi,
+    output wire tdo,
+    output wire tdo_en,
+
+    // APB
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [15:0] paddr,
+    input  wire [31:0] pwdata,
+    input  wire [ 3:0] pstrb,
+    input  wire [ 2:0] pprot,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
+
+    // Summary
+    output wire bist_busy,
+    output wire bist_done,
+    output wire bist_fail,
+    output wire irq,
+    // verilator lint_off UNUSEDSIGNAL
+    // The strap, flash read data and busy, and the fuse inputs reach units
+    // that are not built yet
+    input  wire fuse_autoload,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // SRAM functional side
+    input wire [            63:0] func_me,
+    input wire [            63:0] func_we,
+    input wire [  ADDR_BUS_W-1:0] func_addr,
+    input wire [ WADDR_BUS_W-1:0] func_waddr,
+    input wire [  DATA_BUS_W-1:0] func_wdata,
+    input wire [  MASK_BUS_W-1:0] func_bmask,
+
+    // SRAM macro side
+    output wire [            63:0] mem_me,
+    output wire [            63:0] mem_we,
+    output wire [  ADDR_BUS_W-1:0] mem_addr,
+    output wire [ WADDR_BUS_W-1:0] mem_waddr,
+    output wire [  DATA_BUS_W-1:0] mem_wdata,
+    output wire [  MASK_BUS_W-1:0] mem_bmask,
+    input  wire [  DATA_BUS_W-1:0] mem_rdata,
+    output wire [            63:0] mem_test,
+    output wire [REPAIR_BUS_W-1:0] mem_repair,
+
+    // Flash banks
+    output wire [  1:0] fl_cmd_valid,
+    output wire [  5:0] fl_cmd,
+    output wire [ 31:0] fl_addr,
+    output wire [127:0] fl_wdata,
+    output wire [  1:0] fl_pulse,
+    output wire [  1:0] fl_test,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [127:0] fl_rdata,
+    input  wire [  1:0] fl_busy,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [  1:0] flf_cmd_valid,
+    input  wire [  5:0] flf_cmd,
+    input  wire [ 31:0] flf_addr,
+    input  wire [127:0] flf_wdata,
+    input  wire [  1:0] flf_pulse,
+
+    // Fuse controller
+    output wire fuse_req,
+    output wire fuse_write,
+    output wire fuse_shift,
+    output wire fuse_sdo,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire fuse_ack,
+    input  wire fuse_sdi
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  `include "cmb_memory_map.vh"
+
+  localparam integer CONTROLLERS = 5;
+  localparam integer WINDOWS = 7;
+  localparam integer FLASH = 4;
+
+  // The flash and repair windows answer with an error until those units land
+  localparam [WINDOWS-1:0] WINDOW_PRESENT = 7'b001_1111;
+
+  // Port widths must match the inventory
+  generate
+    if (ADDR_BUS_W != CMB_ADDR_BUS_W || WADDR_BUS_W != CMB_WADDR_BUS_W
+        || DATA_BUS_W != CMB_DATA_BUS_W || MASK_BUS_W != CMB_MASK_BUS_W
+        || REPAIR_BUS_W != CMB_REPAIR_BUS_W) begin : g_width_mismatch
+      cmb_top_width_mismatch u_width_mismatch ();
+    end
+  endgenerate
+
+  // Resets
+  wire clk_rst_n;
+  wire por_rst_n;
+  wire tck_rst_n;
+  wire tck_por_rst_n;
+
+  cmb_reset_sync u_clk_reset (
+      .clk      (clk),
+      .rst_in_n (rst_n & por_n),
+      .rst_out_n(clk_rst_n)
+  );
+
+  cmb_reset_sync u_por_reset (
+      .clk      (clk),
+      .rst_in_n (por_n),
+      .rst_out_n(por_rst_n)
+  );
+
+  cmb_reset_sync u_tck_reset (
+      .clk      (tck),
+      .rst_in_n (trst_n),
+      .rst_out_n(tck_rst_n)
+  );
+
+  cmb_reset_sync u_tck_por_reset (
+      .clk      (tck),
+      .rst_in_n (por_n),
+      .rst_out_n(tck_por_rst_n)
+  );
+
+  // TAP and crossing
+  wire        tap_reset;
+  wire        tap_idle;
+  wire        tap_capture_ir;
+  wire        tap_capture_dr;
+  wire        tap_shift_dr;
+  wire        tap_update_dr;
+  wire        reg_access_select;
+  wire        reg_access_tdo;
+  wire [31:0] status_snapshot;
+  wire [31:0] summary_status;
+
+  wire        tap_reg_valid;
+  wire        tap_reg_write;
+  wire [15:0] tap_reg_addr;
+  wire [31:0] tap_reg_wdata;
+  wire        tap_reg_done;
+  wire        tap_reg_error;
+  wire [31:0] tap_reg_rdata;
+
+  cmb_tap u_tap (
+      .tck              (tck),
+      .tck_rst_n        (tck_rst_n),
+      .tms              (tms),
+      .tdi              (tdi),
+      .tdo              (tdo),
+      .tdo_en           (tdo_en),
+      .tap_reset        (tap_reset),
+      .tap_idle         (tap_idle),
+      .tap_capture_ir   (tap_capture_ir),
+      .tap_capture_dr   (tap_capture_dr),
+      .tap_shift_dr     (tap_shift_dr),
+      .tap_update_dr    (tap_update_dr),
+      .reg_access_select(reg_access_select),
+      .reg_access_tdo   (reg_access_tdo),
+      .status_snapshot  (status_snapshot)
+  );
+
+  cmb_tap_regif u_regif (
+      .tck              (tck),
+      .tck_rst_n        (tck_rst_n),
+      .tck_por_rst_n    (tck_por_rst_n),
+      .tdi              (tdi),
+      .tap_reset        (tap_reset),
+      .tap_idle         (tap_idle),
+      .tap_capture_ir   (tap_capture_ir),
+      .tap_capture_dr   (tap_capture_dr),
+      .tap_shift_dr     (tap_shift_dr),
+      .tap_update_dr    (tap_update_dr),
+      .reg_access_select(reg_access_select),
+      .reg_access_tdo   (reg_access_tdo),
+      .status_snapshot  (status_snapshot),
+      .clk              (clk),
+      .rst_n            (clk_rst_n),
+      .por_rst_n        (por_rst_n),
+      .summary_status   (summary_status),
+      .m_reg_valid      (tap_reg_valid),
+      .m_reg_write      (tap_reg_write),
+      .m_reg_addr       (tap_reg_addr),
+      .m_reg_wdata      (tap_reg_wdata),
+      .m_reg_done       (tap_reg_done),
+      .m_reg_error      (tap_reg_error),
+      .m_reg_rdata      (tap_reg_rdata)
+  );
+
+  // APB
+  wire        apb_reg_valid;
+  wire        apb_reg_write;
+  wire [15:0] apb_reg_addr;
+  wire [31:0] apb_reg_wdata;
+  wire        apb_reg_done;
+  wire        apb_reg_error;
+  wire [31:0] apb_reg_rdata;
+
+  cmb_apb_slave u_apb (
+      .clk        (clk),
+      .rst_n      (clk_rst_n),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .pwdata     (pwdata),
+      .pstrb      (pstrb),
+      .pprot      (pprot),
+      .prdata     (prdata),
+      .pready     (pready),
+      .pslverr    (pslverr),
+      .m_reg_valid(apb_reg_valid),
+      .m_reg_write(apb_reg_write),
+      .m_reg_addr (apb_reg_addr),
+      .m_reg_wdata(apb_reg_wdata),
+      .m_reg_done (apb_reg_done),
+      .m_reg_error(apb_reg_error),
+      .m_reg_rdata(apb_reg_rdata)
+  );
+
+  // Register windows
+  // verilator lint_off UNUSEDSIGNAL
+  // Requests to the absent flash and repair windows never leave the arbiter
+  wire [   WINDOWS-1:0] blk_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                  blk_write;
+  wire [          11:0] blk_addr;
+  wire [          31:0] blk_wdata;
+  wire [   WINDOWS-1:0] blk_done;
+  wire [   WINDOWS-1:0] blk_error;
+  wire [WINDOWS*32-1:0] blk_rdata;
+
+  cmb_reg_arbiter #(
+      .WINDOW_PRESENT(WINDOW_PRESENT)
+  ) u_arbiter (
+      .clk        (clk),
+      .rst_n      (clk_rst_n),
+      .s_tap_valid(tap_reg_valid),
+      .s_tap_write(tap_reg_write),
+      .s_tap_addr (tap_reg_addr),
+      .s_tap_wdata(tap_reg_wdata),
+      .s_tap_done (tap_reg_done),
+      .s_tap_error(tap_reg_error),
+      .s_tap_rdata(tap_reg_rdata),
+      .s_apb_valid(apb_reg_valid),
+      .s_apb_write(apb_reg_write),
+      .s_apb_addr (apb_reg_addr),
+      .s_apb_wdata(apb_reg_wdata),
+      .s_apb_done (apb_reg_done),
+      .s_apb_error(apb_reg_error),
+      .s_apb_rdata(apb_reg_rdata),
+      .m_blk_valid(blk_valid),
+      .m_blk_write(blk_write),
+      .m_blk_addr (blk_addr),
+      .m_blk_wdata(blk_wdata),
+      .s_blk_done (blk_done),
+      .s_blk_error(blk_error),
+      .s_blk_rdata(blk_rdata)
+  );
+
+  // Absent windows never see a request
+  assign blk_done[WINDOWS-1:FLASH+1] = 2'b00;
+  assign blk_error[WINDOWS-1:FLASH+1] = 2'b00;
+  assign blk_rdata[WINDOWS*32-1:(FLASH+1)*32] = 64'd0;
+
+  // Scheduler
+  wire [CONTROLLERS-1:0] ctrl_start;
+  // verilator lint_off UNUSEDSIGNAL
+  // The flash slot has nothing to abort yet
+  wire [CONTROLLERS-1:0] ctrl_abort;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                   cfg_locked;
+  wire [CONTROLLERS-1:0] ctrl_busy;
+  wire [CONTROLLERS-1:0] ctrl_done;
+  wire [CONTROLLERS-1:0] ctrl_fail;
+  wire [CONTROLLERS-1:0] ctrl_error;
+  wire [           63:0] seq_collar_enable;
+  wire [            3:0] seq_sequential;
+
+  cmb_scheduler u_scheduler (
+      .clk              (clk),
+      .rst_n            (clk_rst_n),
+      .s_reg_valid      (blk_valid[0]),
+      .s_reg_write      (blk_write),
+      .s_reg_addr       (blk_addr),
+      .s_reg_wdata      (blk_wdata),
+      .s_reg_done       (blk_done[0]),
+      .s_reg_error      (blk_error[0]),
+      .s_reg_rdata      (blk_rdata[31:0]),
+      .ctrl_start       (ctrl_start),
+      .ctrl_abort       (ctrl_abort),
+      .cfg_locked       (cfg_locked),
+      .ctrl_busy        (ctrl_busy),
+      .ctrl_done        (ctrl_done),
+      .ctrl_fail        (ctrl_fail),
+      .ctrl_error       (ctrl_error),
+      .seq_collar_enable(seq_collar_enable),
+      .seq_sequential   (seq_sequential),
+      .flash_bank_enable(2'b00),
+      .flash_parallel   (1'b0),
+      .repair_busy      (1'b0),
+      .repair_loaded    (1'b0),
+      .bist_busy        (bist_busy),
+      .bist_done        (bist_done),
+      .bist_fail        (bist_fail),
+      .irq              (irq),
+      .summary_status   (summary_status)
+  );
+
+  // RAM groups
+  genvar group;
+  generate
+    for (group = 0; group < CMB_GROUPS; group = group + 1) begin : g_group
+      localparam integer FIRST = group * CMB_COLLARS;
+      localparam integer LAST = FIRST + CMB_COLLARS;
+      localparam integer ADDR_AT = cmb_addr_offset(FIRST);
+      localparam integer ADDR_SPAN = cmb_addr_offset(LAST) - ADDR_AT;
+      localparam integer DATA_AT = cmb_data_offset(FIRST);
+      localparam integer DATA_SPAN = cmb_data_offset(LAST) - DATA_AT;
+      localparam integer WADDR_AT = cmb_waddr_offset(FIRST);
+      localparam integer WADDR_SPAN = cmb_waddr_offset(LAST) - WADDR_AT;
+      localparam integer MASK_AT = cmb_mask_offset(FIRST);
+      localparam integer MASK_SPAN = cmb_mask_offset(LAST) - MASK_AT;
+      localparam integer WADDR_SPAN_PORT = (WADDR_SPAN > 0) ? WADDR_SPAN : 1;
+      localparam integer MASK_SPAN_PORT = (MASK_SPAN > 0) ? MASK_SPAN : 1;
+
+      wire [WADDR_SPAN_PORT-1:0] group_func_waddr;
+      // verilator lint_off UNUSEDSIGNAL
+      // Group 2 has no two-port memory, so its one-bit stub goes nowhere
+      wire [WADDR_SPAN_PORT-1:0] group_mem_waddr;
+      // verilator lint_on UNUSEDSIGNAL
+      wire [ MASK_SPAN_PORT-1:0] group_func_bmask;
+      wire [ MASK_SPAN_PORT-1:0] group_mem_bmask;
+
+      if (WADDR_SPAN > 0) begin : g_waddr
+        assign group_func_waddr = func_waddr[WADDR_AT+:WADDR_SPAN];
+        assign mem_waddr[WADDR_AT+:WADDR_SPAN] = group_mem_waddr;
+      end else begin : g_no_waddr
+        assign group_func_waddr = 1'b0;
+      end
+
+      if (MASK_SPAN > 0) begin : g_bmask
+        assign group_func_bmask = func_bmask[MASK_AT+:MASK_SPAN];
+        assign mem_bmask[MASK_AT+:MASK_SPAN] = group_mem_bmask;
+      end else begin : g_no_bmask
+        assign group_func_bmask = 1'b0;
+      end
+
+      cmb_ram_group #(
+          .GROUP          (group),
+          .ADDR_SPAN      (ADDR_SPAN),
+          .WADDR_SPAN_PORT(WADDR_SPAN_PORT),
+          .DATA_SPAN      (DATA_SPAN),
+          .MASK_SPAN_PORT (MASK_SPAN_PORT)
+      ) u_group (
+          .clk              (clk),
+          .rst_n            (clk_rst_n),
+          .s_reg_valid      (blk_valid[group+1]),
+          .s_reg_write      (blk_write),
+          .s_reg_addr       (blk_addr),
+          .s_reg_wdata      (blk_wdata),
+          .s_reg_done       (blk_done[group+1]),
+          .s_reg_error      (blk_error[group+1]),
+          .s_reg_rdata      (blk_rdata[32*(group+1)+:32]),
+          .ctrl_start       (ctrl_start[group]),
+          .ctrl_abort       (ctrl_abort[group]),
+          .cfg_locked       (cfg_locked),
+          .ctrl_busy        (ctrl_busy[group]),
+          .ctrl_done        (ctrl_done[group]),
+          .ctrl_fail        (ctrl_fail[group]),
+          .ctrl_error       (ctrl_error[group]),
+          .seq_collar_enable(seq_collar_enable[16*group+:16]),
+          .seq_sequential   (seq_sequential[group]),
+          .func_me          (func_me[FIRST+:CMB_COLLARS]),
+          .func_we          (func_we[FIRST+:CMB_COLLARS]),
+          .func_addr        (func_addr[ADDR_AT+:ADDR_SPAN]),
+          .func_waddr       (group_func_waddr),
+          .func_wdata       (func_wdata[DATA_AT+:DATA_SPAN]),
+          .func_bmask       (group_func_bmask),
+          .mem_me           (mem_me[FIRST+:CMB_COLLARS]),
+          .mem_we           (mem_we[FIRST+:CMB_COLLARS]),
+          .mem_addr         (mem_addr[ADDR_AT+:ADDR_SPAN]),
+          .mem_waddr        (group_mem_waddr),
+          .mem_wdata        (mem_wdata[DATA_AT+:DATA_SPAN]),
+          .mem_bmask        (group_mem_bmask),
+          .mem_rdata        (mem_rdata[DATA_AT+:DATA_SPAN]),
+          .mem_test         (mem_test[FIRST+:CMB_COLLARS])
+      );
+    end
+  endgenerate
+
+  // Flash controller slot: not built yet, so a request to it ends at once
+  // with an error and the run never reads as passing.
+  reg flash_done_reg;
+  always @(posedge clk) begin
+    if (!clk_rst_n) begin
+      flash_done_reg <= 1'b0;
+    end else begin
+      flash_done_reg <= ctrl_start[FLASH];
+    end
+  end
+
+  assign ctrl_busy[FLASH]  = flash_done_reg;
+  assign ctrl_done[FLASH]  = flash_done_reg;
+  assign ctrl_fail[FLASH]  = 1'b0;
+  assign ctrl_error[FLASH] = 1'b1;
+
+  // Flash functional path until the flash collar lands
+  assign fl_cmd_valid = flf_cmd_valid;
+  assign fl_cmd = flf_cmd;
+  assign fl_addr = flf_addr;
+  assign fl_wdata = flf_wdata;
+  assign fl_pulse = flf_pulse;
+  assign fl_test = 2'b00;
+
+  // Repair chain and repair ports until the repair controller lands
+  assign fuse_req = 1'b0;
+  assign fuse_write = 1'b0;
+  assign fuse_shift = 1'b0;
+  assign fuse_sdo = 1'b0;
+  assign mem_repair = {REPAIR_BUS_W{1'b0}};
+
+endmodule
