@@ -354,6 +354,10 @@ register of the previous pass's last operation. The pass's slot 0 is in cycle
 the fail return register of the last operation, or in cycle ``B + 1`` when no
 pass remains to run.
 
+The last slot of a pass may be a pause slot. The pass then ends as if an
+operation had been issued in that slot, so a trailing pause is waited out in
+full. Elements without slots take no cycle.
+
 Test bus operation
 ~~~~~~~~~~~~~~~~~~
 
@@ -365,10 +369,12 @@ repeat indices. A pause slot issues nothing.
 Abort
 ~~~~~
 
-An abort from the scheduler stops issue from the next cycle on. Operations
-already issued complete, are compared and count in the collars' status. The
-sequencer then reports done with the aborted status. A collar whose pass did
-not complete does not set its done bit.
+An abort from the scheduler in cycle ``A`` stops issue from cycle ``A + 1``.
+Operations already issued complete, are compared and count in the collars'
+status, and no ``pass_end`` follows. The sequencer reports done in cycle
+``A + 5 + I + O``, with I + O the largest of its group, with ``ctrl_error``
+and ``SEQ_STATUS.aborted`` set. A collar whose pass did not complete does not
+set its done bit.
 
 Address generation
 ------------------
@@ -559,7 +565,8 @@ Every access is answered with done or error, one access at a time. An access
 completes with an error and no effect when its address is unmapped (including
 unlisted offsets inside a window), when its bits 1:0 are not zero, when it
 writes a read-only register, or when it writes a locked register. Reads never
-have side effects. Reserved bits read as 0 and must be written as 0.
+have side effects. Reserved bits read as 0 and are ignored on write, except in
+``ELEM_CFG``, where a nonzero reserved bit is an error.
 
 A register marked *locked* can only be written while the scheduler is idle
 (``SCHED_STATUS.busy`` is 0). Locked registers are all of a controller's
@@ -688,7 +695,9 @@ Bits   Field        Meaning
 ====== ============ ===========================================================
 
 ``done``, ``fail``, ``aborted``, ``invalid`` and the three maps are cleared at
-the start of a run. ``CYCLE_LO`` and ``CYCLE_HI`` show the test cycle of the
+the start of a run. An enabled collar that is invalid reads done from the
+start of the run. ``FAIL_MAP`` records exactly the collars whose own compare
+failed, also in a parallel run. ``CYCLE_LO`` and ``CYCLE_HI`` show the test cycle of the
 current pass while running, and the count of slots of the last pass after it.
 
 ``PROG_SUMMARY`` follows the selected program: [0] column-fast used, [1]
@@ -721,10 +730,11 @@ A write to ``RING_CTRL``, ``RING_DATA_LO`` or ``RING_DATA_HI`` while busy
 completes with an error. A start with register 0, 6 or 7 completes with an
 error, and so does a start that writes EXEC_STATUS or DIAGNOSIS, which are
 read only. A start that would write STATUS, SIGNATURE or RESOURCE of a collar
-enabled in ``COLLAR_EN`` while the sequencer runs is refused: the register write completes with
-an error, ``RING_CTRL.error`` is set and nothing moves on the ring. Reads are
-allowed at any time. When the access ends, busy falls and, for a read,
-``RING_DATA`` holds the register right-aligned.
+enabled in ``COLLAR_EN`` while the sequencer runs is refused: the register
+write completes with an error, ``RING_CTRL.error`` is set and nothing moves on
+the ring. Reads are allowed at any time. When the access ends, busy falls and,
+for a read, ``RING_DATA`` holds the register right-aligned. A write leaves
+``RING_DATA`` unchanged. The next accepted start clears ``RING_CTRL.error``.
 
 Collar registers
 ----------------
@@ -732,6 +742,19 @@ Collar registers
 Every collar has the same register set, reached through the ring window. A
 rst_n clears them, except RESOURCE's repair fields, which follow the repair
 register.
+
+A collar is in test (``mem_test`` high, one cycle after the sequencer raises
+its ``collar_test`` bit) for its whole run, including the passes of other
+collars, and an invalid collar stays functional. In a cycle without an
+operation for the collar, ``me`` and ``we`` are 0 and the address and data
+pins hold their last values. A two-port collar drives ``addr`` and ``waddr``
+from one address register in test.
+
+STATUS ``fail``, the EXEC_STATUS fail fields, the DIAGNOSIS element, operation,
+repeat and address, and SIGNATURE change on the clock edge that loads the
+compare register. DIAGNOSIS ``low_bit`` and ``bit_count`` follow two cycles
+later. A STATUS clear and an event in the same cycle apply the clear first and
+keep the event.
 
 STATUS (8 bits)
 ~~~~~~~~~~~~~~~
