@@ -892,7 +892,10 @@ This way a five-TCK reset in mid-shift, which passes through Update-DR, issues
 nothing.
 
 A scan whose capture reported busy has no effect, so software scans the same
-command again until a capture shows ``busy = 0`` and ``done = 1``. A scan
+command again until a capture shows ``busy = 0``. Each scan that captures
+``busy = 0`` issues its own command and returns the result of the command
+before it, so the result of the last command is collected with one more scan,
+usually a read. A scan
 immediately after another on the shortest path (Update-DR, Select-DR-Scan,
 Capture-DR) always sees busy. A debugger that waits 8 TCKs in Run-Test/Idle
 after each access sees the result at the next capture (this holds with ``clk``

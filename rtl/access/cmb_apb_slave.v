@@ -100,7 +100,8 @@ module cmb_apb_slave (
         end
       end
       default: begin
-        state_next = ST_IDLE;
+        prdata_next = {DATA_WIDTH{1'b0}};
+        state_next  = ST_IDLE;
       end
     endcase
   end

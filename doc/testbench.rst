@@ -1,0 +1,353 @@
+=========
+Testbench
+=========
+
+The top-level testbench ``cmb_tb_top`` places ``cmb_top`` among models of
+everything it drives. The 64 SRAMs, the two flash banks and the fuse controller
+are behavioural models, and the TAP and APB are driven by bus-functional models
+(BFMs) whose tasks the tests call. State that the tests and the models share
+lives in the package ``cmb_tb_pkg``. The test program is the module
+``cmb_tb_tests``, instantiated as ``u_tests``, which picks its test from
+``+test=NAME`` and ends with a ``TEST PASSED`` or ``TEST FAILED`` line and
+``$finish``. The file list is ``dv/tb.f``.
+
+Structure
+---------
+
+====================== ======================== ====================================
+Instance               Module                   Role
+====================== ======================== ====================================
+``u_dut``              ``cmb_top``              design, every port connected by name
+``g_mem[i].u_mem``     ``cmb_sram_model``       SRAM instance ``i`` (0 to 63)
+``g_flash[b].u_flash`` ``cmb_flash_bank_model`` flash bank ``b``
+``u_fuse``             ``cmb_fuse_model``       fuse controller
+``u_tap``              ``cmb_tap_bfm``          TCK, TMS, TDI, TRST_N, samples TDO
+``u_apb``              ``cmb_apb_bfm``          APB4 master on ``clk``
+``u_tests``            ``cmb_tb_tests``         test program
+====================== ======================== ====================================
+
+Every DUT port is a net of ``cmb_tb_top`` with the port's own name, so a test
+reads ``cmb_tb_top.bist_done`` or ``cmb_tb_top.mem_test`` directly. The memory
+models are wired to their slices of the packed buses with the offset functions
+of ``rtl/include/cmb_memory_map.vh``, the same ones the RTL uses. Instances
+without a write address, bit mask or repair port get a constant in its place
+(all-ones for the mask).
+
+``clk`` runs at 450 MHz (period 2222 ps) from time 0. ``cmb_tb_pkg::cycle``
+counts its rising edges. It is updated with a nonblocking assignment, so every
+process woken by rising edge ``k`` reads ``k``, and the memory models log that
+number.
+
+Start-up and resets
+-------------------
+
+At time 0 the top reads its plusargs, loads the fault file if one is given,
+and calls ``power_on_reset()``. That task holds ``por_n``, ``rst_n`` and
+``trst_n`` low for 16 cycles, releases them, waits 8 more cycles for the reset
+synchronizers, clears the pin log and the functional access counts, and then
+sets ``reset_done`` and triggers ``reset_done_event``. The test program waits
+on ``reset_done`` before it starts. Nothing relies on initial values in the
+DUT, and builds run with ``+verilator+rand+reset+2``.
+
+=========================== ==========================================================
+Task                        Action
+=========================== ==========================================================
+``power_on_reset()``        the full power-on sequence above; a test can repeat it
+``warm_reset(n)``           ``rst_n`` low for ``n`` cycles, from a falling edge
+``assert_rst_n()``          ``rst_n`` low at once, for resets at an arbitrary time
+``release_rst_n()``         ``rst_n`` high at once
+``wait_cycles(n)``          ``n`` rising edges of ``clk``
+``func_write(i, a, d, m)``  one functional write of instance ``i`` through ``func_*``
+``func_read(i, a, d)``      one functional read, returning the data once it is on
+                            ``mem_rdata``
+=========================== ==========================================================
+
+``fuse_autoload`` is a variable of the top, 0 unless a test sets it before it
+calls ``power_on_reset()``. The ``func_*`` and ``flf_*`` inputs stay idle
+(all 0) except during the functional tasks.
+
+============================ ====================================================
+Plusarg                      Meaning
+============================ ====================================================
+``+test=NAME``               test to run, read by the test program
+``+seed=N``                  seed, passed by the runner with
+                             ``+verilator+seed+N``
+``+faults=PATH``             fault file loaded before reset
+``+max_cycles=N``            watchdog limit in ``clk`` cycles, default 2,000,000
+============================ ====================================================
+
+When the watchdog expires the top prints ``TEST FAILED watchdog`` and calls
+``$fatal``.
+
+TAP driver
+----------
+
+``u_tap`` runs TCK at 50 MHz (period 20 ns) from time 0. The tasks change TMS
+and TDI after a falling edge and take TDO at the rising edge, where it is
+stable because the DUT changes it on the falling edge. A tracker follows the
+TAP state from TMS, whoever drives the pins, and flags ``tdo_en`` with
+``$error`` whenever it is not high exactly in Shift-IR and Shift-DR. An IR
+scan checks the captured value 4'b0101 in the same way.
+
+================================================ ==================================================
+Task                                             Action
+================================================ ==================================================
+``trst_reset()``                                 ``trst_n`` low for two TCK periods
+``tms_reset()``                                  five TCKs with TMS high
+``goto_idle()``                                  shortest path to Run-Test/Idle
+``idle(n)``                                      ``n`` TCKs in Run-Test/Idle
+``ir_scan(ir)``                                  IR scan, ends in Run-Test/Idle
+``dr_scan(len, din, dout)``                      DR scan of up to 64 bits, ends in Run-Test/Idle
+``dr_scan_pair(len, d0, d1, o0, o1)``            two DR scans on the shortest path (Update-DR,
+                                                 Select-DR-Scan, Capture-DR)
+``dr_scan_abort(len, din, shifted)``             shifts ``shifted`` bits, then five TCKs with TMS
+                                                 high
+``reg_access(write, addr, wdata, rdata, error)`` one register access through REG_ACCESS
+``reg_write(addr, wdata, error)``                ``reg_access`` for a write
+``reg_read(addr, rdata, error)``                 ``reg_access`` for a read
+``read_idcode(id)``, ``read_status(s)``          IDCODE and STATUS scans
+``stop_tck()``, ``start_tck()``                  stop TCK low after the current period, restart it
+``bitbang_session(cfg, ms, status, line)``       hand the pins to OpenOCD, see `OpenOCD test`_
+================================================ ==================================================
+
+``reg_access`` scans the command until a capture shows ``busy`` low, which
+means that scan's Update-DR issued it. It then waits 8 TCKs in Run-Test/Idle
+and polls with reads of the same address until a capture shows ``busy`` low
+and ``done`` high, and returns that capture's error and data. Every poll issues
+a read, because any scan whose capture shows ``busy`` low issues its own
+command, and reads have no side effects. Both loops stop after 64 scans with a
+``TEST FAILED`` line. A capture with ``busy`` and ``done`` both low after an
+access was issued means the access was lost, which also fails.
+
+A task called while TCK is stopped fails at once rather than hang.
+
+APB driver
+----------
+
+``u_apb`` drives the setup phase after a rising edge and the access phase one
+cycle later, then samples ``pready`` at each falling edge until it is high.
+``pprot`` is random on every transfer because the slave ignores it. After
+power-on reset the driver also checks that ``prdata`` is 0 outside the last
+cycle of a read.
+
+============================================== ==============================================
+Task                                           Action
+============================================== ==============================================
+``write(addr, data, err)``                     write with ``pstrb`` 4'b1111
+``read(addr, data, err)``                      read
+``write_strobe(addr, data, strb, err)``        write with the given ``pstrb``
+``access_only(write, addr, data, rdata, err)`` access phase with no setup phase before it
+============================================== ==============================================
+
+A transfer that sees no ``pready`` within 1,000 cycles prints ``TEST FAILED``
+and returns an error.
+
+Both drivers run their work in one process of their own, and each task only
+posts a request to it and waits for the answer. Calls from concurrent
+processes are therefore served one at a time, in call order. We do this
+because Verilator inlines a task at every call site, and tests that call the
+scan tasks from many places would otherwise take many minutes to build. The
+package keeps its array and fault functions in a class for the same reason.
+
+SRAM model
+----------
+
+``cmb_sram_model`` takes one parameter, the instance number, and looks up its
+type, shape, pipeline stages, ports and mask in the inventory. It follows the
+SRAM protocol of the interface specification. The pins are sampled at every
+rising edge, the operation reaches the array ``I`` edges later, and read data
+leaves ``O`` edges after that. A two-port read and write in the same cycle
+read first, so a read of the written address returns the old data. Every
+protocol breach (an unknown ``me`` or ``we``, an unknown or out-of-range
+address while enabled, an unknown mask bit or an unknown data bit that is
+written) is reported with ``$error``, which ends the test.
+
+The cells are kept in physical order. Each entry of the array is one physical
+word, indexed by ``(bank * rows + row) * mux + column``, and its bit ``i`` is
+the cell on bit line ``pcol(i, column)``. A cell holds the physical value, so
+an inverted cell holds the complement of the logical data. The memories start
+with random contents.
+
+The package offers the scrambling of the specification and back-door access:
+
+=================================================== ===========================================
+Function                                            Result
+=================================================== ===========================================
+``log_to_phys(inst, addr, bank, row, col)``         physical coordinate of a logical address
+``phys_to_log(inst, bank, row, col)``               logical address of a physical word
+``pcol(inst, bit, col)``                            bit line of a data bit in a column
+``pcol_to_bit(inst, pcol, bit, col)``               data bit and column of a bit line
+``inverted(inst, row, pcol)``                       1 if the cell stores inverted data
+``mem_peek(inst, addr)``                            logical word after repair, with no fault
+                                                    triggered
+``mem_poke(inst, addr, data)``                      writes a word through repair, with no fault
+                                                    triggered except stuck-at
+``mem_fill(inst, data)``                            every word and every spare cell
+``clear_pin_log()``                                 empties the pin log of every instance
+=================================================== ===========================================
+
+Pin log
+~~~~~~~
+
+While its ``mem_test`` bit is 1, a model appends every operation seen at its
+pins to ``cmb_tb_pkg::pin_log[inst]``, a queue of ``pin_op_t``. While it is 0,
+the model counts the operation in ``func_reads[inst]`` or
+``func_writes[inst]`` instead.
+
+================= ============================================================
+Field             Value
+================= ============================================================
+``cycle``         rising edge at which the pins were sampled
+``write``         1 for a write
+``addr``          logical address (the write address for a two-port write)
+``wdata``         write data, zero-extended to 144 bits
+``mask``          bit mask, all ones for types without one
+``has_rdata``     the read data has appeared
+``rdata``         read data as it appeared on ``mem_rdata``
+``rdata_cycle``   rising edge from which it was on ``mem_rdata``, which is
+                  ``cycle + I + O``
+================= ============================================================
+
+A two-port cycle with both a read and a write logs the read first.
+
+Repair port
+~~~~~~~~~~~
+
+Repairable models decode the 42-bit bundle {``col1_io[7:0]``,
+``col0_io[7:0]``, ``col_en[1:0]``, ``row1_addr[10:0]``, ``row0_addr[10:0]``,
+``row_en[1:0]``}. A row address is the physical ``{bank, row}``. An enabled
+spare row replaces that physical row, and an enabled spare column replaces its
+data bit (I/O) in every word. Spare row 0 wins over spare row 1 on the same
+row, and likewise for the columns. A column repair applies on top of a row
+repair, so in a replaced row the repaired bit still comes from the spare
+column. Spare cells are fault-free and start random. The bundle is sampled at
+every rising edge and used by the operations that reach the array from then
+on.
+
+Fault primitives
+----------------
+
+Faults are injected by physical coordinate (bank, row and bit line), so the
+tests see the effect of the scrambling exactly as silicon would. Every value in
+a fault is a physical cell value, so a stuck-at-1 cell of inverted storage
+reads as logical 0. The primitives follow the static and dynamic fault
+classes of "An Efficient Fault Detection and Diagnosis Methodology for
+Volatile and Non-Volatile Memories" (section 2.1, Testing Volatile Memories)
+and the fault models of "Verification Methodologies for Memory BIST" (section
+2.1, Fault in the Memories).
+
+=========== ==================================================================
+Primitive   Behaviour
+=========== ==================================================================
+``saf``     stuck-at: the cell always holds the value
+``tf``      transition: a write cannot take the cell ``up`` (0 to 1) or
+            ``down`` (1 to 0)
+``cfst``    state coupling: while the aggressor holds its state, the victim is
+            forced to the victim value, also over writes to it
+``cfid``    idempotent coupling: a write that takes the aggressor ``up`` or
+            ``down`` forces the victim to the victim value
+``rdf``     read destructive: a read of the cell holding the value flips it
+            and returns the flipped value
+``drdf``    deceptive read destructive: a read of the cell holding the value
+            returns the value and flips the cell
+``dynrdf``  two-read dynamic: of two reads of the cell on consecutive array
+            edges, the second flips the cell holding the value and returns the
+            flipped value
+``af``      address decoder: a logical address reaches another word
+            ``instead`` of its own, or ``also`` reaches it (writes go to both
+            words, and a read returns the AND of the two logical words)
+``ret``     retention: a cell holding the value flips once the given number of
+            cycles has passed since its last write; a read at cycle ``w + N``
+            after a write at ``w`` sees the flip
+=========== ==================================================================
+
+Aggressors are physical neighbours in the same bank, named from the victim:
+``n`` is row - 1, ``s`` is row + 1, ``w`` is bit line - 1 and ``e`` is bit line
++ 1. A forced victim does not in turn act as an aggressor. Faults act on the
+main array only, so a repaired row or bit hides them.
+
+Fault file
+~~~~~~~~~~
+
+A fault file holds one fault a line, and ``#`` starts a comment. A line gives
+the instance (0 to 63), the primitive and its fields. Numbers are decimal, or
+hexadecimal with ``0x``.
+
+=========== ================================================================
+Primitive   Fields after the instance and primitive
+=========== ================================================================
+``saf``     bank row pcol value
+``tf``      bank row pcol ``up`` | ``down``
+``cfst``    bank row pcol aggressor aggressor_state victim_value
+``cfid``    bank row pcol aggressor ``up`` | ``down`` victim_value
+``rdf``     bank row pcol value
+``drdf``    bank row pcol value
+``dynrdf``  bank row pcol value
+``af``      address other_address ``also`` | ``instead``
+``ret``     bank row pcol value cycles
+=========== ================================================================
+
+For example, these lines put a stuck-at-1 cell in bank 2 of instance 0 and a
+state coupling fault in instance 4, whose victim is forced to 1 while the cell
+east of it holds 0:
+
+.. code-block:: text
+
+   # group 0, collars 0 and 4
+   0  saf  2 17 300 1
+   4  cfst 0 1000 77 e 0 1
+
+A file is loaded with ``+faults=PATH`` or ``cmb_tb_pkg::load_fault_file()``,
+and one line with ``add_fault_text()``. ``clear_faults()`` removes them all.
+A malformed line or a coordinate out of range stops the simulation with
+``$fatal``. The files in ``dv/tests/cases`` place each primitive on instances
+0, 4, 40 and 56 (types A, B, E and G), one primitive a file, and
+``parallel_group0.flt`` holds the two stuck-at cells of a parallel run of group
+0.
+
+Flash and fuse models
+---------------------
+
+The flash BIST and the repair controller are not built yet, so these models
+only check that they are left alone. A flash bank reports ``fl_test`` high,
+and the fuse model reports ``fuse_req`` high, with ``$error`` once power-on
+reset has begun. Both return 0 on every output.
+
+OpenOCD test
+------------
+
+The OpenOCD test drives the TAP from a real debugger. The build defines
+``CMB_TB_OPENOCD``, which puts ``cmb_tb_openocd`` in place of the test
+program. It hands the TAP pins to a remote_bitbang server written in C
+(``dv/tb/cmb_bitbang_dpi.c``), which listens on 127.0.0.1 at a port chosen by
+the system and starts ``openocd`` with the remote_bitbang adapter and
+``dv/tests/cases/openocd_mbist.cfg``. Each pin write from OpenOCD advances
+simulated time by half a TCK period, so its TCK runs at 50 MHz.
+
+The configuration declares a TAP with a 4-bit IR and IDCODE 0x1C3B1001,
+checks the IDCODE and the ID register, selects collar 8 of group 0 (a type C
+register file), starts March C- on sequencer 0 through ``SCHED_CTRL`` and
+polls ``SCHED_STATUS`` until ``done``. Register accesses use ``drscan`` with
+fields of 1, 16 and 32 bits and follow the same rescan rule as the TAP driver.
+It prints a line ``MBIST RESULT PASS`` or ``MBIST RESULT FAIL`` with the
+IDCODE and the status, or ``MBIST RESULT ERROR`` and the reason.
+
+The test passes when OpenOCD exits with status 0, its result line reads
+``PASS``, ``bist_done`` is 1 and ``bist_fail`` 0, and exactly 5,120
+operations (10N over 512 words) were logged at instance 8. The server waits at
+most 30 s for OpenOCD to connect and 60 s for each command, and kills OpenOCD
+if it has not exited 60 s after the session. A missing ``openocd`` fails the
+test. OpenOCD's own output is echoed with the prefix ``openocd:``.
+
+Model checks
+------------
+
+The bench in ``dv/unit/sram_model`` drives instances of types A to G directly,
+without the DUT, through a small pin driver per instance. It checks the
+scrambling against the worked example of the specification and for bijection
+on every type, the latency and the pin log of every type, bit masks, two-port
+read-before-write, functional counting, every fault primitive on types A, B,
+C, E, F and G (pipelined and two-port ones included), the repair port with its
+priorities on types A and B, and that every fault file in ``dv/tests/cases``
+loads. Its ``+test`` names are ``scramble``, ``protocol``, ``faults``,
+``repair``, ``fault_file`` and ``all``.
