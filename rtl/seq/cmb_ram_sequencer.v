@@ -1,9 +1,9 @@
 // RAM sequencer of one collar group. It runs the selected March program on
 // the group's enabled collars in passes, one operation a cycle on the test
-// bus, and collects the OR of the collars' compare results. The register
-// block, the microcode store, the run and pass control, the issue stage and
-// the collar ring master are its parts. LOG_DEPTH 0 takes the group's
-// datalog depth from the memory map.
+// bus, and takes the collars' compare results both ORed and one bit per
+// collar (for FAIL_MAP). Its parts are the register block, the microcode
+// store, the run and pass control, the issue stage and the collar ring
+// master. LOG_DEPTH 0 takes the group's datalog depth from the memory map.
 module cmb_ram_sequencer #(
     parameter integer GROUP = 0,
     parameter integer LOG_DEPTH = 0

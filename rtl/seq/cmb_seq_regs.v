@@ -152,6 +152,8 @@ module cmb_seq_regs #(
   wire ring_request_write = wdata[8];
   wire ring_register_writable = ring_request_register == REG_STATUS
       || ring_request_register == REG_SIGNATURE || ring_request_register == REG_RESOURCE;
+  // A write to EXEC_STATUS or DIAGNOSIS fails like a register number out of
+  // range, so it leaves RING_CTRL.error alone
   wire ring_register_bad = ring_request_register == 3'd0 || ring_request_register > REG_RESOURCE
       || (ring_request_write && !ring_register_writable);
   wire ring_refused = ring_request_write && ring_register_writable && run_busy

@@ -1,0 +1,100 @@
+// Sequencer unit testbench, one group a build (-GGROUP)
+module tb_seq #(
+    parameter int GROUP = 0
+);
+
+  import tb_seq_pkg::*;
+
+  `include "cmb_memory_map.vh"
+
+  localparam int W = cmb_group_width(GROUP);
+  localparam realtime HALF_PERIOD = 1.111ns;
+
+  logic clk = 1'b0;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  tb_seq_if #(.W(W)) bus (.clk(clk));
+
+  cmb_ram_sequencer #(
+      .GROUP(GROUP)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .s_reg_valid(bus.s_reg_valid),
+      .s_reg_write(bus.s_reg_write),
+      .s_reg_addr(bus.s_reg_addr),
+      .s_reg_wdata(bus.s_reg_wdata),
+      .s_reg_done(bus.s_reg_done),
+      .s_reg_error(bus.s_reg_error),
+      .s_reg_rdata(bus.s_reg_rdata),
+      .ctrl_start(bus.ctrl_start),
+      .ctrl_abort(bus.ctrl_abort),
+      .cfg_locked(bus.cfg_locked),
+      .ctrl_busy(bus.ctrl_busy),
+      .ctrl_done(bus.ctrl_done),
+      .ctrl_fail(bus.ctrl_fail),
+      .ctrl_error(bus.ctrl_error),
+      .seq_collar_enable(bus.seq_collar_enable),
+      .seq_sequential(bus.seq_sequential),
+      .tb_valid(bus.tb_valid),
+      .tb_write(bus.tb_write),
+      .tb_compare(bus.tb_compare),
+      .tb_masked(bus.tb_masked),
+      .tb_bank(bus.tb_bank),
+      .tb_row(bus.tb_row),
+      .tb_col(bus.tb_col),
+      .tb_background(bus.tb_background),
+      .tb_polarity(bus.tb_polarity),
+      .tb_element(bus.tb_element),
+      .tb_operation(bus.tb_operation),
+      .tb_repeat(bus.tb_repeat),
+      .run_start(bus.run_start),
+      .collar_test(bus.collar_test),
+      .collar_invalid(bus.collar_invalid),
+      .collar_active(bus.collar_active),
+      .pass_end(bus.pass_end),
+      .user_bg_a(bus.user_bg_a),
+      .user_bg_b(bus.user_bg_b),
+      .user_mask(bus.user_mask),
+      .fail_flag(bus.fail_flag),
+      .fail_bits(bus.fail_bits),
+      .collar_fail(bus.collar_fail),
+      .credit_return(bus.credit_return),
+      .shadow_valid(bus.shadow_valid),
+      .shadow_loggable(bus.shadow_loggable),
+      .shadow_cycle(bus.shadow_cycle),
+      .shadow_element(bus.shadow_element),
+      .shadow_operation(bus.shadow_operation),
+      .shadow_repeat(bus.shadow_repeat),
+      .shadow_bank(bus.shadow_bank),
+      .shadow_row(bus.shadow_row),
+      .shadow_col(bus.shadow_col),
+      .shadow_collar(bus.shadow_collar),
+      .shadow_fail_bits(bus.shadow_fail_bits),
+      .shadow_fail(bus.shadow_fail),
+      .ring_cmd(bus.ring_cmd),
+      .ring_reg(bus.ring_reg),
+      .ring_si(bus.ring_si),
+      .ring_so(bus.ring_so)
+  );
+
+  initial begin
+    tb_seq_env #(.GROUP(GROUP)) env;
+    string test_name;
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "march_parallel";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    env = new;
+    env.vif = bus;
+    env.run(test_name, seed);
+    if (env.errors != 0) begin
+      $display("TEST FAILED %s group %0d: %0d errors", test_name, GROUP, env.errors);
+    end else begin
+      $display("TEST PASSED %s group %0d (seed %0d, %0d cycles)", test_name, GROUP, seed,
+               env.cycle);
+    end
+    $finish;
+  end
+
+endmodule

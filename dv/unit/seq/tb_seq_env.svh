@@ -1,0 +1,625 @@
+// Register driver and tests of the sequencer testbench
+class tb_seq_env #(
+    int GROUP = 0
+) extends tb_seq_model #(GROUP);
+
+  // Register port driver
+  task automatic reg_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            output bit error, output logic [31:0] rdata);
+    int waited = 0;
+    vif.s_reg_valid <= 1;
+    vif.s_reg_write <= write;
+    vif.s_reg_addr  <= addr;
+    vif.s_reg_wdata <= wdata;
+    @(posedge vif.clk);
+    vif.s_reg_valid <= 0;
+    do begin
+      @(posedge vif.clk);
+      waited++;
+    end while (!vif.s_reg_done && waited < REG_TIMEOUT);
+    check(vif.s_reg_done, $sformatf("register 0x%03h not answered", addr));
+    error = vif.s_reg_error;
+    rdata = vif.s_reg_rdata;
+    if (write) check(rdata == 0, "write returned data");
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] wdata,
+                           input bit expect_error = 0);
+    bit error;
+    logic [31:0] rdata;
+    reg_access(1, addr, wdata, error, rdata);
+    check(error == expect_error, $sformatf(
+          "write 0x%03h = 0x%08h: error %0d, expected %0d", addr, wdata, error, expect_error));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] rdata,
+                          input bit expect_error = 0);
+    bit error;
+    reg_access(0, addr, 0, error, rdata);
+    check(error == expect_error, $sformatf(
+          "read 0x%03h: error %0d, expected %0d", addr, error, expect_error));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] rdata;
+    reg_read(addr, rdata);
+    check(rdata == expected, $sformatf(
+          "read 0x%03h = 0x%08h, expected 0x%08h", addr, rdata, expected));
+  endtask
+
+  // Configuration
+  task automatic configure(input int program_index, input bit run_sequential, input int enable,
+                           input int pause0 = 0, input int pause1 = 0, input int pause2 = 0);
+    program_select = program_index;
+    sequential = run_sequential;
+    collar_enable = enable;
+    pause[0] = pause0;
+    pause[1] = pause1;
+    pause[2] = pause2;
+    reg_write(RUN_CFG, {29'd0, run_sequential, 2'(program_index)});
+    reg_write(COLLAR_EN, enable);
+    reg_write(PAUSE0, pause0);
+    reg_write(PAUSE0 + 4, pause1);
+    reg_write(PAUSE0 + 8, pause2);
+  endtask
+
+  task automatic write_element(input int e, input logic [23:0] cfg, input logic [31:0] ops);
+    user_cfg[e] = cfg;
+    user_ops[e] = ops;
+    reg_write(ELEM_BASE + 12'(8 * e), {8'd0, cfg});
+    reg_write(ELEM_BASE + 12'(8 * e + 4), ops);
+  endtask
+
+  task automatic write_length(input int length);
+    user_length = length;
+    reg_write(PROG_LENGTH, length);
+  endtask
+
+  // Run and check one program
+  task automatic run_checked(input int abort_after = -1, input int watchdog = 4000000);
+    int waited = 0;
+    logic [31:0] status;
+    logic [31:0] value;
+    build_expectation();
+    repeat (3) @(posedge vif.clk);
+    check(vif.seq_sequential == (sequential || program_has_diagnosis()), "seq_sequential");
+    check(vif.seq_collar_enable == 16'(collar_enable), "seq_collar_enable");
+    reg_expect(PROG_SUMMARY, {16'd0, program_summary()});
+    model_on = 1;
+    start_cycle = -1;
+    abort_cycle = -1;
+    run_ended = 0;
+    vif.ctrl_start <= 1;
+    vif.cfg_locked <= 1;
+    @(posedge vif.clk);
+    vif.ctrl_start <= 0;
+    if (abort_after >= 0) begin
+      repeat (abort_after) @(posedge vif.clk);
+      vif.ctrl_abort <= 1;
+      @(posedge vif.clk);
+      vif.ctrl_abort <= 0;
+    end
+    while (!run_ended && waited < watchdog) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    check(run_ended, "run did not end");
+    vif.cfg_locked <= 0;
+    repeat (2) @(posedge vif.clk);
+
+    // Status after the run
+    reg_read(SEQ_STATUS, status);
+    check(status[0] == 0 && status[1] == 1, $sformatf("SEQ_STATUS 0x%08h busy or done", status));
+    check(status[2] == expect_fail, "SEQ_STATUS.fail");
+    check(status[3] == (abort_cycle >= 0), "SEQ_STATUS.aborted");
+    check(status[4] == (expected_invalid != 0), "SEQ_STATUS.invalid");
+    check(status[5] == (program_reads() > 64), "SEQ_STATUS.truncated");
+    // The collar field is defined for sequential runs only
+    if (passes.size() > 0 && abort_cycle < 0) begin
+      check(status[22:20] == 3'(passes[pass_index].mem_type), "SEQ_STATUS.type");
+      if (sequential || program_has_diagnosis()) begin
+        check(status[19:16] == 4'(passes[pass_index].collar), "SEQ_STATUS.collar");
+      end
+    end
+    reg_expect(INVALID_MAP, {16'd0, expected_invalid});
+    reg_expect(FAIL_MAP, {16'd0, expect_fail_map});
+    reg_expect(DONE_MAP, {16'd0, expect_done_map});
+    if (abort_cycle < 0) begin
+      if (passes.size() > 0) reg_expect(CYCLE_LO, last_pass_slots);
+      reg_read(CYCLE_HI, value);
+    end
+    model_on = 0;
+    $display("group %0d: run of %0d passes ended at cycle %0d after %0d stall cycles", GROUP,
+             passes.size(), cycle, stall_count);
+  endtask
+
+  // Random user programs
+  function automatic logic [23:0] random_cfg(int t_hint, bit allow_diag);
+    logic [23:0] cfg = 0;
+    int op_count = $urandom_range(0, 8);
+    if ($urandom_range(0, 5) == 0) op_count = 0;
+    cfg[3:0] = op_count;
+    cfg[4] = $urandom_range(0, 1);
+    cfg[6:5] = $urandom_range(0, 2);
+    cfg[8:7] = $urandom_range(0, 2);
+    cfg[12:9] = $urandom_range(0, 3);
+    cfg[15:13] = $urandom_range(0, 5);
+    cfg[16] = $urandom_range(0, 1);
+    cfg[18:17] = $urandom_range(0, 3);
+    cfg[22:19] = $urandom_range(0, 3) == 0 ? $urandom_range(0, 2) : 0;
+    cfg[23] = allow_diag && $urandom_range(0, 3) == 0;
+    if (op_count == 0 && cfg[18:17] == 0 && $urandom_range(0, 1)) cfg[18:17] = 1;
+    return cfg;
+  endfunction
+
+  function automatic logic [31:0] random_ops();
+    logic [31:0] ops = 0;
+    for (int j = 0; j < 8; j++) begin
+      logic [3:0] nibble = 4'($urandom_range(0, 15));
+      if (!nibble[0]) nibble[2] = 0;
+      if ($urandom_range(0, 3) != 0) nibble[3] = 0;
+      ops[4*j+:4] = nibble;
+    end
+    return ops;
+  endfunction
+
+  // Enables that keep the run short, with type A only now and then
+  function automatic int random_enable();
+    int enable = $urandom_range(0, 16'hFFFF);
+    if (GROUP <= 1 && $urandom_range(0, 3) != 0) enable &= 16'hFFF0;
+    if ($urandom_range(0, 7) == 0) enable = 0;
+    return enable;
+  endfunction
+
+  task automatic random_program(bit allow_diag);
+    int length = $urandom_range(1, 4);
+    for (int e = 0; e < length; e++) begin
+      write_element(e, random_cfg(0, allow_diag), random_ops());
+      $display("group %0d: element %0d ELEM_CFG %06h ELEM_OPS %08h", GROUP, e, user_cfg[e],
+               user_ops[e]);
+    end
+    write_length(length);
+  endtask
+
+  // Tests
+  task automatic test_default(input int program_index, input bit run_sequential);
+    configure(program_index, run_sequential, 16'hFFFF, 40, 0, 0);
+    run_checked();
+  endtask
+
+  task automatic test_random();
+    for (int run = 0; run < 6; run++) begin
+      int pauses[3];
+      for (int p = 0; p < 3; p++) pauses[p] = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 50);
+      random_program(run % 2 == 1);
+      configure(2, $urandom_range(0, 1), random_enable(), pauses[0], pauses[1], pauses[2]);
+      run_checked();
+    end
+  endtask
+
+  // Masked operations are invalid without a bit mask (C and F), and
+  // column-fast stride 2 is invalid below a column mux of 8. A parallel run
+  // loses whole types, and a sequential run keeps exactly one invalid collar.
+  task automatic test_invalid();
+    logic [23:0] cfg;
+    for (int variant = 0; variant < 4; variant++) begin
+      bit run_sequential = variant % 2;
+      int enable = GROUP <= 1 ? 16'hFFF0 : 16'hFFFF;
+      bit kept = 0;
+      if (variant < 2) begin
+        write_element(0, 24'h000002, 32'h0000_0D08);
+        write_element(1, 24'h000011, 32'h0000_0005);
+        write_length(2);
+      end else begin
+        cfg = 24'h000002 | (24'd1 << 5) | (24'd2 << 7) | (24'd2 << 9);
+        write_element(0, cfg, 32'h0000_0052);
+        write_length(1);
+      end
+      program_select = 2;
+      load_program();
+      for (int c = 0; c < 16; c++) begin
+        if (enable[c] && !collar_valid(c)) begin
+          if (run_sequential && kept) enable[c] = 0;
+          kept = 1;
+        end
+      end
+      configure(2, run_sequential, enable);
+      run_checked();
+    end
+  endtask
+
+  task automatic test_pause();
+    write_element(0, 24'h000001, 32'h0000_0000);
+    write_element(1, 24'h000000 | (24'd15 << 19) | (24'd2 << 17), 32'h0000_0000);
+    write_element(2, 24'h000001, 32'h0000_0005);
+    write_length(3);
+    configure(2, 1, GROUP <= 1 ? 16'h0100 : 16'h8000, 0, 53, 0);
+    run_checked();
+    check(passes[0].count == 2 * rows_of(passes[0].mem_type) * cols_of(passes[0].mem_type
+          ) * banks_of(passes[0].mem_type) + 16 * 53, "pause slot count");
+  endtask
+
+  // An element of k operations on type A spans k x N issue cycles
+  task automatic test_timing();
+    int span;
+    if (GROUP > 1) return;
+    write_element(0, 24'h000003, 32'h0000_0752);
+    write_element(1, 24'h000014, 32'h0000_2755);
+    write_element(2, 24'h000002, 32'h0000_0075);
+    write_length(3);
+    configure(2, 0, 16'h000F);
+    measure_element = 1;
+    run_checked();
+    span = measure_last - measure_first + 1;
+    check(span == 4 * 16384, $sformatf("element 1 issued over %0d cycles", span));
+    $display(
+        "group %0d: element of 4 x 16384 operations on type A issued over %0d cycles, last compare register %0d cycles after its first issue",
+        GROUP, span, span - 1 + 3 + latency_of(0));
+    measure_element = -1;
+  endtask
+
+  task automatic test_abort();
+    for (int run = 0; run < 3; run++) begin
+      configure(run == 1 ? 1 : 0, run == 2, 16'hFFFF, 20);
+      run_checked($urandom_range(5, 20000));
+    end
+    configure(0, 0, 16'h0F00);
+    run_checked();
+  endtask
+
+  task automatic test_credit();
+    // Diagnosis elements with up to 8 compare reads per address
+    write_element(0, 24'h800001, 32'h0000_0000);
+    write_element(1, 24'h800008, 32'h5555_5555);
+    write_element(2, 24'h800015, 32'h0007_5757);
+    write_element(3, 24'h000002, 32'h0000_0075);
+    write_length(4);
+    configure(2, 0, GROUP <= 1 ? 16'h0300 : 16'hC000);
+    credit_hold  = 1;
+    pool_release = 10;
+    run_checked();
+    check(stall_count > 100, $sformatf("only %0d stall cycles", stall_count));
+    pool_release = 60;
+    run_checked();
+    credit_hold = 0;
+  endtask
+
+  task automatic ring_access(input int collar, input int reg_index, input bit write,
+                             input logic [63:0] data, input bit expect_refused = 0);
+    logic [31:0] value;
+    int waited = 0;
+    int commands;
+    if (write) begin
+      reg_write(RING_DATA_LO, data[31:0]);
+      reg_write(RING_DATA_HI, data[63:32]);
+    end
+    commands = ring_commands;
+    reg_write(RING_CTRL, (1 << 9) | (int'(write) << 8) | (reg_index << 4) | collar, expect_refused);
+    do begin
+      reg_read(RING_CTRL, value);
+      waited++;
+    end while (value[16] && waited < 100);
+    check(!value[16], "ring access did not end");
+    check(value[17] == expect_refused, "RING_CTRL.error");
+    if (expect_refused) check(ring_commands == commands, "refused ring start moved the ring");
+  endtask
+
+  // A start that writes a read-only register fails as a register write and
+  // leaves RING_CTRL.error alone
+  task automatic ring_read_only_write(input int collar, input int reg_index);
+    logic [31:0] value;
+    int commands = ring_commands;
+    logic [63:0] original = ring_value[collar][reg_index];
+    reg_write(RING_CTRL, (1 << 9) | (1 << 8) | (reg_index << 4) | collar, 1);
+    repeat (40) @(posedge vif.clk);
+    reg_read(RING_CTRL, value);
+    check(!value[16] && !value[17], $sformatf("RING_CTRL 0x%08h after a read-only start", value));
+    check(ring_commands == commands, "read-only ring start moved the ring");
+    check(ring_value[collar][reg_index] == original, "read-only ring register written");
+  endtask
+
+  task automatic test_ring();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [63:0] data;
+    for (int c = 0; c < 16; c++) begin
+      for (int r = 1; r <= 5; r++) begin
+        ring_value[c][r] = {$urandom, $urandom} & (REG_LENGTH[r] == 64 ? '1
+          : (64'd1 << REG_LENGTH[r]) - 1);
+      end
+    end
+
+    // Reads of every register of a few collars, and SELECT left on the collar
+    for (int k = 0; k < 6; k++) begin
+      int c = k == 0 ? 0 : k == 1 ? 15 : $urandom_range(0, 15);
+      for (int r = 1; r <= 5; r++) begin
+        ring_access(c, r, 0, 0);
+        reg_read(RING_DATA_LO, low);
+        reg_read(RING_DATA_HI, high);
+        check({high, low} == ring_value[c][r], $sformatf(
+              "ring read collar %0d reg %0d: %h, expected %h", c, r, {high, low}, ring_value[c][r]
+              ));
+        for (int other = 0; other < 16; other++) begin
+          check(select_hold[other] == (other == c), "SELECT pattern after access");
+        end
+      end
+    end
+
+    // Writes while idle
+    for (int k = 0; k < 4; k++) begin
+      int c = $urandom_range(0, 15);
+      int r = k % 2 == 0 ? 4 : 5;
+      data = {$urandom, $urandom};
+      ring_access(c, r, 1, data);
+      check(ring_value[c][r] == (r == 4 ? {32'd0, data[31:0]} : data), "ring write");
+      ring_access(c, r, 0, 0);
+      reg_read(RING_DATA_LO, low);
+      reg_read(RING_DATA_HI, high);
+      check({high, low} == ring_value[c][r], "ring read back");
+    end
+
+    // Read-only registers, then bad starts and writes while busy
+    ring_read_only_write(3, 2);
+    ring_read_only_write(12, 3);
+    reg_write(RING_CTRL, (1 << 9) | (0 << 4) | 3, 1);
+    reg_write(RING_CTRL, (1 << 9) | (6 << 4) | 3, 1);
+    reg_write(RING_CTRL, (1 << 9) | (7 << 4) | 3, 1);
+    reg_write(RING_CTRL, (1 << 9) | (2 << 4) | 3);
+    reg_write(RING_CTRL, (1 << 9) | (2 << 4) | 4, 1);
+    reg_write(RING_DATA_LO, 0, 1);
+    reg_write(RING_DATA_HI, 0, 1);
+    begin
+      logic [31:0] value;
+      do reg_read(RING_CTRL, value); while (value[16]);
+    end
+
+    // Reads during a run, and refused writes to enabled collars
+    configure(0, 0, GROUP <= 1 ? 16'hFF0F : 16'h7FFF);
+    fork
+      run_checked();
+      begin
+        repeat (20) @(posedge vif.clk);
+        ring_access(5, 2, 0, 0);
+        reg_read(RING_DATA_LO, low);
+        reg_read(RING_DATA_HI, high);
+        check({high, low} == ring_value[5][2], "ring read during run");
+        ring_access(9, 3, 0, 0);
+        reg_read(RING_DATA_LO, low);
+        check(low == ring_value[9][3][31:0], "second ring read during run");
+        data = ring_value[9][4];
+        ring_access(9, 4, 1, 64'h1234, 1);
+        check(ring_value[9][4] == data, "refused ring write changed the register");
+        ring_access(9, 1, 1, 64'h40, 1);
+        ring_access(9, 5, 1, 64'h40, 1);
+        ring_access(GROUP <= 1 ? 4 : 15, 4, 1, 64'h5A5A, 0);
+        check(ring_value[GROUP<=1?4 : 15][4] == 64'h5A5A, "ring write to a disabled collar");
+        ring_read_only_write(9, 2);
+        ring_access(9, 2, 0, 0);
+      end
+    join
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] value;
+    logic [11:0] unmapped[11] = '{
+        12'h01C,
+        12'h02C,
+        12'h04C,
+        12'h08C,
+        12'h114,
+        12'h134,
+        12'h154,
+        12'h200,
+        12'h500,
+        12'hB00,
+        12'hFFC
+    };
+    logic [11:0] read_only[7] = '{
+        SEQ_STATUS,
+        DONE_MAP,
+        FAIL_MAP,
+        INVALID_MAP,
+        CYCLE_LO,
+        CYCLE_HI,
+        PROG_SUMMARY
+    };
+    // Reset values
+    reg_expect(SEQ_STATUS, 0);
+    reg_expect(RUN_CFG, 0);
+    reg_expect(COLLAR_EN, 32'hFFFF);
+    reg_expect(PROG_LENGTH, 1);
+    reg_expect(PROG_SUMMARY, 32'h500);
+    foreach (unmapped[i]) begin
+      reg_read(unmapped[i], value, 1);
+      reg_write(unmapped[i], 32'h1, 1);
+    end
+    reg_read(12'h006, value, 1);
+    reg_write(12'h005, 0, 1);
+    foreach (read_only[i]) reg_write(read_only[i], 32'h0, 1);
+
+    // Field checks
+    reg_write(RUN_CFG, 3, 1);
+    reg_write(PROG_LENGTH, 0, 1);
+    reg_write(PROG_LENGTH, 33, 1);
+    reg_write(PROG_LENGTH, 32);
+    reg_expect(PROG_LENGTH, 32);
+    write_element(3, 24'h12_3456, 32'h7575_7575);
+    reg_expect(ELEM_BASE + 24, {8'd0, user_cfg[3]});
+    reg_expect(ELEM_BASE + 28, user_ops[3]);
+    reg_write(ELEM_BASE + 24, 32'h0000_0009, 1);
+    reg_write(ELEM_BASE + 24, 32'h0000_0061, 1);
+    reg_write(ELEM_BASE + 24, 32'h0000_0181, 1);
+    reg_write(ELEM_BASE + 24, 32'h0000_C001, 1);
+    reg_write(ELEM_BASE + 24, 32'h0000_E001, 1);
+    reg_write(ELEM_BASE + 24, 32'h0100_0001, 1);
+    reg_write(ELEM_BASE + 28, 32'h0040_0000, 1);
+    reg_expect(ELEM_BASE + 24, {8'd0, user_cfg[3]});
+    reg_expect(ELEM_BASE + 28, user_ops[3]);
+
+    // User vectors read 0 beyond the widest word
+    for (int k = 0; k < 5; k++) begin
+      reg_write(USER_BG_A + 12'(4 * k), 32'hA5A5_0000 | k);
+      reg_write(USER_BG_B + 12'(4 * k), 32'h5A5A_0000 | k);
+      reg_write(USER_MASK + 12'(4 * k), 32'hFFFF_FFFF);
+    end
+    for (int k = 0; k < 5; k++) begin
+      logic [159:0] wide_a = 0;
+      logic [159:0] wide_m = 0;
+      for (int j = 0; j < 5; j++) begin
+        wide_a[32*j+:32] = 32'hA5A5_0000 | j;
+        wide_m[32*j+:32] = 32'hFFFF_FFFF;
+      end
+      wide_a = wide_a & ((160'd1 << W) - 1);
+      wide_m = wide_m & ((160'd1 << W) - 1);
+      reg_expect(USER_BG_A + 12'(4 * k), wide_a[32*k+:32]);
+      reg_expect(USER_MASK + 12'(4 * k), wide_m[32*k+:32]);
+      check(vif.user_bg_a == wide_a[W-1:0] && vif.user_mask == wide_m[W-1:0],
+            "user vector outputs");
+    end
+
+    // Summary of a user program
+    write_element(0, 24'h000002 | (24'd1 << 5), 32'h0000_0085);
+    write_element(1, 24'h800003 | (24'd2 << 7) | (24'd5 << 9), 32'h0000_0555);
+    write_length(2);
+    program_select = 2;
+    reg_write(RUN_CFG, 2);
+    repeat (3) @(posedge vif.clk);
+    reg_expect(PROG_SUMMARY, {16'd0, program_summary()});
+    write_length(32);
+    for (int e = 2; e < 32; e++) write_element(e, 24'h000008, 32'h5555_5555);
+    repeat (3) @(posedge vif.clk);
+    reg_expect(PROG_SUMMARY, {16'd0, program_summary()});
+    reg_read(SEQ_STATUS, value);
+    check(value[5], "SEQ_STATUS.truncated");
+
+    // Locked writes
+    vif.cfg_locked <= 1;
+    @(posedge vif.clk);
+    reg_write(RUN_CFG, 0, 1);
+    reg_write(COLLAR_EN, 0, 1);
+    reg_write(PROG_LENGTH, 1, 1);
+    reg_write(PAUSE0, 5, 1);
+    reg_write(PAUSE0 + 8, 5, 1);
+    reg_write(USER_BG_B, 0, 1);
+    reg_write(USER_MASK + 16, 0, 1);
+    reg_write(ELEM_BASE, 0, 1);
+    reg_write(ELEM_BASE + 12'h0FC, 0, 1);
+    reg_write(RING_DATA_LO, 32'h77);
+    reg_expect(RING_DATA_LO, 32'h77);
+    vif.cfg_locked <= 0;
+    @(posedge vif.clk);
+    reg_expect(RUN_CFG, 2);
+    reg_expect(PROG_LENGTH, 32);
+    reg_expect(COLLAR_EN, 32'hFFFF);
+
+    // Locked by the sequencer's own run
+    configure(0, 0, GROUP <= 1 ? 16'h0F00 : 16'h00FF);
+    fork
+      run_checked();
+      begin
+        repeat (30) @(posedge vif.clk);
+        vif.cfg_locked <= 0;
+        reg_write(COLLAR_EN, 0, 1);
+        reg_write(ELEM_BASE + 8, 0, 1);
+        reg_read(SEQ_STATUS, value);
+        check(value[0] == 1, "SEQ_STATUS.busy during run");
+        vif.cfg_locked <= 1;
+      end
+    join
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] value;
+    bit error;
+    configure(1, 0, 16'hFFFF, 100);
+    build_expectation();
+    model_on = 1;
+    start_cycle = -1;
+    vif.ctrl_start <= 1;
+    vif.cfg_locked <= 1;
+    @(posedge vif.clk);
+    vif.ctrl_start <= 0;
+    repeat ($urandom_range(50, 3000)) @(posedge vif.clk);
+    vif.rst_n <= 0;
+    vif.cfg_locked <= 0;
+    repeat (3) @(posedge vif.clk);
+    check(!vif.tb_valid && vif.collar_test == 0 && !vif.ctrl_busy, "state left in reset");
+    vif.rst_n <= 1;
+
+    // Access in the first cycle after reset
+    vif.s_reg_valid <= 1;
+    vif.s_reg_write <= 0;
+    vif.s_reg_addr <= COLLAR_EN;
+    @(posedge vif.clk);
+    vif.s_reg_valid <= 0;
+    @(posedge vif.clk);
+    check(vif.s_reg_done && !vif.s_reg_error && vif.s_reg_rdata == 32'hFFFF, $sformatf(
+          "first access after reset: done %0d error %0d data %h",
+          vif.s_reg_done,
+          vif.s_reg_error,
+          vif.s_reg_rdata
+          ));
+    reg_access(0, SEQ_STATUS, 0, error, value);
+    check(!error && value == 0, "SEQ_STATUS after reset");
+    model_on = 0;
+    configure(0, 0, GROUP <= 1 ? 16'h0F00 : 16'h00FF);
+    run_checked();
+  endtask
+
+  // Test sequence
+  task automatic run(string test_name, int seed);
+    start_cycle = -1;
+    vif.rst_n = 0;
+    vif.s_reg_valid = 0;
+    vif.s_reg_write = 0;
+    vif.s_reg_addr = 0;
+    vif.s_reg_wdata = 0;
+    vif.ctrl_start = 0;
+    vif.ctrl_abort = 0;
+    vif.cfg_locked = 0;
+    credit_hold = 0;
+    pool_release = 50;
+    measure_element = -1;
+    program_select = 0;
+    sequential = 0;
+    collar_enable = 16'hFFFF;
+    user_length = 1;
+    pause = '{0, 0, 0};
+    for (int e = 0; e < 32; e++) begin
+      user_cfg[e] = 0;
+      user_ops[e] = 0;
+    end
+    for (int c = 0; c < 16; c++) for (int r = 0; r < 8; r++) ring_value[c][r] = 0;
+    model_reset();
+    void'($urandom(seed * 4 + GROUP + 1));
+    fail_seed = seed * 7919 + GROUP;
+    fork
+      ring_model();
+      schedule_model();
+      credit_model();
+    join_none
+    repeat (4) @(posedge vif.clk);
+    vif.rst_n <= 1;
+    @(posedge vif.clk);
+
+    case (test_name)
+      "march_parallel": test_default(0, 0);
+      "march_sequential": test_default(0, 1);
+      "diagnosis_parallel": test_default(1, 0);
+      "diagnosis_sequential": test_default(1, 1);
+      "random": test_random();
+      "invalid": test_invalid();
+      "pause": test_pause();
+      "timing": test_timing();
+      "abort": test_abort();
+      "credit": test_credit();
+      "ring": test_ring();
+      "regs": test_regs();
+      "reset": test_reset();
+      default: fail_check($sformatf("unknown test %s", test_name));
+    endcase
+    repeat (10) @(posedge vif.clk);
+    $display("group %0d: %0d checks, %0d errors", GROUP, checks, errors);
+  endtask
+
+endclass

@@ -1,0 +1,776 @@
+// Program, schedule, collar, ring and credit models of the sequencer testbench
+class tb_seq_model #(
+    int GROUP = 0
+);
+
+  localparam int W = cmb_group_width(GROUP);
+  localparam int MAX_LATENCY = cmb_group_max_latency(GROUP);
+  localparam int LOG_DEPTH = 5 + MAX_LATENCY + 8 + 2;
+  localparam int FAIL_RATE = 2048;
+  localparam int REG_TIMEOUT = 4;
+
+  // Sequencer window offsets
+  localparam logic [11:0] SEQ_STATUS = 12'h000;
+  localparam logic [11:0] RUN_CFG = 12'h004;
+  localparam logic [11:0] COLLAR_EN = 12'h008;
+  localparam logic [11:0] PROG_LENGTH = 12'h00C;
+  localparam logic [11:0] DONE_MAP = 12'h010;
+  localparam logic [11:0] FAIL_MAP = 12'h014;
+  localparam logic [11:0] INVALID_MAP = 12'h018;
+  localparam logic [11:0] CYCLE_LO = 12'h020;
+  localparam logic [11:0] CYCLE_HI = 12'h024;
+  localparam logic [11:0] PROG_SUMMARY = 12'h028;
+  localparam logic [11:0] PAUSE0 = 12'h040;
+  localparam logic [11:0] RING_CTRL = 12'h080;
+  localparam logic [11:0] RING_DATA_LO = 12'h084;
+  localparam logic [11:0] RING_DATA_HI = 12'h088;
+  localparam logic [11:0] USER_BG_A = 12'h100;
+  localparam logic [11:0] USER_BG_B = 12'h120;
+  localparam logic [11:0] USER_MASK = 12'h140;
+  localparam logic [11:0] ELEM_BASE = 12'h400;
+
+  // Set by the testbench top before run
+  virtual tb_seq_if #(.W(W)) vif;
+
+
+  // Errors
+  int checks = 0;
+  int errors = 0;
+
+  function automatic void fail_check(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR group %0d at %0t: %s", GROUP, $time, what);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) fail_check(what);
+  endfunction
+
+  // Memory shapes from the specification's inventory
+  function automatic int type_of(int collar);
+    return cmb_collar_type(GROUP, collar);
+  endfunction
+
+  function automatic int banks_of(int t);
+    return 1 << cmb_type_bank_bits(t);
+  endfunction
+
+  function automatic int rows_of(int t);
+    return 1 << cmb_type_row_bits(t);
+  endfunction
+
+  function automatic int cols_of(int t);
+    return 1 << cmb_type_col_bits(t);
+  endfunction
+
+  function automatic int latency_of(int t);
+    return cmb_type_in_stages(t) + cmb_type_out_stages(t);
+  endfunction
+
+  function automatic int log2i(int value);
+    int bits = 0;
+    while ((1 << bits) < value) bits++;
+    return bits;
+  endfunction
+
+  // Configuration mirror
+  int program_select;
+  bit sequential;
+  int collar_enable;
+  int user_length;
+  int pause[3];
+  logic [23:0] user_cfg[32];
+  logic [31:0] user_ops[32];
+
+  // Selected program, loaded before each use
+  logic [23:0] prog_cfg[32];
+  logic [31:0] prog_ops[32];
+  int prog_length;
+
+  function automatic void load_program();
+    logic [23:0] march_cfg[6] = '{
+        24'h000001,
+        24'h000002,
+        24'h000002,
+        24'h000012,
+        24'h000012,
+        24'h000001
+    };
+    logic [31:0] march_ops[6] = '{32'h0, 32'h25, 32'h07, 32'h25, 32'h07, 32'h05};
+    logic [23:0] diagnosis_cfg[10] = '{
+        24'h800001,
+        24'h800004,
+        24'h800004,
+        24'h800013,
+        24'h800013,
+        24'h820000,
+        24'h800002,
+        24'h800001,
+        24'h820000,
+        24'h800002
+    };
+    logic [31:0] diagnosis_ops[10] = '{
+        32'h0,
+        32'h7255,
+        32'h5077,
+        32'h0725,
+        32'h0507,
+        32'h0,
+        32'h55,
+        32'h02,
+        32'h0,
+        32'h77
+    };
+    for (int e = 0; e < 32; e++) begin
+      prog_cfg[e] = 0;
+      prog_ops[e] = 0;
+      if (program_select == 0 && e < 6) begin
+        prog_cfg[e] = march_cfg[e];
+        prog_ops[e] = march_ops[e];
+      end else if (program_select == 1 && e < 10) begin
+        prog_cfg[e] = diagnosis_cfg[e];
+        prog_ops[e] = diagnosis_ops[e];
+      end else if (program_select == 2) begin
+        prog_cfg[e] = user_cfg[e];
+        prog_ops[e] = user_ops[e];
+      end
+    end
+    prog_length = program_select == 0 ? 6 : program_select == 1 ? 10 : user_length;
+  endfunction
+
+  // Validity rules, from the program and the collar's shape
+  function automatic bit collar_valid(int collar);
+    int t = type_of(collar);
+    for (int e = 0; e < prog_length; e++) begin
+      logic [23:0] cfg = prog_cfg[e];
+      logic [31:0] ops = prog_ops[e];
+      int op_count = cfg[3:0];
+      int order = cfg[6:5];
+      int fast_size;
+      if (op_count == 0) continue;
+      if (order == 1 && cols_of(t) == 1) return 0;
+      if (order == 2 && banks_of(t) == 1) return 0;
+      fast_size = order == 0 ? rows_of(t) : order == 1 ? cols_of(t) : banks_of(t);
+      if (cfg[8:7] == 2 && int'(cfg[12:9]) >= log2i(fast_size)) return 0;
+      for (int j = 0; j < op_count; j++) begin
+        if (ops[4*j+3] && !cmb_type_bit_mask(t)) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic bit program_has_diagnosis();
+    load_program();
+    for (int e = 0; e < prog_length; e++) if (prog_cfg[e][23]) return 1;
+    return 0;
+  endfunction
+
+  function automatic logic [15:0] program_summary();
+    logic [15:0] summary = 0;
+    int reads = 0;
+    load_program();
+    for (int e = 0; e < prog_length; e++) begin
+      logic [23:0] cfg = prog_cfg[e];
+      logic [31:0] ops = prog_ops[e];
+      if (cfg[23]) summary[3] = 1;
+      if (cfg[3:0] == 0) continue;
+      if (cfg[6:5] == 1) summary[0] = 1;
+      if (cfg[6:5] == 2) summary[1] = 1;
+      if (cfg[8:7] == 2 && cfg[12:9] > summary[7:4]) summary[7:4] = cfg[12:9];
+      for (int j = 0; j < cfg[3:0]; j++) begin
+        if (ops[4*j+3]) summary[2] = 1;
+        if (ops[4*j]) reads++;
+      end
+    end
+    summary[15:8] = reads > 255 ? 255 : reads;
+    return summary;
+  endfunction
+
+  function automatic int program_reads();
+    return program_summary() >> 8;
+  endfunction
+
+  // Address sequence of the specification
+  function automatic void coordinate(input int t, input logic [23:0] cfg, input int slot,
+                                     output int bank, output int row, output int col);
+    int banks = banks_of(t);
+    int rows = rows_of(t);
+    int cols = cols_of(t);
+    int n = banks * rows * cols;
+    int order = cfg[6:5];
+    int mode = cfg[8:7];
+    int stride = cfg[12:9];
+    int j = cfg[4] ? n - 1 - slot : slot;
+    int x;
+    int fast_size;
+    int middle_size;
+    int fast;
+    int middle;
+    int slow;
+    if (mode == 1) x = j % 2 == 0 ? j / 2 : n - 1 - (j - 1) / 2;
+    else x = j;
+    fast_size = order == 0 ? rows : order == 1 ? cols : banks;
+    middle_size = order == 0 ? cols : rows;
+    fast = x % fast_size;
+    middle = (x / fast_size) % middle_size;
+    slow = x / (fast_size * middle_size);
+    if (mode == 2 && stride > 0) begin
+      int bits = log2i(fast_size);
+      fast = ((fast << stride) | (fast >> (bits - stride))) & (fast_size - 1);
+    end
+    case (order)
+      0: begin
+        row  = fast;
+        col  = middle;
+        bank = slow;
+      end
+      1: begin
+        col  = fast;
+        row  = middle;
+        bank = slow;
+      end
+      default: begin
+        bank = fast;
+        row  = middle;
+        col  = slow;
+      end
+    endcase
+  endfunction
+
+  // Expected slots of a pass
+  typedef struct packed {
+    logic is_op;
+    logic [4:0] element;
+    logic [2:0] operation;
+    logic [3:0] repeat_index;
+    logic [1:0] bank;
+    logic [9:0] row;
+    logic [2:0] col;
+    logic write;
+    logic compare;
+    logic masked;
+    logic [2:0] background;
+    logic polarity;
+    logic loggable;
+    logic [3:0] need;
+  } slot_t;
+
+  typedef struct {
+    int mem_type;
+    int collar;
+    logic [15:0] active;
+    int first;
+    int count;
+  } pass_t;
+
+  // Slots of every pass of the run, back to back
+  slot_t slots[$];
+  pass_t passes[$];
+  logic [15:0] expected_test;
+  logic [15:0] expected_invalid;
+
+  function automatic void add_pass(int mem_type, int collar, logic [15:0] active);
+    pass_t pass;
+    int t = mem_type;
+    int n = banks_of(t) * rows_of(t) * cols_of(t);
+    pass.mem_type = mem_type;
+    pass.collar = collar;
+    pass.active = active;
+    pass.first = slots.size();
+    for (int e = 0; e < prog_length; e++) begin
+      logic [23:0] cfg = prog_cfg[e];
+      logic [31:0] ops = prog_ops[e];
+      int op_count = cfg[3:0];
+      int pause_count = cfg[18:17] == 0 ? 0 : pause[cfg[18:17]-1];
+      int need = 0;
+      for (int j = 0; j < op_count; j++) if (cfg[23] && ops[4*j] && ops[4*j+2]) need++;
+      for (int r = 0; r <= int'(cfg[22:19]); r++) begin
+        slot_t pause_slot = '0;
+        for (int p = 0; p < pause_count; p++) slots.push_back(pause_slot);
+        if (op_count == 0) continue;
+        for (int a = 0; a < n; a++) begin
+          int bank;
+          int row;
+          int col;
+          coordinate(t, cfg, a, bank, row, col);
+          for (int j = 0; j < op_count; j++) begin
+            logic [3:0] nibble = ops[4*j+:4];
+            slot_t s;
+            s.is_op = 1;
+            s.element = e;
+            s.operation = j;
+            s.repeat_index = r;
+            s.bank = bank;
+            s.row = row;
+            s.col = col;
+            s.write = !nibble[0];
+            s.compare = nibble[0] && nibble[2];
+            s.masked = nibble[3];
+            s.background = cfg[15:13];
+            s.polarity = cfg[16] ^ nibble[1];
+            s.loggable = cfg[23] && nibble[0] && nibble[2];
+            s.need = j == 0 ? need : 0;
+            slots.push_back(s);
+          end
+        end
+      end
+    end
+    pass.count = slots.size() - pass.first;
+    passes.push_back(pass);
+  endfunction
+
+  function automatic void build_expectation();
+    bit run_sequential;
+    load_program();
+    run_sequential = sequential || program_has_diagnosis();
+    expected_test = 0;
+    expected_invalid = 0;
+    for (int c = 0; c < 16; c++) begin
+      if (collar_enable[c]) begin
+        if (collar_valid(c)) expected_test[c] = 1;
+        else expected_invalid[c] = 1;
+      end
+    end
+    passes = {};
+    slots  = {};
+    if (run_sequential) begin
+      for (int c = 0; c < 16; c++) begin
+        if (expected_test[c]) add_pass(type_of(c), c, 16'd1 << c);
+      end
+    end else begin
+      for (int t = 0; t < 7; t++) begin
+        logic [15:0] active = 0;
+        int collar = -1;
+        for (int c = 15; c >= 0; c--) begin
+          if (expected_test[c] && type_of(c) == t) begin
+            active[c] = 1;
+            collar = c;
+          end
+        end
+        if (active != 0) add_pass(t, collar, active);
+      end
+    end
+  endfunction
+
+  // Behavioural collars, failing on a hash of the operation
+  int fail_seed;
+
+  function automatic int unsigned mix(int unsigned value);
+    value = value ^ (value >> 16);
+    value = value * 32'h7feb352d;
+    value = value ^ (value >> 15);
+    value = value * 32'h846ca68b;
+    value = value ^ (value >> 16);
+    return value;
+  endfunction
+
+  function automatic int unsigned op_hash(int collar, int element, int operation, int repeat_index,
+                                          int bank, int row, int col);
+    return mix(
+        fail_seed ^ mix(
+            collar * 977 + element * 131 + operation * 17 + repeat_index)
+             ^ (bank << 24) ^ (row << 8) ^ col
+    );
+  endfunction
+
+  // About a third of the collars never fail, so FAIL_MAP shows which did
+  function automatic bit collar_faulty(int collar);
+    return mix(fail_seed ^ (collar * 977)) % 3 != 0;
+  endfunction
+
+  function automatic void collar_result(input logic [15:0] active, input int element,
+                                        input int operation, input int repeat_index, input int bank,
+                                        input int row, input int col, output logic [15:0] failing,
+                                        output logic [W-1:0] bits);
+    failing = 0;
+    bits = '0;
+    for (int c = 0; c < 16; c++) begin
+      if (active[c] && collar_faulty(c)) begin
+        int unsigned h = op_hash(c, element, operation, repeat_index, bank, row, col);
+        if (h % FAIL_RATE == 0) begin
+          int width = cmb_type_width(type_of(c));
+          failing[c] = 1;
+          for (int i = 0; i < width; i++) begin
+            if (mix(h + i) % 5 == 0 || i == h % width) bits[i] = 1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Fail return schedule, indexed by cycle
+  logic [15:0] fail_schedule[int];
+  logic [W-1:0] fail_bits_schedule[int];
+
+  // Ring model
+  int REG_LENGTH[8] = '{1, 8, 64, 64, 32, 64, 1, 1};
+  logic [63:0] ring_value[16][8];
+  bit select_hold[16];
+  int ring_commands;
+  bit select_stage[16];
+  logic [63:0] data_path[16];
+
+  function automatic bit ring_selected(int c, int reg_index);
+    return select_hold[c] && reg_index >= 1 && reg_index <= 5;
+  endfunction
+
+  function automatic logic [63:0] length_mask(int length);
+    return length == 64 ? '1 : (64'd1 << length) - 1;
+  endfunction
+
+  // Collars are updated from the far end of the chain, so every stage still
+  // takes its neighbour's value from before the edge.
+  task automatic ring_model();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        for (int c = 0; c < 16; c++) begin
+          select_hold[c] = 0;
+          select_stage[c] = 0;
+          data_path[c] = 0;
+        end
+      end else begin
+        for (int c = 15; c >= 0; c--) begin
+          int length = ring_selected(c, vif.ring_reg) ? REG_LENGTH[vif.ring_reg] : 1;
+          bit si = c == 0 ? vif.ring_si : data_path[c-1][0];
+          if (c == 0 && vif.ring_cmd != 0) ring_commands++;
+          case (vif.ring_cmd)
+            2'd1: begin
+              select_stage[c] = select_hold[c];
+              data_path[c] = ring_selected(c, vif.ring_reg) ? ring_value[c][vif.ring_reg] : 64'd0;
+            end
+            2'd2: begin
+              logic [63:0] shifted = data_path[c] >> 1;
+              shifted[length-1] = select_stage[c];
+              select_stage[c] = si;
+              data_path[c] = shifted;
+            end
+            2'd3: begin
+              if (select_hold[c] && (vif.ring_reg == 1 || vif.ring_reg == 4 || vif.ring_reg == 5)
+              && !vif.collar_test[c]) begin
+                ring_value[c][vif.ring_reg] = data_path[c] & length_mask(REG_LENGTH[vif.ring_reg]);
+              end
+              select_hold[c] = select_stage[c];
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
+      vif.ring_so <= data_path[15][0];
+    end
+  endtask
+
+  // Credits held back by the test
+  bit credit_hold;
+  int credit_pool;
+
+  // Schedule checker
+  bit model_on;
+  bit in_reset;
+  int cycle = 0;
+  int start_cycle;
+  int abort_cycle;
+  int pass_index;
+  int pass_begin;
+  int slot_index;
+  int pass_end_due;
+  int done_due;
+  int credits;
+  int model_slots;
+  int last_pass_slots;
+  bit expect_fail;
+  logic [15:0] expect_fail_map;
+  logic [15:0] expect_done_map;
+  logic [15:0] active_now;
+  bit expect_issue;
+  slot_t expect_slot;
+  int expect_cycle;
+  int stall_count;
+  bit run_ended;
+  bit passes_done;
+  logic [15:0] expect_active;
+  int measure_element;
+  int measure_first;
+  int measure_last;
+
+  typedef struct {
+    int due;
+    slot_t slot;
+    int test_cycle;
+    bit fail;
+    logic [W-1:0] bits;
+  } shadow_t;
+
+  shadow_t shadow_queue[$];
+
+  task automatic model_reset();
+    model_on = 0;
+    pass_index = 0;
+    pass_end_due = -1;
+    done_due = -1;
+    abort_cycle = -1;
+    expect_issue = 0;
+    shadow_queue = {};
+    fail_schedule.delete();
+    fail_bits_schedule.delete();
+    active_now = 0;
+    run_ended  = 0;
+  endtask
+
+  function automatic int current_latency();
+    return latency_of(passes[pass_index].mem_type);
+  endfunction
+
+  task automatic schedule_model();
+    forever begin
+      int t;
+      @(posedge vif.clk);
+      t = cycle;
+      cycle++;
+
+      // Fail return of the behavioural collars
+      vif.fail_flag   <= fail_schedule.exists(t + 1) ? |fail_schedule[t+1] : 1'b0;
+      vif.collar_fail <= fail_schedule.exists(t + 1) ? fail_schedule[t+1] : 16'd0;
+      vif.fail_bits   <= fail_bits_schedule.exists(t + 1) ? fail_bits_schedule[t+1] : '0;
+      if (fail_schedule.exists(t)) begin
+        fail_schedule.delete(t);
+        fail_bits_schedule.delete(t);
+      end
+
+      // The issue register clears at the first edge in reset
+      if (!vif.rst_n) begin
+        model_reset();
+        check(!vif.tb_valid || !in_reset, "tb_valid in reset");
+        in_reset = 1;
+      end else begin
+        in_reset = 0;
+
+        // Test bus against the model
+        check(vif.tb_valid == expect_issue, $sformatf(
+              "cycle %0d: tb_valid %0d, expected %0d", t, vif.tb_valid, expect_issue));
+        if (vif.tb_valid && expect_issue) begin
+          slot_t got;
+          got = '0;
+          got.is_op = 1;
+          got.element = vif.tb_element;
+          got.operation = vif.tb_operation;
+          got.repeat_index = vif.tb_repeat;
+          got.bank = vif.tb_bank;
+          got.row = vif.tb_row;
+          got.col = vif.tb_col;
+          got.write = vif.tb_write;
+          got.compare = vif.tb_compare;
+          got.masked = vif.tb_masked;
+          got.background = vif.tb_background;
+          got.polarity = vif.tb_polarity;
+          got.loggable = expect_slot.loggable;
+          got.need = expect_slot.need;
+          if (got != expect_slot) begin
+            fail_check($sformatf(
+                       "cycle %0d pass %0d slot %0d: bus %p, expected %p",
+                       t,
+                       pass_index,
+                       expect_cycle,
+                       got,
+                       expect_slot
+                       ));
+          end else begin
+            checks++;
+          end
+          begin
+            shadow_t shadow;
+            logic [15:0] failing;
+            logic [W-1:0] bits;
+            bit flag;
+            int latency = current_latency();
+            collar_result(active_now, vif.tb_element, vif.tb_operation, vif.tb_repeat, vif.tb_bank,
+                          vif.tb_row, vif.tb_col, failing, bits);
+            if (!vif.tb_compare) begin
+              failing = 0;
+              bits = '0;
+            end
+            flag = failing != 0;
+            shadow.due = t + 4 + latency;
+            shadow.slot = expect_slot;
+            shadow.test_cycle = expect_cycle;
+            shadow.fail = flag;
+            shadow.bits = bits;
+            shadow_queue.push_back(shadow);
+            if (flag) begin
+              fail_schedule[t+3+latency] = failing;
+              fail_bits_schedule[t+3+latency] = bits;
+              expect_fail = 1;
+              expect_fail_map |= failing;
+            end
+          end
+        end
+
+        // Shadow at the fail return register
+        if (shadow_queue.size() > 0 && shadow_queue[0].due == t) begin
+          shadow_t shadow = shadow_queue.pop_front();
+          check(vif.shadow_valid, $sformatf("cycle %0d: shadow_valid missing", t));
+          check(
+              vif.shadow_cycle == shadow.test_cycle && vif.shadow_element == shadow.slot.element
+            && vif.shadow_operation == shadow.slot.operation
+            && vif.shadow_repeat == shadow.slot.repeat_index && vif.shadow_bank == shadow.slot.bank
+            && vif.shadow_row == shadow.slot.row && vif.shadow_col == shadow.slot.col
+            && vif.shadow_loggable == shadow.slot.loggable,
+              $sformatf(
+              "cycle %0d: shadow fields cycle %0d element %0d, expected %0d %0d",
+              t,
+              vif.shadow_cycle,
+              vif.shadow_element,
+              shadow.test_cycle,
+              shadow.slot.element
+              ));
+          check(vif.shadow_fail == shadow.fail && vif.shadow_fail_bits == shadow.bits, $sformatf(
+                "cycle %0d: shadow fail %0d, expected %0d", t, vif.shadow_fail, shadow.fail));
+          check(vif.shadow_collar == 4'(passes[pass_index].collar), "shadow_collar");
+        end else begin
+          check(!vif.shadow_valid, $sformatf("cycle %0d: unexpected shadow_valid", t));
+        end
+
+        // Run start
+        if (vif.ctrl_start && !vif.ctrl_busy && model_on) begin
+          start_cycle = t;
+          pass_index = 0;
+          pass_begin = t + 1;
+          slot_index = 0;
+          pass_end_due = -1;
+          done_due = passes.size() == 0 ? t + 2 : -1;
+          expect_fail = 0;
+          expect_fail_map = 0;
+          expect_done_map = expected_invalid;
+          stall_count = 0;
+          run_ended = 0;
+          passes_done = 0;
+          expect_active = 0;
+          measure_first = -1;
+          measure_last = -1;
+        end
+
+        // Abort
+        if (model_on && vif.ctrl_abort && vif.ctrl_busy && abort_cycle < 0 && !run_ended) begin
+          abort_cycle = t;
+          done_due = t + 5 + MAX_LATENCY;
+          if (pass_end_due > t) pass_end_due = -1;
+        end
+
+        // Pass end and run end
+        check(vif.pass_end == (model_on && t == pass_end_due), $sformatf(
+              "cycle %0d: pass_end %0d, due %0d", t, vif.pass_end, pass_end_due));
+        if (model_on && t == pass_end_due) begin
+          expect_done_map |= passes[pass_index].active;
+          last_pass_slots = model_slots;
+          pass_index++;
+          pass_begin   = t;
+          slot_index   = 0;
+          pass_end_due = -1;
+          if (pass_index == passes.size()) begin
+            done_due = t;
+            pass_index--;
+            passes_done = 1;
+          end
+        end
+        check(vif.ctrl_done == (model_on && t == done_due), $sformatf(
+              "cycle %0d: ctrl_done %0d, due %0d", t, vif.ctrl_done, done_due));
+        if (model_on && t == done_due) begin
+          run_ended = 1;
+          check(vif.ctrl_fail == expect_fail, $sformatf(
+                "ctrl_fail %0d, expected %0d", vif.ctrl_fail, expect_fail));
+          check(vif.ctrl_error == (abort_cycle >= 0), "ctrl_error");
+        end
+
+        // Run fields and busy
+        if (model_on && start_cycle >= 0) begin
+          check(vif.run_start == (t == start_cycle + 1), $sformatf("cycle %0d: run_start", t));
+          if (t > start_cycle && (done_due < 0 || t <= done_due)) begin
+            check(vif.collar_test == expected_test && vif.collar_invalid == expected_invalid,
+                  $sformatf(
+                  "cycle %0d: collar_test %h invalid %h, expected %h %h",
+                  t,
+                  vif.collar_test,
+                  vif.collar_invalid,
+                  expected_test,
+                  expected_invalid
+                  ));
+            check(vif.ctrl_busy == (done_due < 0 || t < done_due), $sformatf("cycle %0d: busy", t));
+          end else if (t > start_cycle) begin
+            check(vif.collar_test == 0 && vif.collar_active == 0, $sformatf(
+                  "cycle %0d: run fields left", t));
+          end
+        end
+
+        // Active collars
+        if (model_on && start_cycle >= 0 && !run_ended && !passes_done && passes.size() > 0
+        && t == pass_begin + 1 && !(abort_cycle >= 0 && abort_cycle <= pass_begin)) begin
+          expect_active = passes[pass_index].active;
+        end
+        if (model_on && start_cycle >= 0 && t > start_cycle && (done_due < 0 || t <= done_due)) begin
+          check(vif.collar_active == expect_active, $sformatf(
+                "cycle %0d: collar_active %h, expected %h", t, vif.collar_active, expect_active));
+        end
+        active_now = expect_active;
+        if (vif.tb_valid && int'(vif.tb_element) == measure_element) begin
+          if (measure_first < 0) measure_first = t;
+          measure_last = t;
+        end
+
+        // Operation for the bus in the next cycle
+        expect_issue = 0;
+        if (model_on && start_cycle >= 0 && !run_ended && done_due < 0 && abort_cycle < 0
+        && passes.size() > 0 && pass_end_due < 0) begin
+          pass_t pass = passes[pass_index];
+          if (t == pass_begin + 1 && pass.count == 0) begin
+            pass_end_due = pass_begin + 7 + latency_of(pass.mem_type);
+            model_slots  = 0;
+          end else if (t >= pass_begin + 2) begin
+            slot_t s = slots[pass.first+slot_index];
+            if (s.is_op && s.need > credits) begin
+              stall_count++;
+            end else begin
+              expect_issue = s.is_op;
+              expect_slot  = s;
+              expect_cycle = slot_index;
+              credits -= s.need;
+              slot_index++;
+              if (slot_index == pass.count) begin
+                pass_end_due = t + 6 + latency_of(pass.mem_type);
+                model_slots  = slot_index;
+              end
+            end
+          end
+        end
+        if (model_on && t == start_cycle + 1) credits = LOG_DEPTH;
+        else credits += vif.credit_return;
+        check(credits <= LOG_DEPTH, "credits above depth");
+      end
+    end
+  endtask
+
+  // Credit return
+  int pool_release;
+
+  task automatic credit_model();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n || !credit_hold) begin
+        credit_pool = 0;
+        vif.held_return <= 0;
+      end else begin
+        int pool = credit_pool + (vif.shadow_valid && vif.shadow_loggable ? 1 : 0)
+          - int'(vif.held_return);
+        int give = 0;
+        if (pool > 0 && $urandom_range(0, 99) < pool_release) begin
+          give = pool > 1 && $urandom_range(0, 1) ? 2 : 1;
+        end
+        credit_pool = pool;
+        vif.held_return <= 2'(give);
+      end
+      vif.credit_hold <= credit_hold;
+    end
+  endtask
+
+endclass
