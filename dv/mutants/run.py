@@ -1,0 +1,309 @@
+#!/usr/bin/env python3
+"""Run the mutants of dv/mutants/mutants.tsv, each on its own copy of rtl/."""
+
+import argparse
+import concurrent.futures
+import dataclasses
+import os
+import shutil
+import sys
+import threading
+import time
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parent.parent
+RTL = REPO / "rtl"
+sys.path.insert(0, str(REPO / "dv"))
+
+import run_tests  # noqa: E402
+
+TABLE_FILE = HERE / "mutants.tsv"
+WAIVERS_FILE = HERE / "waivers.txt"
+MAX_WAIVERS = 2
+COLUMNS = ("id", "file", "line", "class", "old", "new", "test")
+
+
+@dataclasses.dataclass
+class Mutant:
+    id: str
+    file: str
+    line: int
+    kind: str
+    old: str
+    new: str
+    test: str
+
+
+@dataclasses.dataclass
+class Outcome:
+    verdict: str
+    detail: str = ""
+    build_seconds: float = 0.0
+    test_seconds: float = 0.0
+
+
+class TableError(Exception):
+    pass
+
+
+def read_table(path):
+    mutants = {}
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        where = f"{path.name}:{number}"
+        if len(fields) != len(COLUMNS):
+            raise TableError(f"{where}: expected {len(COLUMNS)} tab-separated columns")
+        mutant_id, file, line, kind, old, new, test = fields
+        if mutant_id in mutants:
+            raise TableError(f"{where}: {mutant_id} listed twice")
+        if not line.isdigit() or int(line) == 0:
+            raise TableError(f"{where}: bad line number {line}")
+        if kind not in ("control", "data"):
+            raise TableError(f"{where}: class must be control or data")
+        if not file.startswith("rtl/") or old == new:
+            raise TableError(f"{where}: a mutant changes one line of a file under rtl/")
+        mutants[mutant_id] = Mutant(mutant_id, file, int(line), kind, old, new, test)
+    return mutants
+
+
+def read_waivers(path, mutants):
+    waivers = {}
+    if not path.is_file():
+        return waivers
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split(None, 1)
+        where = f"{path.name}:{number}"
+        if fields[0] not in mutants:
+            raise TableError(f"{where}: unknown mutant {fields[0]}")
+        if len(fields) < 2:
+            raise TableError(f"{where}: {fields[0]} has no reason")
+        waivers[fields[0]] = fields[1]
+    if len(waivers) > MAX_WAIVERS:
+        raise TableError(f"{path.name}: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+    return waivers
+
+
+def relocate(path, rtl_copy):
+    path = Path(os.path.normpath(path))
+    return rtl_copy / path.relative_to(RTL) if path.is_relative_to(RTL) else path
+
+
+def rewrite_filelist(path, base, rtl_copy, out_dir):
+    """Write a copy of a file list with absolute paths, files under rtl/ taken from rtl_copy.
+
+    Testbench file lists can reach rtl/ by relative paths, so every list is
+    rewritten, not only those under rtl/.
+    """
+    out_dir.mkdir(parents=True, exist_ok=True)
+    target = out_dir / f"{len(list(out_dir.iterdir()))}_{path.name}"
+    tokens = []
+    for text in path.read_text().splitlines():
+        tokens += text.split("//", 1)[0].split()
+    entries = []
+    while tokens:
+        token = tokens.pop(0)
+        if token.startswith("+incdir+"):
+            folders = [str(relocate(base / name, rtl_copy)) for name in token[8:].split("+") if name]
+            entries.append("+incdir+" + "+".join(folders))
+        elif token in ("-F", "-f") and tokens:
+            nested = Path(os.path.normpath(base / tokens.pop(0)))
+            nested_base = nested.parent if token == "-F" else REPO
+            entries.append(f"-f {rewrite_filelist(nested, nested_base, rtl_copy, out_dir)}")
+        elif token in ("-v", "-y") and tokens:
+            entries.append(f"{token} {relocate(base / tokens.pop(0), rtl_copy)}")
+        elif token.startswith(("+", "-")):
+            entries.append(token)
+        else:
+            entries.append(str(relocate(base / token, rtl_copy)))
+    target.write_text("\n".join(entries) + "\n")
+    return target
+
+
+def on_copy(build, rtl_copy, out_dir):
+    """The same build with every file under rtl/ taken from rtl_copy."""
+    sources = []
+    parts = list(build.sources)
+    while parts:
+        part = parts.pop(0)
+        if part == "-F" and parts:
+            listing = Path(parts.pop(0))
+            sources += ["-f", str(rewrite_filelist(listing, listing.parent, rtl_copy, out_dir))]
+        else:
+            sources.append(str(relocate(Path(part), rtl_copy)) if Path(part).is_absolute() else part)
+    return dataclasses.replace(build, sources=sources)
+
+
+def sources_read(build, build_dir):
+    """Files that Verilator read for a build, from its dependency list."""
+    listing = build_dir / build.name / f"V{build.top}__verFiles.dat"
+    if not listing.is_file():
+        return set()
+    files = set()
+    for text in listing.read_text().splitlines():
+        if text.startswith("S ") and text.endswith('"'):
+            files.add(text.rsplit('"', 2)[1])
+    return files
+
+
+def build_and_run(test, build, build_dir, jobs):
+    """Return (verdict, detail, build seconds, test seconds) for one test build."""
+    (build_dir / "logs").mkdir(parents=True, exist_ok=True)
+    started = time.monotonic()
+    built, output = run_tests.build_one(build, build_dir, jobs)
+    build_seconds = time.monotonic() - started
+    if not built:
+        lines = [line for line in output.splitlines() if line.startswith("%Error")]
+        return "build-error", (lines or ["see build.log"])[0], build_seconds, 0.0
+    reason, _, _, test_seconds = run_tests.run_test(test, build, build_dir, None)
+    if reason is None:
+        return "passed", "", build_seconds, test_seconds
+    if reason == "timed out":
+        return "timeout", f"no result within {test.timeout} s", build_seconds, test_seconds
+    return "failed", reason, build_seconds, test_seconds
+
+
+def run_baseline(build, names, tests, build_dir, jobs):
+    """Build once on the clean RTL and return {test: (verdict, detail)}."""
+    build_dir = build_dir / "baseline"
+    (build_dir / "logs").mkdir(parents=True, exist_ok=True)
+    built, output = run_tests.build_one(build, build_dir, jobs)
+    if not built:
+        return {name: ("build-error", f"see {build_dir / build.name / 'build.log'}") for name in names}
+    results = {}
+    for name in names:
+        reason, _, _, _ = run_tests.run_test(tests[name], build, build_dir, None)
+        results[name] = ("passed", "") if reason is None else ("failed", reason)
+    return results
+
+
+def run_mutant(mutant, test, build, build_dir, jobs):
+    work = build_dir / mutant.id
+    shutil.rmtree(work, ignore_errors=True)
+    rtl_copy = work / "rtl"
+    shutil.copytree(RTL, rtl_copy)
+
+    target = rtl_copy / Path(mutant.file).relative_to("rtl")
+    if not target.is_file():
+        return Outcome("line-gone", f"{mutant.file} not found")
+    lines = target.read_text().splitlines(keepends=True)
+    if mutant.line > len(lines) or lines[mutant.line - 1].strip() != mutant.old:
+        return Outcome("line-gone", f"line {mutant.line} no longer reads as the table's old text")
+    original = lines[mutant.line - 1]
+    indent = original[: len(original) - len(original.lstrip())]
+    ending = original[len(original.rstrip("\r\n")) :]
+    lines[mutant.line - 1] = indent + mutant.new + ending
+    target.write_text("".join(lines))
+
+    mutated = on_copy(build, rtl_copy, work / "filelists")
+    verdict, detail, build_seconds, test_seconds = build_and_run(test, mutated, work, jobs)
+    if verdict != "build-error":
+        # Any file still read from rtl/ means the clean RTL was tested
+        read = sources_read(mutated, work)
+        stray = sorted(name for name in read if name.startswith(f"{RTL}{os.sep}"))
+        if str(target) not in read or stray:
+            where = stray[0] if stray else f"{mutant.file} was not compiled"
+            return Outcome("not-applied", where, build_seconds, test_seconds)
+
+    if verdict == "failed":
+        # Keep the logs and the mutated copy, drop the compiled model
+        for entry in (work / build.name).iterdir():
+            if entry.name != "build.log":
+                entry.unlink()
+        return Outcome("killed", detail, build_seconds, test_seconds)
+    if verdict == "passed":
+        return Outcome("survived", "test passed", build_seconds, test_seconds)
+    return Outcome(verdict, detail, build_seconds, test_seconds)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="mutant ids, all rows when none is given")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--table", type=Path, default=TABLE_FILE)
+    parser.add_argument("--waivers", type=Path, default=WAIVERS_FILE)
+    parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "mutants")
+    args = parser.parse_args()
+    build_dir = args.build_dir if args.build_dir.is_absolute() else REPO / args.build_dir
+
+    try:
+        builds = run_tests.read_builds()
+        tests = run_tests.read_tests(builds)
+        if not args.table.is_file():
+            raise TableError(f"{args.table} not found")
+        mutants = read_table(args.table)
+        waivers = read_waivers(args.waivers, mutants)
+        unknown = [name for name in args.ids if name not in mutants]
+        if unknown:
+            raise TableError(f"unknown mutant {unknown[0]}")
+    except (run_tests.ListError, TableError) as error:
+        print(f"error: {error}")
+        print("0 passed, 0 failed")
+        return 2
+
+    selected = [mutants[name] for name in args.ids] if args.ids else list(mutants.values())
+    if not selected:
+        print("error: no mutant selected")
+        print("0 passed, 0 failed")
+        return 1
+
+    jobs = max(1, args.jobs)
+    parallel = min(jobs, len(selected))
+    build_jobs = max(1, (os.cpu_count() or 1) // parallel)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    print_lock = threading.Lock()
+    outcomes = {}
+
+    # A mutant only counts as killed by a test that passes on the clean RTL
+    needed = {}
+    for mutant in selected:
+        if mutant.test in tests:
+            needed.setdefault(tests[mutant.test].build, set()).add(mutant.test)
+    baseline = {}
+
+    def do_baseline(name):
+        results = run_baseline(builds[name], sorted(needed[name]), tests, build_dir, build_jobs)
+        baseline.update(results)
+        with print_lock:
+            for test_name, (verdict, detail) in sorted(results.items()):
+                if verdict != "passed":
+                    print(f"BASELINE {test_name}: {verdict}, {detail}", flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max(1, min(jobs, len(needed)))) as pool:
+        list(pool.map(do_baseline, sorted(needed)))
+
+    def do_mutant(mutant):
+        if mutant.test not in tests:
+            outcome = Outcome("no-test", f"{mutant.test} is not in dv/tests.txt")
+        elif baseline[mutant.test][0] != "passed":
+            outcome = Outcome("baseline-fails", f"{mutant.test} fails on the clean RTL")
+        else:
+            test = tests[mutant.test]
+            outcome = run_mutant(mutant, test, builds[test.build], build_dir, build_jobs)
+        if outcome.verdict == "survived" and mutant.id in waivers:
+            outcome = Outcome("waived", waivers[mutant.id], outcome.build_seconds, outcome.test_seconds)
+        outcomes[mutant.id] = outcome
+        timing = f"build {outcome.build_seconds:.0f} s, test {outcome.test_seconds:.1f} s"
+        with print_lock:
+            print(
+                f"{outcome.verdict.upper()} {mutant.id} {mutant.file}:{mutant.line} "
+                f"{mutant.kind} {mutant.test} ({timing}): {outcome.detail}",
+                flush=True,
+            )
+
+    with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
+        list(pool.map(do_mutant, selected))
+
+    passed = sum(1 for outcome in outcomes.values() if outcome.verdict in ("killed", "waived"))
+    failed = len(outcomes) - passed
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
