@@ -40,7 +40,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test model formal synth clean
+.PHONY: all lint elab test mutants model formal synth clean
 all: lint elab test
 
 define require_filelist
@@ -83,6 +83,11 @@ $(ELAB_TARGETS): elab-%:
 test:
 	@python3 dv/run_tests.py --build-dir $(BUILD_DIR)/sim -j $(JOBS) \
 	  $(if $(SEED),--seed $(SEED)) $(TESTS)
+
+# Mutation testing on copies of rtl/, every row unless MUTANTS names some
+MUTANTS ?=
+mutants:
+	@python3 dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants -j $(JOBS) $(MUTANTS)
 
 # Murphi models, outside CI
 model:
@@ -148,4 +153,4 @@ synth:
 	@cat $(SYNTH_OUT)/summary.txt
 
 clean:
-	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal
+	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants

@@ -1014,9 +1014,11 @@ their reset value would otherwise read as a low request. After a TAP reset,
 captures report busy, with done, error and data at 0, until an abandoned access
 has completed.
 
-In the first cycle after any reset ends, every port accepts a transfer
-normally. A register access in that cycle is served, and an APB transfer whose
-setup phase is in that cycle completes normally.
+A reset ends inside the block two rising edges of its clock after the reset
+pin rises, because of the reset synchronizer. In the first cycle after that,
+every port accepts a transfer normally. A register access in that cycle is
+served, and an APB transfer whose setup phase is in that cycle completes
+normally. An APB transfer set up earlier completes with ``pslverr``.
 
 Diagnosis capture
 -----------------

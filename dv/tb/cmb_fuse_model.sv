@@ -13,9 +13,11 @@ module cmb_fuse_model (
   assign ack = 1'b0;
   assign sdi = 1'b0;
 
+  // Every fuse output stays at its idle value while no transfer can run
   always @(posedge clk) begin
-    if (check_enable && req !== 1'b0)
-      $error("fuse_req is %b, the repair controller is not built", req);
+    if (check_enable && {req, write, shift, sdo} !== 4'b0000)
+      $error("fuse port req %b write %b shift %b sdo %b, the repair controller is not built",
+             req, write, shift, sdo);
   end
 
 endmodule

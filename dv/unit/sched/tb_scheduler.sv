@@ -308,6 +308,30 @@ module tb_scheduler;
       fail("a waiting controller started after the abort");
     expect_read(REG_SCHED_STATUS, status_word(5'h03, 5'h00, 5'h1F));
 
+    // Series mode over budget: the sequencers are rejected and the flash runs
+    reset_controllers();
+    write_ok(REG_BUDGET, 32'd7);
+    write_ok(REG_SCHED_CTRL, CTRL_START | 32'h1F00);
+    wait_run_end();
+    for (int c = 0; c < 4; c++) begin
+      if (start_count[c] != 0) fail($sformatf("sequencer %0d started over budget in series mode", c));
+    end
+    if (start_count[4] != 1) fail("flash not started in series mode");
+    expect_read(REG_SCHED_STATUS, status_word(5'h10, 5'h00, 5'h0F));
+    write_ok(REG_BUDGET, 32'hFFFF);
+
+    // Abort in the cycle a controller ends: only the others are aborted.
+    // The abort is swept over the last cycles of controller 0.
+    for (int cycles_left = 1; cycles_left <= 4; cycles_left++) begin
+      reset_controllers();
+      for (int c = 1; c < CONTROLLERS; c++) run_length[c] = 200;
+      run_length[0] = 40;
+      write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
+      while (!(ctrl_busy[0] && remaining[0] == cycles_left)) @(posedge clk);
+      write_ok(REG_SCHED_CTRL, CTRL_ABORT);
+      wait_run_end();
+    end
+
     // Start refusals
     repair_busy = 1'b1;
     write_refused(REG_SCHED_CTRL, CTRL_START | 32'h1F00);

@@ -1,0 +1,242 @@
+=================
+Verification plan
+=================
+
+The top-level tests drive ``cmb_top`` through the TAP and APB bus-functional
+models and compare everything it does with a transaction-level reference
+model. The model and the tests are written from the interface specification
+alone, and expected values come from the model, never from the design.
+
+Reference model
+---------------
+
+The model (``dv/ref/cmb_ref_pkg.sv``) takes a run configuration as software
+writes it (group, program, user elements, ``PROG_LENGTH``, sequential,
+``COLLAR_EN``, ``PAUSE0`` to ``PAUSE2``, ``USER_BG_A``, ``USER_BG_B`` and
+``USER_MASK``) and builds a run plan. The plan holds:
+
+* the enabled collars that are valid and invalid under the four validity
+  rules,
+* the passes, in type order for a parallel run and in collar order for a
+  sequential one (a program with a diagnosis element is always sequential),
+* every slot of every pass with its issue cycle, where a slot is a pause run
+  or an operation with its element, operation and repeat indices, physical
+  bank, row and column, read or write, compare and mask flags, background and
+  polarity.
+
+Slot 0 of the first pass sits at cycle ``S + 4`` and every pass starts the
+cycle after the fail return register of the previous pass's last operation.
+The model applies its own scrambling tables and data generation, so it is
+independent of the testbench helpers. The ``ref_model_check`` test compares
+the two over every instance, because a shared mistake would go unnoticed in
+every other test.
+
+For each operation the model gives what the memory pins must show one cycle
+after issue: the logical address, the write data on the mask-one bits, the
+mask, and the expected read data (the masked read rule included). Read data
+is not predicted. The scoreboard takes the data that each memory actually
+returned from the pin log and hands it to the model's collars, which then
+produce ``STATUS``, ``EXEC_STATUS``, ``DIAGNOSIS`` and ``SIGNATURE``, the
+sequencer's ``SEQ_STATUS``, the three maps, the cycle count, the datalog
+records and the March syndromes. Whether a fault is caught therefore follows
+from the read data, and the coverage table below says what the tests require
+of it.
+
+Redundancy analysis has its result type in the model but no prediction yet.
+
+Scoreboard
+----------
+
+``dv/ref/cmb_scoreboard.sv`` walks the plan against the pin log of every
+instance of the group. Every operation must appear in order with the same
+address, write data and mask, at its exact cycle. The first operation seen is
+the alignment point, because the scheduler's start latency is not specified.
+After that, consecutive slots must sit on consecutive cycles, a pause must
+leave exactly its slot count, and a pass gap must be exactly the fill of the
+previous pass plus three. Skipped collars must show no operation at all.
+
+The only slack allowed is a datalog credit stall, and only before the first
+operation of an address group that holds loggable reads. The scoreboard
+counts those cycles and the test compares the count with ``DLOG_STALLS``.
+
+On the first mismatch the scoreboard prints one line with the test, seed,
+instance, cycle, expected and seen values, and the test fails with it.
+
+Tests
+-----
+
+Every test waits for the harness's reset, runs from a random initial state
+(the runner passes ``+verilator+rand+reset+2``), ends with ``TEST PASSED`` or
+``TEST FAILED`` and is bounded by the harness watchdog. Register accesses use
+APB unless the test names the TAP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 18 20
+
+   * - Test
+     - What it checks
+     - Covers
+     - Status
+   * - ``ref_model_check``
+     - Model scrambling, bit lines and inverted cells against the worked example and the testbench helpers on every instance. Default program summaries, the MISR step, ``ID`` and the reset ``PROG_SUMMARY``.
+     - model independence
+     - fails, APB ``prdata``
+   * - ``marchc_c_tap``
+     - March C- on one type C collar, every access through the TAP, against the scoreboard. ``IDCODE``.
+     - TAP to memory path
+     - passes
+   * - ``fault_free_marchc``, ``fault_free_diagnosis``
+     - One collar of every type (A to G) under each default program, the sequencers of groups 0, 2 and 3 running together. No failure, every register and signature equal to the model, no datalog record and no stall.
+     - fault-free memory never fails, finding 10
+     - March C- fails on APB ``prdata`` only. Diagnosis also fails on the datalog registers
+   * - ``faults_marchc``, ``faults_diagnosis``
+     - One fault primitive per instance on types B, C, E and G. Detection follows the coverage table, and ``DIAGNOSIS``, ``EXEC_STATUS``, the signatures and (for diagnosis) every datalog record and ``DLOG_STALLS`` equal the model.
+     - fault coverage, datalog contents
+     - March C- fails on APB ``prdata`` only. Diagnosis also fails on the datalog registers
+   * - ``element_timing_a``
+     - An element of 3 operations over type A. Prints the span from first issue to last compare register and requires ``k * N + 6``.
+     - element timing target
+     - fails on APB ``prdata`` only. The span is 49,158 cycles for k = 3 and N = 16,384, exactly the limit
+   * - ``invalid_sequential``
+     - A masked program in group 3, sequential, with one collar of each of F, E and G. Only F is skipped (done and invalid, skipped, no pin activity), and the masked read rule is exercised on E and G.
+     - invalid test in a shared group
+     - fails on APB ``prdata`` only
+   * - ``invalid_parallel``
+     - A column-fast program in a parallel run of group 0 with B and C collars. The C pass is skipped.
+     - invalid type in a parallel run
+     - fails on APB ``prdata`` only
+   * - ``parallel_group0_faults``
+     - Parallel March C- on group 0 with faults in A bank 2 and B row 1000. Both collars fail, and each pass spans exactly ``10 * N`` cycles at the pins.
+     - finding 1
+     - fails on APB ``prdata`` only
+   * - ``random_programs_1`` to ``random_programs_3``
+     - Three random user programs per seed on groups 0 and 3, random collar sets and modes, against the scoreboard and every register.
+     - microcode, address and data generation
+     - fail on APB ``prdata`` only
+   * - ``reset_rst_mid_run``, ``reset_por_mid_run``
+     - A reset in mid-run. Memories return to their functional port in reset, a TAP access during ``rst_n`` fails, an APB read set up in the first cycle after the pin rises is served, every status is cleared and a new run passes.
+     - finding 2, reset rules
+     - fail, APB refused in the first cycle after release
+   * - ``reset_trst_mid_run``
+     - ``trst_n`` in mid-run changes nothing in the ``clk`` domain. The run still matches the scoreboard and the TAP reads ``IDCODE`` at once.
+     - finding 2
+     - fails on APB ``prdata`` only
+   * - ``apb_reset_window``
+     - APB transfers during ``rst_n`` complete with an error and no effect, and transfers set up more than two cycles after the release are served.
+     - finding 16
+     - fails on APB ``prdata`` only
+   * - ``tap_reset_in_shift``
+     - A five-TCK reset after 1, 30 and 48 shifted bits, and ``trst_n`` in mid-shift, issue nothing.
+     - reset while the TAP is shifting
+     - fails on APB ``prdata`` only
+   * - ``tap_back_to_back``
+     - Two REG_ACCESS scans on the shortest path. The second captures busy and has no effect, and the next access completes.
+     - finding 2
+     - fails, the next TAP access is lost
+   * - ``status_failing_run``
+     - STATUS polled through the TAP at the end of eight failing runs at different clk offsets and TCK phases. Done never shows without fail.
+     - finding 8
+     - fails on APB ``prdata`` only
+   * - ``ring_mid_run``
+     - ``EXEC_STATUS`` of two collars read in turn during a repeat-4 element. Each value names an operation the collar received during the read, and a nonzero repeat index is seen.
+     - findings 13 and 17
+     - fails on APB ``prdata`` only
+   * - ``pause_repeat16``
+     - A pure-pause element of 16 repeats. The gap at the pins is exactly ``16 * P + 1`` cycles.
+     - finding 18
+     - fails on APB ``prdata`` only
+
+The status is that of the first run against the integrated design. The APB
+slave drives ``prdata`` outside the last cycle of a read, which the APB
+driver's check stops at, so every test that uses APB fails there first. With
+that check switched off in a local copy, the tests marked "fails on APB
+``prdata`` only" pass and the others fail for the reason given.
+
+Cover points
+------------
+
+The tests are built to reach these points, and each is checked by the test
+named with it.
+
+* Every memory type under each default program (``fault_free_*``).
+* Every fault primitive detected on at least two types, and each one that
+  March C- misses left undetected by it (``faults_*``).
+* A pass skipped in a parallel run and a collar skipped in a sequential run
+  (``invalid_*``).
+* Masked write followed by masked read (``invalid_sequential``).
+* Row-fast, column-fast and bank-fast orders, complement and stride modes,
+  all six backgrounds, repeats and pure pauses (``random_programs_*``).
+* Datalog records in more than one pass of a logging run
+  (``faults_diagnosis``).
+* Each reset alone in mid-run, and a transfer right after it.
+
+Fault coverage of the default programs
+--------------------------------------
+
+A March test sees a fault only if an operation sensitises it and a later read
+observes the cell before a write hides it. The table gives our expectation for
+the primitives of the memory models and the reason. The data is solid, so the
+physical cell holds exactly the March value and inverted storage does not
+change the analysis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Primitive
+     - March C-
+     - Diagnosis
+     - Why
+   * - Stuck-at
+     - yes
+     - yes
+     - Both programs read every cell as 0 and as 1.
+   * - Transition (up or down)
+     - yes
+     - yes
+     - Both write each cell 0 to 1 and 1 to 0 and read it afterwards.
+   * - State coupling
+     - yes
+     - yes
+     - March C- sensitises every aggressor state before and after the victim
+       is read in both directions. The diagnosis sequence contains the same
+       four read-write elements.
+   * - Idempotent coupling
+     - yes
+     - yes
+     - The up and down elements cover an aggressor on either side of the
+       victim, and a read follows every transition.
+   * - Read destructive
+     - yes
+     - yes
+     - The flipped value is returned by the read that flips it.
+   * - Deceptive read destructive
+     - no
+     - yes
+     - The flipping read returns the correct value. March C- always writes
+       the cell, or ends, before its next read. The diagnosis sequence reads
+       ``r0 r0`` and ``r1 r1``, so the second read sees the flip.
+   * - Two-read dynamic
+     - no
+     - yes
+     - It needs two reads of one cell in consecutive cycles, which only the
+       diagnosis sequence has.
+   * - Address decoder
+     - yes
+     - yes
+     - A wrong or extra word is written with the complement before the
+       intended word is read.
+   * - Retention
+     - no
+     - yes
+     - March C- reads every cell within about 4N cycles of its last write,
+       and the faults hold 8N. The diagnosis sequence waits ``PAUSE0``
+       (set to 10N) before ``r0 r0`` and before ``r1 r1``.
+
+Not yet covered
+---------------
+
+The datalog drop policy, resume, syndromes beyond the model's collection,
+redundancy analysis, repair, the flash controller and abort have no top-level
+test yet.

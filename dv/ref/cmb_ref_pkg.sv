@@ -1,0 +1,982 @@
+// Transaction-level reference model of the RAM BIST path
+// Model arithmetic runs on int and narrows into register fields on purpose
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+package cmb_ref_pkg;
+
+  localparam int GROUPS = 4;
+  localparam int COLLARS = 16;
+  localparam int TYPES = 7;
+  localparam int WORD_W = 144;
+  localparam int MAX_ELEMENTS = 32;
+  localparam int MAX_OPS = 8;
+  localparam int SYNDROME_READS = 64;
+
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Memory types
+  typedef struct {
+    string name;
+    int bank_bits;
+    int row_bits;
+    int col_bits;
+    int width;
+    int in_stages;
+    int out_stages;
+    bit two_port;
+    bit bit_mask;
+    bit repairable;
+  } shape_t;
+
+  function automatic shape_t type_shape(int mem_type);
+    shape_t s;
+    case (mem_type)
+      0: s = '{"A", 2, 9, 3, 144, 2, 1, 0, 1, 1};
+      1: s = '{"B", 0, 10, 2, 72, 1, 1, 0, 1, 1};
+      2: s = '{"C", 0, 9, 0, 32, 0, 0, 1, 0, 0};
+      3: s = '{"D", 1, 10, 2, 72, 1, 0, 0, 1, 1};
+      4: s = '{"E", 0, 8, 3, 64, 0, 1, 0, 1, 0};
+      5: s = '{"F", 0, 9, 1, 128, 3, 2, 1, 0, 0};
+      default: s = '{"G", 0, 8, 1, 32, 0, 0, 0, 1, 0};
+    endcase
+    return s;
+  endfunction
+
+  function automatic int collar_type(int group, int collar);
+    case (group)
+      0, 1: return collar < 4 ? 0 : collar < 8 ? 1 : 2;
+      2: return collar < 8 ? 3 : 4;
+      default: return collar < 4 ? 5 : collar < 8 ? 4 : 6;
+    endcase
+  endfunction
+
+  function automatic int group_width(int group);
+    return group < 2 ? 144 : group == 2 ? 72 : 128;
+  endfunction
+
+  function automatic int words(int mem_type);
+    shape_t s = type_shape(mem_type);
+    return 1 << (s.bank_bits + s.row_bits + s.col_bits);
+  endfunction
+
+  function automatic int latency(int mem_type);
+    shape_t s = type_shape(mem_type);
+    return s.in_stages + s.out_stages;
+  endfunction
+
+  function automatic word_t width_mask(int width);
+    word_t m = '0;
+    for (int i = 0; i < width; i++) m[i] = 1'b1;
+    return m;
+  endfunction
+
+  // Signature register step
+  function automatic bit [31:0] misr_step(bit [31:0] signature, word_t rdata, int width);
+    bit [31:0] folded = '0;
+    for (int i = 0; i < width; i++) folded[i%32] ^= rdata[i];
+    return {signature[30:0], 1'b0} ^ (signature[31] ? 32'h0040_0007 : 32'h0) ^ folded;
+  endfunction
+
+  // Scrambling
+  function automatic bit mirrored(int mem_type, int bank, int row);
+    case (mem_type)
+      0, 3: return bank[0];
+      1: return row[9];
+      4: return row[7];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic int mirror_mask(int mem_type);
+    case (mem_type)
+      0, 1: return 'h1FF;
+      3: return 'h3FF;
+      4: return 'h7F;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int mirror_row(int mem_type, int bank, int row);
+    return mirrored(mem_type, bank, row) ? row ^ mirror_mask(mem_type) : row;
+  endfunction
+
+  function automatic int unsigned phys_to_log(int mem_type, int bank, int row, int col);
+    int unsigned b = bank;
+    int unsigned r = mirror_row(mem_type, bank, row);
+    int unsigned c = col;
+    case (mem_type)
+      0: return {b[1], r[8:2], r[0], r[1], c[2], b[0], c[1:0]};
+      1: return {r[9:0], c[1:0]};
+      2: return r[8:0];
+      3: return {b[0], r[9:0], c[1:0]};
+      4: return {r[7:0], c[1], c[0], c[2]};
+      5: return {r[8:0], c[0]};
+      default: return {c[0], r[7:0]};
+    endcase
+  endfunction
+
+  // Mirroring keys on a bank bit or a row bit outside its mask, so the
+  // inverse can apply the condition to the unmirrored row as well
+  function automatic void log_to_phys(int mem_type, int unsigned laddr, output int bank,
+                                      output int row, output int col);
+    int unsigned l = laddr;
+    int unsigned r;
+    case (mem_type)
+      0: begin
+        bank = {l[13], l[2]};
+        col = {l[3], l[1:0]};
+        r = {l[12:6], l[4], l[5]};
+      end
+      1: begin
+        bank = 0;
+        col = l[1:0];
+        r = l[11:2];
+      end
+      2: begin
+        bank = 0;
+        col = 0;
+        r = l[8:0];
+      end
+      3: begin
+        bank = l[12];
+        col = l[1:0];
+        r = l[11:2];
+      end
+      4: begin
+        bank = 0;
+        col = {l[0], l[2], l[1]};
+        r = l[10:3];
+      end
+      5: begin
+        bank = 0;
+        col = l[0];
+        r = l[9:1];
+      end
+      default: begin
+        bank = 0;
+        col = l[8];
+        r = l[7:0];
+      end
+    endcase
+    row = mirror_row(mem_type, bank, r);
+  endfunction
+
+  function automatic int pcol(int mem_type, int bit_index, int col);
+    shape_t s = type_shape(mem_type);
+    int mux = 1 << s.col_bits;
+    bit interleave_mirror = (mem_type == 0 || mem_type == 3 || mem_type == 5);
+    if (interleave_mirror && bit_index[0]) return bit_index * mux + (mux - 1 - col);
+    return bit_index * mux + col;
+  endfunction
+
+  function automatic bit inverted(int mem_type, int row, int bit_line);
+    case (mem_type)
+      0: return bit_line[1];
+      1: return row[0];
+      3, 5: return bit_line[0];
+      4: return row[1];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Microcode
+  typedef struct {
+    int op_count;
+    bit down;
+    int order;
+    int mode;
+    int stride;
+    int background;
+    bit polarity;
+    int pause;
+    int repeats;
+    bit diagnosis;
+    bit [3:0] ops[MAX_OPS];
+  } element_t;
+
+  localparam bit [3:0] OP_W0 = 4'b0000;
+  localparam bit [3:0] OP_W1 = 4'b0010;
+  localparam bit [3:0] OP_R0 = 4'b0101;
+  localparam bit [3:0] OP_R1 = 4'b0111;
+
+  function automatic bit op_read(bit [3:0] op);
+    return op[0];
+  endfunction
+
+  function automatic element_t decode_element(bit [31:0] cfg, bit [31:0] ops);
+    element_t e;
+    e.op_count = cfg[3:0];
+    e.down = cfg[4];
+    e.order = cfg[6:5];
+    e.mode = cfg[8:7];
+    e.stride = cfg[12:9];
+    e.background = cfg[15:13];
+    e.polarity = cfg[16];
+    e.pause = cfg[18:17];
+    e.repeats = cfg[22:19] + 1;
+    e.diagnosis = cfg[23];
+    for (int j = 0; j < MAX_OPS; j++) e.ops[j] = ops[4*j+:4];
+    return e;
+  endfunction
+
+  function automatic bit [31:0] encode_cfg(element_t e);
+    bit [31:0] cfg = '0;
+    cfg[3:0] = e.op_count;
+    cfg[4] = e.down;
+    cfg[6:5] = e.order;
+    cfg[8:7] = e.mode;
+    cfg[12:9] = e.stride;
+    cfg[15:13] = e.background;
+    cfg[16] = e.polarity;
+    cfg[18:17] = e.pause;
+    cfg[22:19] = e.repeats - 1;
+    cfg[23] = e.diagnosis;
+    return cfg;
+  endfunction
+
+  function automatic bit [31:0] encode_ops(element_t e);
+    bit [31:0] ops = '0;
+    for (int j = 0; j < e.op_count; j++) ops[4*j+:4] = e.ops[j];
+    return ops;
+  endfunction
+
+  function automatic element_t march_element(bit down, bit [31:0] ops, int op_count,
+                                             bit diagnosis, int pause);
+    element_t e = decode_element('0, ops);
+    e.op_count = op_count;
+    e.down = down;
+    e.diagnosis = diagnosis;
+    e.pause = pause;
+    return e;
+  endfunction
+
+  // Default programs
+  function automatic void default_program(int program_select, ref element_t program_elements[$]);
+    program_elements.delete();
+    if (program_select == 0) begin
+      program_elements.push_back(march_element(0, 32'h0000_0000, 1, 0, 0));
+      program_elements.push_back(march_element(0, 32'h0000_0025, 2, 0, 0));
+      program_elements.push_back(march_element(0, 32'h0000_0007, 2, 0, 0));
+      program_elements.push_back(march_element(1, 32'h0000_0025, 2, 0, 0));
+      program_elements.push_back(march_element(1, 32'h0000_0007, 2, 0, 0));
+      program_elements.push_back(march_element(0, 32'h0000_0005, 1, 0, 0));
+    end else begin
+      program_elements.push_back(march_element(0, 32'h0000_0000, 1, 1, 0));
+      program_elements.push_back(march_element(0, 32'h0000_7255, 4, 1, 0));
+      program_elements.push_back(march_element(0, 32'h0000_5077, 4, 1, 0));
+      program_elements.push_back(march_element(1, 32'h0000_0725, 3, 1, 0));
+      program_elements.push_back(march_element(1, 32'h0000_0507, 3, 1, 0));
+      program_elements.push_back(march_element(0, 32'h0000_0000, 0, 1, 1));
+      program_elements.push_back(march_element(0, 32'h0000_0055, 2, 1, 0));
+      program_elements.push_back(march_element(0, 32'h0000_0002, 1, 1, 0));
+      program_elements.push_back(march_element(0, 32'h0000_0000, 0, 1, 1));
+      program_elements.push_back(march_element(0, 32'h0000_0077, 2, 1, 0));
+    end
+  endfunction
+
+  // Run configuration, as written to the sequencer window
+  class run_config;
+    int group;
+    int program_select;
+    int prog_length = 1;
+    bit [31:0] elem_cfg[MAX_ELEMENTS];
+    bit [31:0] elem_ops[MAX_ELEMENTS];
+    bit sequential;
+    bit [15:0] collar_en = 16'hFFFF;
+    int unsigned pause[3];
+    word_t user_bg_a;
+    word_t user_bg_b;
+    word_t user_mask;
+
+    function new(int group = 0, int program_select = 0);
+      this.group = group;
+      this.program_select = program_select;
+    endfunction
+
+    function void set_element(int index, element_t e);
+      elem_cfg[index] = encode_cfg(e);
+      elem_ops[index] = encode_ops(e);
+    endfunction
+
+    function void elements(ref element_t program_elements[$]);
+      if (program_select < 2) begin
+        default_program(program_select, program_elements);
+        return;
+      end
+      program_elements.delete();
+      for (int e = 0; e < prog_length; e++)
+        program_elements.push_back(decode_element(elem_cfg[e], elem_ops[e]));
+    endfunction
+
+    function bit [31:0] run_cfg_word();
+      return {29'b0, sequential, program_select[1:0]};
+    endfunction
+  endclass
+
+  // Static properties of a program
+  function automatic bit has_diagnosis(const ref element_t program_elements[$]);
+    foreach (program_elements[e]) if (program_elements[e].diagnosis) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int read_count(const ref element_t program_elements[$]);
+    int count = 0;
+    foreach (program_elements[e])
+      for (int j = 0; j < program_elements[e].op_count; j++)
+        if (op_read(program_elements[e].ops[j])) count++;
+    return count;
+  endfunction
+
+  function automatic bit [31:0] prog_summary(const ref element_t program_elements[$]);
+    bit [31:0] summary = '0;
+    int reads = read_count(program_elements);
+    foreach (program_elements[e]) begin
+      element_t el = program_elements[e];
+      if (el.diagnosis) summary[3] = 1'b1;
+      if (el.op_count == 0) continue;
+      if (el.order == 1) summary[0] = 1'b1;
+      if (el.order == 2) summary[1] = 1'b1;
+      for (int j = 0; j < el.op_count; j++) if (el.ops[j][3]) summary[2] = 1'b1;
+      if (el.mode == 2 && el.stride > summary[7:4]) summary[7:4] = el.stride;
+    end
+    summary[15:8] = reads > 255 ? 255 : reads;
+    return summary;
+  endfunction
+
+  // Address order
+  function automatic void dimension_sizes(int mem_type, int order, output int fast,
+                                          output int middle, output int slow);
+    shape_t s = type_shape(mem_type);
+    int banks = 1 << s.bank_bits;
+    int rows = 1 << s.row_bits;
+    int cols = 1 << s.col_bits;
+    case (order)
+      0: begin
+        fast = rows;
+        middle = cols;
+        slow = banks;
+      end
+      1: begin
+        fast = cols;
+        middle = rows;
+        slow = banks;
+      end
+      default: begin
+        fast = banks;
+        middle = rows;
+        slow = cols;
+      end
+    endcase
+  endfunction
+
+  function automatic int log2(int value);
+    int bits = 0;
+    while ((1 << bits) < value) bits++;
+    return bits;
+  endfunction
+
+  function automatic bit element_valid(int mem_type, element_t e);
+    shape_t s = type_shape(mem_type);
+    int fast, middle, slow;
+    if (e.op_count == 0) return 1'b1;
+    if (e.order == 1 && s.col_bits == 0) return 1'b0;
+    if (e.order == 2 && s.bank_bits == 0) return 1'b0;
+    dimension_sizes(mem_type, e.order, fast, middle, slow);
+    if (e.mode == 2 && e.stride >= log2(fast)) return 1'b0;
+    if (!s.bit_mask)
+      for (int j = 0; j < e.op_count; j++) if (e.ops[j][3]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit program_valid(int mem_type, const ref element_t program_elements[$]);
+    foreach (program_elements[e])
+      if (!element_valid(mem_type, program_elements[e])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Physical coordinate of slot j of an element's address sequence
+  function automatic void address_at(int mem_type, element_t e, int j, output int bank,
+                                     output int row, output int col);
+    int n = words(mem_type);
+    int fast_size, middle_size, slow_size;
+    int up = e.down ? n - 1 - j : j;
+    int x;
+    int fast, middle, slow;
+    dimension_sizes(mem_type, e.order, fast_size, middle_size, slow_size);
+    case (e.mode)
+      1: x = up[0] ? n - 1 - (up - 1) / 2 : up / 2;
+      default: x = up;
+    endcase
+    fast = x % fast_size;
+    middle = (x / fast_size) % middle_size;
+    slow = x / (fast_size * middle_size);
+    if (e.mode == 2 && e.stride > 0) begin
+      int bits = log2(fast_size);
+      fast = ((fast << e.stride) | (fast >> (bits - e.stride))) & (fast_size - 1);
+    end
+    case (e.order)
+      0: begin
+        row = fast;
+        col = middle;
+        bank = slow;
+      end
+      1: begin
+        col = fast;
+        row = middle;
+        bank = slow;
+      end
+      default: begin
+        bank = fast;
+        row = middle;
+        col = slow;
+      end
+    endcase
+  endfunction
+
+  // Slots
+  typedef struct {
+    bit pause;
+    longint unsigned count;
+    int element;
+    int operation;
+    int repeat_index;
+    int bank;
+    int row;
+    int col;
+    bit write;
+    bit compare;
+    bit masked;
+    int background;
+    bit polarity;
+    bit diagnosis;
+    int read_number;
+  } slot_t;
+
+  typedef struct {
+    int mem_type;
+    int collar;
+    bit [15:0] active;
+    slot_t slots[$];
+    longint unsigned slot_count;
+    longint unsigned begin_cycle;
+    longint unsigned last_op_issue;
+    longint unsigned end_cycle;
+  } pass_t;
+
+  function automatic longint unsigned pause_length(run_config cfg, element_t e);
+    if (e.pause == 0) return 0;
+    return cfg.pause[e.pause-1] & 24'hFF_FFFF;
+  endfunction
+
+  function automatic void build_slots(run_config cfg, int mem_type,
+                                      const ref element_t program_elements[$],
+                                      ref slot_t slots[$], output longint unsigned slot_count);
+    int n = words(mem_type);
+    int read_base = 0;
+    slots.delete();
+    slot_count = 0;
+    foreach (program_elements[e]) begin
+      element_t el = program_elements[e];
+      longint unsigned gap = pause_length(cfg, el);
+      for (int rep = 0; rep < el.repeats; rep++) begin
+        if (gap > 0) begin
+          slot_t p;
+          p = '{default: 0};
+          p.pause = 1'b1;
+          p.count = gap;
+          p.element = e;
+          p.repeat_index = rep;
+          slots.push_back(p);
+          slot_count += gap;
+        end
+        if (el.op_count == 0) continue;
+        for (int j = 0; j < n; j++) begin
+          int bank, row, col;
+          int reads = read_base;
+          address_at(mem_type, el, j, bank, row, col);
+          for (int k = 0; k < el.op_count; k++) begin
+            slot_t s;
+            s = '{default: 0};
+            s.count = 1;
+            s.element = e;
+            s.operation = k;
+            s.repeat_index = rep;
+            s.bank = bank;
+            s.row = row;
+            s.col = col;
+            s.write = !el.ops[k][0];
+            s.compare = el.ops[k][0] && el.ops[k][2];
+            s.masked = el.ops[k][3];
+            s.background = el.background;
+            s.polarity = el.polarity ^ el.ops[k][1];
+            s.diagnosis = el.diagnosis;
+            s.read_number = el.ops[k][0] ? reads : -1;
+            if (el.ops[k][0]) reads++;
+            slots.push_back(s);
+            slot_count++;
+          end
+        end
+      end
+      for (int k = 0; k < el.op_count; k++) if (el.ops[k][0]) read_base++;
+    end
+  endfunction
+
+  // Predicted run: passes, schedule and invalid collars
+  class run_plan;
+    run_config cfg;
+    element_t program_elements[$];
+    bit sequential;
+    bit [15:0] invalid_map;
+    bit [15:0] valid_map;
+    pass_t passes[$];
+    longint unsigned done_cycle;
+
+    function new(run_config cfg);
+      this.cfg = cfg;
+      cfg.elements(program_elements);
+      sequential = cfg.sequential || has_diagnosis(program_elements);
+      for (int c = 0; c < COLLARS; c++) begin
+        if (!cfg.collar_en[c]) continue;
+        if (program_valid(collar_type(cfg.group, c), program_elements)) valid_map[c] = 1'b1;
+        else invalid_map[c] = 1'b1;
+      end
+      plan_passes();
+      schedule();
+    endfunction
+
+    function void add_pass(int mem_type, int collar, bit [15:0] active);
+      pass_t p;
+      p.mem_type = mem_type;
+      p.collar = collar;
+      p.active = active;
+      build_slots(cfg, mem_type, program_elements, p.slots, p.slot_count);
+      passes.push_back(p);
+    endfunction
+
+    function void plan_passes();
+      if (sequential) begin
+        for (int c = 0; c < COLLARS; c++)
+          if (valid_map[c]) add_pass(collar_type(cfg.group, c), c, 16'(1) << c);
+      end else begin
+        for (int t = 0; t < TYPES; t++) begin
+          bit [15:0] active = '0;
+          for (int c = 0; c < COLLARS; c++)
+            if (valid_map[c] && collar_type(cfg.group, c) == t) active[c] = 1'b1;
+          if (active != 0) add_pass(t, -1, active);
+        end
+      end
+    endfunction
+
+    // Cycle 0 is the start from the scheduler. A pass ends with its last fail
+    // return register, or with its last pause slot if a pause comes last.
+    function void schedule();
+      longint unsigned begin_cycle = 1;
+      foreach (passes[p]) begin
+        longint unsigned issue = begin_cycle + 3;
+        longint unsigned last_slot = issue;
+        int fill = 4 + latency(passes[p].mem_type);
+        passes[p].begin_cycle = begin_cycle;
+        passes[p].last_op_issue = 0;
+        foreach (passes[p].slots[s]) begin
+          if (!passes[p].slots[s].pause) passes[p].last_op_issue = issue;
+          last_slot = issue + passes[p].slots[s].count - 1;
+          issue += passes[p].slots[s].count;
+        end
+        passes[p].end_cycle = passes[p].last_op_issue + fill;
+        if (last_slot > passes[p].end_cycle) passes[p].end_cycle = last_slot;
+        begin_cycle = passes[p].end_cycle + 1;
+      end
+      done_cycle = begin_cycle;
+    endfunction
+  endclass
+
+  // Data generation
+  class data_table;
+    word_t data[TYPES][6][4][8];
+
+    function void build(run_config cfg);
+      for (int t = 0; t < TYPES; t++) begin
+        shape_t s = type_shape(t);
+        for (int bg = 0; bg < 6; bg++)
+          for (int r = 0; r < 4; r++)
+            for (int c = 0; c < (1 << s.col_bits); c++) begin
+              word_t w = '0;
+              for (int i = 0; i < s.width; i++) begin
+                int line = pcol(t, i, c);
+                bit value;
+                case (bg)
+                  1: value = r[0] ^ line[0];
+                  2: value = r[0];
+                  3: value = line[0];
+                  4: value = cfg.user_bg_a[i];
+                  5: value = cfg.user_bg_b[i];
+                  default: value = 1'b0;
+                endcase
+                w[i] = value ^ inverted(t, r, line);
+              end
+              data[t][bg][r][c] = w;
+            end
+      end
+    endfunction
+
+    function word_t word_of(int mem_type, int background, bit polarity, int row, int col);
+      word_t w = data[mem_type][background][row & 3][col];
+      if (polarity) w ^= width_mask(type_shape(mem_type).width);
+      return w;
+    endfunction
+  endclass
+
+  // What one operation shows at the pins
+  typedef struct {
+    bit write;
+    int unsigned addr;
+    word_t wdata;
+    word_t mask;
+    word_t expected;
+  } pin_expect_t;
+
+  function automatic pin_expect_t pin_expect(data_table table_, run_config cfg, int mem_type,
+                                             slot_t s);
+    pin_expect_t x;
+    shape_t sh = type_shape(mem_type);
+    word_t all = width_mask(sh.width);
+    word_t data = table_.word_of(mem_type, s.background, s.polarity, s.row, s.col);
+    x.write = s.write;
+    x.addr = phys_to_log(mem_type, s.bank, s.row, s.col);
+    x.mask = s.masked ? (cfg.user_mask & all) : all;
+    x.wdata = data;
+    x.expected = s.masked ? data ^ (~x.mask & all) : data;
+    return x;
+  endfunction
+
+  // Datalog, syndromes and repair
+  typedef struct {
+    longint unsigned test_cycle;
+    int collar;
+    int element;
+    int operation;
+    int repeat_index;
+    int unsigned addr;
+    int bank;
+    int row;
+    int col;
+    word_t fail_bits;
+  } datalog_record_t;
+
+  typedef struct {
+    int collar;
+    int unsigned addr;
+    bit [SYNDROME_READS-1:0] syndrome;
+  } syndrome_t;
+
+  typedef struct {
+    int rows[2];
+    int columns[2];
+    bit [1:0] row_used;
+    bit [1:0] column_used;
+    bit repairable;
+  } repair_result_t;
+
+  // Collar registers
+  class collar_model;
+    int mem_type;
+    int width;
+    bit done;
+    bit passed;
+    bit fail;
+    bit invalid;
+    int element;
+    int operation;
+    int repeat_index;
+    bit fail_valid;
+    int fail_element;
+    int fail_operation;
+    bit skipped;
+    bit [31:0] element_fail;
+    bit diag_valid;
+    int diag_element;
+    int diag_operation;
+    int diag_repeat;
+    int unsigned diag_addr;
+    int diag_low_bit;
+    int diag_bit_count;
+    bit [31:0] signature;
+
+    function new(int mem_type);
+      this.mem_type = mem_type;
+      width = type_shape(mem_type).width;
+      reset();
+    endfunction
+
+    function void clear();
+      done = 0;
+      passed = 0;
+      fail = 0;
+      invalid = 0;
+      element = 0;
+      operation = 0;
+      repeat_index = 0;
+      fail_valid = 0;
+      fail_element = 0;
+      fail_operation = 0;
+      skipped = 0;
+      element_fail = '0;
+      diag_valid = 0;
+      diag_element = 0;
+      diag_operation = 0;
+      diag_repeat = 0;
+      diag_addr = 0;
+      diag_low_bit = 0;
+      diag_bit_count = 0;
+    endfunction
+
+    function void reset();
+      clear();
+      signature = '0;
+    endfunction
+
+    function void set_invalid();
+      done = 1;
+      invalid = 1;
+      skipped = 1;
+    endfunction
+
+    function void receive(slot_t s);
+      element = s.element;
+      operation = s.operation;
+      repeat_index = s.repeat_index;
+    endfunction
+
+    // Returns the failing bits of a compared read
+    function word_t compare(slot_t s, int unsigned laddr, word_t expected, word_t rdata);
+      word_t all = width_mask(width);
+      word_t diff = '0;
+      int count = 0;
+      int low = -1;
+      for (int i = 0; i < width; i++) begin
+        if (rdata[i] !== expected[i]) begin
+          diff[i] = 1'b1;
+          count++;
+          if (low < 0) low = i;
+        end
+      end
+      signature = misr_step(signature, rdata, width);
+      if (count == 0) return diff;
+      fail = 1;
+      element_fail[s.element] = 1'b1;
+      if (!fail_valid) begin
+        fail_valid = 1;
+        fail_element = s.element;
+        fail_operation = s.operation;
+        diag_valid = 1;
+        diag_element = s.element;
+        diag_operation = s.operation;
+        diag_repeat = s.repeat_index;
+        diag_addr = laddr;
+        diag_low_bit = low;
+        diag_bit_count = count;
+      end
+      return diff & all;
+    endfunction
+
+    function void end_pass();
+      done = 1;
+      passed = !fail;
+    endfunction
+
+    function bit [7:0] status_word();
+      return {4'b0, invalid, fail, passed, done};
+    endfunction
+
+    function bit [63:0] exec_word();
+      bit [63:0] w = '0;
+      w[4:0] = element;
+      w[7:5] = operation;
+      w[11:8] = repeat_index;
+      w[16:12] = fail_element;
+      w[19:17] = fail_operation;
+      w[20] = fail_valid;
+      w[21] = skipped;
+      w[53:22] = element_fail;
+      return w;
+    endfunction
+
+    function bit [63:0] diag_word();
+      bit [63:0] w = '0;
+      w[0] = diag_valid;
+      w[5:1] = diag_element;
+      w[8:6] = diag_operation;
+      w[12:9] = diag_repeat;
+      w[28:13] = diag_addr;
+      w[36:29] = diag_low_bit;
+      w[44:37] = diag_bit_count;
+      return w;
+    endfunction
+
+    function bit [63:0] resource_word(bit [41:0] repair);
+      shape_t s = type_shape(mem_type);
+      bit [63:0] w = '0;
+      w[2:0] = mem_type;
+      w[3] = s.two_port;
+      w[4] = s.bit_mask;
+      w[5] = s.repairable;
+      w[7:6] = s.bank_bits;
+      w[11:8] = s.row_bits;
+      w[13:12] = s.col_bits;
+      if (s.repairable) w[57:16] = repair;
+      return w;
+    endfunction
+  endclass
+
+  // Sequencer and its collars
+  class group_model;
+    int group;
+    collar_model collars[COLLARS];
+    bit busy;
+    bit done;
+    bit fail;
+    bit aborted;
+    bit invalid;
+    bit truncated;
+    int last_collar;
+    int last_type;
+    bit [15:0] done_map;
+    bit [15:0] fail_map;
+    bit [15:0] invalid_map;
+    longint unsigned cycle_count;
+    bit [31:0] summary = 32'h0000_0500;
+    datalog_record_t datalog[$];
+    syndrome_t syndromes[$];
+
+    function new(int group);
+      this.group = group;
+      for (int c = 0; c < COLLARS; c++) collars[c] = new(collar_type(group, c));
+      reset();
+    endfunction
+
+    function void reset();
+      for (int c = 0; c < COLLARS; c++) collars[c].reset();
+      busy = 0;
+      done = 0;
+      fail = 0;
+      aborted = 0;
+      invalid = 0;
+      last_collar = 0;
+      last_type = 0;
+      done_map = '0;
+      fail_map = '0;
+      invalid_map = '0;
+      cycle_count = 0;
+      datalog.delete();
+      syndromes.delete();
+    endfunction
+
+    function void start_run(run_plan plan);
+      done = 0;
+      fail = 0;
+      aborted = 0;
+      done_map = '0;
+      fail_map = '0;
+      invalid_map = plan.invalid_map;
+      invalid = plan.invalid_map != 0;
+      truncated = read_count(plan.program_elements) > SYNDROME_READS;
+      summary = prog_summary(plan.program_elements);
+      datalog.delete();
+      syndromes.delete();
+      for (int c = 0; c < COLLARS; c++) begin
+        if (!plan.cfg.collar_en[c]) continue;
+        collars[c].clear();
+        if (plan.invalid_map[c]) begin
+          collars[c].set_invalid();
+          done_map[c] = 1'b1;
+        end
+      end
+      busy = 1;
+    endfunction
+
+    // A compared read of one collar; logs diagnosis-mode failures
+    function void observe_read(int collar, slot_t s, longint unsigned test_cycle,
+                               int unsigned laddr, word_t expected, word_t rdata);
+      word_t bits = collars[collar].compare(s, laddr, expected, rdata);
+      if (bits == 0) return;
+      fail_map[collar] = 1'b1;
+      fail = 1;
+      if (s.diagnosis) begin
+        datalog_record_t r;
+        r.test_cycle = test_cycle;
+        r.collar = collar;
+        r.element = s.element;
+        r.operation = s.operation;
+        r.repeat_index = s.repeat_index;
+        r.addr = laddr;
+        r.bank = s.bank;
+        r.row = s.row;
+        r.col = s.col;
+        r.fail_bits = bits;
+        datalog.push_back(r);
+        add_syndrome(collar, laddr, s.read_number);
+      end
+    endfunction
+
+    function void add_syndrome(int collar, int unsigned laddr, int read_number);
+      if (read_number < 0 || read_number >= SYNDROME_READS) return;
+      foreach (syndromes[k])
+        if (syndromes[k].collar == collar && syndromes[k].addr == laddr) begin
+          syndromes[k].syndrome[read_number] = 1'b1;
+          return;
+        end
+      begin
+        syndrome_t entry;
+        entry.collar = collar;
+        entry.addr = laddr;
+        entry.syndrome = '0;
+        entry.syndrome[read_number] = 1'b1;
+        syndromes.push_back(entry);
+      end
+    endfunction
+
+    function void end_pass(pass_t p);
+      for (int c = 0; c < COLLARS; c++)
+        if (p.active[c]) begin
+          collars[c].end_pass();
+          done_map[c] = 1'b1;
+        end
+      last_collar = p.collar < 0 ? last_collar : p.collar;
+      last_type = p.mem_type;
+      cycle_count = p.slot_count;
+    endfunction
+
+    function void end_run();
+      busy = 0;
+      done = 1;
+    endfunction
+
+    function bit [31:0] seq_status();
+      bit [31:0] w = '0;
+      w[0] = busy;
+      w[1] = done;
+      w[2] = fail;
+      w[3] = aborted;
+      w[4] = invalid;
+      w[5] = truncated;
+      w[19:16] = last_collar;
+      w[22:20] = last_type;
+      return w;
+    endfunction
+  endclass
+
+  // Scheduler summary of a run of sequencers only
+  function automatic bit [31:0] sched_status(bit [4:0] requested, bit [4:0] failed);
+    bit [31:0] w = '0;
+    w[1] = 1'b1;
+    w[2] = failed != 0;
+    w[12:8] = requested;
+    w[20:16] = failed & requested;
+    return w;
+  endfunction
+
+endpackage
+
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */

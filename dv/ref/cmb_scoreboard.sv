@@ -1,0 +1,176 @@
+// Pin-level scoreboard: predicted operation stream against the memory pins
+// Model arithmetic runs on int and narrows into register fields on purpose
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+package cmb_scoreboard;
+  import cmb_ref_pkg::*;
+
+  string test_name = "unnamed";
+  int unsigned seed;
+
+  // Results of the latest check
+  string mismatch;
+  longint unsigned stall_cycles;
+  longint unsigned first_pin_cycle;
+  longint unsigned pass_first_pin[$];
+  longint unsigned pass_last_pin[$];
+
+  function automatic string word_text(word_t value, int width);
+    return $sformatf("%0d'h%0h", width, value & width_mask(width));
+  endfunction
+
+  function automatic void report(int instance_index, longint unsigned cycle, string expected,
+                                 string seen);
+    if (mismatch != "") return;
+    mismatch = $sformatf("test %s, seed %0d, instance %0d, cycle %0d: expected %s, seen %s",
+                         test_name, seed, instance_index, cycle, expected, seen);
+    $display("scoreboard: %s", mismatch);
+  endfunction
+
+  function automatic string slot_text(slot_t s, int unsigned addr);
+    return $sformatf("%s e%0d o%0d n%0d addr 'h%0h (b%0d r%0d c%0d)", s.write ? "write" : "read",
+                     s.element, s.operation, s.repeat_index, addr, s.bank, s.row, s.col);
+  endfunction
+
+  function automatic string pin_text(cmb_tb_pkg::pin_op_t op);
+    return $sformatf("%s addr 'h%0h at cycle %0d", op.write ? "write" : "read", op.addr,
+                     op.cycle);
+  endfunction
+
+  // Loggable operations of an element: compared reads in a diagnosis element
+  function automatic int loggable(element_t e);
+    int n = 0;
+    if (!e.diagnosis) return 0;
+    for (int k = 0; k < e.op_count; k++) if (e.ops[k][0] && e.ops[k][2]) n++;
+    return n;
+  endfunction
+
+  // Walk the plan against the pin logs of the plan's group and feed the read
+  // data to the model. Returns 1 when every operation matched.
+  function automatic bit check_run(run_plan plan, group_model model, data_table table_);
+    int base = COLLARS * plan.cfg.group;
+    int next[COLLARS];
+    longint signed offset;
+    bit aligned = 0;
+    int loggable_ops[$];
+
+    mismatch = "";
+    stall_cycles = 0;
+    pass_first_pin.delete();
+    pass_last_pin.delete();
+    foreach (plan.program_elements[e]) loggable_ops.push_back(loggable(plan.program_elements[e]));
+    foreach (next[c]) next[c] = 0;
+
+    // Skipped collars must stay on their functional port
+    for (int c = 0; c < COLLARS; c++)
+      if (!plan.valid_map[c] && cmb_tb_pkg::pin_log[base+c].size() != 0) begin
+        report(base + c, cmb_tb_pkg::pin_log[base+c][0].cycle, "no operation",
+               pin_text(cmb_tb_pkg::pin_log[base+c][0]));
+        return 0;
+      end
+
+    model.start_run(plan);
+    foreach (plan.passes[p]) begin
+      pass_t pass = plan.passes[p];
+      int mem_type = pass.mem_type;
+      shape_t shape = type_shape(mem_type);
+      word_t all = width_mask(shape.width);
+      longint unsigned issue = pass.begin_cycle + 3;
+      longint unsigned test_cycle = 0;
+      longint unsigned first_pin = 0;
+      longint unsigned last_pin = 0;
+      bit first_seen = 0;
+
+      foreach (pass.slots[k]) begin
+        slot_t s = pass.slots[k];
+        pin_expect_t x;
+        bit group_start;
+        if (s.pause) begin
+          issue += s.count;
+          test_cycle += s.count;
+          continue;
+        end
+        x = pin_expect(table_, plan.cfg, mem_type, s);
+        group_start = s.operation == 0 && loggable_ops[s.element] > 0;
+        for (int c = 0; c < COLLARS; c++) begin
+          cmb_tb_pkg::pin_op_t op;
+          longint unsigned want;
+          int instance_index = base + c;
+          if (!pass.active[c]) continue;
+          if (next[c] >= cmb_tb_pkg::pin_log[instance_index].size()) begin
+            report(instance_index, issue + 1 + offset, slot_text(s, x.addr), "no operation");
+            return 0;
+          end
+          op = cmb_tb_pkg::pin_log[instance_index][next[c]];
+          next[c]++;
+          if (!aligned) begin
+            offset = longint'(op.cycle) - longint'(issue + 1);
+            first_pin_cycle = op.cycle;
+            aligned = 1;
+          end
+          want = issue + 1 + offset;
+
+          // Credit stalls fall only before the first operation of an address group
+          if (op.cycle > want && group_start) begin
+            stall_cycles += op.cycle - want;
+            offset += op.cycle - want;
+            want = op.cycle;
+          end
+          if (op.cycle != want) begin
+            report(instance_index, op.cycle, $sformatf("%s at cycle %0d", slot_text(s, x.addr), want),
+                   pin_text(op));
+            return 0;
+          end
+          if (op.write != x.write || op.addr != x.addr) begin
+            report(instance_index, op.cycle, slot_text(s, x.addr), pin_text(op));
+            return 0;
+          end
+          if (x.write) begin
+            word_t written = shape.bit_mask ? x.mask : all;
+            if (shape.bit_mask && (op.mask & all) !== x.mask) begin
+              report(instance_index, op.cycle, {"mask ", word_text(x.mask, shape.width)},
+                     {"mask ", word_text(op.mask, shape.width)});
+              return 0;
+            end
+            if (((op.wdata ^ x.wdata) & written) !== '0) begin
+              report(instance_index, op.cycle,
+                     {"wdata ", word_text(x.wdata & written, shape.width)},
+                     {"wdata ", word_text(op.wdata & written, shape.width)});
+              return 0;
+            end
+          end else if (s.compare) begin
+            if (!op.has_rdata) begin
+              report(instance_index, op.cycle, "read data", "none");
+              return 0;
+            end
+            model.observe_read(c, s, test_cycle, x.addr, x.expected, op.rdata);
+          end
+          model.collars[c].receive(s);
+          if (!first_seen) first_pin = op.cycle;
+          first_seen = 1;
+          last_pin = op.cycle;
+        end
+        issue++;
+        test_cycle++;
+      end
+      pass_first_pin.push_back(first_pin);
+      pass_last_pin.push_back(last_pin);
+      model.end_pass(pass);
+    end
+    model.end_run();
+
+    // Nothing beyond the predicted stream
+    for (int c = 0; c < COLLARS; c++)
+      if (next[c] < cmb_tb_pkg::pin_log[base+c].size()) begin
+        report(base + c, cmb_tb_pkg::pin_log[base+c][next[c]].cycle, "no further operation",
+               pin_text(cmb_tb_pkg::pin_log[base+c][next[c]]));
+        return 0;
+      end
+    return 1;
+  endfunction
+
+endpackage
+
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
