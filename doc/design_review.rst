@@ -27,14 +27,14 @@ known issues say why.
        rows 512 to 1023 of type B untested while every collar reports pass.
      - serious
      - A parallel run takes one memory type at a time.
-     - none yet
+     - ``parallel_group0_faults``
    * - 2
      - After a START through the TAP, a ``rst_n`` pulse lets the request run
        again, and a ``trst_n`` after an odd number of accesses invents one.
      - serious
      - Four-phase level handshake with idle reset values, busy capture and
        rescan.
-     - none yet
+     - ``access_clk_reset``, ``access_trst_stopped``, ``reset_rst_mid_run``, ``reset_trst_mid_run``, ``tap_back_to_back``
    * - 3
      - A warm ``rst_n`` clears soft repair under functional traffic.
      - serious
@@ -70,7 +70,7 @@ known issues say why.
      - STATUS bits cross one by one, so done can be captured without fail.
      - serious
      - The summary crosses as one snapshot under the handshake.
-     - none yet
+     - ``status_failing_run``, ``access_status``, ``access_status_reset``
    * - 9
      - The analyser's one-cycle loop estimates 2.65 ns against 2.222 ns.
      - serious
@@ -92,12 +92,12 @@ known issues say why.
        several controllers in one cycle chains five adders.
      - minor
      - Demand registered at start, configuration locked, one launch a cycle.
-     - none yet
+     - ``sched_unit``, ``sched_abort_early`` and the scheduler checker's budget assertion; the bounded proof in ``make formal`` has not finished
    * - 13
      - Ring reads cannot choose a collar during a run.
      - minor
      - SELECT updates are allowed during a run.
-     - none yet
+     - ``ring_mid_run``, ``seq0_ring`` to ``seq3_ring``
    * - 14
      - An abort in the first cycle of an erase pulse, or a pulse of one cycle,
        lets a command into a busy bank.
@@ -115,18 +115,18 @@ known issues say why.
      - minor
      - Every transfer in reset completes with ``pslverr``; an access phase
        without setup completes with ``pslverr``.
-     - none yet
+     - ``access_apb``, ``apb_reset_window``
    * - 17
      - The test bus carries no repeat index.
      - minor
      - The bus carries it.
-     - none yet
+     - ``ring_mid_run``
    * - 18
      - A retention pause is limited to 37 ms.
      - minor
      - A pure-pause element repeats the 24-bit pause, with a 34-bit test
        cycle.
-     - none yet
+     - ``pause_repeat16``, ``seq0_pause`` to ``seq3_pause``
    * - 19
      - A scan that reported busy still issues its access at Update-DR if the
        earlier access finished during the shift, so a rescanned pop runs
@@ -134,7 +134,7 @@ known issues say why.
      - serious
      - The busy value captured at Capture-DR is latched, and a scan that saw
        busy issues nothing.
-     - ``model/regaccess.m``; RTL test none yet
+     - ``model/regaccess.m``, ``access_reg_access``
    * - 20
      - With TCK stopped, the TCK-side request flop keeps its level across
        ``trst_n`` and ``rst_n``, so an access is invented at power-on or
@@ -142,21 +142,21 @@ known issues say why.
      - serious
      - The ``clk`` side arms only after seeing the request low and answers an
        unarmed request with an error.
-     - ``model/regaccess.m``; RTL test none yet
+     - ``model/regaccess.m``, ``access_trst_stopped``, ``access_stranded_reset``
    * - 21
      - Five TCKs with TMS high from Shift-DR pass Update-DR and issue a
        corrupt access.
      - serious
      - The request is held until Run-Test/Idle, Capture-DR or Capture-IR and
        discarded at Test-Logic-Reset.
-     - ``model/regaccess.m``; RTL test none yet
+     - ``model/regaccess.m``, ``access_tap_reset``, ``tap_reset_in_shift``
    * - 22
      - A controller rejected for its demand, or a flash run that timed out,
        leaves ``bist_done`` high and ``bist_fail`` low.
      - serious
      - ``bist_fail`` includes every rejected, timed-out or aborted
        controller.
-     - none yet
+     - ``sched_unit``
    * - 23
      - A failure inside an applied spare is masked as covered, so the memory
        fails forever and is never marked unrepairable.
@@ -177,24 +177,24 @@ known issues say why.
        a later access runs after it was reported failed.
      - serious
      - ``rst_n`` clears only the armed flag.
-     - ``model/regaccess.m``; RTL test none yet
+     - ``model/regaccess.m``, ``access_ack_reset``
    * - 26
      - Test-Logic-Reset lowers the request, so the abandoned access runs while
        the request register is rewritten.
      - serious
      - A TCK-side reset leaves the request alone and discards the result.
-     - ``model/regaccess.m``; RTL test none yet
+     - ``model/regaccess.m``, ``access_abandon``
    * - 27
      - ``rst_n`` resets the request synchronizer, so a stranded request runs
        again.
      - serious
      - The synchronizers reset on ``por_n`` only.
-     - ``model/regaccess.m``; RTL test none yet
+     - ``model/regaccess.m``, ``access_stranded_reset``
    * - 28
      - ``rst_n`` clears the snapshot register while the TCK side copies it.
      - minor
      - Result and snapshot registers reset on ``por_n`` only.
-     - ``model/regaccess.m``; RTL test none yet
+     - ``model/regaccess.m``, ``access_status_reset``
    * - 29
      - Dropping only while the buffer is full leaves a gap that resume cannot
        fill.

@@ -299,6 +299,9 @@ def main():
                     print(f"UNEXPECTED-PASS {test.name} ({timing}): listed as {known[test.name]}")
                 else:
                     print(f"PASS {test.name} ({timing})")
+                for line in output.splitlines():
+                    if line.startswith("RESULT "):
+                        print(f"  {line[len('RESULT '):]}")
             elif test.name in known:
                 known_failed += 1
                 print(f"KNOWN-FAIL {test.name}: {known[test.name]}")

@@ -663,7 +663,7 @@ module cmb_tb_tests;
     end
     span = cmb_tb_pkg::pin_log[0][first+count-1].cycle - cmb_tb_pkg::pin_log[0][first].cycle + 1
         + 3 + a.in_stages + a.out_stages;
-    $display("element timing type A: k=%0d N=%0d span=%0d cycles (limit k*N+6)", k, n, span);
+    $display("RESULT element timing type A: k=%0d N=%0d span=%0d cycles (limit k*N+6)", k, n, span);
     check_true("element span within k*N+6", span <= k * n + 6);
     check("element span", span, k * n + 6);
   endtask
@@ -717,7 +717,7 @@ module cmb_tb_tests;
     foreach (plans[0].passes[p]) begin
       int t = plans[0].passes[p].mem_type;
       longint unsigned span = cmb_scoreboard::pass_last_pin[p] - cmb_scoreboard::pass_first_pin[p] + 1;
-      $display("parallel pass type %s: %0d operations in %0d cycles, fill %0d", type_shape(t).name,
+      $display("RESULT parallel pass type %s: %0d operations in %0d cycles, fill %0d", type_shape(t).name,
                plans[0].passes[p].slot_count, span, 4 + latency(t));
       check($sformatf("pass %0d span", p), span, 10 * words(t));
     end
@@ -1061,7 +1061,7 @@ module cmb_tb_tests;
       return;
     end
     gap = cmb_tb_pkg::pin_log[8][first_read].cycle - cmb_tb_pkg::pin_log[8][last_write].cycle;
-    $display("pause element: 16 x 37 slots, gap %0d cycles between operations", gap);
+    $display("RESULT pause element: 16 x 37 slots, gap %0d cycles between operations", gap);
     check("pause gap", gap, 16 * 37 + 1);
   endtask
 
