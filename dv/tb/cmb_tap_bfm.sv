@@ -176,7 +176,7 @@ module cmb_tap_bfm (
   task automatic do_ir_scan(input logic [3:0] ir);
     logic [63:0] dout;
     if (state != UPDATE_DR && state != UPDATE_IR) do_goto_idle();
-    if (state == RUN_TEST_IDLE) do_step(1'b1);
+    do_step(1'b1);
     do_step(1'b1);
     do_step(1'b0);
     do_step(1'b0);
@@ -190,11 +190,11 @@ module cmb_tap_bfm (
     do_step(1'b0);
   endtask
 
-  // DR scan from Run-Test/Idle or an Update state; ends in Update-DR
+  // DR scan from Run-Test/Idle or an Update state, ending in Update-DR
   task automatic do_dr_scan_to_update(input int len, input logic [63:0] din,
-                                   output logic [63:0] dout);
+                                      output logic [63:0] dout);
     if (state != UPDATE_DR && state != UPDATE_IR) do_goto_idle();
-    if (state == RUN_TEST_IDLE) do_step(1'b1);
+    do_step(1'b1);
     do_step(1'b0);
     do_step(1'b0);
     do_shift(len, din, dout);
@@ -208,8 +208,8 @@ module cmb_tap_bfm (
 
   // Two scans on the shortest path: Update-DR, Select-DR-Scan, Capture-DR
   task automatic do_dr_scan_pair(input int len, input logic [63:0] din_first,
-                              input logic [63:0] din_second, output logic [63:0] dout_first,
-                              output logic [63:0] dout_second);
+                                 input logic [63:0] din_second, output logic [63:0] dout_first,
+                                 output logic [63:0] dout_second);
     do_dr_scan_to_update(len, din_first, dout_first);
     do_dr_scan_to_update(len, din_second, dout_second);
     do_step(1'b0);

@@ -227,6 +227,11 @@ module cmb_tb_tests;
     bit [31:0] status;
     bit error;
     if (datalog_missing) return;
+    if ($test$plusargs("no_datalog")) begin
+      $display("datalog check skipped by +no_datalog: the diagnosis capture is not built");
+      datalog_missing = 1;
+      return;
+    end
     access(0, seq_reg(group, DLOG_STATUS), 0, status, error);
     if (error) begin
       datalog_missing = 1;
@@ -932,6 +937,7 @@ module cmb_tb_tests;
                                   second);
     check("first scan captured busy", first[0], 0);
     check("second scan captured busy", second[0], 1);
+    check("second scan captured no result", second[1], 0);
     cmb_tb_top.wait_cycles(200);
     use_apb = 1;
     check_reg("IRQ_ENABLE keeps the first write", IRQ_ENABLE, 1);
