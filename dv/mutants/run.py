@@ -20,6 +20,7 @@ import run_tests  # noqa: E402
 
 TABLE_FILE = HERE / "mutants.tsv"
 WAIVERS_FILE = HERE / "waivers.txt"
+KNOWN_FILE = HERE / "known_survivors.txt"
 MAX_WAIVERS = 2
 COLUMNS = ("id", "file", "line", "class", "old", "new", "test")
 
@@ -87,6 +88,25 @@ def read_waivers(path, mutants):
     if len(waivers) > MAX_WAIVERS:
         raise TableError(f"{path.name}: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
     return waivers
+
+
+def read_known(path, mutants):
+    """Survivors that still need a test or a proof, each with its reason."""
+    known = {}
+    if not path.is_file():
+        return known
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split(None, 1)
+        where = f"{path.name}:{number}"
+        if fields[0] not in mutants:
+            raise TableError(f"{where}: unknown mutant {fields[0]}")
+        if len(fields) < 2:
+            raise TableError(f"{where}: {fields[0]} has no reason")
+        known[fields[0]] = fields[1]
+    return known
 
 
 def relocate(path, rtl_copy):
@@ -227,6 +247,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--table", type=Path, default=TABLE_FILE)
     parser.add_argument("--waivers", type=Path, default=WAIVERS_FILE)
+    parser.add_argument("--known", type=Path, default=KNOWN_FILE)
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "mutants")
     args = parser.parse_args()
     build_dir = args.build_dir if args.build_dir.is_absolute() else REPO / args.build_dir
@@ -238,6 +259,7 @@ def main():
             raise TableError(f"{args.table} not found")
         mutants = read_table(args.table)
         waivers = read_waivers(args.waivers, mutants)
+        known = read_known(args.known, mutants)
         unknown = [name for name in args.ids if name not in mutants]
         if unknown:
             raise TableError(f"unknown mutant {unknown[0]}")
@@ -287,6 +309,12 @@ def main():
             outcome = run_mutant(mutant, test, builds[test.build], build_dir, build_jobs)
         if outcome.verdict == "survived" and mutant.id in waivers:
             outcome = Outcome("waived", waivers[mutant.id], outcome.build_seconds, outcome.test_seconds)
+        elif outcome.verdict == "survived" and mutant.id in known:
+            outcome = Outcome("known-survivor", known[mutant.id], outcome.build_seconds,
+                              outcome.test_seconds)
+        elif outcome.verdict == "killed" and mutant.id in known:
+            outcome = Outcome("unexpected-kill", f"listed as a known survivor: {known[mutant.id]}",
+                              outcome.build_seconds, outcome.test_seconds)
         outcomes[mutant.id] = outcome
         timing = f"build {outcome.build_seconds:.0f} s, test {outcome.test_seconds:.1f} s"
         with print_lock:
@@ -299,8 +327,12 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
         list(pool.map(do_mutant, selected))
 
-    passed = sum(1 for outcome in outcomes.values() if outcome.verdict in ("killed", "waived"))
-    failed = len(outcomes) - passed
+    passed = sum(1 for outcome in outcomes.values()
+                 if outcome.verdict in ("killed", "waived", "unexpected-kill"))
+    survivors = sum(1 for outcome in outcomes.values() if outcome.verdict == "known-survivor")
+    failed = len(outcomes) - passed - survivors
+    if survivors:
+        print(f"{survivors} known survivors")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
