@@ -21,6 +21,7 @@ MODEL_TIMEOUT ?= 300
 
 SYNTH_TOP ?= cmb_top
 SYNTH_F ?= rtl/$(SYNTH_TOP).f
+SYNTH_PARAMS ?=
 
 # Verilog-2005 keywords for every .v file, so SystemVerilog stays out of the RTL.
 # slang runs its default warning set as errors; -Weverything adds sign and
@@ -137,6 +138,7 @@ synth:
 	@echo "synth $(SYNTH_TOP): yosys"
 	@# abc can hang with a long TMPDIR when TERM is unset or dumb
 	@TMPDIR=/tmp SYNTH_TOP=$(SYNTH_TOP) SYNTH_F=$(SYNTH_F) SYNTH_OUT=$(SYNTH_OUT) \
+	  SYNTH_PARAMS="$(SYNTH_PARAMS)" \
 	  SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
 	  yosys -q -l $(SYNTH_OUT)/synth.log -c syn/synth.tcl > /dev/null || { \
 	    echo "synth: yosys failed, last lines of $(SYNTH_OUT)/synth.log:"; \

@@ -7,8 +7,17 @@ set tck_period 20000
 set io_max_fraction 0.3
 set io_min_delay 0
 
-# TAP pins, timed to TCK when the block has them
-set tck_port_names {tdi tms trst_n tdo}
+# Ports timed to TCK: the TAP pins and the TCK side of cmb_tap_regif
+set tck_port_patterns {tdi tms trst_n tdo tdo_en tck_* tap_* reg_access_* status_snapshot*}
+
+proc is_tck_port {name} {
+  foreach pattern $::tck_port_patterns {
+    if {[string match $pattern $name]} {
+      return 1
+    }
+  }
+  return 0
+}
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
@@ -26,7 +35,7 @@ foreach port [all_inputs] {
   if {$name eq "clk" || $name eq "tck"} {
     continue
   }
-  if {$name in $tck_port_names} {
+  if {[is_tck_port $name]} {
     lappend tck_inputs $port
   } else {
     lappend clk_inputs $port
@@ -35,7 +44,7 @@ foreach port [all_inputs] {
 set clk_outputs {}
 set tck_outputs {}
 foreach port [all_outputs] {
-  if {[get_full_name $port] in $tck_port_names} {
+  if {[is_tck_port [get_full_name $port]]} {
     lappend tck_outputs $port
   } else {
     lappend clk_outputs $port

@@ -31,7 +31,8 @@ proc worst_slack {clock delay} {
 set area_file [open $out/area.rpt]
 set area_text [read $area_file]
 close $area_file
-if {![regexp {(\d+)\s+([0-9.]+)\s+cells\n} $area_text -> cell_count cell_area]} {
+if {![regexp {(\d+)\s+\S+\s+cells\n} $area_text -> cell_count]
+    || ![regexp {Chip area for module \S+: ([0-9.]+)} $area_text -> cell_area]} {
   error "no cell count in $out/area.rpt"
 }
 
@@ -42,5 +43,38 @@ foreach clock [all_clocks] {
   puts $summary [format "%s: clock %s period %.0f ps, setup slack %s, hold slack %s" \
     $top $name [get_property $clock period] \
     [worst_slack $name max] [worst_slack $name min]]
+}
+
+# Register or port of a pin, without cell suffix and bit indices
+proc register_name {pin} {
+  regsub {_[A-Z]+[A-Za-z0-9]*_ASAP7_75t_R.*} [get_full_name $pin] {} name
+  regsub -all {\[[0-9]+\]} $name {} name
+  return $name
+}
+
+# Three worst registers or ports of each clock, one path each. The cell count
+# includes the launching flop.
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  set seen {}
+  foreach path [find_timing_paths -path_group $name -path_delay max -group_path_count 1000] {
+    set end [register_name [get_property $path endpoint]]
+    if {$end in $seen} {
+      continue
+    }
+    lappend seen $end
+    set cells 0
+    foreach point [get_property $path points] {
+      set pin [get_property $point pin]
+      if {[string first / [get_full_name $pin]] >= 0 && [get_property $pin direction] eq "output"} {
+        incr cells
+      }
+    }
+    puts $summary [format "  %s %.1f ps, %d cells: %s -> %s" $name [get_property $path slack] \
+      $cells [register_name [get_property $path startpoint]] $end]
+    if {[llength $seen] == 3} {
+      break
+    }
+  }
 }
 close $summary

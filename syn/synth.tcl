@@ -5,6 +5,14 @@ set filelist $::env(SYNTH_F)
 set out $::env(SYNTH_OUT)
 set libs $::env(SYNTH_LIBS)
 
+# Top-level parameter overrides, for example "GROUP=3 COLLAR=0"
+set param_args {}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach param $::env(SYNTH_PARAMS) {
+    lappend param_args -G $param
+  }
+}
+
 # Target for abc in ps, the 450 MHz test clock
 set clk_period 2222
 
@@ -24,7 +32,7 @@ foreach cell $dont_use {
 foreach lib $libs {
   yosys read_liberty -lib $lib
 }
-yosys read_slang -F $filelist --top $top
+yosys read_slang -F $filelist --top $top {*}$param_args
 yosys hierarchy -check -top $top
 
 # Generic synthesis
@@ -46,6 +54,9 @@ yosys splitnets
 yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys insbuf -buf BUFx2_ASAP7_75t_R A Y
+
+# Cells named after the nets they drive, so timing paths point back to the RTL
+yosys autoname
 
 # Anything left unmapped
 yosys select -assert-none t:\$*

@@ -119,9 +119,15 @@ module cmb_scheduler #(
   integer group_index;
   integer type_index;
   integer collar_index;
+  integer group_store;
+  integer type_store;
+  integer group_demand;
+  integer type_demand;
   reg [SUM_W-1:0] type_sum_next[0:3][0:CMB_TYPES-1];
   reg [7:0] max_weight_next[0:3];
   reg [7:0] collar_weight;
+  reg [7:0] max_tree[0:2*CMB_COLLARS-2];
+  integer node;
 
   always @(*) begin
     for (group_index = 0; group_index < 4; group_index = group_index + 1) begin
@@ -138,10 +144,15 @@ module cmb_scheduler #(
                 + {{(SUM_W - 8) {1'b0}}, collar_weight};
           end
         end
-        if (collar_weight > max_weight_next[group_index]) begin
-          max_weight_next[group_index] = collar_weight;
-        end
+        max_tree[collar_index] = collar_weight;
       end
+
+      // Largest weight as a tree of pairwise maxima, four compares deep
+      for (node = CMB_COLLARS; node < 2 * CMB_COLLARS - 1; node = node + 1) begin
+        max_tree[node] = (max_tree[2*(node-CMB_COLLARS)] > max_tree[2*(node-CMB_COLLARS)+1])
+            ? max_tree[2*(node-CMB_COLLARS)] : max_tree[2*(node-CMB_COLLARS)+1];
+      end
+      max_weight_next[group_index] = max_tree[2*CMB_COLLARS-2];
     end
   end
 
@@ -149,10 +160,10 @@ module cmb_scheduler #(
   wire [7:0] flash_weight_1 = flash_bank_enable[1] ? weight_reg[CMB_INSTANCES+1] : 8'd0;
 
   always @(posedge clk) begin
-    for (group_index = 0; group_index < 4; group_index = group_index + 1) begin
-      max_weight_reg[group_index] <= max_weight_next[group_index];
-      for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
-        type_sum_reg[group_index][type_index] <= type_sum_next[group_index][type_index];
+    for (group_store = 0; group_store < 4; group_store = group_store + 1) begin
+      max_weight_reg[group_store] <= max_weight_next[group_store];
+      for (type_store = 0; type_store < CMB_TYPES; type_store = type_store + 1) begin
+        type_sum_reg[group_store][type_store] <= type_sum_next[group_store][type_store];
       end
     end
     flash_sum_reg <= {{(SUM_W - 8) {1'b0}}, flash_weight_0} + {{(SUM_W - 8) {1'b0}}, flash_weight_1};
@@ -162,14 +173,14 @@ module cmb_scheduler #(
   // Demand stage 2
   reg [DEMAND_W-1:0] demand_next[0:CONTROLLERS-1];
   always @(*) begin
-    for (group_index = 0; group_index < 4; group_index = group_index + 1) begin
-      demand_next[group_index] = {DEMAND_W{1'b0}};
-      if (seq_sequential[group_index]) begin
-        demand_next[group_index] = {8'd0, max_weight_reg[group_index]};
+    for (group_demand = 0; group_demand < 4; group_demand = group_demand + 1) begin
+      demand_next[group_demand] = {DEMAND_W{1'b0}};
+      if (seq_sequential[group_demand]) begin
+        demand_next[group_demand] = {8'd0, max_weight_reg[group_demand]};
       end else begin
-        for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
-          if ({4'd0, type_sum_reg[group_index][type_index]} > demand_next[group_index]) begin
-            demand_next[group_index] = {4'd0, type_sum_reg[group_index][type_index]};
+        for (type_demand = 0; type_demand < CMB_TYPES; type_demand = type_demand + 1) begin
+          if ({4'd0, type_sum_reg[group_demand][type_demand]} > demand_next[group_demand]) begin
+            demand_next[group_demand] = {4'd0, type_sum_reg[group_demand][type_demand]};
           end
         end
       end
@@ -179,6 +190,7 @@ module cmb_scheduler #(
 
   // Launch choice
   integer controller;
+  integer controller_run;
   reg [CONTROLLERS-1:0] fits;
   reg [CONTROLLERS-1:0] over_budget;
   reg [CONTROLLERS-1:0] launch;
@@ -250,6 +262,7 @@ module cmb_scheduler #(
   reg        access_error;
   reg [31:0] access_rdata;
   integer    byte_index;
+  integer    byte_write;
 
   always @(*) begin
     access_error = 1'b0;
@@ -313,8 +326,8 @@ module cmb_scheduler #(
       request_reg    <= {CONTROLLERS{1'b1}};
       budget_reg     <= 16'hFFFF;
       irq_enable_reg <= 1'b0;
-      for (byte_index = 0; byte_index < WEIGHTS; byte_index = byte_index + 1) begin
-        weight_reg[byte_index] <= 8'd1;
+      for (byte_write = 0; byte_write < WEIGHTS; byte_write = byte_write + 1) begin
+        weight_reg[byte_write] <= 8'd1;
       end
     end else if (write_ok) begin
       if (s_reg_addr == REG_SCHED_CTRL && !busy) begin
@@ -324,9 +337,9 @@ module cmb_scheduler #(
       if (s_reg_addr == REG_BUDGET) budget_reg <= s_reg_wdata[15:0];
       if (s_reg_addr == REG_IRQ_ENABLE) irq_enable_reg <= s_reg_wdata[0];
       if (is_weight) begin
-        for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-          if ({25'd0, weight_base} + byte_index < WEIGHTS) begin
-            weight_reg[{25'd0, weight_base}+byte_index] <= s_reg_wdata[8*byte_index+:8];
+        for (byte_write = 0; byte_write < 4; byte_write = byte_write + 1) begin
+          if ({25'd0, weight_base} + byte_write < WEIGHTS) begin
+            weight_reg[{25'd0, weight_base}+byte_write] <= s_reg_wdata[8*byte_write+:8];
           end
         end
       end
@@ -356,8 +369,8 @@ module cmb_scheduler #(
       irq_status_reg        <= 1'b0;
       ctrl_start            <= {CONTROLLERS{1'b0}};
       ctrl_abort            <= {CONTROLLERS{1'b0}};
-      for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
-        demand_reg[controller] <= {DEMAND_W{1'b0}};
+      for (controller_run = 0; controller_run < CONTROLLERS; controller_run = controller_run + 1) begin
+        demand_reg[controller_run] <= {DEMAND_W{1'b0}};
       end
     end else begin
       ctrl_start <= {CONTROLLERS{1'b0}};
@@ -389,9 +402,9 @@ module cmb_scheduler #(
 
         // An abort while the demand is computed rejects every request
         STATE_DEMAND: begin
-          for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
-            demand_reg[controller] <= request_reg[controller]
-                ? demand_next[controller] : {DEMAND_W{1'b0}};
+          for (controller_run = 0; controller_run < CONTROLLERS; controller_run = controller_run + 1) begin
+            demand_reg[controller_run] <= request_reg[controller_run]
+                ? demand_next[controller_run] : {DEMAND_W{1'b0}};
           end
           running_reg  <= {CONTROLLERS{1'b0}};
           headroom_reg <= {1'b0, budget_reg};

@@ -281,6 +281,9 @@ module cmb_seq_program #(
   reg [1:0] mode;
   reg [3:0] stride_exponent;
   integer quarter;
+  integer pair;
+  reg [COUNT_W:0] pair_reads[0:ELEMENTS/2-1];
+  reg [COUNT_W+1:0] quad_reads[0:ELEMENTS/4-1];
 
   always @* begin
     column_fast = 1'b0;
@@ -312,14 +315,18 @@ module cmb_seq_program #(
     end
 
     // Read count, first half of the adder tree
-    quarter_reads = {4 * QUARTER_W{1'b0}};
+    for (pair = 0; pair < ELEMENTS / 2; pair = pair + 1) begin
+      pair_reads[pair] = (element_in_program[2*pair]
+          ? {1'b0, element_reads[2*pair*COUNT_W+:COUNT_W]} : {(COUNT_W + 1) {1'b0}})
+          + (element_in_program[2*pair+1]
+          ? {1'b0, element_reads[(2*pair+1)*COUNT_W+:COUNT_W]} : {(COUNT_W + 1) {1'b0}});
+    end
+    for (pair = 0; pair < ELEMENTS / 4; pair = pair + 1) begin
+      quad_reads[pair] = {1'b0, pair_reads[2*pair]} + {1'b0, pair_reads[2*pair+1]};
+    end
     for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
-      for (element = quarter * 8; element < quarter * 8 + 8; element = element + 1) begin
-        if (element_in_program[element]) begin
-          quarter_reads[quarter*QUARTER_W+:QUARTER_W] = quarter_reads[quarter*QUARTER_W+:QUARTER_W]
-              + {3'd0, element_reads[element*COUNT_W+:COUNT_W]};
-        end
-      end
+      quarter_reads[quarter*QUARTER_W+:QUARTER_W] = {1'b0, quad_reads[2*quarter]}
+          + {1'b0, quad_reads[2*quarter+1]};
     end
   end
 
