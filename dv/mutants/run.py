@@ -212,12 +212,17 @@ def run_mutant(mutant, test, build, build_dir, jobs):
     if not target.is_file():
         return Outcome("line-gone", f"{mutant.file} not found")
     lines = target.read_text().splitlines(keepends=True)
-    if mutant.line > len(lines) or lines[mutant.line - 1].strip() != mutant.old:
-        return Outcome("line-gone", f"line {mutant.line} no longer reads as the table's old text")
-    original = lines[mutant.line - 1]
+    line = mutant.line
+    if line > len(lines) or lines[line - 1].strip() != mutant.old:
+        # Edits above the row move its line; the text must still stand exactly once
+        matches = [number for number, text in enumerate(lines, 1) if text.strip() == mutant.old]
+        if len(matches) != 1:
+            return Outcome("line-gone", f"the table's old text stands {len(matches)} times in the file")
+        line = matches[0]
+    original = lines[line - 1]
     indent = original[: len(original) - len(original.lstrip())]
     ending = original[len(original.rstrip("\r\n")) :]
-    lines[mutant.line - 1] = indent + mutant.new + ending
+    lines[line - 1] = indent + mutant.new + ending
     target.write_text("".join(lines))
 
     mutated = on_copy(build, rtl_copy, work / "filelists")
