@@ -722,8 +722,8 @@ module cmb_tb_tests;
     foreach (plans[0].passes[p]) begin
       int t = plans[0].passes[p].mem_type;
       longint unsigned span = cmb_scoreboard::pass_last_pin[p] - cmb_scoreboard::pass_first_pin[p] + 1;
-      $display("RESULT parallel pass type %s: %0d operations in %0d cycles, fill %0d", type_shape(t).name,
-               plans[0].passes[p].slot_count, span, 4 + latency(t));
+      $display("RESULT parallel pass type %s: %0d operations in %0d cycles at the pins",
+               type_shape(t).name, plans[0].passes[p].slot_count, span);
       check($sformatf("pass %0d span", p), span, 10 * words(t));
     end
   endtask

@@ -59,6 +59,73 @@ machine image.
 
 ## Features that work
 
+- **Test access.** 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and
+  a four-phase crossing to the test clock whose reset rules were checked with
+  a Murphi model. APB4 slave, and an arbiter that serves one access at a time
+  with the TAP first on a tie.
+- **Scheduler.** Series and parallel launching under a 16-bit power budget
+  with an 8-bit weight for each of the 66 memories, demands registered at
+  start, rejection of a controller over budget, abort, `bist_done`,
+  `bist_fail` and `irq`.
+- **RAM sequencers.** Four, each with a 32-element user program store, March
+  C- and the diagnosis sequence in a constant table, every element field
+  (direction, row-, column- and bank-fast order, linear, complement and stride
+  modes, backgrounds, polarity, three 24-bit pauses, pure-pause elements,
+  repeat 1 to 16, diagnosis mode), parallel runs one memory type at a time and
+  sequential runs, the invalid-test checks, a 34-bit test cycle, abort, the
+  datalog credit stall, and the collar ring master.
+- **RAM collars.** All 64, with the functional and test mux, the input
+  register on the macro pins, 0 to 3 input and 0 to 2 output stages, the
+  scrambling table of each memory type with row mirroring, bit-line interleave
+  and inverted storage, physical backgrounds and masks, a per-bit comparator, a
+  32-bit MISR, and the STATUS, EXEC_STATUS, DIAGNOSIS, SIGNATURE and RESOURCE
+  registers on the ring.
+- **Testbench.** Bus-functional models for the TAP and APB, a memory model for
+  every type that injects stuck-at, transition, state and idempotent coupling,
+  read destructive, deceptive read destructive, two-read dynamic, address
+  decoder and retention faults through the scrambling table, a
+  transaction-level reference model with a cycle-exact pin scoreboard, and one
+  test that drives the TAP from OpenOCD over remote_bitbang.
+
 ## Measured results
 
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Type A element, 3 operations over 16,384 words | at most k x N + 6 = 49,158 cycles, no idle cycle | 49,158 cycles | `make test` (`element_timing_a`) |
+| Parallel March C- of group 0, each pass at the pins | 10 x N cycles, no idle cycle | A 163,840, B 40,960, C 5,120 cycles (exactly 10 x N) | `make test` (`parallel_group0_faults`) |
+| Pure-pause element, 16 repeats of a 37-cycle pause | exact to the cycle | 592 pause cycles | `make test` (`pause_repeat16`) |
+| Mutants killed | 30 drawn, at most 2 waived | 24 killed, 1 waived, 5 known survivors | `make mutants` |
+
+The redundancy-analysis, datalog and flash-pulse targets are not measured,
+because those units are not built yet.
+
 ## Known issues
+
+- The diagnosis capture (datalog, March syndromes, bitmap mode, resume), the
+  redundancy analysers, repair registers and repair controller, and the flash
+  BIST with its collars are specified in `doc/interface.rst` but not built.
+  Until they are, the datalog and syndrome offsets of each sequencer window and
+  the flash (0x5000) and repair (0x6000) windows answer with an error,
+  `RUN_CFG` bits 3 to 7 have no effect, the group returns every datalog credit
+  at once, `mem_repair` and the fuse outputs are 0, RESOURCE reads its repair
+  field as 0 and ignores writes to it, the flash pins carry the functional
+  side (`fl_test` is 0), and a run that requests the flash controller reports
+  it as an error.
+- `fault_free_diagnosis_log` and `faults_diagnosis_log` fail because the
+  datalog window is missing. They are listed in `dv/known_failures.txt`, and
+  `fault_free_diagnosis` and `faults_diagnosis` run the same programs with the
+  datalog check skipped (the test prints that it skipped it).
+- Five mutants survive and are listed with their reasons in
+  `dv/mutants/known_survivors.txt` (m20, m23, m25, m28, m29): three change a
+  reset value or a table arm that no run reaches, two change a generate
+  condition that is false either way. None has a test or an eqy proof yet.
+- `make formal` has a bounded proof of the scheduler's budget, locking and
+  start rules (`dv/formal/cmb_scheduler.sby`), but with all 66 weights free
+  the depth-10 run did not finish in over an hour, so nothing is proven yet.
+  The same properties run as assertions in `sched_unit`.
+- The crossing RTL waits for its synchronizers to show sampled levels after
+  `por_n` before it arms. The Murphi model starts with the synchronizers
+  already settled, so it does not check that part.
+- `make coverage`, the datalog no-loss proof and `make pnr` do not exist yet.
+- The memory models' checks for unknown pin values cannot fire in Verilator,
+  which has no X.
