@@ -1080,6 +1080,8 @@ module cmb_tb_tests;
     end
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+    // Every register access of the test through the TAP instead of APB
+    if ($test$plusargs("tap")) use_apb = 0;
     wait (cmb_tb_top.reset_done);
     $display("test %s, seed %0d", test_name, seed);
     case (test_name)
