@@ -94,6 +94,10 @@ APB unless the test names the TAP.
      - One fault primitive per instance on types B, C, E and G. Detection follows the coverage table, and ``DIAGNOSIS``, ``EXEC_STATUS``, the signatures and (for diagnosis) every datalog record and ``DLOG_STALLS`` equal the model.
      - fault coverage, datalog contents
      - passes; the ``_log`` variant of the diagnosis test, which also reads the datalog, fails because the diagnosis capture is not built (listed known failure)
+   * - ``fault_free_marchc_tap``
+     - ``fault_free_marchc`` with every register access made through the TAP.
+     - TAP to memory path on every type
+     - passes
    * - ``element_timing_a``
      - An element of 3 operations over type A. Prints the span from first issue to last compare register and requires ``k * N + 6``.
      - element timing target
