@@ -94,6 +94,7 @@ machine image.
 | Type A element, 3 operations over 16,384 words | at most k x N + 6 = 49,158 cycles, no idle cycle | 49,158 cycles | `make test` (`element_timing_a`) |
 | Parallel March C- of group 0, each pass at the pins | 10 x N cycles, no idle cycle | A 163,840, B 40,960, C 5,120 cycles (exactly 10 x N) | `make test` (`parallel_group0_faults`) |
 | Pure-pause element, 16 repeats of a 37-cycle pause | exact to the cycle | 592 pause cycles | `make test` (`pause_repeat16`) |
+| cmb_top synthesis, ASAP7 slow corner, ideal clocks, before placement | clk 2.222 ns and TCK 20 ns with no negative slack | 315,949 cells, 44,512 µm², worst setup slack +675 ps (clk) and +3,866 ps (TCK), worst hold +17 ps | `make synth` |
 | Mutants killed | 30 drawn, at most 2 waived | 24 killed, 1 waived, 5 known survivors | `make mutants` |
 
 The redundancy-analysis, datalog and flash-pulse targets are not measured,
@@ -127,5 +128,7 @@ because those units are not built yet.
   `por_n` before it arms. The Murphi model starts with the synchronizers
   already settled, so it does not check that part.
 - `make coverage`, the datalog no-loss proof and `make pnr` do not exist yet.
+  The synthesis figure is before placement with ideal clocks, so it is not
+  the sign-off timing the requirements ask for.
 - The memory models' checks for unknown pin values cannot fire in Verilator,
   which has no X.
