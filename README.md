@@ -50,10 +50,13 @@ OpenSTA scripts, and `sw/` the register header.
 | `make test` | all unit and top-level tests (the test command) |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make model` | the Murphi models with rumur (outside CI) |
+| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
+| `make model` | the Murphi models with rumur (outside CI; needs Debian's `rumur`) |
+| `make formal` | SymbiYosys proofs in `dv/formal` (outside CI; see known issues) |
 | `make synth` | Yosys and OpenSTA at the ASAP7 slow corner (outside CI) |
 
-`.ci/run` installs the Debian packages it needs and runs lint, elab and test.
+`.ci/run` installs the Debian packages it needs and runs lint, elab, mutants
+and test, in about 25 minutes on eight cores.
 Verilator 5.052, slang, Yosys and OpenROAD's ASAP7 platform come with the
 machine image.
 
