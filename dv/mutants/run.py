@@ -70,10 +70,11 @@ def read_table(path):
     return mutants
 
 
-def read_waivers(path, mutants):
-    waivers = {}
+def read_reasons(path, mutants):
+    """Lines of "id reason" naming rows of the table, as a dictionary."""
+    reasons = {}
     if not path.is_file():
-        return waivers
+        return reasons
     for number, text in enumerate(path.read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
@@ -84,29 +85,15 @@ def read_waivers(path, mutants):
             raise TableError(f"{where}: unknown mutant {fields[0]}")
         if len(fields) < 2:
             raise TableError(f"{where}: {fields[0]} has no reason")
-        waivers[fields[0]] = fields[1]
+        reasons[fields[0]] = fields[1]
+    return reasons
+
+
+def read_waivers(path, mutants):
+    waivers = read_reasons(path, mutants)
     if len(waivers) > MAX_WAIVERS:
         raise TableError(f"{path.name}: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
     return waivers
-
-
-def read_known(path, mutants):
-    """Survivors that still need a test or a proof, each with its reason."""
-    known = {}
-    if not path.is_file():
-        return known
-    for number, text in enumerate(path.read_text().splitlines(), 1):
-        text = text.strip()
-        if not text or text.startswith("#"):
-            continue
-        fields = text.split(None, 1)
-        where = f"{path.name}:{number}"
-        if fields[0] not in mutants:
-            raise TableError(f"{where}: unknown mutant {fields[0]}")
-        if len(fields) < 2:
-            raise TableError(f"{where}: {fields[0]} has no reason")
-        known[fields[0]] = fields[1]
-    return known
 
 
 def relocate(path, rtl_copy):
@@ -264,7 +251,8 @@ def main():
             raise TableError(f"{args.table} not found")
         mutants = read_table(args.table)
         waivers = read_waivers(args.waivers, mutants)
-        known = read_known(args.known, mutants)
+        # Survivors that still need a test or a proof
+        known = read_reasons(args.known, mutants)
         unknown = [name for name in args.ids if name not in mutants]
         if unknown:
             raise TableError(f"unknown mutant {unknown[0]}")
