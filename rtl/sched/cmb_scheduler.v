@@ -131,7 +131,6 @@ module cmb_scheduler #(
 
   always @(*) begin
     for (group_index = 0; group_index < 4; group_index = group_index + 1) begin
-      max_weight_next[group_index] = 8'd0;
       for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
         type_sum_next[group_index][type_index] = {SUM_W{1'b0}};
       end
