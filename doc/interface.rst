@@ -1724,6 +1724,51 @@ issued operation at the fail return register: ``shadow_valid``,
 ``shadow_loggable``, ``shadow_cycle[33:0]``, the element, operation and repeat
 indices and the physical coordinate.
 
+Run flags
+~~~~~~~~~
+
+The sequencer exports the run's mode to the diagnosis capture and the
+analysers. Every flag is taken from ``RUN_CFG`` and the program at
+``run_start`` and holds until the next ``run_start``.
+
+=============== ===== ==================================================
+Signal          Width Meaning
+=============== ===== ==================================================
+run_logging     1     the program has a diagnosis element
+run_drop        1     ``RUN_CFG[3]``, the drop policy
+run_bitmap      1     ``RUN_CFG[4]``
+run_resume      1     ``RUN_CFG[5]``
+run_analysis    1     ``RUN_CFG[7]`` and not a resume run
+run_apply_end   1     ``RUN_CFG[6]`` and not a logging run
+analysis_busy   1     into the sequencer: an analyser of the group is
+                      still working, so ``ctrl_done`` waits
+=============== ===== ==================================================
+
+Each analyser drives its part of ``analysis_busy`` combinationally from
+``pass_end`` of its own pass, so the sequencer sees it in the cycle it would
+otherwise raise ``ctrl_done``. The sequencer raises ``ctrl_done`` in the
+first cycle in which the run is over and ``analysis_busy`` is low.
+
+Analyser feed
+~~~~~~~~~~~~~
+
+An analyser takes its collar's ``fail_flag`` and ``fail_bits`` from the
+compare register (cycle ``3 + I + O``). The physical bank and row of the same
+read come from the sequencer's shadow one cycle later, at the fail return
+register, which is where the analyser's first stage is registered. Only one
+type runs in a pass, so the shadow's coordinate is right for every active
+collar. The repair register cannot change during a run, so the analyser takes
+its applied spares at ``run_start``.
+
+Repair events
+~~~~~~~~~~~~~
+
+Each repair register drives a one-cycle ``repair_written`` pulse whenever it
+is loaded (APPLY, apply-at-end, CLEAR, a LOAD update or a RESOURCE write). The
+diagnosis capture of the collar's group takes these pulses, one per collar,
+for the change tracking behind DLOG_STATUS[12]. Collars without a repair
+register never pulse.
+
 Collar ring
 ~~~~~~~~~~~
 

@@ -1071,6 +1071,11 @@ module cmb_tb_tests;
     check("pause gap", gap, 16 * 37 + 1);
   endtask
 
+  // Diagnosis capture, repair and flash tests
+  `include "cmb_tb_diag_tests.svh"
+  `include "cmb_tb_repair_tests.svh"
+  `include "cmb_tb_flash_tests.svh"
+
   // Test selection
   initial begin
     for (int g = 0; g < GROUPS; g++) models[g] = new(g);
@@ -1105,7 +1110,13 @@ module cmb_tb_tests;
       "status_failing_run": test_status_failing();
       "ring_mid_run": test_ring_mid_run();
       "pause_repeat16": test_pause_repeat16();
-      default: fail_case("test name", "a listed test", test_name);
+      default: begin
+        bit found;
+        diag_test(test_name, found);
+        if (!found) repair_test(test_name, found);
+        if (!found) flash_test(test_name, found);
+        if (!found) fail_case("test name", "a listed test", test_name);
+      end
     endcase
     finish_test();
   end

@@ -1,0 +1,8 @@
+// Redundancy analysis and repair tests, included in cmb_tb_tests
+
+task automatic repair_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask
