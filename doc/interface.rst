@@ -1200,7 +1200,7 @@ When the collar's pass has ended and the last word has left the second stage, th
 
 The walk branches on the two ways of covering the first uncovered point, so it is a complete search of the list. Together with the forced decisions above, the analyser repairs every fault map that the free spares can repair, which meets the 98% target on type B with margin.
 
-As an example, take a type B instance with no applied spares. Failing words at row 10 with I/O 3, row 10 with I/O 40 and row 10 with I/Os 41 and 42 arrive in that order. The first two are listed in slots 0 and 1. The third makes four distinct I/Os at row 10 against two free columns, so spare row 0 goes to row 10 and both entries are removed. Failures at row 200 with I/O 5 and row 300 with I/O 5 are then listed in slots 0 and 1. The final allocation has fr = 1 and fc = 2 and tries RCC first. R gives spare row 1 to row 200 and C gives spare column 0 to I/O 5, which covers the list, so the result is row0_addr = 10, row1_addr = 200, col0_io = 5, row_en = 2'b11 and col_en = 2'b01. The order decides which of several valid repairs is chosen, and the reference model must follow it.
+As an example, take a type B instance with no applied spares. Failing words at row 10 with I/O 3, row 10 with I/O 40 and row 10 with I/Os 41 and 42 arrive in that order. The first two are listed in slots 0 and 1. The third makes four distinct I/Os at row 10 against two free columns, so spare row 0 goes to row 10 and both entries are removed. Failures at row 200 with I/O 5 and row 300 with I/O 6 are then listed in slots 0 and 1, because neither rule holds for them. The final allocation has fr = 1 and fc = 2 and tries RCC first. R gives spare row 1 to row 200 and C gives spare column 0 to I/O 6, which covers the list, so the result is row0_addr = 10, row1_addr = 200, col0_io = 6, row_en = 2'b11 and col_en = 2'b01. Had the last failure been at row 300 with I/O 5, the column rule would have held for I/O 5 (rows 200 and 300 against one free row), and spare column 0 would have gone to I/O 5 in the second stage with nothing left for the final allocation. The order decides which of several valid repairs is chosen, and the reference model must follow it.
 
 The final allocation takes at most 30 cycles, and the sequencer reports done only after every analyser of its group has finished.
 
