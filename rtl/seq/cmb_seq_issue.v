@@ -13,6 +13,7 @@ module cmb_seq_issue #(
     input rst_n,
 
     input run_start,
+    input credit_mode,
     input pass_prime,
     input pass_setup,
     input issue_stop,
@@ -57,6 +58,7 @@ module cmb_seq_issue #(
     output [4:0] shadow_element,
     output [2:0] shadow_operation,
     output [3:0] shadow_repeat,
+    output [7:0] shadow_read_index,
     output [1:0] shadow_bank,
     output [9:0] shadow_row,
     output [2:0] shadow_col,
@@ -75,9 +77,11 @@ module cmb_seq_issue #(
   localparam integer PAUSE_W = 24;
   localparam integer CREDIT_W = 8;
   localparam [CREDIT_W-1:0] CREDIT_LOAD = CREDIT_DEPTH[CREDIT_W-1:0];
+  localparam integer INDEX_W = 8;
 
-  // Shadow payload: loggable, cycle, element, operation, repeat, bank, row, col
-  localparam integer SHADOW_W = 1 + CYCLE_W + 5 + 3 + 4 + 2 + 10 + 3;
+  // Shadow payload: loggable, cycle, element, operation, repeat, read index,
+  // bank, row, col
+  localparam integer SHADOW_W = 1 + CYCLE_W + 5 + 3 + 4 + INDEX_W + 2 + 10 + 3;
 
   localparam [1:0] G_IDLE = 2'd0;
   localparam [1:0] G_PAUSE = 2'd1;
@@ -94,6 +98,7 @@ module cmb_seq_issue #(
   reg [31:0] cur_ops_reg;
   reg [3:0] cur_log_reg;
   reg [4:0] cur_index_reg;
+  reg [INDEX_W-1:0] cur_read_base_reg;
   reg [PAUSE_W-1:0] cur_pause_last_reg;
   reg cur_pause_one_reg;
   reg cur_has_pause_reg;
@@ -149,9 +154,30 @@ module cmb_seq_issue #(
   wire in_ops = state_reg == G_OPS;
   wire in_pause = state_reg == G_PAUSE;
   wire group_head = in_ops && op_reg == 3'd0;
-  wire stall = group_head && {4'd0, cur_log_reg} > credits_reg;
+  wire stall = credit_mode && group_head && {4'd0, cur_log_reg} > credits_reg;
   wire slot = (in_ops || in_pause) && !stall && !issue_stop;
   wire [3:0] nibble = cur_ops_reg[op_reg*4+:4];
+
+  // Read index in program order
+  reg [7:0] compare_reads;
+  reg [INDEX_W-1:0] cur_compare_count;
+  reg [INDEX_W-1:0] reads_before;
+  integer position;
+
+  always @* begin
+    for (position = 0; position < 8; position = position + 1) begin
+      compare_reads[position] = cur_ops_reg[position*4+OP_READ]
+          && cur_ops_reg[position*4+OP_COMPARE] && position[3:0] < cur_op_count;
+    end
+    cur_compare_count = {INDEX_W{1'b0}};
+    reads_before = {INDEX_W{1'b0}};
+    for (position = 0; position < 8; position = position + 1) begin
+      cur_compare_count = cur_compare_count + {{INDEX_W - 1{1'b0}}, compare_reads[position]};
+      if (position[2:0] < op_reg) begin
+        reads_before = reads_before + {{INDEX_W - 1{1'b0}}, compare_reads[position]};
+      end
+    end
+  end
   wire repeat_end = slot && ((in_pause && pause_last_reg && !cur_has_ops)
       || (in_ops && op_last_reg && address_last));
   wire pause_to_ops = slot && in_pause && pause_last_reg && cur_has_ops;
@@ -218,7 +244,9 @@ module cmb_seq_issue #(
   end
 
   // Test cycle and credits
-  wire [CREDIT_W-1:0] credit_take = slot && group_head ? {4'd0, cur_log_reg} : {CREDIT_W{1'b0}};
+  // The drop policy and resume runs never wait, and C stays at the depth
+  wire [CREDIT_W-1:0] credit_take = credit_mode && slot && group_head ? {4'd0, cur_log_reg}
+      : {CREDIT_W{1'b0}};
 
   always @* begin
     cycle_next = cycle_reg;
@@ -227,7 +255,7 @@ module cmb_seq_issue #(
     end else if (slot) begin
       cycle_next = cycle_reg + 1'b1;
     end
-    if (run_start) begin
+    if (run_start || !credit_mode) begin
       credits_next = CREDIT_LOAD;
     end else begin
       credits_next = credits_reg - credit_take + {{CREDIT_W - 2{1'b0}}, credit_return};
@@ -267,6 +295,7 @@ module cmb_seq_issue #(
       cur_ops_reg <= 32'd0;
       cur_log_reg <= 4'd0;
       cur_index_reg <= 5'd0;
+      cur_read_base_reg <= {INDEX_W{1'b0}};
       cur_pause_last_reg <= {PAUSE_W{1'b0}};
       cur_pause_one_reg <= 1'b0;
       cur_has_pause_reg <= 1'b0;
@@ -282,6 +311,7 @@ module cmb_seq_issue #(
         cur_ops_reg <= next_ops_reg;
         cur_log_reg <= next_log_reg;
         cur_index_reg <= next_index_reg;
+        cur_read_base_reg <= pass_setup ? {INDEX_W{1'b0}} : cur_read_base_reg + cur_compare_count;
         cur_pause_last_reg <= next_pause_last;
         cur_pause_one_reg <= next_pause_one;
         cur_has_pause_reg <= next_has_pause;
@@ -307,7 +337,7 @@ module cmb_seq_issue #(
       op_reg <= 3'd0;
       op_last_reg <= 1'b0;
       cycle_reg <= {CYCLE_W{1'b0}};
-      credits_reg <= {CREDIT_W{1'b0}};
+      credits_reg <= CREDIT_LOAD;
       stalled_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
@@ -361,6 +391,7 @@ module cmb_seq_issue #(
   reg [2:0] tb_operation_reg;
   reg [3:0] tb_repeat_reg;
   reg issue_loggable_reg;
+  reg [INDEX_W-1:0] issue_read_index_reg;
   reg [CYCLE_W-1:0] issue_cycle_reg;
 
   always @(posedge clk) begin
@@ -378,6 +409,7 @@ module cmb_seq_issue #(
       tb_operation_reg <= 3'd0;
       tb_repeat_reg <= 4'd0;
       issue_loggable_reg <= 1'b0;
+      issue_read_index_reg <= {INDEX_W{1'b0}};
       issue_cycle_reg <= {CYCLE_W{1'b0}};
     end else begin
       tb_valid_reg <= issue;
@@ -394,6 +426,7 @@ module cmb_seq_issue #(
         tb_operation_reg <= op_reg;
         tb_repeat_reg <= repeat_reg;
         issue_loggable_reg <= cur_diagnosis && nibble[OP_READ] && nibble[OP_COMPARE];
+        issue_read_index_reg <= cur_read_base_reg + reads_before;
         issue_cycle_reg <= cycle_reg;
       end
     end
@@ -407,6 +440,7 @@ module cmb_seq_issue #(
     tb_element_reg,
     tb_operation_reg,
     tb_repeat_reg,
+    issue_read_index_reg,
     tb_bank_reg,
     tb_row_reg,
     tb_col_reg
@@ -480,7 +514,7 @@ module cmb_seq_issue #(
   assign return_fail = fail_flag_reg;
   assign shadow_valid = shadow_valid_reg[SHADOW_DEPTH-1];
   assign {shadow_loggable, shadow_cycle, shadow_element, shadow_operation, shadow_repeat,
-          shadow_bank, shadow_row, shadow_col} = shadow_out;
+          shadow_read_index, shadow_bank, shadow_row, shadow_col} = shadow_out;
   assign shadow_collar = pass_collar;
   assign shadow_fail_bits = fail_bits_reg;
   assign shadow_fail = fail_flag_reg;

@@ -10,18 +10,22 @@ module cmb_seq_pass #(
     input clk,
     input rst_n,
 
-    input  ctrl_start,
-    input  ctrl_abort,
+    input ctrl_start,
+    input ctrl_abort,
     output ctrl_busy,
     output ctrl_done,
     output ctrl_fail,
     output ctrl_error,
     output seq_sequential,
+    output [15:0] seq_collar_enable,
 
     input [15:0] collar_enable,
     input [15:0] collar_valid,
     input sequential_mode,
+    input [4:0] run_options,
+    input [3:0] resume_collar,
     input diagnosis,
+    input analysis_busy,
 
     input slots_done,
     input fail_flag,
@@ -41,6 +45,12 @@ module cmb_seq_pass #(
     output [15:0] collar_invalid,
     output [15:0] collar_active,
     output pass_end,
+    output run_logging,
+    output run_drop,
+    output run_bitmap,
+    output run_resume,
+    output run_analysis,
+    output run_apply_end,
 
     output status_done,
     output status_fail,
@@ -63,6 +73,13 @@ module cmb_seq_pass #(
   localparam [2:0] ST_RUN = 3'd3;
   localparam [2:0] ST_DRAIN = 3'd4;
   localparam [2:0] ST_ABORT = 3'd5;
+  localparam [2:0] ST_END = 3'd6;
+
+  localparam integer OPTION_DROP = 0;
+  localparam integer OPTION_BITMAP = 1;
+  localparam integer OPTION_RESUME = 2;
+  localparam integer OPTION_APPLY_END = 3;
+  localparam integer OPTION_ANALYSIS = 4;
 
   // Group tables. The map returns integers, and the tables keep their low
   // bits.
@@ -146,8 +163,6 @@ module cmb_seq_pass #(
   reg [COLLARS-1:0] collar_active_next;
   reg pass_end_reg;
   reg pass_end_next;
-  reg done_pulse_reg;
-  reg done_pulse_next;
   reg done_reg;
   reg done_next;
   reg fail_reg;
@@ -164,11 +179,26 @@ module cmb_seq_pass #(
   reg [COLLARS-1:0] invalid_map_next;
   reg seq_sequential_reg;
   reg [COLLARS-1:0] collar_fail_reg;
+  reg run_logging_reg;
+  reg run_drop_reg;
+  reg run_bitmap_reg;
+  reg run_resume_reg;
+  reg run_analysis_reg;
+  reg run_apply_end_reg;
 
-  wire busy = state_reg != ST_IDLE;
+  // A finished run waits in ST_END while an analyser is busy, and ctrl_done
+  // follows analysis_busy in the same cycle.
+  wire finishing = state_reg == ST_END && !analysis_busy;
+  wire busy = state_reg != ST_IDLE && !finishing;
   wire start_run = ctrl_start && !busy;
-  wire abort_run = ctrl_abort && busy && state_reg != ST_ABORT;
-  wire [COLLARS-1:0] tested = collar_enable & collar_valid;
+  wire abort_run = ctrl_abort && busy && state_reg != ST_ABORT && state_reg != ST_END;
+
+  // A resume run tests only the resume collar, whatever COLLAR_EN holds
+  wire resume_mode = run_options[OPTION_RESUME];
+  wire [COLLARS-1:0] resume_collar_bit = {{COLLARS - 1{1'b0}}, 1'b1} << resume_collar;
+  wire [COLLARS-1:0] run_collars = resume_mode ? resume_collar_bit : collar_enable;
+  wire sequential_run = sequential_mode || diagnosis || resume_mode;
+  wire [COLLARS-1:0] tested = run_collars & collar_valid;
 
   // Types present among the tested collars
   reg [TYPES-1:0] tested_types;
@@ -226,7 +256,6 @@ module cmb_seq_pass #(
     collar_invalid_next = collar_invalid_reg;
     collar_active_next = collar_active_reg;
     pass_end_next = 1'b0;
-    done_pulse_next = 1'b0;
     done_next = done_reg;
     fail_next = fail_reg;
     aborted_next = aborted_reg;
@@ -236,7 +265,7 @@ module cmb_seq_pass #(
     invalid_map_next = invalid_map_reg;
 
     // Run fields end with the cycle of ctrl_done
-    if (done_pulse_reg) begin
+    if (finishing) begin
       collar_test_next = {COLLARS{1'b0}};
       collar_invalid_next = {COLLARS{1'b0}};
       collar_active_next = {COLLARS{1'b0}};
@@ -256,29 +285,16 @@ module cmb_seq_pass #(
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (start_run) begin
-            state_next = ST_SELECT;
-            sequential_next = sequential_mode || diagnosis;
-            remaining_collars_next = tested;
-            remaining_types_next = tested_types;
-            run_start_next = 1'b1;
-            collar_test_next = tested;
-            collar_invalid_next = collar_enable & ~collar_valid;
-            collar_active_next = {COLLARS{1'b0}};
-            done_next = 1'b0;
-            fail_next = 1'b0;
-            aborted_next = 1'b0;
-            invalid_next = (collar_enable & ~collar_valid) != {COLLARS{1'b0}};
-            done_map_next = collar_enable & ~collar_valid;
-            fail_map_next = {COLLARS{1'b0}};
-            invalid_map_next = collar_enable & ~collar_valid;
+        end
+        ST_END: begin
+          if (!analysis_busy) begin
+            state_next = ST_IDLE;
+            done_next  = 1'b1;
           end
         end
         ST_SELECT: begin
           if (!pass_left) begin
-            state_next = ST_IDLE;
-            done_pulse_next = 1'b1;
-            done_next = 1'b1;
+            state_next = ST_END;
           end else if (sequential_reg) begin
             state_next = ST_SETUP;
             remaining_collars_next = remaining_collars_reg & ~first_collar_bit;
@@ -307,9 +323,7 @@ module cmb_seq_pass #(
             if (pass_left) begin
               state_next = ST_SELECT;
             end else begin
-              state_next = ST_IDLE;
-              done_pulse_next = 1'b1;
-              done_next = 1'b1;
+              state_next = ST_END;
             end
           end else begin
             count_next = count_reg - 1'b1;
@@ -317,15 +331,51 @@ module cmb_seq_pass #(
         end
         default: begin
           if (count_reg == {COUNT_W{1'b0}}) begin
-            state_next = ST_IDLE;
-            done_pulse_next = 1'b1;
-            done_next = 1'b1;
+            state_next   = ST_END;
             aborted_next = 1'b1;
           end else begin
             count_next = count_reg - 1'b1;
           end
         end
       endcase
+    end
+
+    // Start, also in the cycle of ctrl_done
+    if (start_run) begin
+      state_next = ST_SELECT;
+      sequential_next = sequential_run;
+      remaining_collars_next = tested;
+      remaining_types_next = tested_types;
+      run_start_next = 1'b1;
+      collar_test_next = tested;
+      collar_invalid_next = run_collars & ~collar_valid;
+      collar_active_next = {COLLARS{1'b0}};
+      done_next = 1'b0;
+      fail_next = 1'b0;
+      aborted_next = 1'b0;
+      invalid_next = (run_collars & ~collar_valid) != {COLLARS{1'b0}};
+      done_map_next = run_collars & ~collar_valid;
+      fail_map_next = {COLLARS{1'b0}};
+      invalid_map_next = run_collars & ~collar_valid;
+    end
+  end
+
+  // Run flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_logging_reg <= 1'b0;
+      run_drop_reg <= 1'b0;
+      run_bitmap_reg <= 1'b0;
+      run_resume_reg <= 1'b0;
+      run_analysis_reg <= 1'b0;
+      run_apply_end_reg <= 1'b0;
+    end else if (start_run) begin
+      run_logging_reg <= diagnosis;
+      run_drop_reg <= run_options[OPTION_DROP];
+      run_bitmap_reg <= run_options[OPTION_BITMAP];
+      run_resume_reg <= resume_mode;
+      run_analysis_reg <= run_options[OPTION_ANALYSIS] && !resume_mode;
+      run_apply_end_reg <= run_options[OPTION_APPLY_END] && !diagnosis;
     end
   end
 
@@ -343,7 +393,6 @@ module cmb_seq_pass #(
       collar_invalid_reg <= {COLLARS{1'b0}};
       collar_active_reg <= {COLLARS{1'b0}};
       pass_end_reg <= 1'b0;
-      done_pulse_reg <= 1'b0;
       done_reg <= 1'b0;
       fail_reg <= 1'b0;
       aborted_reg <= 1'b0;
@@ -366,7 +415,6 @@ module cmb_seq_pass #(
       collar_invalid_reg <= collar_invalid_next;
       collar_active_reg <= collar_active_next;
       pass_end_reg <= pass_end_next;
-      done_pulse_reg <= done_pulse_next;
       done_reg <= done_next;
       fail_reg <= fail_next;
       aborted_reg <= aborted_next;
@@ -374,16 +422,17 @@ module cmb_seq_pass #(
       done_map_reg <= done_map_next;
       fail_map_reg <= fail_map_next;
       invalid_map_reg <= invalid_map_next;
-      seq_sequential_reg <= sequential_mode || diagnosis;
+      seq_sequential_reg <= sequential_run;
       collar_fail_reg <= collar_fail;
     end
   end
 
   assign ctrl_busy = busy;
-  assign ctrl_done = done_pulse_reg;
+  assign ctrl_done = finishing;
   assign ctrl_fail = fail_reg;
   assign ctrl_error = aborted_reg;
   assign seq_sequential = seq_sequential_reg;
+  assign seq_collar_enable = run_collars;
 
   assign pass_prime = state_reg == ST_SELECT;
   assign pass_setup = state_reg == ST_SETUP && !abort_run;
@@ -400,8 +449,14 @@ module cmb_seq_pass #(
   assign collar_invalid = collar_invalid_reg;
   assign collar_active = collar_active_reg;
   assign pass_end = pass_end_reg;
+  assign run_logging = run_logging_reg;
+  assign run_drop = run_drop_reg;
+  assign run_bitmap = run_bitmap_reg;
+  assign run_resume = run_resume_reg;
+  assign run_analysis = run_analysis_reg;
+  assign run_apply_end = run_apply_end_reg;
 
-  assign status_done = done_reg;
+  assign status_done = done_reg || finishing;
   assign status_fail = fail_reg;
   assign status_aborted = aborted_reg;
   assign status_invalid = invalid_reg;

@@ -30,9 +30,12 @@ module cmb_seq_regs #(
     input [33:0] test_cycle,
     input [15:0] summary,
     input truncated,
+    input log_overflow,
+    input repair_busy,
 
     output [1:0] program_select,
     output sequential_mode,
+    output [4:0] run_options,
     output [15:0] collar_enable,
     output [5:0] user_length,
     output [23:0] pause0,
@@ -156,8 +159,9 @@ module cmb_seq_regs #(
   // range, so it leaves RING_CTRL.error alone
   wire ring_register_bad = ring_request_register == 3'd0 || ring_request_register > REG_RESOURCE
       || (ring_request_write && !ring_register_writable);
-  wire ring_refused = ring_request_write && ring_register_writable && run_busy
-      && collar_enable_reg[ring_request_collar];
+  wire ring_refused = ring_request_write && ring_register_writable
+      && ((run_busy && collar_enable_reg[ring_request_collar])
+      || (repair_busy && ring_request_register == REG_RESOURCE));
   wire length_bad = wdata[5:0] == 6'd0 || wdata[5:0] > PROG_LENGTH_MAX;
 
   // Read data of the user vectors
@@ -171,7 +175,8 @@ module cmb_seq_regs #(
     status_collar,
     7'd0,
     status_stalled,
-    2'b00,
+    1'b0,
+    log_overflow,
     truncated,
     status_invalid,
     status_aborted,
@@ -375,6 +380,7 @@ module cmb_seq_regs #(
 
   assign program_select = run_cfg_reg[1:0];
   assign sequential_mode = run_cfg_reg[2];
+  assign run_options = run_cfg_reg[7:3];
   assign collar_enable = collar_enable_reg;
   assign user_length = length_reg;
   assign pause0 = pause0_reg;

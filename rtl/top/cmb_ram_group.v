@@ -5,7 +5,9 @@
 // The top passes the slice widths, because the inventory functions are not
 // yet visible in the port list.
 // The fail return is the OR of every collar's compare register, which is safe
-// because a pass only ever runs one memory type.
+// because a pass only ever runs one memory type. The sequencer window hands
+// its datalog page to the diagnosis capture and its syndrome page to the
+// syndrome table.
 module cmb_ram_group #(
     parameter integer GROUP = 0,
     parameter integer ADDR_SPAN = 1,
@@ -65,6 +67,7 @@ module cmb_ram_group #(
   localparam integer W = cmb_group_width(GROUP);
   localparam integer WADDR_SPAN = cmb_waddr_offset(LAST) - cmb_waddr_offset(FIRST);
   localparam integer MASK_SPAN = cmb_mask_offset(LAST) - cmb_mask_offset(FIRST);
+  localparam integer LOG_DEPTH = 5 + cmb_group_max_latency(GROUP) + 8 + 2;
 
   // Test bus
   wire         tb_valid;
@@ -95,6 +98,59 @@ module cmb_ram_group #(
   reg  [W-1:0] fail_bits;
   wire         shadow_valid;
   wire         shadow_loggable;
+  wire [ 33:0] shadow_cycle;
+  wire [  4:0] shadow_element;
+  wire [  2:0] shadow_operation;
+  wire [  3:0] shadow_repeat;
+  wire [  7:0] shadow_read_index;
+  wire [  1:0] shadow_bank;
+  wire [  9:0] shadow_row;
+  wire [  2:0] shadow_col;
+  wire [  3:0] shadow_collar;
+  wire [W-1:0] shadow_fail_bits;
+  wire         shadow_fail;
+
+  // Run flags and datalog credits
+  wire         run_logging;
+  wire         run_bitmap;
+  wire         run_resume;
+  wire [  1:0] credit_return;
+  wire         credit_stall;
+  wire [  3:0] resume_collar;
+  wire         log_overflow;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The analysers, the repair controller and the syndrome table take these
+  wire         run_drop;
+  wire         run_analysis;
+  wire         run_apply_end;
+  wire         program_long;
+  wire         present_valid;
+  wire [  3:0] present_collar;
+  wire [ 15:0] present_address;
+  wire [  7:0] present_index;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Analysers and repair events come from the repair controller
+  wire         analysis_busy = 1'b0;
+  wire         repair_busy = 1'b0;
+  wire [ 15:0] repair_written = 16'd0;
+
+  // Register window split
+  wire         in_datalog = s_reg_addr[11:9] == 3'b100;
+  wire         in_syndrome = s_reg_addr[11:8] == 4'hA;
+  wire         seq_reg_valid = s_reg_valid && !in_datalog && !in_syndrome;
+  wire         datalog_reg_valid = s_reg_valid && in_datalog;
+  wire         syndrome_reg_valid = s_reg_valid && in_syndrome;
+  wire         seq_reg_done;
+  wire         seq_reg_error;
+  wire [ 31:0] seq_reg_rdata;
+  wire         datalog_reg_done;
+  wire         datalog_reg_error;
+  wire [ 31:0] datalog_reg_rdata;
+  wire         syndrome_reg_done;
+  wire         syndrome_reg_error;
+  wire [ 31:0] syndrome_reg_rdata;
 
   // Ring chain, collar c drives ring_chain[c + 1]
   wire [  1:0] ring_cmd;
@@ -102,17 +158,18 @@ module cmb_ram_group #(
   wire [ 16:0] ring_chain;
 
   cmb_ram_sequencer #(
-      .GROUP(GROUP)
+      .GROUP    (GROUP),
+      .LOG_DEPTH(LOG_DEPTH)
   ) u_sequencer (
       .clk              (clk),
       .rst_n            (rst_n),
-      .s_reg_valid      (s_reg_valid),
+      .s_reg_valid      (seq_reg_valid),
       .s_reg_write      (s_reg_write),
       .s_reg_addr       (s_reg_addr),
       .s_reg_wdata      (s_reg_wdata),
-      .s_reg_done       (s_reg_done),
-      .s_reg_error      (s_reg_error),
-      .s_reg_rdata      (s_reg_rdata),
+      .s_reg_done       (seq_reg_done),
+      .s_reg_error      (seq_reg_error),
+      .s_reg_rdata      (seq_reg_rdata),
       .ctrl_start       (ctrl_start),
       .ctrl_abort       (ctrl_abort),
       .cfg_locked       (cfg_locked),
@@ -122,6 +179,8 @@ module cmb_ram_group #(
       .ctrl_error       (ctrl_error),
       .seq_collar_enable(seq_collar_enable),
       .seq_sequential   (seq_sequential),
+      .analysis_busy    (analysis_busy),
+      .repair_busy      (repair_busy),
       .tb_valid         (tb_valid),
       .tb_write         (tb_write),
       .tb_compare       (tb_compare),
@@ -139,30 +198,105 @@ module cmb_ram_group #(
       .collar_invalid   (collar_invalid),
       .collar_active    (collar_active),
       .pass_end         (pass_end),
+      .run_logging      (run_logging),
+      .run_drop         (run_drop),
+      .run_bitmap       (run_bitmap),
+      .run_resume       (run_resume),
+      .run_analysis     (run_analysis),
+      .run_apply_end    (run_apply_end),
+      .program_long     (program_long),
       .user_bg_a        (user_bg_a),
       .user_bg_b        (user_bg_b),
       .user_mask        (user_mask),
       .fail_flag        (fail_flag),
       .fail_bits        (fail_bits),
       .collar_fail      (collar_fail_flag),
-      .credit_return    ({1'b0, shadow_valid & shadow_loggable}),
+      .credit_return    (credit_return),
+      .credit_stall     (credit_stall),
+      .resume_collar    (resume_collar),
+      .log_overflow     (log_overflow),
       .shadow_valid     (shadow_valid),
       .shadow_loggable  (shadow_loggable),
-      .shadow_cycle     (),
-      .shadow_element   (),
-      .shadow_operation (),
-      .shadow_repeat    (),
-      .shadow_bank      (),
-      .shadow_row       (),
-      .shadow_col       (),
-      .shadow_collar    (),
-      .shadow_fail_bits (),
-      .shadow_fail      (),
+      .shadow_cycle     (shadow_cycle),
+      .shadow_element   (shadow_element),
+      .shadow_operation (shadow_operation),
+      .shadow_repeat    (shadow_repeat),
+      .shadow_read_index(shadow_read_index),
+      .shadow_bank      (shadow_bank),
+      .shadow_row       (shadow_row),
+      .shadow_col       (shadow_col),
+      .shadow_collar    (shadow_collar),
+      .shadow_fail_bits (shadow_fail_bits),
+      .shadow_fail      (shadow_fail),
       .ring_cmd         (ring_cmd),
       .ring_reg         (ring_reg),
       .ring_si          (ring_chain[0]),
       .ring_so          (ring_chain[CMB_COLLARS])
   );
+
+  cmb_diag_capture #(
+      .GROUP(GROUP),
+      .DEPTH(LOG_DEPTH)
+  ) u_capture (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_reg_valid      (datalog_reg_valid),
+      .s_reg_write      (s_reg_write),
+      .s_reg_addr       (s_reg_addr),
+      .s_reg_wdata      (s_reg_wdata),
+      .s_reg_done       (datalog_reg_done),
+      .s_reg_error      (datalog_reg_error),
+      .s_reg_rdata      (datalog_reg_rdata),
+      .cfg_locked       (cfg_locked),
+      .run_busy         (ctrl_busy),
+      .run_start        (run_start),
+      .pass_end         (pass_end),
+      .run_logging      (run_logging),
+      .run_bitmap       (run_bitmap),
+      .run_resume       (run_resume),
+      .credit_stall     (credit_stall),
+      .shadow_valid     (shadow_valid),
+      .shadow_loggable  (shadow_loggable),
+      .shadow_cycle     (shadow_cycle),
+      .shadow_element   (shadow_element),
+      .shadow_operation (shadow_operation),
+      .shadow_repeat    (shadow_repeat),
+      .shadow_read_index(shadow_read_index),
+      .shadow_bank      (shadow_bank),
+      .shadow_row       (shadow_row),
+      .shadow_col       (shadow_col),
+      .shadow_collar    (shadow_collar),
+      .shadow_fail_bits (shadow_fail_bits),
+      .shadow_fail      (shadow_fail),
+      .repair_written   (repair_written),
+      .credit_return    (credit_return),
+      .resume_collar    (resume_collar),
+      .log_overflow     (log_overflow),
+      .present_valid    (present_valid),
+      .present_collar   (present_collar),
+      .present_address  (present_address),
+      .present_index    (present_index)
+  );
+
+  // Syndrome page, answered with an error until the table is present
+  reg syndrome_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      syndrome_done_reg <= 1'b0;
+    end else begin
+      syndrome_done_reg <= syndrome_reg_valid;
+    end
+  end
+
+  assign syndrome_reg_done = syndrome_done_reg;
+  assign syndrome_reg_error = syndrome_done_reg;
+  assign syndrome_reg_rdata = 32'd0;
+
+  // Each page answers only its own requests, so the answers are ORed
+  assign s_reg_done = seq_reg_done | datalog_reg_done | syndrome_reg_done;
+  assign s_reg_error = seq_reg_error | datalog_reg_error | syndrome_reg_error;
+  assign s_reg_rdata = seq_reg_rdata | datalog_reg_rdata | syndrome_reg_rdata;
 
   // Fail return OR over the collars
   integer collar_index;
