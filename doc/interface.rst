@@ -1147,6 +1147,21 @@ Clearing the log
 
 ``rst_n`` and ``por_n`` empty the buffer, set C to the depth, clear every count, flag and syndrome entry, and return RESUME_CFG, RESUME_CYCLE and SYN_RANGE to their reset values. The change-tracking behind DLOG_STATUS[12] is also cleared, so a resume after a warm reset reports no change.
 
+Capture details
+~~~~~~~~~~~~~~~
+
+The datalog page answers every access two cycles after its request, because a head read first reads the record store. A head read returns the buffer as it stood in the request cycle, so a read requested in the push cycle of a record into an empty buffer returns 0 and the read one cycle later returns the record.
+
+A DLOG_POP write completes, in the sense of Q(t), in the cycle in which the datalog page answers it. The arbiter and the APB slave each add a register, so an APB write to DLOG_POP whose ``pready`` is high in cycle p has Q(p - 2) = 1. A group stalled for that one credit then enters the issue register in cycle p and reaches the memory pins in cycle p + 1.
+
+A resume run never stalls, whatever RUN_CFG[3] holds. Like a run under the drop policy it leaves C at the depth, and a record that finds the buffer full is dropped by the rules of `Drop policy`_. We chose this because a stall in a replay would change the access stream that the replay is meant to reproduce. DLOG_STALLS therefore reads 0 after any resume run.
+
+A resume run whose collar is invalid for the program runs no pass and ends at once, with the collar's bit set in INVALID_MAP. During a resume run ``seq_collar_enable`` carries only the resume collar, so the scheduler's demand is that collar's weight.
+
+DLOG_STATUS[11] follows RUN_CFG[4] of the current or last run, whether or not that run logs.
+
+The change tracking behind DLOG_STATUS[12] keeps one bit per collar. The bits are cleared at the start of every logging run that is not a resume run, and a repair event sets its collar's bit. A repair event in the cycle in which such a run starts counts as before the run, because the run's first operation comes later. At the start of a resume run DLOG_STATUS[12] takes the bit of the resume collar, including an event in that same cycle.
+
 Redundancy analysis and repair
 ------------------------------
 
@@ -1722,7 +1737,12 @@ credits on ``credit_return[1:0]`` (0 to 2 a cycle: a passing loggable result
 and a pop can meet in one cycle). The sequencer exports its shadow of every
 issued operation at the fail return register: ``shadow_valid``,
 ``shadow_loggable``, ``shadow_cycle[33:0]``, the element, operation and repeat
-indices and the physical coordinate.
+indices, the read index of `March syndromes`_ (``shadow_read_index[7:0]``) and
+the physical coordinate.
+
+The sequencer raises ``credit_stall`` in every stall cycle. The capture holds
+RESUME_CFG and DLOG_STATUS, so it drives ``resume_collar[3:0]`` into the pass
+control and ``log_overflow`` into ``SEQ_STATUS``.
 
 Run flags
 ~~~~~~~~~
