@@ -1101,6 +1101,10 @@ In a logging run, every failing compare-enabled read with index below 64 is pres
 
 One read is processed per cycle in issue order. When two failing reads of the same word arrive in consecutive cycles, the result is the same as if the first had been written before the second was looked up, and software never sees the difference. Likewise, a read of the head in the cycle after a push into an empty buffer returns the new record.
 
+A failing read with index 64 or more only sets SYN_STATUS[10]. It changes no entry and is counted in neither SYN_OUTSIDE nor SYN_OVERFLOW, whatever its address. An entry that is not valid reads 0 in all four of its words.
+
+The table settles a read one cycle after its push cycle, and it answers a register access two cycles after the request, so a read requested in the cycle after the push cycle already sees the result. The clear at the start of a run removes the effect of every read presented up to and including the cycle of the clear.
+
 A broken bit line can fail far more words than the table holds. Software then repeats the run with SYN_RANGE split into smaller pieces until SYN_STATUS[8] stays clear for each piece. The range is a configuration register, so it is set while the scheduler is idle.
 
 Registers

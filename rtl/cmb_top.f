@@ -15,6 +15,7 @@ seq/cmb_seq_program.v
 seq/cmb_seq_issue.v
 seq/cmb_seq_regs.v
 seq/cmb_ram_sequencer.v
+diag/cmb_diag_syndrome.v
 collar/cmb_addr_scramble.v
 collar/cmb_data_gen.v
 collar/cmb_ring_node.v
