@@ -368,7 +368,7 @@ module cmb_ram_sequencer #(
       .ring_so (ring_so)
   );
 
-  assign program_long = truncated;
+  assign program_long = truncated && run_logging;
   assign credit_stall = status_stalled;
 
 endmodule

@@ -114,22 +114,24 @@ module cmb_ram_group #(
   wire         run_logging;
   wire         run_bitmap;
   wire         run_resume;
+  wire         program_long;
   wire [  1:0] credit_return;
   wire         credit_stall;
   wire [  3:0] resume_collar;
   wire         log_overflow;
 
   // verilator lint_off UNUSEDSIGNAL
-  // The analysers, the repair controller and the syndrome table take these
+  // The analysers and the repair controller take these
   wire         run_drop;
   wire         run_analysis;
   wire         run_apply_end;
-  wire         program_long;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Syndrome presentation
   wire         present_valid;
   wire [  3:0] present_collar;
   wire [ 15:0] present_address;
   wire [  7:0] present_index;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Analysers and repair events come from the repair controller
   wire         analysis_busy = 1'b0;
@@ -278,20 +280,24 @@ module cmb_ram_group #(
       .present_index    (present_index)
   );
 
-  // Syndrome page, answered with an error until the table is present
-  reg syndrome_done_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      syndrome_done_reg <= 1'b0;
-    end else begin
-      syndrome_done_reg <= syndrome_reg_valid;
-    end
-  end
-
-  assign syndrome_reg_done = syndrome_done_reg;
-  assign syndrome_reg_error = syndrome_done_reg;
-  assign syndrome_reg_rdata = 32'd0;
+  cmb_diag_syndrome u_syndrome (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_reg_valid    (syndrome_reg_valid),
+      .s_reg_write    (s_reg_write),
+      .s_reg_addr     (s_reg_addr),
+      .s_reg_wdata    (s_reg_wdata),
+      .s_reg_done     (syndrome_reg_done),
+      .s_reg_error    (syndrome_reg_error),
+      .s_reg_rdata    (syndrome_reg_rdata),
+      .cfg_locked     (cfg_locked),
+      .run_clear      (run_start),
+      .program_long   (program_long),
+      .present_valid  (present_valid),
+      .present_collar (present_collar),
+      .present_address(present_address),
+      .present_index  (present_index)
+  );
 
   // Each page answers only its own requests, so the answers are ORed
   assign s_reg_done = seq_reg_done | datalog_reg_done | syndrome_reg_done;
