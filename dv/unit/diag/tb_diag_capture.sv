@@ -129,6 +129,21 @@ module tb_diag_capture;
     end
   endfunction
 
+  // Every answer belongs to a request two cycles earlier
+  logic [1:0] requested = 2'b00;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      requested <= 2'b00;
+    end else begin
+      requested <= {requested[0], s_reg_valid};
+      if (s_reg_done && !requested[1]) begin
+        errors++;
+        $display("case: answer without a request at %t", $time);
+      end
+    end
+  end
+
   // Register access, answered two cycles after the request
   task automatic access(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                         output logic [31:0] rdata, output logic error);
