@@ -450,13 +450,20 @@ module tb_diag_capture;
     test_pop_at_clear();
     test_stalls_and_push_read();
 
-    // Warm reset clears the configuration and the log
+    // Warm reset in mid-traffic, then an access in its first cycle after
+    write_expect("RESUME_CFG", RESUME_CFG, 32'h107, 0);
+    start_run(1, 1, 0);
+    for (int k = 0; k < 4; k++) operation(1, 1, k, 4, 144'h20);
+    // The sequencer's run flags reset with it
     rst_n <= 1'b0;
-    @(posedge clk);
+    run_logging <= 1'b0;
+    run_bitmap <= 1'b0;
+    for (int k = 4; k < 8; k++) operation(1, 1, k, 4, 144'h20);
+    shadow_valid <= 1'b0;
     rst_n <= 1'b1;
-    @(posedge clk);
-    read_check("DLOG_STATUS after rst_n", DLOG_STATUS, 32'h0000_0100);
+    read_check("DLOG_STATUS in the first cycle after rst_n", DLOG_STATUS, 32'h0000_0100);
     read_check("RESUME_CFG after rst_n", RESUME_CFG, 0);
+    read_check("DLOG_PUSHED after rst_n", DLOG_PUSHED, 0);
 
     if (errors == 0) $display("TEST PASSED diag_capture (%0d checks)", checks);
     else $display("TEST FAILED diag_capture: %0d of %0d checks", errors, checks);
