@@ -1746,7 +1746,8 @@ the physical coordinate.
 
 The sequencer raises ``credit_stall`` in every stall cycle. The capture holds
 RESUME_CFG and DLOG_STATUS, so it drives ``resume_collar[3:0]`` into the pass
-control and ``log_overflow`` into ``SEQ_STATUS``.
+control and ``log_overflow`` into ``SEQ_STATUS``. The syndrome table drives
+``syn_overflow`` (SYN_STATUS[8]) into ``SEQ_STATUS`` the same way.
 
 Run flags
 ~~~~~~~~~

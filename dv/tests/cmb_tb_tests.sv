@@ -220,29 +220,33 @@ module cmb_tb_tests;
   endtask
 
   // Datalog records of a group, read and popped. A datalog that cannot be
-  // read fails the test once instead of at every poll.
+  // read fails the test once instead of at every poll. Under +no_datalog the
+  // records are popped unread, because a full buffer holds the run.
   bit datalog_missing = 0;
+  bit datalog_unread = 0;
 
   task automatic drain_datalog(int group);
     bit [31:0] status;
     bit error;
-    if (datalog_missing) return;
-    if ($test$plusargs("no_datalog")) begin
-      $display("datalog check skipped by +no_datalog: the diagnosis capture is not built");
+    if (datalog_missing && !datalog_unread) return;
+    if ($test$plusargs("no_datalog") && !datalog_unread) begin
+      $display("datalog check skipped by +no_datalog: records are popped unread");
       datalog_missing = 1;
-      return;
+      datalog_unread = 1;
     end
     access(0, seq_reg(group, DLOG_STATUS), 0, status, error);
     if (error) begin
       datalog_missing = 1;
+      datalog_unread = 0;
       fail_case($sformatf("DLOG_STATUS group %0d", group), "readable", "error");
       return;
     end
     repeat (status[4:0]) begin
       bit [DLOG_WORDS*32-1:0] record;
-      for (int w = 0; w < DLOG_WORDS; w++) read_reg(seq_reg(group, DLOG_HEAD0 + 4 * w), record[32*w+:32]);
+      if (!datalog_unread)
+        for (int w = 0; w < DLOG_WORDS; w++) read_reg(seq_reg(group, DLOG_HEAD0 + 4 * w), record[32*w+:32]);
       write_reg(seq_reg(group, DLOG_POP), 32'h0);
-      logged[group].push_back(record);
+      if (!datalog_unread) logged[group].push_back(record);
     end
   endtask
 

@@ -22,7 +22,9 @@ module cmb_diag_syndrome (
     input present_valid,
     input [3:0] present_collar,
     input [15:0] present_address,
-    input [7:0] present_index
+    input [7:0] present_index,
+
+    output syn_overflow
 );
 
   localparam integer ENTRIES = 8;
@@ -267,5 +269,7 @@ module cmb_diag_syndrome (
   assign s_reg_done  = done_reg;
   assign s_reg_error = error_reg;
   assign s_reg_rdata = rdata_reg;
+
+  assign syn_overflow = overflow_reg;
 
 endmodule

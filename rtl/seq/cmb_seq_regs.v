@@ -31,6 +31,7 @@ module cmb_seq_regs #(
     input [15:0] summary,
     input truncated,
     input log_overflow,
+    input syn_overflow,
     input repair_busy,
 
     output [1:0] program_select,
@@ -175,7 +176,7 @@ module cmb_seq_regs #(
     status_collar,
     7'd0,
     status_stalled,
-    1'b0,
+    syn_overflow,
     log_overflow,
     truncated,
     status_invalid,

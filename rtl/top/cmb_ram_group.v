@@ -119,6 +119,7 @@ module cmb_ram_group #(
   wire         credit_stall;
   wire [  3:0] resume_collar;
   wire         log_overflow;
+  wire         syn_overflow;
 
   // verilator lint_off UNUSEDSIGNAL
   // The analysers and the repair controller take these
@@ -217,6 +218,7 @@ module cmb_ram_group #(
       .credit_stall     (credit_stall),
       .resume_collar    (resume_collar),
       .log_overflow     (log_overflow),
+      .syn_overflow     (syn_overflow),
       .shadow_valid     (shadow_valid),
       .shadow_loggable  (shadow_loggable),
       .shadow_cycle     (shadow_cycle),
@@ -296,7 +298,8 @@ module cmb_ram_group #(
       .present_valid  (present_valid),
       .present_collar (present_collar),
       .present_address(present_address),
-      .present_index  (present_index)
+      .present_index  (present_index),
+      .syn_overflow   (syn_overflow)
   );
 
   // Each page answers only its own requests, so the answers are ORed

@@ -73,6 +73,7 @@ module tb_seq #(
       .credit_stall(),
       .resume_collar(4'd0),
       .log_overflow(1'b0),
+      .syn_overflow(1'b0),
       .shadow_valid(bus.shadow_valid),
       .shadow_loggable(bus.shadow_loggable),
       .shadow_cycle(bus.shadow_cycle),

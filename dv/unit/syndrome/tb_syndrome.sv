@@ -46,7 +46,8 @@ module tb_syndrome;
       .present_valid  (present_valid),
       .present_collar (present_collar),
       .present_address(present_address),
-      .present_index  (present_index)
+      .present_index  (present_index),
+      .syn_overflow   ()
   );
 
   // Statistics, so a run that never reaches a case fails
