@@ -113,6 +113,7 @@ model:
 # Proofs, every dv/formal/*.sby; sby exits non-zero on FAIL, UNKNOWN or ERROR.
 # sby runs from dv/formal because the paths in its files are relative to it.
 FORMAL_SBY ?= $(wildcard dv/formal/*.sby)
+FORMAL_JOBS ?= 2
 formal:
 	@test -n "$(strip $(FORMAL_SBY))" || { echo "formal: no sby files"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/formal
@@ -120,7 +121,7 @@ formal:
 	  name=$$(basename $$config .sby); \
 	  log=$(abspath $(BUILD_DIR))/formal/$$name.log; \
 	  echo "formal $$name"; \
-	  ( cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$(basename $$config) ) > $$log 2>&1 || { \
+	  ( cd $$(dirname $$config) && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(BUILD_DIR))/formal/$$name $$(basename $$config) ) > $$log 2>&1 || { \
 	    grep -E 'summary|DONE' $$log; echo "formal $$name: failed or undecided"; exit 1; }; \
 	  grep -E 'DONE' $$log; \
 	done

@@ -255,7 +255,7 @@ module cmb_scheduler_formal #(
         fail_hold_reg[c]  <= 1'b0;
         error_hold_reg[c] <= 1'b0;
         age_reg[c]        <= '0;
-        demand_reg[c]     <= demand_now[c];
+        demand_reg[c]     <= dut.demand_reg[c];
       end else if (busy_reg[c]) begin
         if (ctrl_done[c]) begin
           busy_reg[c]       <= 1'b0;
@@ -330,17 +330,53 @@ module cmb_scheduler_formal #(
   always_comb begin
     running_demand = '0;
     for (int c = 0; c < CONTROLLERS; c++) begin
-      if (ctrl_start[c]) running_demand = running_demand + 19'(demand_now[c]);
+      if (ctrl_start[c]) running_demand = running_demand + 19'(dut.demand_reg[c]);
       else if (busy_reg[c]) running_demand = running_demand + 19'(demand_reg[c]);
     end
   end
+
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_SUM = 2'd1;
+  localparam logic [1:0] STATE_DEMAND = 2'd2;
+  localparam logic [1:0] STATE_RUN = 2'd3;
+
+  logic [18:0] committed_demand;
+
+  always_comb begin
+    committed_demand = '0;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (dut.running_reg[c]) committed_demand = committed_demand + 19'(dut.demand_reg[c]);
+    end
+  end
+
+  logic [CONTROLLERS-1:0] demand_captured;
+  logic [CONTROLLERS-1:0] demand_nonzero;
+
+  always_comb begin
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      demand_captured[c] = demand_reg[c] == dut.demand_reg[c];
+      demand_nonzero[c]  = dut.demand_reg[c] != '0;
+    end
+  end
+
+  // Controllers whose pending start an abort cancelled
+  logic [CONTROLLERS-1:0] dropped_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dut.state_reg == STATE_SUM) dropped_reg <= '0;
+    else if (dut.abort_request)
+      dropped_reg <= dropped_reg | (dut.state_reg == STATE_DEMAND ? dut.request_reg : dut.pending_reg);
+  end
+
+  wire abort_in_flight = outstanding_reg && pending_write_reg && pending_addr_reg == REG_SCHED_CTRL
+      && pending_locked_reg;
 
   wire status_done_rose = summary_status[1] && !status_past_reg[1];
   wire [CONTROLLERS-1:0] rejected = run_request_reg & ~run_started_reg;
   wire [CONTROLLERS-1:0] over_budget;
 
   for (genvar c = 0; c < CONTROLLERS; c++) begin : g_over
-    assign over_budget[c] = demand_now[c] > shadow_budget;
+    assign over_budget[c] = dut.demand_reg[c] > shadow_budget;
   end
 
   wire shadow_budget_held = !(outstanding_reg && pending_write_reg && !pending_locked_reg
@@ -349,6 +385,42 @@ module cmb_scheduler_formal #(
   wire shadow_ctrl_held = !(outstanding_reg && pending_write_reg && !pending_locked_reg
       && pending_addr_reg == REG_SCHED_CTRL);
   wire shadow_irq_held = !(outstanding_reg && pending_write_reg && pending_addr_reg == REG_IRQ_ENABLE);
+
+  // The demand the scheduler registers, against the weights as written. A
+  // sequential group's demand is checked as a bound that one enabled weight
+  // reaches, which a solver handles far better than a second maximum tree.
+  function automatic logic is_largest(input logic [15:0] value, input logic [15:0][7:0] weight,
+                                      input logic [15:0] enable);
+    logic reached;
+    is_largest = value[15:8] == 8'd0;
+    reached = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      if (value < 16'(enable[i] ? weight[i] : 8'd0)) is_largest = 1'b0;
+      if (value == 16'(enable[i] ? weight[i] : 8'd0)) reached = 1'b1;
+    end
+    is_largest = is_largest && reached;
+  endfunction
+
+  logic [CONTROLLERS-1:0] demand_ok;
+  logic [    WEIGHTS-1:0] weight_matches;
+  logic [    WEIGHTS-1:0] pending_bytes;
+  logic [    WEIGHTS-1:0] written_matches;
+
+  always_comb begin
+    for (int group = 0; group < 4; group++) begin
+      if (seq_sequential[group])
+        demand_ok[group] = is_largest(dut.demand_next[group], shadow_weight[16*group+:16],
+                                      seq_collar_enable[16*group+:16]);
+      else demand_ok[group] = dut.demand_next[group] == demand_now[group];
+    end
+    demand_ok[4] = dut.demand_next[4] == demand_now[4];
+    for (int i = 0; i < WEIGHTS; i++) begin
+      weight_matches[i] = dut.weight_reg[i] == shadow_weight[i];
+      pending_bytes[i] = !shadow_weight_held && pending_addr_reg[1:0] == 2'b00 && i / 4 == int'(pending_word);
+      written_matches[i] = dut.weight_reg[i] == pending_wdata_reg[8*(i%4)+:8];
+    end
+  end
+
 
   always_comb begin
     if (armed && rst_n) begin
@@ -370,9 +442,9 @@ module cmb_scheduler_formal #(
         parallel_held : assert (dut.parallel_reg == shadow_parallel);
         request_held : assert (dut.request_reg == shadow_request);
       end
-      if (shadow_weight_held) begin
-        for (int i = 0; i < WEIGHTS; i++) assert (dut.weight_reg[i] == shadow_weight[i]);
-      end
+      weight_held : assert ((weight_matches | pending_bytes) == '1);
+      weight_write_applied : assert ((written_matches | ~pending_bytes) == '1);
+      if (dut.state_reg == STATE_DEMAND) demand_matches_weights : assert (demand_ok == '1);
       if (shadow_irq_held) irq_enable_held : assert (dut.irq_enable_reg == shadow_irq_enable);
 
       // Starts and aborts
@@ -405,6 +477,31 @@ module cmb_scheduler_formal #(
         if (!run_aborted_reg) result_rejected_over_budget : assert (rejected == (run_request_reg & over_budget));
         if (shadow_irq_held) irq_with_done : assert (irq == shadow_irq_enable);
       end
+
+      // Invariants that carry the budget proof
+      if (dut.state_reg != STATE_RUN) idle_nothing_running : assert (dut.running_reg == '0 && dut.pending_reg == '0);
+      running_matches : assert (dut.running_reg == (busy_reg | ctrl_start));
+      pending_not_running : assert ((dut.pending_reg & dut.running_reg) == '0);
+      answer_next_cycle : assert (outstanding_reg == s_reg_done);
+      if (s_reg_done && pending_addr_reg[1:0] != 2'b00) unaligned_refused : assert (s_reg_error);
+      dropped_by_abort : assert (dropped_reg == '0 || run_aborted_reg || abort_in_flight);
+      if (s_reg_done && pending_write_reg && !pending_locked_reg && pending_weight && pending_addr_reg[1:0] == 2'b00)
+        weight_write_accepted : assert (!s_reg_error);
+      if (outstanding_reg && !pending_locked_reg)
+        unlocked_request_idle : assert (dut.state_reg == STATE_IDLE || dut.state_reg == STATE_SUM);
+      started_covers_busy : assert ((busy_reg & ~run_started_reg) == '0);
+      if (dut.state_reg == STATE_SUM) start_answered : assert (start_taken);
+      if (dut.state_reg == STATE_DEMAND) nothing_started : assert (run_started_reg == '0 && busy_reg == '0);
+      no_abort_while_summing : assert (!dut.abort_seen_reg);
+      if (dut.state_reg == STATE_RUN) request_matches : assert (run_request_reg == dut.request_reg);
+      if (dut.state_reg == STATE_RUN) unrequested_demand_zero : assert ((~dut.request_reg & demand_nonzero) == '0);
+      if (dut.state_reg == STATE_RUN) headroom_balance : assert (19'(dut.headroom_reg) + committed_demand == 19'(dut.budget_reg));
+      demand_held : assert ((busy_reg & ~demand_captured) == '0);
+      if (dut.state_reg == STATE_RUN || status_done_rose)
+        started_within_budget : assert ((run_started_reg & over_budget) == '0);
+      if (dut.state_reg == STATE_RUN || status_done_rose)
+        rejected_over_budget : assert ((run_request_reg & ~run_started_reg & ~dut.pending_reg & ~dut.running_reg
+                                        & ~dropped_reg & ~over_budget) == '0);
 
 `ifdef SCHED_PROGRESS
       run_ends_in_bound : assert (run_age_reg <= 8'(RUN_BOUND));
