@@ -237,6 +237,112 @@ change the analysis.
        and the faults hold 8N. The diagnosis sequence waits ``PAUSE0``
        (set to 10N) before ``r0 r0`` and before ``r1 r1``.
 
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*.sby``. Every proof is unbounded, so
+a pass holds for runs of any length. An undecided result fails the target
+just like a counterexample. The properties are immediate assertions in the
+formal harnesses, because Yosys reads no other form, and the scheduler's also
+run as concurrent assertions in ``dv/checkers/cmb_scheduler_checker.sv``.
+
+Scheduler
+~~~~~~~~~
+
+``cmb_scheduler_formal.sv`` drives the global window with free register
+traffic (one access outstanding) and replaces the five controllers with
+abstract ones that end a run whenever they like and honour an abort within
+``ABORT_LIMIT`` cycles. With all 66 weights free, a bounded run of depth 10
+did not finish in over an hour, so we split the work into four tasks.
+
+========== ============ =========================================================
+Task       Method       What it proves
+========== ============ =========================================================
+control    abc pdr      locking, start and abort rules, register read-back, the
+                        published result and the invariants that the other
+                        tasks lean on
+headroom   k-induction  the headroom that the scheduler keeps plus the demand of
+                        the running controllers always equals ``BUDGET``
+budget     k-induction  the demand of the running controllers never exceeds
+                        ``BUDGET``
+reject     k-induction  a controller is rejected exactly when its own demand is
+                        over ``BUDGET``
+weights    k-induction  the weights hold and read back what was written
+values     k-induction  the demand registered at a start is the one that the
+                        weights, ``COLLAR_EN`` and the sequential flag give
+========== ============ =========================================================
+
+Three reductions make this tractable, and each is sound for the property it
+serves. In control, headroom, budget and reject, the demand pipeline (the
+per-type sums, the largest weight and the flash sum and maximum) and the
+weight registers are cut to free values, so every controller registers an
+arbitrary demand. That covers every weight setting at once, and values then
+shows that the registered demand is the right one. Each induction task assumes
+what the tasks above it in the table prove, and no task leans on one that
+leans on it. Properties
+proven on the cut design also hold on the full one. Finally, the induction
+needs a few invariants about the scheduler's own state (for example, that the
+headroom plus the demand of the running controllers equals the budget), and
+these are asserted, and proven, alongside the properties they support.
+
+The harness also holds a progress bound (``SCHED_PROGRESS``: with every run
+ending within one cycle, the scheduler is idle again within ``RUN_BOUND``
+cycles of a start). It has no task, because abc pdr did not converge on it
+within several minutes, so the bound is not proven. In simulation,
+``scheduler_never_stalls`` in the bound checker covers similar ground.
+
+A sequential group's demand is checked as a value that is at least every
+enabled weight and equal to one of them, rather than against a second
+maximum tree, because solvers find that form much easier.
+
+Datalog buffer
+~~~~~~~~~~~~~~
+
+``cmb_diag_capture_formal.sv`` proves, by k-induction, that the datalog
+buffer of group 0 (18 records) loses and duplicates nothing under the stall
+policy. An abstract sequencer spends credits by the rule of "Buffer and
+credits": a group of up to eight loggable reads may issue only if the credit
+count covers it, and its reads reach the capture one at a time, any number
+of cycles later. A register master reads ``DLOG_HEAD0`` and writes
+``DLOG_POP``, one access at a time. The proof shows that:
+
+* no record is dropped (``log_overflow`` stays 0),
+* the credit count plus the reads in flight, the record stage and the buffer
+  occupancy always equal the depth, so the credits bound the occupancy,
+* every head read returns the oldest record not yet popped, or 0 when the
+  buffer is empty, and a pop is refused exactly when the buffer is empty.
+
+The payload is abstracted to a tag. Every failing loggable read carries its
+sequence number in ``shadow_cycle[4:0]``, which lands in word 0 of its
+record, and the rest of the record is left free. The buffer moves a record
+as one word of its record store, so a tag that arrives in order, once and
+unchanged stands for the whole record. Resume runs are outside the proof,
+because they never stall and follow the drop policy.
+
+Runtimes
+~~~~~~~~
+
+The figures below come from one run of each task on a shared eight-core
+machine with a load average of 20 to 30, so the wall time is several times
+the processor time.
+
+================================ ========= =========== ===========================
+Proof                            Wall time Processor   Result
+================================ ========= =========== ===========================
+scheduler control                437 s     128 s       pass
+scheduler headroom               over 25 m about 3 m   undecided when stopped
+scheduler budget                 277 s     56 s        pass
+scheduler reject                 585 s     143 s       pass
+scheduler weights                573 s     111 s       pass
+scheduler values                 over 25 m about 3 m   undecided when stopped
+datalog buffer                   249 s     57 s        pass
+================================ ========= =========== ===========================
+
+Headroom and values are still open, so ``make formal`` does not pass yet and
+is not part of CI. Budget and reject assume the two invariants that headroom
+proves (the headroom balance and the demand each running controller holds),
+so their pass is conditional on it until headroom closes.
+
 Not yet covered
 ---------------
 

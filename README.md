@@ -123,14 +123,19 @@ because those units are not built yet.
   `dv/mutants/known_survivors.txt` (m20, m23, m25, m28, m29): three change a
   reset value or a table arm that no run reaches, two change a generate
   condition that is false either way. None has a test or an eqy proof yet.
-- `make formal` has a bounded proof of the scheduler's budget, locking and
-  start rules (`dv/formal/cmb_scheduler.sby`), but with all 66 weights free
-  the depth-10 run did not finish in over an hour, so nothing is proven yet.
-  The same properties run as assertions in `sched_unit`.
+- `make formal` runs unbounded proofs of the scheduler
+  (`dv/formal/cmb_scheduler.sby`) and of the datalog buffer
+  (`dv/formal/cmb_diag_capture.sby`). Their reductions are described in
+  `doc/verification.rst`. The datalog proof and four of the six scheduler
+  tasks pass, but the headroom and values tasks were still undecided after
+  25 minutes on a loaded machine, so `make formal` does not pass yet and
+  stays outside CI. The budget and reject tasks assume the headroom
+  invariants, so they hold only once headroom closes. The progress bound in
+  the scheduler harness has no task.
 - The crossing RTL waits for its synchronizers to show sampled levels after
   `por_n` before it arms. The Murphi model starts with the synchronizers
   already settled, so it does not check that part.
-- `make coverage`, the datalog no-loss proof and `make pnr` do not exist yet.
+- `make coverage` and `make pnr` do not exist yet.
   The synthesis figure is before placement with ideal clocks, so it is not
   the sign-off timing the requirements ask for.
 - The memory models' checks for unknown pin values cannot fire in Verilator,
