@@ -330,7 +330,7 @@ the processor time.
 Proof                            Wall time Processor   Result
 ================================ ========= =========== ===========================
 scheduler control                437 s     128 s       pass
-scheduler headroom               over 25 m about 3 m   undecided when stopped
+scheduler headroom               over 25 m about 5 m   undecided when stopped
 scheduler budget                 277 s     56 s        pass
 scheduler reject                 585 s     143 s       pass
 scheduler weights                573 s     111 s       pass
@@ -341,7 +341,8 @@ datalog buffer                   249 s     57 s        pass
 Headroom and values are still open, so ``make formal`` does not pass yet and
 is not part of CI. Budget and reject assume the two invariants that headroom
 proves (the headroom balance and the demand each running controller holds),
-so their pass is conditional on it until headroom closes.
+so their pass is conditional on it until headroom closes. A second headroom
+run with z3 was also stopped undecided, after 11 minutes of processor time.
 
 Not yet covered
 ---------------
