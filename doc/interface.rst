@@ -1113,7 +1113,7 @@ Offset   Register          Access  Reset        Contents
 =======  ================  ======  ===========  ===========================================
 0x800    DLOG_HEAD0        RO      0            head record word 0. Words 0 to 7 at 0x800 to 0x81C. All 0 when the buffer is empty
 0x820    DLOG_POP          WO      \-           any write removes the head record. Error and no effect when the buffer is empty. Reads 0
-0x824    DLOG_STATUS       RO      0            see below
+0x824    DLOG_STATUS       RO      0x100        see below
 0x828    DLOG_PUSHED       RO      0            records pushed in this run, saturating at 0xFFFF_FFFF
 0x82C    DLOG_DROPPED      RO      0            records dropped in this run, saturating
 0x830    DLOG_STALLS       RO      0            stall cycles in this run, saturating

@@ -288,6 +288,13 @@ package cmb_ref_pkg;
     word_t user_bg_a;
     word_t user_bg_b;
     word_t user_mask;
+    bit drop;
+    bit bitmap;
+    bit resume;
+    int resume_collar;
+    bit suppress;
+    longint unsigned resume_cycle;
+    bit [31:0] syn_range = 32'hFFFF_0000;
 
     function new(int group = 0, int program_select = 0);
       this.group = group;
@@ -310,7 +317,7 @@ package cmb_ref_pkg;
     endfunction
 
     function bit [31:0] run_cfg_word();
-      return {29'b0, sequential, program_select[1:0]};
+      return {26'b0, resume, bitmap, drop, sequential, program_select[1:0]};
     endfunction
   endclass
 
@@ -318,6 +325,18 @@ package cmb_ref_pkg;
   function automatic bit has_diagnosis(const ref element_t program_elements[$]);
     foreach (program_elements[e]) if (program_elements[e].diagnosis) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function automatic bit resume_run(run_config cfg, const ref element_t program_elements[$]);
+    return cfg.resume && has_diagnosis(program_elements);
+  endfunction
+
+  function automatic int compare_read_count(const ref element_t program_elements[$]);
+    int count = 0;
+    foreach (program_elements[e])
+      for (int j = 0; j < program_elements[e].op_count; j++)
+        if (program_elements[e].ops[j][0] && program_elements[e].ops[j][2]) count++;
+    return count;
   endfunction
 
   function automatic int read_count(const ref element_t program_elements[$]);
@@ -511,14 +530,14 @@ package cmb_ref_pkg;
             s.background = el.background;
             s.polarity = el.polarity ^ el.ops[k][1];
             s.diagnosis = el.diagnosis;
-            s.read_number = el.ops[k][0] ? reads : -1;
-            if (el.ops[k][0]) reads++;
+            s.read_number = s.compare ? reads : -1;
+            if (s.compare) reads++;
             slots.push_back(s);
             slot_count++;
           end
         end
       end
-      for (int k = 0; k < el.op_count; k++) if (el.ops[k][0]) read_base++;
+      for (int k = 0; k < el.op_count; k++) if (el.ops[k][0] && el.ops[k][2]) read_base++;
     end
   endfunction
 
@@ -537,7 +556,8 @@ package cmb_ref_pkg;
       cfg.elements(program_elements);
       sequential = cfg.sequential || has_diagnosis(program_elements);
       for (int c = 0; c < COLLARS; c++) begin
-        if (!cfg.collar_en[c]) continue;
+        if (resume_run(cfg, program_elements) ? c != cfg.resume_collar : !cfg.collar_en[c])
+          continue;
         if (program_valid(collar_type(cfg.group, c), program_elements)) valid_map[c] = 1'b1;
         else invalid_map[c] = 1'b1;
       end
@@ -658,10 +678,13 @@ package cmb_ref_pkg;
     int operation;
     int repeat_index;
     int unsigned addr;
+    int unsigned laddr;
+    bit bitmap;
     int bank;
     int row;
     int col;
     word_t fail_bits;
+    longint unsigned push_cycle;
   } datalog_record_t;
 
   typedef struct {
@@ -669,6 +692,291 @@ package cmb_ref_pkg;
     int unsigned addr;
     bit [SYNDROME_READS-1:0] syndrome;
   } syndrome_t;
+
+  localparam int SYNDROME_ENTRIES = 8;
+
+  function automatic int datalog_depth(int group);
+    return group < 2 ? 18 : group == 2 ? 16 : 20;
+  endfunction
+
+  // Issue slot to push cycle
+  function automatic int push_latency(int mem_type);
+    return 5 + latency(mem_type);
+  endfunction
+
+  function automatic int unsigned bitmap_coordinate(int bank, int row, int col);
+    return (bank << 13) | (row << 3) | col;
+  endfunction
+
+  function automatic int loggable_count(element_t e);
+    int n = 0;
+    if (!e.diagnosis) return 0;
+    for (int k = 0; k < e.op_count; k++) if (e.ops[k][0] && e.ops[k][2]) n++;
+    return n;
+  endfunction
+
+  function automatic longint unsigned saturate32(longint unsigned value);
+    return value > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : value;
+  endfunction
+
+  // Diagnosis capture of one sequencer. It is fed in issue order with every
+  // compared read of a logging run, each at its absolute issue cycle, and
+  // with the cycles in which DLOG_POP writes took effect. Cycles here are
+  // those of the issue register, so an operation reaches the pins one cycle
+  // later.
+  class capture_model;
+    int group;
+    int depth;
+    bit logging;
+    bit drop;
+    bit bitmap;
+    bit resume;
+    bit suppress;
+    longint unsigned resume_cycle;
+    int unsigned syn_low;
+    int unsigned syn_high;
+
+    // Credits
+    int reserved;
+    longint unsigned returns[$];
+    longint unsigned pops[$];
+    longint unsigned stalls;
+
+    // Returns and pops are appended in time order and every query is later
+    // than the one before, so the counts run forward and never rescan
+    int returns_counted;
+    int pops_counted;
+    int kept_before;
+    int pops_before;
+
+    // Buffer
+    datalog_record_t all[$];
+    datalog_record_t kept[$];
+    longint unsigned dropped;
+    bit [15:0] drop_mask;
+    bit dropping;
+    bit overflow;
+    bit model_error;
+    string model_error_text;
+
+    // Syndromes
+    syndrome_t entries[$];
+    bit syn_overflow;
+    bit many_reads;
+    bit late_fail;
+    longint unsigned overflow_count;
+    longint unsigned outside_count;
+
+    function new(int group);
+      this.group = group;
+      depth = datalog_depth(group);
+      reset();
+    endfunction
+
+    function void reset();
+      logging = 0;
+      drop = 0;
+      bitmap = 0;
+      resume = 0;
+      suppress = 0;
+      resume_cycle = 0;
+      syn_low = 0;
+      syn_high = 'hFFFF;
+      clear_run();
+      pops.delete();
+    endfunction
+
+    function void clear_run();
+      reserved = 0;
+      returns.delete();
+      stalls = 0;
+      returns_counted = 0;
+      pops_counted = 0;
+      kept_before = 0;
+      pops_before = 0;
+      all.delete();
+      kept.delete();
+      dropped = 0;
+      drop_mask = '0;
+      dropping = 0;
+      overflow = 0;
+      model_error = 0;
+      model_error_text = "";
+      entries.delete();
+      syn_overflow = 0;
+      many_reads = 0;
+      late_fail = 0;
+      overflow_count = 0;
+      outside_count = 0;
+    endfunction
+
+    function void start_run(run_plan plan);
+      clear_run();
+      logging = has_diagnosis(plan.program_elements);
+      drop = plan.cfg.drop;
+      bitmap = plan.cfg.bitmap;
+      resume = resume_run(plan.cfg, plan.program_elements);
+      suppress = plan.cfg.suppress;
+      resume_cycle = plan.cfg.resume_cycle & 34'h3_FFFF_FFFF;
+      syn_low = plan.cfg.syn_range[15:0];
+      syn_high = plan.cfg.syn_range[31:16];
+      many_reads = logging && compare_read_count(plan.program_elements) > SYNDROME_READS;
+    endfunction
+
+    function void start_pass();
+      dropping = 0;
+    endfunction
+
+    // Pops are kept in the order they took effect
+    function void add_pop(longint unsigned cycle);
+      pops.push_back(cycle);
+    endfunction
+
+    // Credit count C(i - 1): reservations up to i - 1, returns and pops up
+    // to i - 2
+    function int credits_before(longint unsigned i);
+      while (returns_counted < returns.size() && returns[returns_counted] + 2 <= i) returns_counted++;
+      while (pops_counted < pops.size() && pops[pops_counted] + 2 <= i) pops_counted++;
+      return depth - reserved + returns_counted + pops_counted;
+    endfunction
+
+    // Earliest issue cycle at or after nominal for a group of n loggable
+    // operations. The group may enter the issue register in cycle i only if
+    // C(i - 1) >= n. Returns 0 when no return or pop can ever free enough.
+    // The drop policy never waits.
+    function longint unsigned group_issue(longint unsigned nominal, int n);
+      longint unsigned last_event = nominal;
+      if (drop) return nominal;
+      if (returns.size() != 0 && returns[$] + 2 > last_event) last_event = returns[$] + 2;
+      if (pops.size() != 0 && pops[$] + 2 > last_event) last_event = pops[$] + 2;
+      for (longint unsigned i = nominal; i <= last_event; i++)
+        if (credits_before(i) >= n) begin
+          stalls += i - nominal;
+          reserved += n;
+          return i;
+        end
+      return 0;
+    endfunction
+
+    // Occupancy at the start of cycle t, so a pop in cycle t does not count
+    function int occupancy_before(longint unsigned t);
+      while (kept_before < kept.size() && kept[kept_before].push_cycle < t) kept_before++;
+      while (pops_before < pops.size() && pops[pops_before] < t) pops_before++;
+      return kept_before - pops_before;
+    endfunction
+
+    function void error(string text);
+      if (model_error) return;
+      model_error = 1;
+      model_error_text = text;
+    endfunction
+
+    // One compared read, in issue order
+    function void read_result(slot_t s, int mem_type, int collar, longint unsigned issue,
+                              longint unsigned test_cycle, int unsigned laddr, word_t bits);
+      bit loggable = logging && s.diagnosis && s.compare;
+      bit failing = bits != 0;
+      bit suppressed = resume && suppress && test_cycle <= resume_cycle;
+      longint unsigned push = issue + push_latency(mem_type);
+      if (!logging || !s.compare) return;
+
+      if (failing) syndrome(collar, laddr, s.read_number);
+      if (!loggable) return;
+      if (!failing || suppressed) begin
+        returns.push_back(push - 1);
+        if (!failing) return;
+      end
+
+      begin
+        datalog_record_t r;
+        r.test_cycle = test_cycle;
+        r.collar = collar;
+        r.element = s.element;
+        r.operation = s.operation;
+        r.repeat_index = s.repeat_index;
+        r.laddr = laddr;
+        r.bitmap = bitmap;
+        r.addr = bitmap ? bitmap_coordinate(s.bank, s.row, s.col) : laddr;
+        r.bank = s.bank;
+        r.row = s.row;
+        r.col = s.col;
+        r.fail_bits = bits;
+        r.push_cycle = push;
+        all.push_back(r);
+        if (suppressed) return;
+        if (drop && (dropping || occupancy_before(push) >= depth)) begin
+          dropping = 1;
+          overflow = 1;
+          dropped++;
+          drop_mask[collar] = 1'b1;
+          return;
+        end
+        if (!drop && occupancy_before(push) >= depth)
+          error($sformatf("push at cycle %0d found the buffer full under the stall policy", push));
+        kept.push_back(r);
+      end
+    endfunction
+
+    function void syndrome(int collar, int unsigned laddr, int read_number);
+      if (read_number < 0) return;
+      if (read_number >= SYNDROME_READS) begin
+        late_fail = 1;
+        return;
+      end
+      if (laddr < syn_low || laddr > syn_high) begin
+        outside_count++;
+        return;
+      end
+      foreach (entries[k])
+        if (entries[k].collar == collar && entries[k].addr == laddr) begin
+          entries[k].syndrome[read_number] = 1'b1;
+          return;
+        end
+      if (entries.size() == SYNDROME_ENTRIES) begin
+        syn_overflow = 1;
+        overflow_count++;
+        return;
+      end
+      begin
+        syndrome_t entry;
+        entry.collar = collar;
+        entry.addr = laddr;
+        entry.syndrome = '0;
+        entry.syndrome[read_number] = 1'b1;
+        entries.push_back(entry);
+      end
+    endfunction
+
+    // Registers
+    function bit [31:0] status_word(int held);
+      bit [31:0] w = '0;
+      w[4:0] = held;
+      w[8] = held == 0;
+      w[9] = held == depth;
+      w[10] = overflow;
+      w[11] = bitmap;
+      return w;
+    endfunction
+
+    function bit [31:0] syn_status_word();
+      bit [31:0] w = '0;
+      w[3:0] = entries.size();
+      w[8] = syn_overflow;
+      w[9] = many_reads;
+      w[10] = late_fail;
+      return w;
+    endfunction
+
+    function bit [31:0] syn_key_word(int k);
+      if (k >= entries.size()) return '0;
+      return {1'b1, 11'b0, 4'(entries[k].collar), 16'(entries[k].addr)};
+    endfunction
+
+    function bit [63:0] syn_word(int k);
+      if (k >= entries.size()) return '0;
+      return entries[k].syndrome;
+    endfunction
+  endclass
 
   typedef struct {
     int rows[2];
@@ -846,12 +1154,12 @@ package cmb_ref_pkg;
     bit [15:0] invalid_map;
     longint unsigned cycle_count;
     bit [31:0] summary = 32'h0000_0500;
-    datalog_record_t datalog[$];
-    syndrome_t syndromes[$];
+    capture_model capture;
 
     function new(int group);
       this.group = group;
       for (int c = 0; c < COLLARS; c++) collars[c] = new(collar_type(group, c));
+      capture = new(group);
       reset();
     endfunction
 
@@ -868,8 +1176,7 @@ package cmb_ref_pkg;
       fail_map = '0;
       invalid_map = '0;
       cycle_count = 0;
-      datalog.delete();
-      syndromes.delete();
+      capture.reset();
     endfunction
 
     function void start_run(run_plan plan);
@@ -882,8 +1189,7 @@ package cmb_ref_pkg;
       invalid = plan.invalid_map != 0;
       truncated = read_count(plan.program_elements) > SYNDROME_READS;
       summary = prog_summary(plan.program_elements);
-      datalog.delete();
-      syndromes.delete();
+      capture.start_run(plan);
       for (int c = 0; c < COLLARS; c++) begin
         if (!plan.cfg.collar_en[c]) continue;
         collars[c].clear();
@@ -895,45 +1201,14 @@ package cmb_ref_pkg;
       busy = 1;
     endfunction
 
-    // A compared read of one collar; logs diagnosis-mode failures
+    // A compared read of one collar. The datalog and syndromes are fed
+    // separately, because they need the issue cycle.
     function void observe_read(int collar, slot_t s, longint unsigned test_cycle,
                                int unsigned laddr, word_t expected, word_t rdata);
       word_t bits = collars[collar].compare(s, laddr, expected, rdata);
       if (bits == 0) return;
       fail_map[collar] = 1'b1;
       fail = 1;
-      if (s.diagnosis) begin
-        datalog_record_t r;
-        r.test_cycle = test_cycle;
-        r.collar = collar;
-        r.element = s.element;
-        r.operation = s.operation;
-        r.repeat_index = s.repeat_index;
-        r.addr = laddr;
-        r.bank = s.bank;
-        r.row = s.row;
-        r.col = s.col;
-        r.fail_bits = bits;
-        datalog.push_back(r);
-        add_syndrome(collar, laddr, s.read_number);
-      end
-    endfunction
-
-    function void add_syndrome(int collar, int unsigned laddr, int read_number);
-      if (read_number < 0 || read_number >= SYNDROME_READS) return;
-      foreach (syndromes[k])
-        if (syndromes[k].collar == collar && syndromes[k].addr == laddr) begin
-          syndromes[k].syndrome[read_number] = 1'b1;
-          return;
-        end
-      begin
-        syndrome_t entry;
-        entry.collar = collar;
-        entry.addr = laddr;
-        entry.syndrome = '0;
-        entry.syndrome[read_number] = 1'b1;
-        syndromes.push_back(entry);
-      end
     endfunction
 
     function void end_pass(pass_t p);
@@ -960,6 +1235,8 @@ package cmb_ref_pkg;
       w[3] = aborted;
       w[4] = invalid;
       w[5] = truncated;
+      w[6] = capture.overflow;
+      w[7] = capture.syn_overflow;
       w[19:16] = last_collar;
       w[22:20] = last_type;
       return w;

@@ -192,6 +192,7 @@ module cmb_tb_tests;
   task automatic configure(run_config cfg);
     int g = cfg.group;
     write_reg(seq_reg(g, RUN_CFG), cfg.run_cfg_word());
+    if (cfg.resume || cfg.syn_range != 32'hFFFF_0000) configure_capture(cfg);
     write_reg(seq_reg(g, COLLAR_EN), {16'b0, cfg.collar_en});
     for (int p = 0; p < 3; p++) write_reg(seq_reg(g, PAUSE0 + 4 * p), cfg.pause[p]);
     for (int k = 0; k < group_words(g); k++) begin
@@ -255,6 +256,7 @@ module cmb_tb_tests;
     bits[47:44] = r.repeat_index;
     bits[63:48] = r.addr;
     bits[65:64] = r.test_cycle[33:32];
+    bits[66] = r.bitmap;
     bits[96+:WORD_W] = r.fail_bits;
     return bits;
   endfunction
@@ -268,6 +270,7 @@ module cmb_tb_tests;
     int polls = 0;
     foreach (cfgs[k]) request[cfgs[k].group] = 1'b1;
     foreach (cfgs[k]) logged[cfgs[k].group].delete();
+    foreach (cfgs[k]) models[cfgs[k].group].capture.pops.delete();
     cmb_tb_pkg::clear_pin_log();
 
     // Start with the scheduler in parallel mode
@@ -298,6 +301,7 @@ module cmb_tb_tests;
     if (!cmb_scoreboard::check_run(plan, model, table_))
       fail_case($sformatf("pin stream of group %0d", g), "predicted stream",
                 cmb_scoreboard::mismatch);
+    if (check_log && !datalog_missing) check_capture_stream(plan, table_);
 
     // The collar and type fields are named only for sequential runs with a pass
     if (plan.passes.size() == 0) status_mask[22:16] = '0;
@@ -328,16 +332,15 @@ module cmb_tb_tests;
     end
 
     if (check_log && !datalog_missing) begin
-      check($sformatf("datalog records group %0d", g), logged[g].size(), model.datalog.size());
-      foreach (model.datalog[k]) begin
+      check($sformatf("datalog records group %0d", g), logged[g].size(), model.capture.kept.size());
+      foreach (model.capture.kept[k]) begin
         if (k >= logged[g].size()) break;
-        if (logged[g][k] !== record_bits(model.datalog[k]))
+        if (logged[g][k] !== record_bits(model.capture.kept[k]))
           fail_case($sformatf("datalog record %0d group %0d", k, g),
-                    $sformatf("'h%0h", record_bits(model.datalog[k])),
+                    $sformatf("'h%0h", record_bits(model.capture.kept[k])),
                     $sformatf("'h%0h", logged[g][k]));
       end
-      check_reg($sformatf("DLOG_STALLS group %0d", g), seq_reg(g, DLOG_STALLS),
-                cmb_scoreboard::stall_cycles);
+      check_log_counts(g);
     end
   endtask
 
