@@ -42,6 +42,22 @@ records and the March syndromes. Whether a fault is caught therefore follows
 from the read data, and the coverage table below says what the tests require
 of it.
 
+The diagnosis capture has its own model (``capture_model``, one per
+sequencer). It is fed every compared read of a logging run in issue order, at
+its issue cycle, together with the cycles in which the test's ``DLOG_POP``
+writes took effect. From these it keeps the credit count of the stall policy
+and grants each address group its issue cycle, so every stall is predicted
+rather than measured. It also judges the buffer occupancy at each push cycle
+for the drop policy, applies the resume filter, forms each record (with the
+bitmap coordinate in bitmap mode) and runs the syndrome table with
+``SYN_RANGE``, ``SYN_OUTSIDE``, ``SYN_OVERFLOW`` and both truncation flags.
+It keeps the full predicted log apart from the records that the buffer kept,
+so a drop-and-resume test can join two runs and compare them with one log.
+
+The pop cycles come from a monitor on the APB pins. The capture details of
+the specification put the pop two cycles before ``pready``, and the monitor
+records it there and leaves out pops that completed with an error.
+
 Redundancy analysis has its result type in the model but no prediction yet.
 
 Scoreboard
@@ -57,7 +73,10 @@ previous pass plus three. Skipped collars must show no operation at all.
 
 The only slack allowed is a datalog credit stall, and only before the first
 operation of an address group that holds loggable reads. The scoreboard
-counts those cycles and the test compares the count with ``DLOG_STALLS``.
+counts those cycles. For a logging run a second walk over the same pin log
+(``check_capture_stream`` in the diagnosis tests) requires each stall to be
+exactly the one that the capture model grants, and the test compares the
+model's count with ``DLOG_STALLS``.
 
 On the first mismatch the scoreboard prints one line with the test, seed,
 instance, cycle, expected and seen values, and the test fails with it.
@@ -178,6 +197,10 @@ APB unless the test names the TAP.
      - In groups 0, 2 and 3, a pop of an empty buffer, writes to every read-only datalog register and to syndrome entries 0 and 7, and reads and writes of unlisted offsets complete with an error. The writable fields read back, and the locked ones refuse writes while the scheduler runs.
      - register rules of the windows
      - see below
+   * - ``diag_resume_after_repair``
+     - Resume runs on a type B collar report ``DLOG_STATUS[12]`` clear with the repair register untouched, set after a ``RESOURCE`` write through the ring (also on a second resume), and clear again after a new original run and after ``rst_n``.
+     - repair-change tracking
+     - see below
    * - ``syndrome_range``
      - A bit line of a type B memory broken from row 992 fails 32 words through two diagnosis reads and one normal read each. Runs over halved ``SYN_RANGE`` pieces, under the drop policy, give every failing word its syndrome 3'b111 exactly once. Every run's table, ``SYN_OVERFLOW`` and ``SYN_OUTSIDE`` equal the model.
      - syndrome table, range and overflow
@@ -276,9 +299,9 @@ change the analysis.
 Not yet covered
 ---------------
 
-The datalog drop policy, resume, syndromes beyond the model's collection,
-redundancy analysis, repair, the flash controller and abort have no top-level
-test yet.
+Redundancy analysis, repair, the flash controller and abort have no top-level
+test yet. The datalog tests run every logging run on APB, because the credit
+model needs the cycle of each pop and the TAP driver does not show it.
 
 The rules that a second look at the plan added for units that are not built
 yet have planned tests:
@@ -299,7 +322,3 @@ yet have planned tests:
        at I/O 7 of that spare then fails the rerun. The analyser allocates a
        spare column at I/O 7, or marks the memory unrepairable when none is
        free, and never masks the failure as covered.
-   * - ``syndrome_range``
-     - A broken bit line in a type B memory fails 1,024 words. Runs over
-       shrinking syndrome address ranges give every failing word its
-       syndrome, and a range that still overflows sets the overflow flag.

@@ -813,9 +813,11 @@ package cmb_ref_pkg;
     function void start_run(run_plan plan);
       clear_run();
       logging = has_diagnosis(plan.program_elements);
-      drop = plan.cfg.drop;
       bitmap = plan.cfg.bitmap;
       resume = resume_run(plan.cfg, plan.program_elements);
+
+      // A resume run never stalls and drops as under the drop policy
+      drop = plan.cfg.drop || resume;
       suppress = plan.cfg.suppress;
       resume_cycle = plan.cfg.resume_cycle & 34'h3_FFFF_FFFF;
       syn_low = plan.cfg.syn_range[15:0];

@@ -15,15 +15,16 @@
   localparam bit [31:0] SYN_RANGE_RESET = 32'hFFFF_0000;
 
   // Pop cycles
-  // A pop takes effect in the cycle its write completes, which at the APB
-  // pins is the cycle with pready high. Refused pops change nothing.
+  // A pop takes effect when the datalog page answers, two cycles before
+  // pready because the arbiter and the APB slave each add a register.
+  // Refused pops change nothing.
   wire [3:0] apb_window = cmb_tb_top.paddr[15:12];
 
   always @(negedge cmb_tb_top.clk)
     if (cmb_tb_top.psel && cmb_tb_top.penable && cmb_tb_top.pready === 1'b1
         && cmb_tb_top.pwrite && cmb_tb_top.pslverr !== 1'b1
         && cmb_tb_top.paddr[11:0] == DLOG_POP && apb_window >= 1 && apb_window <= GROUPS)
-      models[apb_window-1].capture.add_pop(cmb_tb_pkg::cycle);
+      models[apb_window-1].capture.add_pop(cmb_tb_pkg::cycle - 2);
 
   task automatic configure_capture(run_config cfg);
     int g = cfg.group;
@@ -644,6 +645,48 @@
     end
   endtask
 
+  // A resume run flags a repair register written since the original run
+  task automatic resume_once(run_config cfg, bit changed, string when);
+    run_plan plan;
+    bit [31:0] data;
+    cfg.resume = 1;
+    cfg.resume_collar = cfg.collar_en == 0 ? 0 : $clog2(cfg.collar_en);
+    cfg.suppress = 0;
+    run_one(cfg, 1, plan);
+    read_reg(seq_reg(cfg.group, DLOG_STATUS), data);
+    check($sformatf("DLOG_STATUS[12] %s", when), data[12], changed);
+  endtask
+
+  task automatic test_resume_after_repair();
+    run_config cfg = single_collar(0, 4, 2);
+    run_plan plan;
+    element_t program_elements[$];
+    int resource = 5;
+    program_elements.push_back(element('{OP_W0}));
+    program_elements.push_back(element('{OP_R0}));
+    program_elements[1].diagnosis = 1;
+    set_program(cfg, program_elements);
+    cfg.drop = 1;
+    cmb_tb_pkg::add_fault_text("4 saf 0 300 40 1");
+
+    run_one(cfg, 1, plan);
+    resume_once(cfg, 0, "with the repair register untouched");
+
+    // Spare row 0 on row 5, away from the faulty row
+    ring_write(0, 4, resource, 64'h15 << 16);
+    resume_once(cfg, 1, "after a RESOURCE write");
+    resume_once(cfg, 1, "on a second resume");
+
+    run_one(cfg, 1, plan);
+    resume_once(cfg, 0, "after a new original run");
+
+    ring_write(0, 4, resource, 64'h0);
+    cmb_tb_top.warm_reset(20);
+    cmb_tb_top.wait_cycles(4);
+    models[0].reset();
+    resume_once(cfg, 0, "after a warm reset");
+  endtask
+
 task automatic diag_test(string name, output bit found);
   found = 1;
   case (name)
@@ -657,6 +700,7 @@ task automatic diag_test(string name, output bit found);
     "diag_reset_rst": test_reset_in_log(0);
     "diag_reset_por": test_reset_in_log(1);
     "diag_register_rules": test_register_rules();
+    "diag_resume_after_repair": test_resume_after_repair();
     default: found = 0;
   endcase
 endtask
