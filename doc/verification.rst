@@ -108,11 +108,11 @@ APB unless the test names the TAP.
    * - ``fault_free_marchc``, ``fault_free_diagnosis``
      - One collar of every type (A to G) under each default program, the sequencers of groups 0, 2 and 3 running together. No failure, every register and signature equal to the model, no datalog record and no stall.
      - fault-free memory never fails, finding 10
-     - passes; the ``_log`` variant of the diagnosis test, which also reads the datalog, fails because the diagnosis capture is not built (listed known failure)
+     - passes; the ``_log`` variant of the diagnosis test also reads the datalog, the capture counts and the syndrome table, and passes
    * - ``faults_marchc``, ``faults_diagnosis``
      - One fault primitive per instance on types B, C, E and G. Detection follows the coverage table, and ``DIAGNOSIS``, ``EXEC_STATUS``, the signatures and (for diagnosis) every datalog record and ``DLOG_STALLS`` equal the model.
      - fault coverage, datalog contents
-     - passes; the ``_log`` variant of the diagnosis test, which also reads the datalog, fails because the diagnosis capture is not built (listed known failure)
+     - passes; the ``_log`` variant of the diagnosis test also reads the datalog, the capture counts and the syndrome table, and passes
    * - ``fault_free_marchc_tap``
      - ``fault_free_marchc`` with every register access made through the TAP.
      - TAP to memory path on every type
@@ -210,10 +210,12 @@ APB unless the test names the TAP.
      - truncation flags
      - see below
 
-The status is that of ``make test`` on the integrated design. The diagnosis
-tests run with ``+no_datalog``, which skips the datalog check and says so in
-the log, and their ``_log`` variants keep the check and are listed in
-``dv/known_failures.txt`` until the diagnosis capture lands.
+The status of the tests up to ``pause_repeat16`` is that of ``make test`` on
+the integrated design. The diagnosis tests run with ``+no_datalog``, which
+skips the datalog check and says so in the log, and their ``_log`` variants
+keep it. The tests from ``diag_last_address`` on were run with the diagnosis
+capture and syndrome table merged. Tests that fail there are listed in
+``dv/known_failures.txt`` with their reason.
 
 Cover points
 ------------
@@ -230,7 +232,13 @@ named with it.
 * Row-fast, column-fast and bank-fast orders, complement and stride modes,
   all six backgrounds, repeats and pure pauses (``random_programs_*``).
 * Datalog records in more than one pass of a logging run
-  (``faults_diagnosis_log``, which fails until the diagnosis capture lands).
+  (``faults_diagnosis_log``).
+* A stall between two addresses with the buffer full, and a stall that one
+  pop does not end (``diag_stall_mid_element``).
+* A record dropped in mid-pass and the dropping state after a pop, then a
+  resume with suppression (``diag_drop_resume``).
+* A failing read on the last slot of a pass, on the deepest pipeline
+  (``diag_last_address``).
 * Each reset alone in mid-run, and a transfer right after it.
 
 Fault coverage of the default programs

@@ -34,6 +34,9 @@
     write_reg(seq_reg(g, SYN_RANGE), cfg.syn_range);
   endtask
 
+  // Stall cycles before the first group of a pass other than the first
+  longint unsigned boundary_stalls;
+
   // Issue schedule with credit stalls
   // Walks the plan against the pin log of a logging run like the scoreboard,
   // but predicts every stall from the credit rule and the pops the test made,
@@ -55,6 +58,7 @@
       return;
     end
     cap.start_run(plan);
+    boundary_stalls = 0;
     foreach (plan.program_elements[e]) loggable_ops.push_back(loggable_count(plan.program_elements[e]));
     foreach (next[c]) next[c] = 0;
 
@@ -66,6 +70,7 @@
       longint unsigned last_op = 0;
       longint unsigned last_slot = 0;
       longint unsigned pass_end;
+      bit first_group = 1;
 
       cap.start_pass();
       foreach (pass.slots[k]) begin
@@ -104,6 +109,8 @@
               return;
             end
             issue += granted - nominal;
+            if (first_group && p > 0) boundary_stalls += granted - nominal;
+            first_group = 0;
             n = 0;
           end
           if (op.cycle != longint'(issue) + offset + 1 || op.write != x.write || op.addr != x.addr) begin
@@ -288,6 +295,41 @@
     check_true("stalls predicted", models[g].capture.stalls > 0);
     $display("RESULT stall test: %0d stall cycles over %0d records",
              models[g].capture.stalls, models[g].capture.kept.size());
+  endtask
+
+  // The last 18 words of collar 8 fail once each, so the buffer is still
+  // full when the pass of collar 9 starts and its first group waits
+  task automatic test_stall_pass_boundary();
+    run_config cfg = new(0, 2);
+    run_plan plan;
+    element_t program_elements[$];
+    bit [31:0] data;
+    int g = 0;
+    for (int row = 494; row < 512; row++) cmb_tb_pkg::add_fault_text($sformatf("8 saf 0 %0d 5 1", row));
+    cfg.collar_en = 16'h0300;
+    program_elements.push_back(element('{OP_W0}));
+    program_elements.push_back(element('{OP_R0, OP_W1, OP_R1}));
+    program_elements[1].diagnosis = 1;
+    set_program(cfg, program_elements);
+    start_logging(cfg, plan);
+
+    // Pass of collar 8 stalls before its last address
+    wait_log_status(g, 4, 20000);
+    cmb_tb_top.wait_cycles(200);
+    read_reg(seq_reg(g, SEQ_STATUS), data);
+    check("SEQ_STATUS.stalled before the last address", data[8], 1);
+    pop_records(g, 1);
+    cmb_tb_top.wait_cycles(300);
+    read_reg(seq_reg(g, SEQ_STATUS), data);
+    check("SEQ_STATUS.stalled at the start of the next pass", data[8], 1);
+    for (int round = 0; round < 6; round++) begin
+      cmb_tb_top.wait_cycles(31 + 11 * round);
+      pop_records(g, 1);
+    end
+    finish_logging(plan);
+    check_true("stall at the pass boundary", boundary_stalls > 0);
+    $display("RESULT pass boundary: %0d stall cycles in all, %0d before the first group of the second pass",
+             models[g].capture.stalls, boundary_stalls);
   endtask
 
   // Drop policy with pops in mid-pass, then a resume run from the last
@@ -692,6 +734,7 @@ task automatic diag_test(string name, output bit found);
   case (name)
     "diag_last_address": test_last_address();
     "diag_stall_mid_element": test_stall_mid_element();
+    "diag_stall_pass_boundary": test_stall_pass_boundary();
     "diag_drop_resume": test_drop_resume();
     "diag_bitmap": test_bitmap();
     "syndrome_range": test_syndrome_range();

@@ -341,6 +341,7 @@ module cmb_tb_tests;
                     $sformatf("'h%0h", logged[g][k]));
       end
       check_log_counts(g);
+      check_syndromes(g);
     end
   endtask
 
