@@ -172,43 +172,47 @@ APB unless the test names the TAP.
    * - ``diag_last_address``
      - A stuck-at-1 cell on the last address of two diagnosis elements, on type A (group 0) and type F (group 3). The second record comes from the last slot of the pass.
      - record timing at the end of an element and a pass
-     - see below
+     - passes
    * - ``diag_stall_mid_element``
      - Both reads of ``r1 w1 r0`` fail at every address of a type C memory, so the buffer fills. The test pops one record (still stalled), then a few at a time. Every stall and the pin stream follow the credit model with the test's pops, and ``DLOG_STALLS`` equals the model's count.
      - stall policy, credits
-     - see below
+     - passes (99,524 stall cycles over 1,024 records, all predicted)
+   * - ``diag_stall_pass_boundary``
+     - The last 18 words of one type C collar fail once each in a single write-and-read diagnosis element, so the buffer is full when the next collar's pass starts and its first group waits for the test's pops. The stall before the first group of the second pass must be nonzero and equal the model's.
+     - credits kept across a pass boundary
+     - not yet run in this form, listed known failure (see ``dv/known_failures.txt``)
    * - ``diag_drop_resume``
      - The diagnosis sequence under the drop policy over four stuck-at-1 cells (28 records). The buffer fills, ten records are dropped, pops in mid-pass log nothing more, and a resume run from the last record held logs the rest. Both runs together give the full predicted log once each, and both give the same syndromes.
      - drop policy, resume suppression
-     - see below
+     - passes (18 records from the original run, 10 from the resume run)
    * - ``diag_bitmap``
      - Bitmap mode with one stuck-at-1 cell in a collar of every type (groups 0, 2 and 3). Each record carries the physical coordinate of the scrambling table and the syndrome keys keep the logical address.
      - bitmap coordinate
-     - see below
+     - passes
    * - ``diag_no_stall``
      - A fault-free logging run with an 8-read diagnosis element on the deepest type of every group (A, A, D and F). ``DLOG_STALLS`` reads 0.
      - no stall without failures
-     - see below
+     - passes
    * - ``diag_reset_rst``, ``diag_reset_por``
      - The reset alone while the buffer is full, then a head read (returns 0) or a pop (error) set up in the first cycle after the reset ends. Every datalog and syndrome register and ``RESUME_CFG``, ``RESUME_CYCLE`` and ``SYN_RANGE`` are back at their reset values, and a new run logs only its own record.
      - reset rules of the log
-     - see below
+     - passes
    * - ``diag_register_rules``
      - In groups 0, 2 and 3, a pop of an empty buffer, writes to every read-only datalog register and to syndrome entries 0 and 7, and reads and writes of unlisted offsets complete with an error. The writable fields read back, and the locked ones refuse writes while the scheduler runs.
      - register rules of the windows
-     - see below
+     - passes
    * - ``diag_resume_after_repair``
      - Resume runs on a type B collar report ``DLOG_STATUS[12]`` clear with the repair register untouched, set after a ``RESOURCE`` write through the ring (also on a second resume), and clear again after a new original run and after ``rst_n``.
      - repair-change tracking
-     - see below
+     - fails, listed known failure: the repair registers are not built, so nothing sets ``DLOG_STATUS[12]``
    * - ``syndrome_range``
      - A bit line of a type B memory broken from row 992 fails 32 words through two diagnosis reads and one normal read each. Runs over halved ``SYN_RANGE`` pieces, under the drop policy, give every failing word its syndrome 3'b111 exactly once. Every run's table, ``SYN_OVERFLOW`` and ``SYN_OUTSIDE`` equal the model.
      - syndrome table, range and overflow
-     - see below
+     - passes (17 runs)
    * - ``syndrome_truncation``
      - A program of 66 compared reads on a type C memory with a stuck-at-1 cell. ``SYN_STATUS[9]`` is set in both runs, and ``SYN_STATUS[10]`` only in the run whose reads 64 and 65 fail.
      - truncation flags
-     - see below
+     - passes
 
 The status of the tests up to ``pause_repeat16`` is that of ``make test`` on
 the integrated design. The diagnosis tests run with ``+no_datalog``, which
@@ -234,7 +238,8 @@ named with it.
 * Datalog records in more than one pass of a logging run
   (``faults_diagnosis_log``).
 * A stall between two addresses with the buffer full, and a stall that one
-  pop does not end (``diag_stall_mid_element``).
+  pop does not end (``diag_stall_mid_element``), and a stall before the first
+  group of a pass (``diag_stall_pass_boundary``).
 * A record dropped in mid-pass and the dropping state after a pop, then a
   resume with suppression (``diag_drop_resume``).
 * A failing read on the last slot of a pass, on the deepest pipeline

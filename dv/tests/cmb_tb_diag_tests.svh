@@ -298,7 +298,8 @@
   endtask
 
   // The last 18 words of collar 8 fail once each, so the buffer is still
-  // full when the pass of collar 9 starts and its first group waits
+  // full when the pass of collar 9 starts. The program is one element that
+  // writes and reads each word, so the pass's first group needs credits.
   task automatic test_stall_pass_boundary();
     run_config cfg = new(0, 2);
     run_plan plan;
@@ -307,9 +308,8 @@
     int g = 0;
     for (int row = 494; row < 512; row++) cmb_tb_pkg::add_fault_text($sformatf("8 saf 0 %0d 5 1", row));
     cfg.collar_en = 16'h0300;
-    program_elements.push_back(element('{OP_W0}));
-    program_elements.push_back(element('{OP_R0, OP_W1, OP_R1}));
-    program_elements[1].diagnosis = 1;
+    program_elements.push_back(element('{OP_W0, OP_R0, OP_W1, OP_R1}));
+    program_elements[0].diagnosis = 1;
     set_program(cfg, program_elements);
     start_logging(cfg, plan);
 
