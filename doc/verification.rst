@@ -42,6 +42,22 @@ records and the March syndromes. Whether a fault is caught therefore follows
 from the read data, and the coverage table below says what the tests require
 of it.
 
+The diagnosis capture has its own model (``capture_model``, one per
+sequencer). It is fed every compared read of a logging run in issue order, at
+its issue cycle, together with the cycles in which the test's ``DLOG_POP``
+writes took effect. From these it keeps the credit count of the stall policy
+and grants each address group its issue cycle, so every stall is predicted
+rather than measured. It also judges the buffer occupancy at each push cycle
+for the drop policy, applies the resume filter, forms each record (with the
+bitmap coordinate in bitmap mode) and runs the syndrome table with
+``SYN_RANGE``, ``SYN_OUTSIDE``, ``SYN_OVERFLOW`` and both truncation flags.
+It keeps the full predicted log apart from the records that the buffer kept,
+so a drop-and-resume test can join two runs and compare them with one log.
+
+The pop cycles come from a monitor on the APB pins. The capture details of
+the specification put the pop two cycles before ``pready``, and the monitor
+records it there and leaves out pops that completed with an error.
+
 Redundancy analysis has its result type in the model but no prediction yet.
 
 Scoreboard
@@ -57,7 +73,10 @@ previous pass plus three. Skipped collars must show no operation at all.
 
 The only slack allowed is a datalog credit stall, and only before the first
 operation of an address group that holds loggable reads. The scoreboard
-counts those cycles and the test compares the count with ``DLOG_STALLS``.
+counts those cycles. For a logging run a second walk over the same pin log
+(``check_capture_stream`` in the diagnosis tests) requires each stall to be
+exactly the one that the capture model grants, and the test compares the
+model's count with ``DLOG_STALLS``.
 
 On the first mismatch the scoreboard prints one line with the test, seed,
 instance, cycle, expected and seen values, and the test fails with it.
@@ -89,11 +108,11 @@ APB unless the test names the TAP.
    * - ``fault_free_marchc``, ``fault_free_diagnosis``
      - One collar of every type (A to G) under each default program, the sequencers of groups 0, 2 and 3 running together. No failure, every register and signature equal to the model, no datalog record and no stall.
      - fault-free memory never fails, finding 10
-     - passes; the ``_log`` variant of the diagnosis test, which also reads the datalog, fails because the diagnosis capture is not built (listed known failure)
+     - passes; the ``_log`` variant of the diagnosis test also reads the datalog, the capture counts and the syndrome table, and passes
    * - ``faults_marchc``, ``faults_diagnosis``
      - One fault primitive per instance on types B, C, E and G. Detection follows the coverage table, and ``DIAGNOSIS``, ``EXEC_STATUS``, the signatures and (for diagnosis) every datalog record and ``DLOG_STALLS`` equal the model.
      - fault coverage, datalog contents
-     - passes; the ``_log`` variant of the diagnosis test, which also reads the datalog, fails because the diagnosis capture is not built (listed known failure)
+     - passes; the ``_log`` variant of the diagnosis test also reads the datalog, the capture counts and the syndrome table, and passes
    * - ``fault_free_marchc_tap``
      - ``fault_free_marchc`` with every register access made through the TAP.
      - TAP to memory path on every type
@@ -150,11 +169,57 @@ APB unless the test names the TAP.
      - A pure-pause element of 16 repeats. The gap at the pins is exactly ``16 * P + 1`` cycles.
      - finding 18
      - passes
+   * - ``diag_last_address``
+     - A stuck-at-1 cell on the last address of two diagnosis elements, on type A (group 0) and type F (group 3). The second record comes from the last slot of the pass.
+     - record timing at the end of an element and a pass
+     - passes
+   * - ``diag_stall_mid_element``
+     - Both reads of ``r1 w1 r0`` fail at every address of a type C memory, so the buffer fills. The test pops one record (still stalled), then a few at a time. Every stall and the pin stream follow the credit model with the test's pops, and ``DLOG_STALLS`` equals the model's count.
+     - stall policy, credits
+     - passes (99,524 stall cycles over 1,024 records, all predicted)
+   * - ``diag_stall_pass_boundary``
+     - The last 18 words of one type C collar fail once each in a single write-and-read diagnosis element, so the buffer is full when the next collar's pass starts and its first group waits for the test's pops. The stall before the first group of the second pass must be nonzero and equal the model's.
+     - credits kept across a pass boundary
+     - not yet run in this form, listed known failure (see ``dv/known_failures.txt``)
+   * - ``diag_drop_resume``
+     - The diagnosis sequence under the drop policy over four stuck-at-1 cells (28 records). The buffer fills, ten records are dropped, pops in mid-pass log nothing more, and a resume run from the last record held logs the rest. Both runs together give the full predicted log once each, and both give the same syndromes.
+     - drop policy, resume suppression
+     - passes (18 records from the original run, 10 from the resume run)
+   * - ``diag_bitmap``
+     - Bitmap mode with one stuck-at-1 cell in a collar of every type (groups 0, 2 and 3). Each record carries the physical coordinate of the scrambling table and the syndrome keys keep the logical address.
+     - bitmap coordinate
+     - passes
+   * - ``diag_no_stall``
+     - A fault-free logging run with an 8-read diagnosis element on the deepest type of every group (A, A, D and F). ``DLOG_STALLS`` reads 0.
+     - no stall without failures
+     - passes
+   * - ``diag_reset_rst``, ``diag_reset_por``
+     - The reset alone while the buffer is full, then a head read (returns 0) or a pop (error) set up in the first cycle after the reset ends. Every datalog and syndrome register and ``RESUME_CFG``, ``RESUME_CYCLE`` and ``SYN_RANGE`` are back at their reset values, and a new run logs only its own record.
+     - reset rules of the log
+     - passes
+   * - ``diag_register_rules``
+     - In groups 0, 2 and 3, a pop of an empty buffer, writes to every read-only datalog register and to syndrome entries 0 and 7, and reads and writes of unlisted offsets complete with an error. The writable fields read back, and the locked ones refuse writes while the scheduler runs.
+     - register rules of the windows
+     - passes
+   * - ``diag_resume_after_repair``
+     - Resume runs on a type B collar report ``DLOG_STATUS[12]`` clear with the repair register untouched, set after a ``RESOURCE`` write through the ring (also on a second resume), and clear again after a new original run and after ``rst_n``.
+     - repair-change tracking
+     - fails, listed known failure: the repair registers are not built, so nothing sets ``DLOG_STATUS[12]``
+   * - ``syndrome_range``
+     - A bit line of a type B memory broken from row 992 fails 32 words through two diagnosis reads and one normal read each. Runs over halved ``SYN_RANGE`` pieces, under the drop policy, give every failing word its syndrome 3'b111 exactly once. Every run's table, ``SYN_OVERFLOW`` and ``SYN_OUTSIDE`` equal the model.
+     - syndrome table, range and overflow
+     - passes (17 runs)
+   * - ``syndrome_truncation``
+     - A program of 66 compared reads on a type C memory with a stuck-at-1 cell. ``SYN_STATUS[9]`` is set in both runs, and ``SYN_STATUS[10]`` only in the run whose reads 64 and 65 fail.
+     - truncation flags
+     - passes
 
-The status is that of ``make test`` on the integrated design. The diagnosis
-tests run with ``+no_datalog``, which skips the datalog check and says so in
-the log, and their ``_log`` variants keep the check and are listed in
-``dv/known_failures.txt`` until the diagnosis capture lands.
+The status of the tests up to ``pause_repeat16`` is that of ``make test`` on
+the integrated design. The diagnosis tests run with ``+no_datalog``, which
+skips the datalog check and says so in the log, and their ``_log`` variants
+keep it. The tests from ``diag_last_address`` on were run with the diagnosis
+capture and syndrome table merged. Tests that fail there are listed in
+``dv/known_failures.txt`` with their reason.
 
 Cover points
 ------------
@@ -171,7 +236,14 @@ named with it.
 * Row-fast, column-fast and bank-fast orders, complement and stride modes,
   all six backgrounds, repeats and pure pauses (``random_programs_*``).
 * Datalog records in more than one pass of a logging run
-  (``faults_diagnosis_log``, which fails until the diagnosis capture lands).
+  (``faults_diagnosis_log``).
+* A stall between two addresses with the buffer full, and a stall that one
+  pop does not end (``diag_stall_mid_element``), and a stall before the first
+  group of a pass (``diag_stall_pass_boundary``).
+* A record dropped in mid-pass and the dropping state after a pop, then a
+  resume with suppression (``diag_drop_resume``).
+* A failing read on the last slot of a pass, on the deepest pipeline
+  (``diag_last_address``).
 * Each reset alone in mid-run, and a transfer right after it.
 
 Fault coverage of the default programs
@@ -347,9 +419,9 @@ run with z3 was also stopped undecided, after 11 minutes of processor time.
 Not yet covered
 ---------------
 
-The datalog drop policy, resume, syndromes beyond the model's collection,
-redundancy analysis, repair, the flash controller and abort have no top-level
-test yet.
+Redundancy analysis, repair, the flash controller and abort have no top-level
+test yet. The datalog tests run every logging run on APB, because the credit
+model needs the cycle of each pop and the TAP driver does not show it.
 
 The rules that a second look at the plan added for units that are not built
 yet have planned tests:
@@ -370,7 +442,3 @@ yet have planned tests:
        at I/O 7 of that spare then fails the rerun. The analyser allocates a
        spare column at I/O 7, or marks the memory unrepairable when none is
        free, and never masks the failure as covered.
-   * - ``syndrome_range``
-     - A broken bit line in a type B memory fails 1,024 words. Runs over
-       shrinking syndrome address ranges give every failing word its
-       syndrome, and a range that still overflows sets the overflow flag.
