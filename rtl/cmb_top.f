@@ -19,5 +19,6 @@ collar/cmb_addr_scramble.v
 collar/cmb_data_gen.v
 collar/cmb_ring_node.v
 collar/cmb_ram_collar.v
+repair/cmb_redundancy_analyzer.v
 top/cmb_ram_group.v
 top/cmb_top.v
