@@ -1,0 +1,4 @@
++incdir+../../../rtl/include
+../../../rtl/repair/cmb_redundancy_analyzer.v
+../../checkers/cmb_redundancy_analyzer_checker.sv
+tb_analyzer.sv
