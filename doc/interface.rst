@@ -1204,6 +1204,22 @@ As an example, take a type B instance with no applied spares. Failing words at r
 
 The final allocation takes at most 30 cycles, and the sequencer reports done only after every analyser of its group has finished.
 
+Analyser timing and corner cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The analysis of a collar begins in the first cycle since ``run_start`` in which its ``collar_active`` bit is set and ``run_analysis`` is 1. That cycle takes the applied spares and clears the list, the result, the flags and the counts. ``RESULT`` shows the applied spares plus every allocation made so far, so it is only final once the pass has ended.
+
+The failing bits are encoded straight from the compare register (cycle 3 + I + O) and registered. In the next cycle they are registered again together with {bank, row} from the shadow (cycle 4 + I + O), and the decision stage works on the word in cycle 5 + I + O. The last word of a pass is therefore decided in the ``pass_end`` cycle, and the walk starts in the cycle after it. Each walk cycle either takes one letter or checks a finished order and takes the first letter of the next one, so six orders of four letters take at most 25 cycles. ``busy`` is high from the ``pass_end`` cycle until the walk ends, 26 cycles at most.
+
+These cases are settled as follows.
+
+- A word that marks the memory unrepairable makes no other change. Columns that rule 2 or rule 7 would have allocated for it are not allocated.
+- ANALYSIS[5] is set by every word that reaches rule 2 or rule 6, also when the word then marks the memory unrepairable.
+- ANALYSIS[6] is set by every failing word that arrives while the memory is not yet unrepairable.
+- ANALYSIS[11:8] is taken in the first walk cycle, also when the memory is already unrepairable. The walk then ends at once.
+- An aborted pass has no ``pass_end``, so the walk does not run. The pending flag stays clear, ANALYSIS[0] keeps its value, and the partial state stays visible until the next analysed pass of the collar.
+- In a run without analysis the analyser ignores its collar entirely and keeps its last result and pending flag.
+
 Pending result and apply
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -50,6 +50,7 @@ OpenSTA scripts, and `sw/` the register header.
 | `make test` | all unit and top-level tests (the test command) |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
+| `make ra` | the redundancy-analysis figure over 2,000 type B fault maps (`analyzer_ra_maps`) |
 | `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make model` | the Murphi models with rumur (outside CI; needs Debian's `rumur`) |
 | `make formal` | SymbiYosys proofs in `dv/formal` (outside CI; see known issues) |
@@ -98,10 +99,11 @@ machine image.
 | Parallel March C- of group 0, each pass at the pins | 10 x N cycles, no idle cycle | A 163,840, B 40,960, C 5,120 cycles (exactly 10 x N) | `make test` (`parallel_group0_faults`) |
 | Pure-pause element, 16 repeats of a 37-cycle pause | exact to the cycle | 592 pause cycles | `make test` (`pause_repeat16`) |
 | cmb_top synthesis, ASAP7 slow corner, ideal clocks, before placement | clk 2.222 ns and TCK 20 ns with no negative slack | 315,949 cells, 44,512 µm², worst setup slack +675 ps (clk) and +3,866 ps (TCK), worst hold +17 ps | `make synth` |
+| Redundancy analysis, 2,000 random type B fault maps fed as March C- reads | at least 98% of the maps that the exhaustive solver finds repairable, and every unrepairable map marked | 1,243 of 1,243 repaired (100.0%), 757 of 757 marked unrepairable | `make ra` |
 | Mutants killed | 30 drawn, at most 2 waived | 24 killed, 1 waived, 5 known survivors | `make mutants` |
 
-The redundancy-analysis, datalog and flash-pulse targets are not measured,
-because those units are not built yet.
+The datalog and flash-pulse targets are not measured, because those units
+are not built yet.
 
 ## Known issues
 
