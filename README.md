@@ -100,7 +100,7 @@ machine image.
 | Pure-pause element, 16 repeats of a 37-cycle pause | exact to the cycle | 592 pause cycles | `make test` (`pause_repeat16`) |
 | cmb_top synthesis, ASAP7 slow corner, ideal clocks, before placement | clk 2.222 ns and TCK 20 ns with no negative slack | 315,949 cells, 44,512 µm², worst setup slack +675 ps (clk) and +3,866 ps (TCK), worst hold +17 ps | `make synth` |
 | Redundancy analysis, 2,000 random type B fault maps fed as March C- reads | at least 98% of the maps that the exhaustive solver finds repairable, and every unrepairable map marked | 1,243 of 1,243 repaired (100.0%), 757 of 757 marked unrepairable | `make ra` |
-| Mutants killed | 30 drawn, at most 2 waived | 24 killed, 1 waived, 5 known survivors | `make mutants` |
+| Mutants killed | 34 drawn, at most 2 waived | 27 killed, 1 waived, 6 known survivors | `make mutants` |
 
 The datalog and flash-pulse targets are not measured, because those units
 are not built yet.
@@ -121,9 +121,9 @@ are not built yet.
   datalog window is missing. They are listed in `dv/known_failures.txt`, and
   `fault_free_diagnosis` and `faults_diagnosis` run the same programs with the
   datalog check skipped (the test prints that it skipped it).
-- Five mutants survive and are listed with their reasons in
-  `dv/mutants/known_survivors.txt` (m20, m23, m25, m28, m29): three change a
-  reset value or a table arm that no run reaches, two change a generate
+- Six mutants survive and are listed with their reasons in
+  `dv/mutants/known_survivors.txt` (m20, m23, m25, m28, m29, m34): four change
+  a reset value or a table arm that no run reaches, two change a generate
   condition that is false either way. None has a test or an eqy proof yet.
 - `make formal` has a bounded proof of the scheduler's budget, locking and
   start rules (`dv/formal/cmb_scheduler.sby`), but with all 66 weights free
