@@ -122,7 +122,7 @@ are not built yet.
   `fault_free_diagnosis` and `faults_diagnosis` run the same programs with the
   datalog check skipped (the test prints that it skipped it).
 - Six mutants survive and are listed with their reasons in
-  `dv/mutants/known_survivors.txt` (m20, m23, m25, m28, m29, m34): four change
+  `dv/mutants/known_survivors.txt` (m20, m23, m25, m28, m29, m42): four change
   a reset value or a table arm that no run reaches, two change a generate
   condition that is false either way. None has a test or an eqy proof yet.
 - `make formal` has a bounded proof of the scheduler's budget, locking and
