@@ -1,8 +1,14 @@
-// Unit testbench of the redundancy analyser on a type B instance
-module tb_analyzer;
+// Unit testbench of the redundancy analyser, type B unless MEM_TYPE says
+module tb_analyzer #(
+    parameter int MEM_TYPE = 1
+);
 
-  localparam int MEM_TYPE = 1;
-  localparam int DW = 72;
+  localparam int DW = MEM_TYPE == 0 ? 144 : 72;
+  localparam int ROW_BITS = MEM_TYPE == 0 ? 9 : 10;
+  localparam int BANK_BITS = MEM_TYPE == 0 ? 2 : MEM_TYPE == 3 ? 1 : 0;
+  localparam int PW = BANK_BITS + ROW_BITS;
+
+  // Fault maps are type B
   localparam int ROWS = 1024;
   localparam int MUX = 4;
   localparam int WORDS = ROWS * MUX;
@@ -55,13 +61,29 @@ module tb_analyzer;
   );
 
   // The sequencer's shadow: the row of the read in the compare register
-  // comes out one cycle later. Between words it carries noise.
+  // comes out one cycle later. Between words it carries noise, and so do the
+  // bits above the type's own bank and row.
   logic [9:0] compare_row = '0;
+  logic [1:0] compare_bank = '0;
 
   always @(posedge clk) begin
     shadow_row <= compare_row;
-    shadow_bank <= 2'($urandom);
+    shadow_bank <= compare_bank;
   end
+
+  task automatic place(input int row);
+    compare_row = 10'($urandom) & ~10'((1 << ROW_BITS) - 1) | 10'(row % (1 << ROW_BITS));
+    compare_bank = 2'($urandom) & ~2'((1 << BANK_BITS) - 1) | 2'(row >> ROW_BITS);
+  endtask
+
+  task automatic place_noise();
+    compare_row = 10'($urandom);
+    compare_bank = 2'($urandom);
+  endtask
+
+  function automatic logic [DW-1:0] bits_noise();
+    return DW'({$urandom, $urandom, $urandom, $urandom, $urandom});
+  endfunction
 
   int errors = 0;
   int seed = 1;
@@ -103,11 +125,11 @@ module tb_analyzer;
   task automatic feed(input int row, input logic [DW-1:0] bits, input int gap = 0);
     fail_flag = 1'b1;
     fail_bits = bits;
-    compare_row = 10'(row);
+    place(row);
     @(negedge clk);
     fail_flag = 1'b0;
-    fail_bits = DW'({$urandom, $urandom, $urandom});
-    compare_row = 10'($urandom);
+    fail_bits = bits_noise();
+    place_noise();
     repeat (gap) @(negedge clk);
   endtask
 
@@ -489,6 +511,27 @@ module tb_analyzer;
     expect_result("walk RC", repair_word(10, 900, 60, 4), 0, 0);
   endtask
 
+  // Top bank, row and I/O of the type, with noise above the type's own bits
+  task automatic test_wide();
+    int top_row = (1 << PW) - 1;
+    int top_io = DW - 1;
+    begin_pass(NONE);
+    feed(top_row - 1, bits_of('{top_io}));
+    feed(1 << ROW_BITS, bits_of('{top_io}));
+    feed(3, bits_of('{top_io, 0}));
+    feed(top_row, '1);
+    end_pass();
+    expect_result("wide", repair_word(top_row, 3, top_io, -1), 0, 0);
+    expect_counts("wide", 1, 1, 1, 0, 1);
+
+    begin_pass(repair_word(top_row, -1, top_io, -1));
+    feed(top_row, bits_of('{5}));
+    feed(17, bits_of('{top_io}));
+    end_pass();
+    expect_result("wide applied", repair_word(top_row, 17, top_io, 5), 0, 0);
+    if (!status[5]) error("wide applied: failure through an applied spare not flagged");
+  endtask
+
   // Pending result, load, a pass without failures and a run without analysis
   task automatic test_pending();
     begin_pass(repair_word(3, -1, -1, -1));
@@ -721,13 +764,13 @@ module tb_analyzer;
       if (gap_left == 0 && queue_row.size() != 0) begin
         fail_flag = 1'b1;
         fail_bits = queue_bits.pop_front();
-        compare_row = queue_row.pop_front();
+        place(int'(queue_row.pop_front()));
         gap_left = queue_gap.pop_front();
       end else begin
         if (gap_left != 0) gap_left--;
         fail_flag = 1'b0;
-        fail_bits = DW'({$urandom, $urandom, $urandom});
-        compare_row = 10'($urandom);
+        fail_bits = bits_noise();
+        place_noise();
       end
     end
   end
@@ -862,7 +905,11 @@ module tb_analyzer;
         test_pending();
       end
       "reset": test_reset();
-      "maps": test_maps();
+      "wide": test_wide();
+      "maps": begin
+        if (MEM_TYPE != 1) error("the fault maps are for type B");
+        else test_maps();
+      end
       default: error($sformatf("unknown test %s", test));
     endcase
     repeat (4) @(negedge clk);
