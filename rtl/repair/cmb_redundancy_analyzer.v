@@ -157,9 +157,7 @@ module cmb_redundancy_analyzer (
     end
   endfunction
 
-  // ---------------------------------------------------------------------
   // Encode stage
-  // ---------------------------------------------------------------------
 
   // Inclusive prefix counts of failing bits, saturated at 5, one level per
   // power of two
@@ -248,9 +246,7 @@ module cmb_redundancy_analyzer (
     word_io_reg <= enc_io_reg;
   end
 
-  // ---------------------------------------------------------------------
   // Analysis state
-  // ---------------------------------------------------------------------
 
   reg active_reg;
 
@@ -318,9 +314,7 @@ module cmb_redundancy_analyzer (
   wire pass_start = collar_active && !active_reg && run_analysis;
   wire pass_done = pass_end && collar_active && run_analysis && rst_n;
 
-  // ---------------------------------------------------------------------
   // Decision stage
-  // ---------------------------------------------------------------------
 
   wire [PW-1:0] p = word_row_reg;
 
@@ -355,6 +349,7 @@ module cmb_redundancy_analyzer (
   reg mark_through;
   reg [1:0] taken;
   reg spare;
+  reg trial_spare;
 
   always @* begin : decision_block
     integer j;
@@ -422,6 +417,7 @@ module cmb_redundancy_analyzer (
     mark_through = 1'b0;
     if (word_valid_reg && !unrepairable_reg) begin
       if (row_applied) begin
+        // Applied spare row: columns only
         mark_through = 1'b1;
         if (word_count_reg == COUNT_FULL || |(s_valid & ~col_allocated & col_applied)
             || count_bits4(need) > {1'b0, free_cols}) begin
@@ -431,15 +427,20 @@ module cmb_redundancy_analyzer (
           take_cols = need;
         end
       end else if (row_allocated) begin
+        // Masked row
         take_row = 1'b0;
       end else if (word_count_reg == COUNT_FULL) begin
+        // Must-repair by count
         take_row = 1'b1;
       end else if (live == {LOWEST{1'b0}}) begin
+        // Every failing I/O masked
         take_row = 1'b0;
       end else if (|(live & col_applied)) begin
+        // Applied spare column: a row only
         mark_through = 1'b1;
         take_row = 1'b1;
       end else if (row_rule) begin
+        // List check
         take_row = 1'b1;
       end else if ({1'b0, count_bits4(insert)} > free_slots) begin
         mark_unrepairable = 1'b1;
@@ -448,6 +449,8 @@ module cmb_redundancy_analyzer (
         take_cols = col_rule;
         do_insert = 1'b1;
       end
+
+      // No free row for a forced one
       if (take_row && free_rows == 2'd0) begin
         take_row = 1'b0;
         mark_unrepairable = 1'b1;
@@ -456,9 +459,7 @@ module cmb_redundancy_analyzer (
     end
   end
 
-  // ---------------------------------------------------------------------
   // Walk
-  // ---------------------------------------------------------------------
 
   reg [SLOTS-1:0] uncovered;
   reg [2:0] first_uncovered;
@@ -502,9 +503,7 @@ module cmb_redundancy_analyzer (
     end
   end
 
-  // ---------------------------------------------------------------------
   // Next state
-  // ---------------------------------------------------------------------
 
   always @* begin : next_block
     integer j;
@@ -537,6 +536,7 @@ module cmb_redundancy_analyzer (
     trial_io_next = trial_io_reg;
     taken = 2'd0;
     spare = 1'b0;
+    trial_spare = 1'b0;
     free_rank = 3'd0;
     insert_rank = 3'd0;
 
@@ -599,14 +599,14 @@ module cmb_redundancy_analyzer (
         walking_next = 1'b0;
         for (s = 0; s < SPARES; s = s + 1) begin
           if (trial_rows_reg > s[1:0]) begin
-            spare = (s == 0) ? first_free_row : 1'b1;
-            row_en_next[spare] = 1'b1;
-            row_addr_next[spare*PW+:PW] = trial_row_reg[s*PW+:PW];
+            trial_spare = (s == 0) ? first_free_row : 1'b1;
+            row_en_next[trial_spare] = 1'b1;
+            row_addr_next[trial_spare*PW+:PW] = trial_row_reg[s*PW+:PW];
           end
           if (trial_cols_reg > s[1:0]) begin
-            spare = (s == 0) ? first_free_col : 1'b1;
-            col_en_next[spare] = 1'b1;
-            col_io_next[spare*IO_W+:IO_W] = trial_io_reg[s*IO_W+:IO_W];
+            trial_spare = (s == 0) ? first_free_col : 1'b1;
+            col_en_next[trial_spare] = 1'b1;
+            col_io_next[trial_spare*IO_W+:IO_W] = trial_io_reg[s*IO_W+:IO_W];
           end
         end
         final_rows_next = trial_rows_reg;
@@ -735,9 +735,7 @@ module cmb_redundancy_analyzer (
     end
   end
 
-  // ---------------------------------------------------------------------
   // Outputs
-  // ---------------------------------------------------------------------
 
   assign busy = pass_done || walking_reg;
 
