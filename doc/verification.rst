@@ -237,6 +237,62 @@ change the analysis.
        and the faults hold 8N. The diagnosis sequence waits ``PAUSE0``
        (set to 10N) before ``r0 r0`` and before ``r1 r1``.
 
+Redundancy analyser
+-------------------
+
+The analyser has its own testbench in ``dv/unit/analyzer``. It plays the
+collar and the sequencer: a failing word sits in the compare register for one
+cycle, its physical row follows one cycle later on the shadow, and
+``pass_end`` comes two cycles after the last compare. Between words the row
+and the bits carry random noise, and so do the row and bank bits above the
+type's own, so a word paired with the wrong row shows up at once.
+
+========================= =====================================================
+Test                      What it checks
+========================= =====================================================
+``analyzer_directed``     Each of rules 1 to 8, the worked example and its
+                          walk variant, a full list, a defective spare row and
+                          column, one cell row read three times in a row on a
+                          mux-4 memory, lists first covered by CRCR and by
+                          CCRR, a list that no order covers (the walk must take
+                          25 cycles), the pending flag and a run without
+                          analysis
+``analyzer_reset``        Reset in the middle of a pass and of the walk, and a
+                          ``run_start`` in the first cycle after reset
+``analyzer_*wide``        Top bank, row and I/O on types A, B and D
+``analyzer_ra_maps``      The redundancy-analysis figure below
+========================= =====================================================
+
+For the figure, ``dv/ra/ra_maps.py`` draws 2,000 type B maps from seed 2026:
+single cells, full word lines, full bit lines or whole I/Os, small clusters,
+maps with applied spares and stuck cells inside them, and heavy maps that are
+mostly unrepairable. Stuck cells are put only in applied spares, because the
+cells of a free spare are unknown to the solver and the analyser alike.
+``dv/ra/ra_solver.py`` decides each map exhaustively. It takes the failing
+points as a test sees them through the applied spares. A point seen through an
+applied spare row needs a new column, one seen through an applied column needs
+a new row, and one where two applied spares cross makes the map unrepairable.
+The solver then tries every set of new columns up to the free ones and checks
+whether the rows left over fit the free rows. The maps and verdicts are
+committed in ``dv/tests/cases/ra_maps.txt``, and ``make ra`` writes them again
+and stops if they differ before it runs the test.
+
+The testbench turns each map into the reads of March C- elements 1 to 5 in
+issue order, row-fast, up and down. A stuck-at-1 cell fails the r0 reads of
+elements 1, 3 and 5 and a stuck-at-0 cell the r1 reads of elements 2 and 4.
+When the analyser calls a map repaired, the testbench loads its result as the
+repair register and checks that no cell a read can reach is still stuck,
+spare cells included, and that the applied spares are kept. Every miss is
+printed with its map. The test fails below 98% or when any map that the
+solver finds unrepairable is called repaired.
+
+========================================== ==================
+Result (seed 1)                            Maps
+========================================== ==================
+Repairable by the solver, repaired         1,243 of 1,243
+Unrepairable by the solver, marked         757 of 757
+========================================== ==================
+
 Not yet covered
 ---------------
 
