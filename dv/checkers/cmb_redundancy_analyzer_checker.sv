@@ -47,15 +47,23 @@ module cmb_redundancy_analyzer_checker #(
     (row_applied_reg & ~row_en_reg) == 2'b00 && (col_applied_reg & ~col_en_reg) == 2'b00);
 
   // Fault list
+  wire [3:0] list_entries_used = 4'($countones(list_valid_reg));
+
   list_entries :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
-    $countones(list_valid_reg) <= SLOTS && status[11:8] <= 4'(SLOTS));
+    list_entries_used <= 4'(SLOTS) && status[11:8] <= 4'(SLOTS));
 
   // Unrepairable freezes the allocation until the next analysed pass
+  wire  [62:0] frozen_state = {result, list_valid_reg, status[6:2], status[19:12]};
+  logic [62:0] frozen_state_last;
+
+  always_ff @(posedge clk) begin
+    frozen_state_last <= frozen_state;
+  end
+
   frozen_result :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
-    unrepairable && !pass_start |=> $stable(result) && $stable(list_valid_reg)
-        && $stable(status[6:2]) && $stable(status[19:12]));
+    unrepairable && !pass_start |=> frozen_state == frozen_state_last);
 
   not_pending_when_unrepairable :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) unrepairable |-> !pending);
@@ -68,8 +76,7 @@ module cmb_redundancy_analyzer_checker #(
   assert property (@(posedge clk) disable iff (!armed || !rst_n) pass_done |-> busy);
 
   walk_length :
-  assert property (@(posedge clk) disable iff (!armed || !rst_n)
-    pass_done |-> ##[1:30] !busy);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) pass_done |-> ##[1:30] !busy);
 
 endmodule
 

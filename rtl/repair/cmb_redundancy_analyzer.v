@@ -117,6 +117,7 @@ module cmb_redundancy_analyzer (
 
   // Walk orders: bit l is 1 when letter l is C. Orders are listed for each
   // pair of free rows and columns in lexicographic order with R before C.
+  // verilog_format: off
   function automatic [3:0] walk_letters;
     input [1:0] rows;
     input [1:0] cols;
@@ -156,6 +157,7 @@ module cmb_redundancy_analyzer (
       endcase
     end
   endfunction
+  // verilog_format: on
 
   // Encode stage
 
@@ -175,7 +177,8 @@ module cmb_redundancy_analyzer (
       for (gi = 0; gi < DW; gi = gi + 1) begin : g_scan_bit
         if (gi >= (1 << gl)) begin : g_add
           assign scan[3*DW*(gl+1)+3*gi+:3] = add_saturated(
-              scan[3*DW*gl+3*gi+:3], scan[3*DW*gl+3*(gi-(1<<gl))+:3]);
+              scan[3*DW*gl+3*gi+:3], scan[3*DW*gl+3*(gi-(1<<gl))+:3]
+          );
         end else begin : g_keep
           assign scan[3*DW*(gl+1)+3*gi+:3] = scan[3*DW*gl+3*gi+:3];
         end
@@ -332,6 +335,7 @@ module cmb_redundancy_analyzer (
   reg first_free_col;
   reg [LOWEST-1:0] live;
   reg [LOWEST-1:0] need;
+  reg [2:0] need_count;
   reg [LOWEST-1:0] col_rule;
   reg [LOWEST-1:0] insert;
   reg [3:0] row_ios;
@@ -366,7 +370,7 @@ module cmb_redundancy_analyzer (
             && list_io_reg[j*IO_W+:IO_W] == word_io_reg[k*IO_W+:IO_W];
       end
     end
-    row_applied = 1'b0;
+    row_applied   = 1'b0;
     row_allocated = 1'b0;
     for (s = 0; s < SPARES; s = s + 1) begin
       if (row_en_reg[s] && row_addr_reg[s*PW+:PW] == p) begin
@@ -399,6 +403,7 @@ module cmb_redundancy_analyzer (
     // Row and column rules
     live = s_valid & ~col_allocated;
     need = s_valid & ~col_allocated & ~col_applied;
+    need_count = count_bits4(need);
     row_ios = count_bits8(entry_row_hit) + {1'b0, count_bits4(live & ~listed)};
     row_rule = row_ios > {2'd0, free_cols};
     for (k = 0; k < LOWEST; k = k + 1) begin
@@ -420,7 +425,7 @@ module cmb_redundancy_analyzer (
         // Applied spare row: columns only
         mark_through = 1'b1;
         if (word_count_reg == COUNT_FULL || |(s_valid & ~col_allocated & col_applied)
-            || count_bits4(need) > {1'b0, free_cols}) begin
+            || need_count > {1'b0, free_cols}) begin
           mark_unrepairable = 1'b1;
           mark_cause = CAUSE_SPARE;
         end else begin
@@ -634,7 +639,7 @@ module cmb_redundancy_analyzer (
       end
       if (!walking_next) begin
         analysed_next = 1'b1;
-        pending_next = !unrepairable_next;
+        pending_next  = !unrepairable_next;
       end
     end
 

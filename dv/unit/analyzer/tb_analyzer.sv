@@ -67,17 +67,17 @@ module tb_analyzer #(
   logic [1:0] compare_bank = '0;
 
   always @(posedge clk) begin
-    shadow_row <= compare_row;
+    shadow_row  <= compare_row;
     shadow_bank <= compare_bank;
   end
 
   task automatic place(input int row);
-    compare_row = 10'($urandom) & ~10'((1 << ROW_BITS) - 1) | 10'(row % (1 << ROW_BITS));
+    compare_row  = 10'($urandom) & ~10'((1 << ROW_BITS) - 1) | 10'(row % (1 << ROW_BITS));
     compare_bank = 2'($urandom) & ~2'((1 << BANK_BITS) - 1) | 2'(row >> ROW_BITS);
   endtask
 
   task automatic place_noise();
-    compare_row = 10'($urandom);
+    compare_row  = 10'($urandom);
     compare_bank = 2'($urandom);
   endtask
 
@@ -202,8 +202,14 @@ module tb_analyzer #(
   task automatic expect_result(input string name, input logic [41:0] word, input bit unrep,
                                input int cause);
     if (unrepairable !== unrep || int'(status[4:3]) != cause) begin
-      error($sformatf("%s: unrepairable %0b cause %0d, expected %0b cause %0d", name,
-                      unrepairable, status[4:3], unrep, cause));
+      error($sformatf(
+            "%s: unrepairable %0b cause %0d, expected %0b cause %0d",
+            name,
+            unrepairable,
+            status[4:3],
+            unrep,
+            cause
+            ));
     end
     if (!unrep && result !== word) begin
       error($sformatf("%s: result %s, expected %s", name, repair_text(result), repair_text(word)));
@@ -218,9 +224,20 @@ module tb_analyzer #(
     if (int'(status[13:12]) != pass_rows || int'(status[15:14]) != pass_cols
         || int'(status[17:16]) != final_rows || int'(status[19:18]) != final_cols
         || int'(status[11:8]) != left) begin
-      error($sformatf("%s: counts pass %0d/%0d final %0d/%0d left %0d, expected %0d/%0d %0d/%0d %0d",
-                      name, status[13:12], status[15:14], status[17:16], status[19:18],
-                      status[11:8], pass_rows, pass_cols, final_rows, final_cols, left));
+      error($sformatf(
+            "%s: counts pass %0d/%0d final %0d/%0d left %0d, expected %0d/%0d %0d/%0d %0d",
+            name,
+            status[13:12],
+            status[15:14],
+            status[17:16],
+            status[19:18],
+            status[11:8],
+            pass_rows,
+            pass_cols,
+            final_rows,
+            final_cols,
+            left
+            ));
     end
   endtask
 
@@ -274,7 +291,8 @@ module tb_analyzer #(
     if (result !== frozen || status[6:2] !== frozen_status[6:2] || status[19:12] !== frozen_status[19:12]) begin
       error("rule1: state changed after unrepairable");
     end
-    if (result !== repair_word(1, 2, -1, -1)) error($sformatf("rule1: result %s", repair_text(result)));
+    if (result !== repair_word(1, 2, -1, -1))
+      error($sformatf("rule1: result %s", repair_text(result)));
   endtask
 
   // Rule 2: a failure seen through an applied spare row needs a column
@@ -501,7 +519,8 @@ module tb_analyzer #(
     feed(4, bits_of('{1}));
     end_pass();
     expect_result("walk no cover", '0, 1, 3);
-    if (walk_cycles != 25) error($sformatf("walk no cover: %0d walk cycles, expected 25", walk_cycles));
+    if (walk_cycles != 25)
+      error($sformatf("walk no cover: %0d walk cycles, expected 25", walk_cycles));
 
     // One row and one column free after the applied ones
     begin_pass(repair_word(-1, 900, 60, -1));
@@ -624,8 +643,7 @@ module tb_analyzer #(
   logic [DW-1:0] word_sa0[WORDS];
   logic [DW-1:0] word_sa1[WORDS];
 
-  function automatic void set_cell(input int row, input int col,
-                                   input int io, input int value);
+  function automatic void set_cell(input int row, input int col, input int io, input int value);
     int x = col * ROWS + row;
     if (!main_sa0.exists(x)) begin
       main_sa0[x] = '0;
@@ -678,8 +696,7 @@ module tb_analyzer #(
   endfunction
 
   function automatic logic [41:0] applied_of();
-    return repair_word(spare_row[0], spare_row[1], spare_col[0],
-                       spare_col[1]);
+    return repair_word(spare_row[0], spare_row[1], spare_col[0], spare_col[1]);
   endfunction
 
   function automatic bit read_map(input int file);
@@ -702,7 +719,9 @@ module tb_analyzer #(
         cross_cells[s][1][col] = '0;
       end
     end
-    while (!$feof(file)) begin
+    while (!$feof(
+        file
+    )) begin
       if ($fgets(line, file) == 0) break;
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
       line = line.substr(0, line.len() - 2);
@@ -801,8 +820,8 @@ module tb_analyzer #(
     $display("  map %0d (%s), solver says %s", map_index, map_kind,
              map_repairable ? "repairable" : "unrepairable");
     foreach (map_lines[n]) $display("    %s", map_lines[n]);
-    $display("  analyser: %s, cause %0d, %s, status %05h", unrepairable ? "unrepairable" : "repaired",
-             status[4:3], repair_text(result), status);
+    $display("  analyser: %s, cause %0d, %s, status %05h",
+             unrepairable ? "unrepairable" : "repaired", status[4:3], repair_text(result), status);
   endtask
 
   task automatic test_maps();
@@ -814,13 +833,15 @@ module tb_analyzer #(
     int unrepairable_maps = 0;
     int marked = 0;
     int wrong = 0;
-        void'($value$plusargs("maps=%s", path));
+    void'($value$plusargs("maps=%s", path));
     file = $fopen(path, "r");
     if (file == 0) begin
       error($sformatf("cannot open %s", path));
       return;
     end
-    while (read_map(file)) begin
+    while (read_map(
+        file
+    )) begin
       logic [41:0] start = applied_of();
       maps++;
       words_through(start);
@@ -855,9 +876,11 @@ module tb_analyzer #(
         end
         if (!kept || !covered || !pending) begin
           wrong++;
-          error($sformatf("map %0d: called repaired but %s", map_index,
-                          !covered ? "not covered" : !kept ? "applied spares changed" :
-                          "no pending result"));
+          error($sformatf(
+                "map %0d: called repaired but %s",
+                map_index,
+                !covered ? "not covered" : !kept ? "applied spares changed" : "no pending result"
+                ));
           print_map();
         end else if (!map_repairable) begin
           wrong++;
@@ -905,7 +928,7 @@ module tb_analyzer #(
         test_pending();
       end
       "reset": test_reset();
-      "wide": test_wide();
+      "wide":  test_wide();
       "maps": begin
         if (MEM_TYPE != 1) error("the fault maps are for type B");
         else test_maps();
