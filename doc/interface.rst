@@ -1213,8 +1213,8 @@ The failing bits are encoded straight from the compare register (cycle 3 + I + O
 
 These cases are settled as follows.
 
-- A word that marks the memory unrepairable makes no other change. Columns that rule 2 or rule 7 would have allocated for it are not allocated.
-- ANALYSIS[5] is set by every word that reaches rule 2 or rule 6, also when the word then marks the memory unrepairable.
+- A word that marks the memory unrepairable changes neither the spares nor the list. Columns that rule 2 or rule 7 would have allocated for it are not allocated.
+- ANALYSIS[5] is set by every word at an applied row (rule 2) and by every word whose unmasked I/Os hold an applied column (rule 6), also when the word then marks the memory unrepairable.
 - ANALYSIS[6] is set by every failing word that arrives while the memory is not yet unrepairable.
 - ANALYSIS[11:8] is taken in the first walk cycle, also when the memory is already unrepairable. The walk then ends at once.
 - An aborted pass has no ``pass_end``, so the walk does not run. The pending flag stays clear, ANALYSIS[0] keeps its value, and the partial state stays visible until the next analysed pass of the collar.
