@@ -100,7 +100,7 @@ machine image.
 | Pure-pause element, 16 repeats of a 37-cycle pause | exact to the cycle | 592 pause cycles | `make test` (`pause_repeat16`) |
 | cmb_top synthesis, ASAP7 slow corner, ideal clocks, before placement | clk 2.222 ns and TCK 20 ns with no negative slack | 315,949 cells, 44,512 µm², worst setup slack +675 ps (clk) and +3,866 ps (TCK), worst hold +17 ps | `make synth` |
 | Redundancy analysis, 2,000 random type B fault maps fed as March C- reads | at least 98% of the maps that the exhaustive solver finds repairable, and every unrepairable map marked | 1,243 of 1,243 repaired (100.0%), 757 of 757 marked unrepairable | `make ra` |
-| Redundancy analyser synthesis, ASAP7 slow corner, ideal clock, ports at 30% of the period | clk 2.222 ns with no negative setup slack | Type A (144 bits): 14,791 cells, 1,697 µm², worst setup slack +53 ps (failing bits to the encode registers) and +680 ps in the decision stage. Type B (72 bits): 7,905 cells, 912 µm², +273 ps. Hold is -17 ps only from input ports straight into flops, which stand-alone synthesis gives no delay | `make synth SYNTH_TOP=cmb_redundancy_analyzer SYNTH_F=rtl/cmb_top.f SYNTH_PARAMS=MEM_TYPE=0` (or 1) |
+| Redundancy analyser synthesis, ASAP7 slow corner, ideal clock, ports at 30% of the period | clk 2.222 ns with no negative setup slack | Type A (144 bits): 14,784 cells, 1,693 µm², worst setup slack +45 ps (failing bits to the encode registers) and +739 ps in the decision stage. Type B (72 bits): 7,905 cells, 912 µm², +273 ps. Hold is -17 ps only from input ports straight into flops, which stand-alone synthesis gives no delay | `make synth SYNTH_TOP=cmb_redundancy_analyzer SYNTH_F=rtl/cmb_top.f SYNTH_PARAMS=MEM_TYPE=0` (or 1) |
 | Mutants killed | 34 drawn, at most 2 waived | 27 killed, 1 waived, 6 known survivors | `make mutants` |
 
 The datalog and flash-pulse targets are not measured, because those units
