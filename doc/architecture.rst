@@ -302,6 +302,13 @@ in on LOAD, and a LOAD updates all 24 registers in one cycle only when the
 header and CRC check out. Because the chain moves the shadow stages and not
 the registers, the repair ports stay steady under functional traffic.
 
+The chain enters repair register 23 at bit 41 and leaves from register 0 at
+bit 0, running through groups 2, 1 and 0 in that order. The first data bit of
+a frame therefore lands in register 0 bit 0 after 1008 shifts, and a STORE
+sends register 0 first. Group 3 has no repairable memory and is off the chain.
+The chain strobes and the chain input leave flops in the controller, because
+they fan out to every repair register in three groups.
+
 Flash
 -----
 

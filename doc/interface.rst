@@ -1214,6 +1214,19 @@ The result is held pending. Its 42-bit value is the repair register value taken 
 
 A load clears the pending flag. An unrepairable result is never loaded. The next analysed pass starts from the repair register, so a rerun adds to the spares already in use.
 
+Apply-at-end happens in the cycle of the sequencer's ``ctrl_done`` and is skipped when the run ends with ``ctrl_error`` (aborted or timed out), so a cut-short analysis stays pending until software decides.
+
+The collar's STATUS repair field shows the newest news first:
+
+=====  ==================================================================
+Value  Shown when
+=====  ==================================================================
+3      the analyser marked the memory unrepairable
+1      otherwise, a pending result is valid
+2      otherwise, the repair register has a row or column enable set
+0      none of the above
+=====  ==================================================================
+
 Repair controller registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1268,7 +1281,9 @@ Bits       ANALYSIS[r]
 
 Analysers, their pending results and ANALYSIS are cleared by ``rst_n`` and ``por_n``. The repair registers, the loaded flag and the repair controller (including a fuse transfer in progress) are not touched by ``rst_n``, so soft repair survives a warm reset under functional traffic.
 
-Start, APPLY and RESOURCE writes are refused while the repair controller is busy. Outside a run, APPLY, CLEAR, a LOAD update and a RESOURCE update can all change a repair register, and the one that lands last wins. APPLY and CLEAR land in the cycle their write completes, a RESOURCE write at its ring update, and a LOAD at the update cycle given below.
+Start, APPLY and RESOURCE writes are refused while the repair controller is busy. Outside a run, APPLY, CLEAR, a LOAD update and a RESOURCE update can all change a repair register, and the one that lands last wins. APPLY and CLEAR land in the cycle their write completes, a RESOURCE write at its ring update, and a LOAD at the update cycle given below. Should two land in one cycle, a LOAD update beats CLEAR, CLEAR beats a pending result (APPLY or apply-at-end), and a pending result beats a RESOURCE write. Every load of a repair register, even one that leaves its value unchanged, gives one ``repair_written`` pulse.
+
+The window answers every access two cycles after its request. REPAIR_MASK and REPAIR_TIMEOUT can be written at any time, and a new timeout applies at once, also to a transfer in progress. Bits 5:2 of REPAIR_STATUS describe the last fuse transfer and are cleared when a LOAD or STORE is accepted. A LOAD sets both bits 2 and 3 when both checks fail, as a blank fuse does. The loaded flag is cleared at the end of a LOAD that does not update the repair registers, whether it failed a check or timed out before its frame was complete.
 
 Repair chain and fuse controller
 --------------------------------
@@ -1310,6 +1325,19 @@ b + 2               REPAIR_STATUS busy reads 0
 For a LOAD the fuse controller presents bit 0 by cycle s and moves to the next bit after every clock edge at which ``fuse_shift`` was 1. A LOAD that passes its checks updates the repair registers so that ``mem_repair`` shows the new value from cycle s + 1042. ``fuse_sdo`` is 0 outside a STORE's shift cycles.
 
 ``fuse_req`` never rises while ``fuse_ack`` is high. If ``fuse_ack`` does not rise within REPAIR_TIMEOUT cycles of q, or does not fall within REPAIR_TIMEOUT cycles of s + 1040, the controller drops ``fuse_req`` if it is still high, sets REPAIR_STATUS[4], and ends busy. The next LOAD or STORE then waits, under the same timeout, for ``fuse_ack`` to fall before it raises ``fuse_req``. A LOAD whose frame arrived complete still updates the repair registers when the falling edge times out.
+
+With T the value of REPAIR_TIMEOUT, the limits are exact to the cycle:
+
+=========================================  =====================================================
+Case                                       Result
+=========================================  =====================================================
+``fuse_ack`` high by cycle q + T           accepted, s = a + 2
+``fuse_ack`` still low in cycle q + T      ``fuse_req`` falls and busy reads 0 in cycle q + T + 2
+``fuse_ack`` low by cycle s + 1040 + T     accepted, busy reads 0 in cycle b + 2
+``fuse_ack`` still high in s + 1040 + T    busy reads 0 in cycle s + 1040 + T + 2
+=========================================  =====================================================
+
+For example, with T = 30 a fuse controller that raises ``fuse_ack`` 30 cycles after ``fuse_req`` rose is served, and one that takes 31 cycles sees ``fuse_req`` fall in cycle q + 32.
 
 Autoload
 ~~~~~~~~

@@ -20,5 +20,7 @@ collar/cmb_data_gen.v
 collar/cmb_ring_node.v
 collar/cmb_ram_collar.v
 repair/cmb_redundancy_analyzer.v
+repair/cmb_repair_register.v
+repair/cmb_repair_ctrl.v
 top/cmb_ram_group.v
 top/cmb_top.v

@@ -3,6 +3,9 @@
 
 `verilator_config
 
-// The group leaves open the shadow and RESOURCE-write outputs that feed the
-// diagnosis capture and repair register, which are not built yet
+// The group leaves open the shadow outputs that feed the diagnosis capture,
+// which is not built yet
 lint_off -rule PINCONNECTEMPTY -file "*/top/cmb_ram_group.v"
+
+// The analyser is a placeholder with its feed inputs still unused
+lint_off -rule UNUSEDSIGNAL -file "*/repair/cmb_redundancy_analyzer.v"

@@ -5,9 +5,13 @@
 // The top passes the slice widths, because the inventory functions are not
 // yet visible in the port list.
 // The fail return is the OR of every collar's compare register, which is safe
-// because a pass only ever runs one memory type.
+// because a pass only ever runs one memory type. Collars 0 to 7 of groups 0 to
+// 2 each carry an analyser and a repair register, and the group's stages of
+// the repair chain run from collar 7 down to collar 0.
 module cmb_ram_group #(
     parameter integer GROUP = 0,
+    parameter integer REPAIR_SLOTS = 8,
+    parameter integer REPAIR_W = 42,
     parameter integer ADDR_SPAN = 1,
     parameter integer WADDR_SPAN_PORT = 1,
     parameter integer DATA_SPAN = 1,
@@ -15,6 +19,10 @@ module cmb_ram_group #(
 ) (
     input wire clk,
     input wire rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Group 3 has no repairable memory and ignores the repair inputs
+    input wire por_rst_n,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Register port
     input  wire        s_reg_valid,
@@ -55,7 +63,24 @@ module cmb_ram_group #(
     output wire [DATA_SPAN-1:0] mem_wdata,
     output wire [MASK_SPAN_PORT-1:0] mem_bmask,
     input  wire [DATA_SPAN-1:0] mem_rdata,
-    output wire [ 15:0] mem_test
+    output wire [ 15:0] mem_test,
+
+    // Repair, slot s is collar s
+    output wire [REPAIR_SLOTS*REPAIR_W-1:0] mem_repair,
+    input  wire                             repair_chain_si,
+    output wire                             repair_chain_so,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire                             repair_capture,
+    input  wire                             repair_shift,
+    input  wire                             repair_update,
+    input  wire                             repair_apply,
+    input  wire                             repair_clear,
+    input  wire [         REPAIR_SLOTS-1:0] repair_mask,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire [REPAIR_SLOTS*REPAIR_W-1:0] analysis_result,
+    output wire [      REPAIR_SLOTS*20-1:0] analysis_status,
+    output wire [         REPAIR_SLOTS-1:0] analysis_pending,
+    output wire [         REPAIR_SLOTS-1:0] analysis_unrepairable
 );
 
   `include "cmb_memory_map.vh"
@@ -100,6 +125,25 @@ module cmb_ram_group #(
   wire [  1:0] ring_cmd;
   wire [  2:0] ring_reg;
   wire [ 16:0] ring_chain;
+
+  // Repair, slot s drives repair_chain[s] from repair_chain[s + 1]
+  // verilator lint_off UNUSEDSIGNAL
+  // Group 3 feeds no analyser, and the sequencer and capture take the busy
+  // and written flags once they have the ports for them
+  wire [                 1:0] shadow_bank;
+  wire [                 9:0] shadow_row;
+  wire [      REPAIR_SLOTS:0] repair_chain;
+  wire [    REPAIR_SLOTS-1:0] analysis_busy;
+  wire                        analysis_busy_any = |analysis_busy;
+  wire [                15:0] repair_written;
+  wire                        run_analysis = 1'b0;
+  wire                        run_apply_end = 1'b0;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Apply-at-end skips an aborted or timed-out run
+  // verilator lint_off UNUSEDSIGNAL
+  wire                        apply_end = ctrl_done && !ctrl_error && run_apply_end;
+  // verilator lint_on UNUSEDSIGNAL
 
   cmb_ram_sequencer #(
       .GROUP(GROUP)
@@ -152,8 +196,8 @@ module cmb_ram_group #(
       .shadow_element   (),
       .shadow_operation (),
       .shadow_repeat    (),
-      .shadow_bank      (),
-      .shadow_row       (),
+      .shadow_bank      (shadow_bank),
+      .shadow_row       (shadow_row),
       .shadow_col       (),
       .shadow_collar    (),
       .shadow_fail_bits (),
@@ -188,6 +232,13 @@ module cmb_ram_group #(
 
       wire [AW-1:0] collar_func_waddr;
       wire [DW-1:0] collar_func_bmask;
+      wire [CMB_REPAIR_W-1:0] repair_bundle;
+      wire [1:0] repair_state;
+      // verilator lint_off UNUSEDSIGNAL
+      // Only a repairable collar's ring node ever writes RESOURCE
+      wire resource_write;
+      wire [CMB_REPAIR_W-1:0] resource_data;
+      // verilator lint_on UNUSEDSIGNAL
       // verilator lint_off UNUSEDSIGNAL
       // A single-port or unmasked collar drives pins its macro does not have
       wire [AW-1:0] collar_mem_waddr;
@@ -255,13 +306,102 @@ module cmb_ram_group #(
           .mem_bmask     (collar_mem_bmask),
           .mem_rdata     (mem_rdata[DATA_AT+:DW]),
           .mem_test      (mem_test[collar]),
-          .repair_bundle ({CMB_REPAIR_W{1'b0}}),
-          .repair_state  (2'b00),
-          .resource_write(),
-          .resource_data ()
+          .repair_bundle (repair_bundle),
+          .repair_state  (repair_state),
+          .resource_write(resource_write),
+          .resource_data (resource_data)
       );
+
+      // Analyser and repair register
+      if (cmb_type_repairable(MEM_TYPE) != 0) begin : g_repair
+        wire [CMB_REPAIR_W-1:0] result;
+        wire                    pending;
+        wire                    unrepairable;
+        wire                    result_loaded;
+
+        cmb_redundancy_analyzer #(
+            .MEM_TYPE(MEM_TYPE)
+        ) u_analyzer (
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .run_start    (run_start),
+            .run_analysis (run_analysis),
+            .applied      (repair_bundle),
+            .collar_active(collar_active[collar]),
+            .fail_flag    (collar_fail_flag[collar]),
+            .fail_bits    (collar_fail_bits[collar][DW-1:0]),
+            .shadow_bank  (shadow_bank),
+            .shadow_row   (shadow_row),
+            .pass_end     (pass_end),
+            .load_pending (result_loaded),
+            .busy         (analysis_busy[collar]),
+            .result       (result),
+            .pending      (pending),
+            .unrepairable (unrepairable),
+            .status       (analysis_status[20*collar+:20])
+        );
+
+        cmb_repair_register #(
+            .MEM_TYPE(MEM_TYPE)
+        ) u_repair (
+            .clk           (clk),
+            .por_rst_n     (por_rst_n),
+            .chain_si      (repair_chain[collar+1]),
+            .chain_so      (repair_chain[collar]),
+            .chain_capture (repair_capture),
+            .chain_shift   (repair_shift),
+            .chain_update  (repair_update),
+            .clear         (repair_clear && repair_mask[collar]),
+            .apply         (repair_apply && repair_mask[collar]),
+            .apply_end     (apply_end),
+            .pending       (pending),
+            .result        (result),
+            .resource_write(resource_write),
+            .resource_data (resource_data),
+            .repair_value  (repair_bundle),
+            .result_loaded (result_loaded),
+            .repair_written(repair_written[collar])
+        );
+
+        // Newest news first: an unrepairable or pending analysis hides the
+        // spares already in use
+        assign repair_state = unrepairable ? 2'd3 : pending ? 2'd1
+            : (|repair_bundle[25:24] || |repair_bundle[1:0]) ? 2'd2 : 2'd0;
+        assign mem_repair[REPAIR_W*collar+:REPAIR_W] = repair_bundle;
+        assign analysis_result[REPAIR_W*collar+:REPAIR_W] = result;
+        assign analysis_pending[collar] = pending;
+        assign analysis_unrepairable[collar] = unrepairable;
+      end else begin : g_no_repair
+        assign repair_bundle = {CMB_REPAIR_W{1'b0}};
+        assign repair_state = 2'd0;
+        assign repair_written[collar] = 1'b0;
+      end
     end
   endgenerate
+
+  // Repair slots without a repairable collar pass the chain on and read 0
+  genvar slot;
+  generate
+    for (slot = 0; slot < REPAIR_SLOTS; slot = slot + 1) begin : g_slot
+      if (cmb_type_repairable(cmb_inst_type(FIRST + slot)) == 0) begin : g_empty
+        assign repair_chain[slot] = repair_chain[slot+1];
+        assign mem_repair[REPAIR_W*slot+:REPAIR_W] = {REPAIR_W{1'b0}};
+        assign analysis_result[REPAIR_W*slot+:REPAIR_W] = {REPAIR_W{1'b0}};
+        assign analysis_status[20*slot+:20] = 20'd0;
+        assign analysis_pending[slot] = 1'b0;
+        assign analysis_unrepairable[slot] = 1'b0;
+        assign analysis_busy[slot] = 1'b0;
+      end
+    end
+    for (slot = REPAIR_SLOTS; slot < CMB_COLLARS; slot = slot + 1) begin : g_beyond
+      if (cmb_type_repairable(cmb_inst_type(FIRST + slot)) != 0) begin : g_slot_missing
+        cmb_ram_group_repair_slot_missing u_slot_missing ();
+      end
+    end
+  endgenerate
+
+  assign repair_chain[REPAIR_SLOTS] = repair_chain_si;
+  assign repair_chain_so = repair_chain[0];
 
   // Groups without a second port or bit mask drive their one-bit stubs low
   generate

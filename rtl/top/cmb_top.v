@@ -41,11 +41,7 @@ module cmb_top #(
     output wire bist_done,
     output wire bist_fail,
     output wire irq,
-    // verilator lint_off UNUSEDSIGNAL
-    // The strap, flash read data and busy, and the fuse inputs reach units
-    // that are not built yet
     input  wire fuse_autoload,
-    // verilator lint_on UNUSEDSIGNAL
 
     // SRAM functional side
     input wire [            63:0] func_me,
@@ -88,10 +84,8 @@ module cmb_top #(
     output wire fuse_write,
     output wire fuse_shift,
     output wire fuse_sdo,
-    // verilator lint_off UNUSEDSIGNAL
     input  wire fuse_ack,
     input  wire fuse_sdi
-    // verilator lint_on UNUSEDSIGNAL
 );
 
   `include "cmb_memory_map.vh"
@@ -99,9 +93,12 @@ module cmb_top #(
   localparam integer CONTROLLERS = 5;
   localparam integer WINDOWS = 7;
   localparam integer FLASH = 4;
+  localparam integer REPAIR = 6;
+  localparam integer REPAIR_SLOTS = 8;
+  localparam integer REPAIR_GROUPS = 3;
 
-  // The flash and repair windows answer with an error until those units land
-  localparam [WINDOWS-1:0] WINDOW_PRESENT = 7'b001_1111;
+  // The flash window answers with an error until its unit lands
+  localparam [WINDOWS-1:0] WINDOW_PRESENT = 7'b101_1111;
 
   // Port widths must match the inventory
   generate
@@ -240,7 +237,7 @@ module cmb_top #(
 
   // Register windows
   // verilator lint_off UNUSEDSIGNAL
-  // Requests to the absent flash and repair windows never leave the arbiter
+  // Requests to the absent flash window never leave the arbiter
   wire [   WINDOWS-1:0] blk_valid;
   // verilator lint_on UNUSEDSIGNAL
   wire                  blk_write;
@@ -279,9 +276,9 @@ module cmb_top #(
   );
 
   // Absent windows never see a request
-  assign blk_done[WINDOWS-1:FLASH+1] = 2'b00;
-  assign blk_error[WINDOWS-1:FLASH+1] = 2'b00;
-  assign blk_rdata[WINDOWS*32-1:(FLASH+1)*32] = 64'd0;
+  assign blk_done[FLASH+1] = 1'b0;
+  assign blk_error[FLASH+1] = 1'b0;
+  assign blk_rdata[(FLASH+1)*32+:32] = 32'd0;
 
   // Scheduler
   wire [CONTROLLERS-1:0] ctrl_start;
@@ -296,6 +293,8 @@ module cmb_top #(
   wire [CONTROLLERS-1:0] ctrl_error;
   wire [           63:0] seq_collar_enable;
   wire [            3:0] seq_sequential;
+  wire                   repair_busy;
+  wire                   repair_loaded;
 
   cmb_scheduler u_scheduler (
       .clk              (clk),
@@ -318,14 +317,73 @@ module cmb_top #(
       .seq_sequential   (seq_sequential),
       .flash_bank_enable(2'b00),
       .flash_parallel   (1'b0),
-      .repair_busy      (1'b0),
-      .repair_loaded    (1'b0),
+      .repair_busy      (repair_busy),
+      .repair_loaded    (repair_loaded),
       .bist_busy        (bist_busy),
       .bist_done        (bist_done),
       .bist_fail        (bist_fail),
       .irq              (irq),
       .summary_status   (summary_status)
   );
+
+  // Repair controller and chain, which runs from group 2 down to group 0
+  wire [      CMB_REPAIRABLE-1:0] repair_mask;
+  wire                                repair_apply;
+  wire                                repair_clear;
+  wire                                repair_capture;
+  wire                                repair_shift;
+  wire                                repair_update;
+  // verilator lint_off UNUSEDSIGNAL
+  // Group 3 has no repairable memory, so its slices go nowhere
+  wire [CMB_GROUPS*REPAIR_SLOTS*CMB_REPAIR_W-1:0] group_repair;
+  wire [CMB_GROUPS*REPAIR_SLOTS*CMB_REPAIR_W-1:0] group_result;
+  wire [     CMB_GROUPS*REPAIR_SLOTS*20-1:0] group_status;
+  wire [        CMB_GROUPS*REPAIR_SLOTS-1:0] group_pending;
+  wire [        CMB_GROUPS*REPAIR_SLOTS-1:0] group_unrepairable;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [                  REPAIR_GROUPS:0] repair_chain;
+
+  localparam integer REPAIR_BITS = CMB_REPAIRABLE * CMB_REPAIR_W;
+
+  cmb_repair_ctrl #(
+      .REPAIRABLE(CMB_REPAIRABLE)
+  ) u_repair_ctrl (
+      .clk                  (clk),
+      .rst_n                (clk_rst_n),
+      .por_rst_n            (por_rst_n),
+      .fuse_autoload        (fuse_autoload),
+      .s_reg_valid          (blk_valid[REPAIR]),
+      .s_reg_write          (blk_write),
+      .s_reg_addr           (blk_addr),
+      .s_reg_wdata          (blk_wdata),
+      .s_reg_done           (blk_done[REPAIR]),
+      .s_reg_error          (blk_error[REPAIR]),
+      .s_reg_rdata          (blk_rdata[32*REPAIR+:32]),
+      .sched_busy           (cfg_locked),
+      .repair_busy          (repair_busy),
+      .repair_loaded        (repair_loaded),
+      .repair_value         (group_repair[REPAIR_BITS-1:0]),
+      .analysis_result      (group_result[REPAIR_BITS-1:0]),
+      .analysis_status      (group_status[CMB_REPAIRABLE*20-1:0]),
+      .analysis_pending     (group_pending[CMB_REPAIRABLE-1:0]),
+      .analysis_unrepairable(group_unrepairable[CMB_REPAIRABLE-1:0]),
+      .repair_mask          (repair_mask),
+      .repair_apply         (repair_apply),
+      .repair_clear         (repair_clear),
+      .chain_capture        (repair_capture),
+      .chain_shift          (repair_shift),
+      .chain_update         (repair_update),
+      .chain_si             (repair_chain[REPAIR_GROUPS]),
+      .chain_so             (repair_chain[0]),
+      .fuse_req             (fuse_req),
+      .fuse_write           (fuse_write),
+      .fuse_shift           (fuse_shift),
+      .fuse_sdo             (fuse_sdo),
+      .fuse_ack             (fuse_ack),
+      .fuse_sdi             (fuse_sdi)
+  );
+
+  assign mem_repair = group_repair[REPAIR_BITS-1:0];
 
   // RAM groups
   genvar group;
@@ -351,12 +409,28 @@ module cmb_top #(
       // verilator lint_on UNUSEDSIGNAL
       wire [ MASK_SPAN_PORT-1:0] group_func_bmask;
       wire [ MASK_SPAN_PORT-1:0] group_mem_bmask;
+      wire [   REPAIR_SLOTS-1:0] group_mask;
+      wire                       group_chain_si;
+      // verilator lint_off UNUSEDSIGNAL
+      // Group 3's chain end goes nowhere
+      wire                       group_chain_so;
+      // verilator lint_on UNUSEDSIGNAL
 
       if (WADDR_SPAN > 0) begin : g_waddr
         assign group_func_waddr = func_waddr[WADDR_AT+:WADDR_SPAN];
         assign mem_waddr[WADDR_AT+:WADDR_SPAN] = group_mem_waddr;
       end else begin : g_no_waddr
         assign group_func_waddr = 1'b0;
+      end
+
+      // Group 3 has no repairable memory and stays off the chain
+      if (group < REPAIR_GROUPS) begin : g_chain
+        assign group_mask = repair_mask[REPAIR_SLOTS*group+:REPAIR_SLOTS];
+        assign group_chain_si = repair_chain[group+1];
+        assign repair_chain[group] = group_chain_so;
+      end else begin : g_no_chain
+        assign group_mask = {REPAIR_SLOTS{1'b0}};
+        assign group_chain_si = 1'b0;
       end
 
       if (MASK_SPAN > 0) begin : g_bmask
@@ -368,6 +442,8 @@ module cmb_top #(
 
       cmb_ram_group #(
           .GROUP          (group),
+          .REPAIR_SLOTS   (REPAIR_SLOTS),
+          .REPAIR_W       (CMB_REPAIR_W),
           .ADDR_SPAN      (ADDR_SPAN),
           .WADDR_SPAN_PORT(WADDR_SPAN_PORT),
           .DATA_SPAN      (DATA_SPAN),
@@ -375,6 +451,7 @@ module cmb_top #(
       ) u_group (
           .clk              (clk),
           .rst_n            (clk_rst_n),
+          .por_rst_n        (por_rst_n),
           .s_reg_valid      (blk_valid[group+1]),
           .s_reg_write      (blk_write),
           .s_reg_addr       (blk_addr),
@@ -404,7 +481,20 @@ module cmb_top #(
           .mem_wdata        (mem_wdata[DATA_AT+:DATA_SPAN]),
           .mem_bmask        (group_mem_bmask),
           .mem_rdata        (mem_rdata[DATA_AT+:DATA_SPAN]),
-          .mem_test         (mem_test[FIRST+:CMB_COLLARS])
+          .mem_test         (mem_test[FIRST+:CMB_COLLARS]),
+          .mem_repair       (group_repair[REPAIR_SLOTS*CMB_REPAIR_W*group+:REPAIR_SLOTS*CMB_REPAIR_W]),
+          .repair_chain_si  (group_chain_si),
+          .repair_chain_so  (group_chain_so),
+          .repair_capture   (repair_capture),
+          .repair_shift     (repair_shift),
+          .repair_update    (repair_update),
+          .repair_apply     (repair_apply),
+          .repair_clear     (repair_clear),
+          .repair_mask      (group_mask),
+          .analysis_result  (group_result[REPAIR_SLOTS*CMB_REPAIR_W*group+:REPAIR_SLOTS*CMB_REPAIR_W]),
+          .analysis_status  (group_status[REPAIR_SLOTS*20*group+:REPAIR_SLOTS*20]),
+          .analysis_pending (group_pending[REPAIR_SLOTS*group+:REPAIR_SLOTS]),
+          .analysis_unrepairable(group_unrepairable[REPAIR_SLOTS*group+:REPAIR_SLOTS])
       );
     end
   endgenerate
@@ -432,12 +522,5 @@ module cmb_top #(
   assign fl_wdata = flf_wdata;
   assign fl_pulse = flf_pulse;
   assign fl_test = 2'b00;
-
-  // Repair chain and repair ports until the repair controller lands
-  assign fuse_req = 1'b0;
-  assign fuse_write = 1'b0;
-  assign fuse_shift = 1'b0;
-  assign fuse_sdo = 1'b0;
-  assign mem_repair = {REPAIR_BUS_W{1'b0}};
 
 endmodule
