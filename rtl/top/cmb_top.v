@@ -483,6 +483,7 @@ module cmb_top #(
           .mem_rdata        (mem_rdata[DATA_AT+:DATA_SPAN]),
           .mem_test         (mem_test[FIRST+:CMB_COLLARS]),
           .mem_repair       (group_repair[REPAIR_SLOTS*CMB_REPAIR_W*group+:REPAIR_SLOTS*CMB_REPAIR_W]),
+          .repair_busy      (repair_busy),
           .repair_chain_si  (group_chain_si),
           .repair_chain_so  (group_chain_so),
           .repair_capture   (repair_capture),
