@@ -351,3 +351,39 @@ C, E, F and G (pipelined and two-port ones included), the repair port with its
 priorities on types A and B, and that every fault file in ``dv/tests/cases``
 loads. Its ``+test`` names are ``scramble``, ``protocol``, ``faults``,
 ``repair``, ``fault_file`` and ``all``.
+
+Repair unit bench
+-----------------
+
+The bench in ``dv/unit/repair`` runs ``cmb_repair_ctrl`` with the 24 repair
+registers chained as in the groups, an abstract analyser per repair index (a
+pending flag that a load clears, a result and a status word) and a fuse
+controller model of its own. The model raises ``fuse_ack`` a set number of
+cycles after ``fuse_req`` (4 by default), presents or takes one frame bit after
+every edge with ``fuse_shift`` high, and programs a STORE for 40 cycles. It can
+also hold ``fuse_ack`` low, or high after the transfer, for the two timeouts.
+The bench drives the synchronized ``rst_n`` and ``por_n`` directly, and the
+bound checkers of both units are compiled in.
+
+============= =================================================================
+``+test``     What it checks
+============= =================================================================
+load_store    LOAD of a frame with junk in the unused bits, every cycle of the
+              port table, one ``repair_written`` pulse per register, then a
+              STORE of soft repair, CLEAR and a LOAD of the stored image
+blank         an all-zero fuse sets the header and CRC flags and changes nothing
+crc           a flipped data bit, a foreign header with a good CRC and a
+              flipped CRC bit each leave the registers alone and clear loaded
+timeout       ``fuse_ack`` on the last allowed cycle, one cycle late, never, and
+              held after a good frame, then a LOAD that waits for it to fall
+reset         ``rst_n`` in mid-shift leaves the LOAD running, ``por_n`` in
+              mid-shift drops ``fuse_req`` and clears everything, and an access
+              in the first cycle after each reset is served
+autoload      busy through ``por_n``, ``fuse_req`` in the second cycle after
+              release, a command in the first cycle refused
+refusals      unlisted codes and offsets, read-only writes, every command while
+              the scheduler runs and while a transfer runs
+apply_clear   the analyser views, APPLY through REPAIR_MASK, apply-at-end and
+              CLEAR, each with its ``repair_written`` pulses
+all           every test above in one run, for the mutant table
+============= =================================================================

@@ -860,12 +860,19 @@ module tb_repair;
       "apply_clear": test_apply_clear();
       "all": begin
         test_refusals();
+        power_on();
         test_apply_clear();
+        power_on();
         test_load_store();
+        power_on();
         test_blank();
+        power_on();
         test_crc();
+        power_on();
         test_timeout();
+        power_on();
         test_reset();
+        power_on();
         test_autoload();
       end
       default: fail($sformatf("unknown test %s", test_name));
