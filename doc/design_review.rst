@@ -39,13 +39,13 @@ known issues say why.
      - A warm ``rst_n`` clears soft repair under functional traffic.
      - serious
      - Repair state resets only on ``por_n``.
-     - none yet (repair not built)
+     - ``repair_warm_reset``, ``repair_resets``
    * - 4
      - A power-on start is accepted while the fuse autoload is still running.
      - serious
      - Start, apply and RESOURCE writes are refused while the repair
        controller is busy.
-     - none yet (repair not built)
+     - ``repair_autoload``, ``repair_fuse_transfer``
    * - 5
      - After a diagnosis run with drops, the analyser's repair is applied and
        the resume replay reads the spares, so the rest of the log never
@@ -86,7 +86,7 @@ known issues say why.
        must-repair, and a repairable map is called unrepairable.
      - minor
      - Fault list keyed by physical row and I/O, repeats merged.
-     - none yet (analyser not built)
+     - ``repair_maps_d`` (collar 1)
    * - 12
      - Collar enables can change while a controller is pending, and launching
        several controllers in one cycle chains five adders.
@@ -164,7 +164,7 @@ known issues say why.
      - Only spares allocated in this run are masked; a failure in an applied
        spare needs a spare of the other kind or marks the memory
        unrepairable.
-     - none yet (analyser not built)
+     - ``repair_defective_spare``
    * - 24
      - A broken bit line fails 1,024 words, and only the first eight can ever
        get a March syndrome.

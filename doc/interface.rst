@@ -1321,6 +1321,8 @@ Fuse controller model
 
 The testbench model holds one 1040-bit image, all zeros unless a test preloads one. It raises ``fuse_ack`` a programmable number of cycles after ``fuse_req`` (default 4). A STORE replaces the whole image after a programming time (default 2,000 cycles) counted from the fall of ``fuse_req``, and ``fuse_ack`` stays high until then. Whether a real fuse macro can rewrite an image is the fuse controller's business and outside this block. The model flags an error for ``fuse_shift`` without ``fuse_ack``, a change of ``fuse_write`` while ``fuse_req`` is high, ``fuse_req`` rising while ``fuse_ack`` is high, more than 1040 shift cycles, and an unknown value on any input. A request that falls before 1040 shifts leaves the image as it was. The model reports that as an error unless ``por_n`` was asserted at the time.
 
+The model's timing is exact, so tests can count on it. With ``fuse_req`` rising in cycle q and falling in cycle f, ``fuse_ack`` rises in cycle q + d for a delay d of at least 1 (q + 1 for 0). For a LOAD it falls in cycle f + 1. For a STORE it falls in cycle f + P, where P is the programming time, and the new image is in place from that cycle. Load data follows the rule of `Port protocol`_, bit k while k shifts have been sampled. A STORE whose programming is cut short by ``por_n`` leaves the image as it was, as a fuse macro losing power would. Two test hooks stand in for a broken fuse controller. One keeps ``fuse_ack`` low for the rise timeout, and then a request that falls before ``fuse_ack`` is not an error. The other holds ``fuse_ack`` high for the fall timeout while the model still shifts.
+
 Flash BIST and flash collar
 ---------------------------
 

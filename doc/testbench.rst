@@ -219,10 +219,11 @@ Repairable models decode the 42-bit bundle {``col1_io[7:0]``,
 spare row replaces that physical row, and an enabled spare column replaces its
 data bit (I/O) in every word. Spare row 0 wins over spare row 1 on the same
 row, and likewise for the columns. A column repair applies on top of a row
-repair, so in a replaced row the repaired bit still comes from the spare
-column. Spare cells are fault-free and start random. The bundle is sampled at
-every rising edge and used by the operations that reach the array from then
-on.
+repair, and in a replaced row the repaired bit comes from the cell where the
+spare row crosses the spare column, which is a cell of its own. Spare cells
+start random, hold logical data and can be stuck (see the ``spare_`` primitives
+below). The bundle is sampled at every rising edge and used by the operations
+that reach the array from then on.
 
 Fault primitives
 ----------------
@@ -263,8 +264,10 @@ Primitive   Behaviour
 
 Aggressors are physical neighbours in the same bank, named from the victim:
 ``n`` is row - 1, ``s`` is row + 1, ``w`` is bit line - 1 and ``e`` is bit line
-+ 1. A forced victim does not in turn act as an aggressor. Faults act on the
-main array only, so a repaired row or bit hides them.
++ 1. A forced victim does not in turn act as an aggressor. The primitives above
+act on the main array only, so a repaired row or bit hides them. The spares
+take stuck-at cells only, by logical value, and these show only while their
+spare is in use.
 
 Fault file
 ~~~~~~~~~~
@@ -273,19 +276,22 @@ A fault file holds one fault a line, and ``#`` starts a comment. A line gives
 the instance (0 to 63), the primitive and its fields. Numbers are decimal, or
 hexadecimal with ``0x``.
 
-=========== ================================================================
-Primitive   Fields after the instance and primitive
-=========== ================================================================
-``saf``     bank row pcol value
-``tf``      bank row pcol ``up`` | ``down``
-``cfst``    bank row pcol aggressor aggressor_state victim_value
-``cfid``    bank row pcol aggressor ``up`` | ``down`` victim_value
-``rdf``     bank row pcol value
-``drdf``    bank row pcol value
-``dynrdf``  bank row pcol value
-``af``      address other_address ``also`` | ``instead``
-``ret``     bank row pcol value cycles
-=========== ================================================================
+==================== ======================================================
+Primitive            Fields after the instance and primitive
+==================== ======================================================
+``saf``              bank row pcol value
+``tf``               bank row pcol ``up`` | ``down``
+``cfst``             bank row pcol aggressor aggressor_state victim_value
+``cfid``             bank row pcol aggressor ``up`` | ``down`` victim_value
+``rdf``              bank row pcol value
+``drdf``             bank row pcol value
+``dynrdf``           bank row pcol value
+``af``               address other_address ``also`` | ``instead``
+``ret``              bank row pcol value cycles
+``spare_row_saf``    spare pcol value
+``spare_column_saf`` spare bank row column value, for the cell of that word
+``spare_cross_saf``  row_spare column_spare column value
+==================== ======================================================
 
 For example, these lines put a stuck-at-1 cell in bank 2 of instance 0 and a
 state coupling fault in instance 4, whose victim is forced to 1 while the cell
@@ -308,10 +314,30 @@ A malformed line or a coordinate out of range stops the simulation with
 Flash and fuse models
 ---------------------
 
-The flash BIST and the repair controller are not built yet, so these models
-only check that they are left alone. A flash bank reports ``fl_test`` high,
-and the fuse model reports ``fuse_req`` high, with ``$error`` once power-on
-reset has begun. Both return 0 on every output.
+The flash BIST is not built yet, so the flash bank model only checks that it
+is left alone. A bank reports ``fl_test`` high with ``$error`` once power-on
+reset has begun, and returns 0 on every output.
+
+The fuse model ``u_fuse`` is the fuse controller of the specification. It
+holds one 1040-bit frame in ``image``, all zeros until a test calls
+``preload(frame)``, and it reports every protocol error with ``$error``. Its
+settings and test hooks are variables that a test writes directly.
+
+=================== ========= ==================================================
+Variable            Default   Meaning
+=================== ========= ==================================================
+``ack_delay``       4         cycles from ``fuse_req`` to ``fuse_ack``
+``program_cycles``  2000      STORE programming time after ``fuse_req`` falls
+``ack_never``       0         ``fuse_ack`` never rises, for the rise timeout
+``ack_stuck_high``  0         ``fuse_ack`` is held high, for the fall timeout
+=================== ========= ==================================================
+
+A request that ends early is not an error while ``por_n`` is low, nor, with
+``ack_never`` set, before ``fuse_ack`` rose. The counters ``loads``,
+``stores`` and ``aborted`` and the cycle of the first shift
+(``first_shift_cycle``, the rising edge that sampled it) let a test check a
+transfer. A STORE lost to ``por_n`` during programming leaves the image as it
+was.
 
 OpenOCD test
 ------------

@@ -42,7 +42,15 @@ records and the March syndromes. Whether a fault is caught therefore follows
 from the read data, and the coverage table below says what the tests require
 of it.
 
-Redundancy analysis has its result type in the model but no prediction yet.
+Redundancy analysis and repair have a model of their own
+(``dv/ref/cmb_ref_repair_pkg.sv``). Its analyser takes the failing words of a
+collar in issue order, each as a physical row and its failing I/Os, applies
+rules 1 to 8 and the final allocation, and gives ``RESULT``, ``ANALYSIS`` and
+the pending flag. The failing words come from the pin log, the same way the
+collar model gets its reads, so the analyser sees exactly what the memory
+returned. The repair model holds the 24 repair registers and follows APPLY,
+CLEAR, RESOURCE writes, apply at end and LOAD. It also builds and checks the
+1040-bit fuse frame with its header and CRC.
 
 Scoreboard
 ----------

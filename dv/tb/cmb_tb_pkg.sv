@@ -49,12 +49,14 @@ package cmb_tb_pkg;
   // Main cells are held one physical word per entry, in physical order
   // ((bank * rows + row) * mux + column), and store the physical value, so
   // inverted cells hold the complement of the logical data. Spares hold
-  // logical data because nothing can observe their polarity.
+  // logical data because nothing can observe their polarity. A spare column
+  // has one cell per main word and one where it crosses each spare row.
   word_t array_words[];
   int array_base[CMB_INSTANCES];
   word_t inv_col_mask[CMB_INSTANCES][MAX_MUX];
   word_t spare_rows[CMB_INSTANCES][SPARES][MAX_MUX];
   logic [SPARES-1:0] spare_cols[];
+  logic [SPARES-1:0] spare_cross[CMB_INSTANCES][SPARES][MAX_MUX];
   logic [41:0] repair_state[CMB_INSTANCES];
   bit arrays_ready = 0;
 
@@ -93,6 +95,25 @@ package cmb_tb_pkg;
   } fault_t;
 
   fault_t faults[CMB_INSTANCES][$];
+
+  // Stuck-at cells of the spares, by logical value
+  typedef enum int {
+    SPARE_ROW_CELL,
+    SPARE_COLUMN_CELL,
+    SPARE_CROSS_CELL
+  } spare_cell_e;
+
+  typedef struct {
+    spare_cell_e kind;
+    int          row_spare;
+    int          column_spare;
+    int          col;
+    int          index;
+    int          bit_index;
+    bit          value;
+  } spare_fault_t;
+
+  spare_fault_t spare_faults[CMB_INSTANCES][$];
 
   // Array and fault engine. Verilator inlines a package function at every
   // call site, so the bodies live in a class, whose methods it keeps as
@@ -276,7 +297,10 @@ package cmb_tb_pkg;
           spare_cols[array_base[inst]+index] = 2'($urandom);
         end
         for (int spare = 0; spare < SPARES; spare++)
-          for (int col = 0; col < MAX_MUX; col++) spare_rows[inst][spare][col] = random_word(inst);
+          for (int col = 0; col < MAX_MUX; col++) begin
+            spare_rows[inst][spare][col] = random_word(inst);
+            spare_cross[inst][spare][col] = 2'($urandom);
+          end
       end
       arrays_ready = 1;
     endfunction
@@ -312,7 +336,43 @@ package cmb_tb_pkg;
     endfunction
 
     static function void clear_faults();
-      for (int inst = 0; inst < CMB_INSTANCES; inst++) faults[inst].delete();
+      for (int inst = 0; inst < CMB_INSTANCES; inst++) begin
+        faults[inst].delete();
+        spare_faults[inst].delete();
+      end
+    endfunction
+
+    // Spare cells as read, stuck cells included
+    static function word_t spare_row_word(int inst, int spare, int col);
+      word_t value = spare_rows[inst][spare][col];
+      foreach (spare_faults[inst][k])
+        if (spare_faults[inst][k].kind == SPARE_ROW_CELL && spare_faults[inst][k].row_spare == spare
+            && spare_faults[inst][k].col == col)
+          value[spare_faults[inst][k].bit_index] = spare_faults[inst][k].value;
+      return value;
+    endfunction
+
+    static function bit spare_column_bit(int inst, int row_spare, int column_spare, int col,
+                                         int index);
+      bit value;
+      if (row_spare >= 0) value = spare_cross[inst][row_spare][col][column_spare];
+      else value = spare_cols[array_base[inst]+index][column_spare];
+      foreach (spare_faults[inst][k]) begin
+        if (spare_faults[inst][k].column_spare != column_spare) continue;
+        if (row_spare >= 0 && spare_faults[inst][k].kind == SPARE_CROSS_CELL
+            && spare_faults[inst][k].row_spare == row_spare && spare_faults[inst][k].col == col)
+          value = spare_faults[inst][k].value;
+        if (row_spare < 0 && spare_faults[inst][k].kind == SPARE_COLUMN_CELL
+            && spare_faults[inst][k].index == index)
+          value = spare_faults[inst][k].value;
+      end
+      return value;
+    endfunction
+
+    static function void set_spare_column_bit(int inst, int row_spare, int column_spare, int col,
+                                              int index, bit value);
+      if (row_spare >= 0) spare_cross[inst][row_spare][col][column_spare] = value;
+      else spare_cols[array_base[inst]+index][column_spare] = value;
     endfunction
 
     static function int fault_count();
@@ -374,7 +434,7 @@ package cmb_tb_pkg;
       index = phys_index(inst, bank, row, col);
       spare = spare_row_hit(inst, bank, row);
       if (spare >= 0) begin
-        value = spare_rows[inst][spare][col];
+        value = spare_row_word(inst, spare, col);
       end else begin
         word_t inv = row_inv_mask(inst, row, col);
         word_t deceptive = '0;
@@ -409,7 +469,7 @@ package cmb_tb_pkg;
         logic [41:0] bundle = repair_state[inst];
         int io = spare_col == 0 ? int'(bundle[33:26]) : int'(bundle[41:34]);
         if (spare_col_hit(inst, io) == spare_col && io < inst_width(inst))
-          value[io] = spare_cols[array_base[inst]+index][spare_col];
+          value[io] = spare_column_bit(inst, spare, spare_col, col, index);
       end
       return value & width_mask(inst);
     endfunction
@@ -423,15 +483,15 @@ package cmb_tb_pkg;
       main_mask = mask & width_mask(inst);
 
       // Spare columns take their bit first, then a spare row, then the array
+      spare = spare_row_hit(inst, bank, row);
       for (int spare_col = 0; spare_col < SPARES; spare_col++) begin
         logic [41:0] bundle = repair_state[inst];
         int io = spare_col == 0 ? int'(bundle[33:26]) : int'(bundle[41:34]);
         if (spare_col_hit(inst, io) == spare_col && io < inst_width(inst) && main_mask[io]) begin
-          spare_cols[array_base[inst]+index][spare_col] = data[io];
+          set_spare_column_bit(inst, spare, spare_col, col, index, data[io]);
           main_mask[io] = 1'b0;
         end
       end
-      spare = spare_row_hit(inst, bank, row);
       if (spare >= 0) begin
         spare_rows[inst][spare][col] = (spare_rows[inst][spare][col] & ~main_mask) | (data & main_mask);
         return;
@@ -505,7 +565,9 @@ package cmb_tb_pkg;
       else value = array_words[array_base[inst]+index] ^ row_inv_mask(inst, row, col);
       for (int bit_index = 0; bit_index < inst_width(inst); bit_index++) begin
         int spare_col = spare_col_hit(inst, bit_index);
-        if (spare_col >= 0) value[bit_index] = spare_cols[array_base[inst]+index][spare_col];
+        if (spare_col < 0) continue;
+        if (spare >= 0) value[bit_index] = spare_cross[inst][spare][col][spare_col];
+        else value[bit_index] = spare_cols[array_base[inst]+index][spare_col];
       end
       return value & width_mask(inst);
     endfunction
@@ -521,7 +583,8 @@ package cmb_tb_pkg;
       if (spare >= 0) spare_rows[inst][spare][col] = value;
       for (int bit_index = 0; bit_index < inst_width(inst); bit_index++) begin
         int spare_col = spare_col_hit(inst, bit_index);
-        if (spare_col >= 0) spare_cols[array_base[inst]+index][spare_col] = value[bit_index];
+        if (spare_col >= 0)
+          set_spare_column_bit(inst, spare, spare_col, col, index, value[bit_index]);
       end
       stored = value ^ row_inv_mask(inst, row, col);
       for (int bit_index = 0; bit_index < inst_width(inst); bit_index++)
@@ -548,7 +611,13 @@ package cmb_tb_pkg;
         end
       end
       for (int spare = 0; spare < SPARES; spare++)
-        for (int col = 0; col < MAX_MUX; col++) spare_rows[inst][spare][col] = value;
+        for (int col = 0; col < MAX_MUX; col++) begin
+          spare_rows[inst][spare][col] = value;
+          for (int spare_col = 0; spare_col < SPARES; spare_col++) begin
+            int io = spare_col == 0 ? int'(repair_state[inst][33:26]) : int'(repair_state[inst][41:34]);
+            spare_cross[inst][spare][col][spare_col] = io < inst_width(inst) ? value[io] : 1'b0;
+          end
+        end
       foreach (faults[inst][k]) begin
         if (faults[inst][k].kind == FAULT_SAF)
           cell_set(inst, faults[inst][k].index, faults[inst][k].bit_index, faults[inst][k].value);
@@ -647,6 +716,11 @@ package cmb_tb_pkg;
       end
       init_arrays();
 
+      if (kind.len() > 6 && kind.substr(0, 5) == "spare_") begin
+        add_spare_fault(inst, kind, number, words.size(), where);
+        return;
+      end
+
       fault = '{kind: FAULT_SAF, default: 0};
       case (kind)
         "saf", "rdf", "drdf", "dynrdf": needed = 6;
@@ -735,6 +809,66 @@ package cmb_tb_pkg;
 
       faults[inst].push_back(fault);
       if (fault.kind == FAULT_SAF) cell_set(inst, fault.index, fault.bit_index, fault.value);
+    endfunction
+
+    // Spare cells: spare_row_saf spare pcol value, spare_column_saf spare
+    // bank row col value, spare_cross_saf row_spare column_spare col value
+    static function void add_spare_fault(int inst, string kind, longint number[$], int count,
+                                         string where);
+      spare_fault_t fault;
+      int needed;
+      if (cmb_type_repairable(cmb_inst_type(inst)) == 0) begin
+        fault_error(where, "spare cells exist only in repairable instances");
+        return;
+      end
+      case (kind)
+        "spare_row_saf": needed = 5;
+        "spare_column_saf": needed = 7;
+        "spare_cross_saf": needed = 6;
+        default: begin
+          fault_error(where, $sformatf("unknown primitive %s", kind));
+          return;
+        end
+      endcase
+      if (count != needed) begin
+        fault_error(where, $sformatf("%s takes %0d fields", kind, needed - 2));
+        return;
+      end
+      foreach (number[k]) begin
+        if (k >= 2 && number[k] < 0) begin
+          fault_error(where, "fields must be numbers");
+          return;
+        end
+      end
+      fault = '{kind: SPARE_ROW_CELL, default: 0};
+      fault.value = number[count-1][0];
+      if (number[count-1] > 1) fault_error(where, "value must be 0 or 1");
+      case (kind)
+        "spare_row_saf": begin
+          fault.row_spare = int'(number[2]);
+          if (number[3] >= longint'(inst_pcols(inst))) fault_error(where, "bit line out of range");
+          pcol_to_bit(inst, int'(number[3]), fault.bit_index, fault.col);
+        end
+        "spare_column_saf": begin
+          fault.kind = SPARE_COLUMN_CELL;
+          fault.column_spare = int'(number[2]);
+          if (number[3] >= longint'(inst_banks(inst)) || number[4] >= longint'(inst_rows(inst))
+              || number[5] >= longint'(inst_mux(inst)))
+            fault_error(where, "cell out of range");
+          fault.col = int'(number[5]);
+          fault.index = phys_index(inst, int'(number[3]), int'(number[4]), fault.col);
+        end
+        default: begin
+          fault.kind = SPARE_CROSS_CELL;
+          fault.row_spare = int'(number[2]);
+          fault.column_spare = int'(number[3]);
+          fault.col = int'(number[4]);
+          if (number[4] >= longint'(inst_mux(inst))) fault_error(where, "column out of range");
+        end
+      endcase
+      if (fault.row_spare >= SPARES || fault.column_spare >= SPARES)
+        fault_error(where, "spare index must be 0 or 1");
+      spare_faults[inst].push_back(fault);
     endfunction
 
     static function void load_fault_file(string path);

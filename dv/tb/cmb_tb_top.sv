@@ -213,6 +213,7 @@ module cmb_tb_top;
 
   cmb_fuse_model u_fuse (
       .clk         (clk),
+      .por_n       (por_n),
       .check_enable(checks_armed),
       .req         (fuse_req),
       .write       (fuse_write),

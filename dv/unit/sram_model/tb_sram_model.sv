@@ -454,6 +454,29 @@ module tb_sram_model;
     check(data == width_mask(INST_B), "type B spare row 1");
     repair_pins[INST_B] = '0;
     clear_faults();
+
+    // Stuck spare cells show only while their spare is in use
+    add_fault_text($sformatf("%0d spare_row_saf 1 %0d 1", INST_B, pcol(INST_B, 9, col)));
+    add_fault_text($sformatf("%0d spare_column_saf 0 0 %0d %0d 1", INST_B, row, col));
+    add_fault_text($sformatf("%0d spare_cross_saf 1 0 %0d 0", INST_B, col));
+    mem_write(INST_B, 'h800, '0);
+    mem_read(INST_B, 'h800, data);
+    check(data == '0, "spare faults hidden without repair");
+    repair_pins[INST_B] = bundle(2'b10, 0, row, 2'b00, 0, 0);
+    mem_write(INST_B, 'h800, '0);
+    mem_read(INST_B, 'h800, data);
+    check(data == 72'h200, "stuck cell of spare row 1");
+    repair_pins[INST_B] = bundle(2'b00, 0, 0, 2'b01, 20, 0);
+    mem_write(INST_B, 'h800, '0);
+    mem_read(INST_B, 'h800, data);
+    check(data == 72'h10_0000, "stuck cell of spare column 0");
+    repair_pins[INST_B] = bundle(2'b10, 0, row, 2'b01, 20, 0);
+    mem_write(INST_B, 'h800, '1);
+    mem_read(INST_B, 'h800, data);
+    check(data == (width_mask(INST_B) & ~72'h10_0200 | 72'h200),
+          "crossing cell replaces the spare column cell in a replaced row");
+    repair_pins[INST_B] = '0;
+    clear_faults();
   endtask
 
   // Fault files of the test cases
