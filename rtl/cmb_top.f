@@ -15,9 +15,14 @@ seq/cmb_seq_program.v
 seq/cmb_seq_issue.v
 seq/cmb_seq_regs.v
 seq/cmb_ram_sequencer.v
+diag/cmb_diag_capture.v
+diag/cmb_diag_syndrome.v
 collar/cmb_addr_scramble.v
 collar/cmb_data_gen.v
 collar/cmb_ring_node.v
 collar/cmb_ram_collar.v
+repair/cmb_redundancy_analyzer.v
+repair/cmb_repair_register.v
+repair/cmb_repair_ctrl.v
 top/cmb_ram_group.v
 top/cmb_top.v

@@ -888,7 +888,7 @@
       "repair_unrepairable": test_repair_unrepairable();
       "repair_defective_spare": test_repair_defective_spare();
       "repair_warm_reset": test_repair_warm_reset();
-      "repair_autoload": test_repair_autoload();
+      "repair_autoload_fused": test_repair_autoload();
       "repair_fuse_transfer": test_repair_fuse_transfer();
       "repair_resets": test_repair_resets();
       "repair_apply_at_end": test_repair_apply_at_end();
