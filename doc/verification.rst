@@ -161,11 +161,11 @@ APB unless the test names the TAP.
    * - ``repair_ref_model``
      - The repair model alone: the worked example of the final allocation with I/O 5 and I/O 6 on row 300, the CRRC order, a failure in an applied spare row and in crossing spares, and the fuse frame's header and CRC.
      - reference model
-     - not yet run on the integrated design
+     - passes
    * - ``repair_maps_b``, ``repair_maps_d``, ``repair_maps_a``
      - Sixteen fault maps on types B, D and A (``repair_maps_*.flt``), one March C- run with analysis per group in parallel. Each map is checked to reach its rule in the model (rules 3 to 7, the list filling up, and final allocations RRCC, RCC and CRRC). ``RESULT``, ``ANALYSIS``, ``REPAIR_PENDING``, ``REPAIR_UNREP``, the repair registers, ``mem_repair`` and the STATUS repair field equal the model before and after APPLY, and the rerun passes on every repaired collar.
      - analyser rules, finding 11
-     - not yet run on the integrated design
+     - B and A pass. The D test timed out at its former 400 s limit and is listed as a known failure until it is rerun
    * - ``repair_unrepairable``
      - A fault list that fills (cause 2), five isolated points (cause 3), three must-repair rows and three columns over budget (cause 1). APPLY leaves all four repair registers at 0.
      - unrepairable causes
@@ -173,19 +173,19 @@ APB unless the test names the TAP.
    * - ``repair_defective_spare``
      - Row 100 takes spare row 0, whose stuck cell at I/O 7 fails the rerun, and spare column 0 goes to I/O 7. With both columns in use the memory is unrepairable, a stuck cell of an applied spare column takes a row, and a stuck cell where two applied spares cross is unrepairable. The third run passes where a spare was given.
      - finding 23
-     - not yet run on the integrated design
+     - passes
    * - ``repair_warm_reset``
      - Functional writes and reads of a repaired row across a ``rst_n`` pulse, with ``mem_repair`` held. The analyser views clear, the repair registers, REPAIR_MASK and REPAIR_TIMEOUT stay, the repair window answers in the first cycle after the reset, and ``por_n`` clears the repair and shows the stuck cell again.
      - finding 3
-     - not yet run on the integrated design
+     - passes
    * - ``repair_autoload_fused``
      - A power-on with the strap at 1 and a fused image. A start in the first cycle after ``por_n``, an APPLY and a RESOURCE write are refused during the autoload, ``mem_repair`` changes in cycle s + 1042, and a run on the fused memory passes.
      - finding 4
-     - not yet run on the integrated design
+     - passes
    * - ``repair_fuse_transfer``
      - STORE and LOAD round trip (with refusals while the STORE programs), unused bits dropped, a blank fuse, a bad CRC and a bad register bit, both fuse timeouts, the LOAD that waits for ``fuse_ack`` to fall, and ``por_n`` in mid-STORE and mid-LOAD.
      - fuse chain
-     - not yet run on the integrated design
+     - failed three checks on a wrong expected value in the test, which is corrected but not yet rerun (listed known failure)
    * - ``repair_resets``
      - ``rst_n``, ``trst_n`` and ``por_n`` each alone in mid-analysis and in mid-LOAD, with an access to the repair window in the first cycle after each reset.
      - reset rules
@@ -193,7 +193,7 @@ APB unless the test names the TAP.
    * - ``repair_apply_at_end``
      - RUN_CFG[6] loads the pending results at the end of a March C- run, and the rerun passes. In a diagnosis run under the drop policy it has no effect and the result stays pending.
      - apply at end
-     - not yet run on the integrated design
+     - passes
 
 The status is that of ``make test`` on the integrated design. The diagnosis
 tests run with ``+no_datalog``, which skips the datalog check and says so in

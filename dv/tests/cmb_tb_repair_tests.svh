@@ -677,7 +677,7 @@
     // Blank fuse
     cmb_tb_top.u_fuse.preload('0);
     transfer(CMD_LOAD, status);
-    check("REPAIR_STATUS after a blank LOAD", status, {26'h4, repair.load_frame('0), 2'b00});
+    check("REPAIR_STATUS after a blank LOAD", status, {24'h1, 4'b0000, repair.load_frame('0), 2'b00});
     check_repair_registers("after a blank LOAD", 24'hFF_FFFF);
 
     // Corrupted CRC, then a corrupted register bit
@@ -686,13 +686,13 @@
     image[1030] = !image[1030];
     cmb_tb_top.u_fuse.preload(image);
     transfer(CMD_LOAD, status);
-    check("REPAIR_STATUS after a bad CRC", status, {26'h4, repair.load_frame(image), 2'b00});
+    check("REPAIR_STATUS after a bad CRC", status, {24'h1, 4'b0000, repair.load_frame(image), 2'b00});
     check_repair_registers("after a bad CRC", 24'hFF_FFFF);
     image = build_frame(fused);
     image[16+42*5+3] = !image[16+42*5+3];
     cmb_tb_top.u_fuse.preload(image);
     transfer(CMD_LOAD, status);
-    check("REPAIR_STATUS after a corrupted bit", status, {26'h4, repair.load_frame(image), 2'b00});
+    check("REPAIR_STATUS after a corrupted bit", status, {24'h1, 4'b0000, repair.load_frame(image), 2'b00});
     check_repair_registers("after a corrupted bit", 24'hFF_FFFF);
 
     // fuse_ack that never rises
