@@ -165,11 +165,11 @@ APB unless the test names the TAP.
    * - ``repair_maps_b``, ``repair_maps_d``, ``repair_maps_a``
      - Sixteen fault maps on types B, D and A (``repair_maps_*.flt``), one March C- run with analysis per group in parallel. Each map is checked to reach its rule in the model (rules 3 to 7, the list filling up, and final allocations RRCC, RCC and CRRC). ``RESULT``, ``ANALYSIS``, ``REPAIR_PENDING``, ``REPAIR_UNREP``, the repair registers, ``mem_repair`` and the STATUS repair field equal the model before and after APPLY, and the rerun passes on every repaired collar.
      - analyser rules, finding 11
-     - B and A pass. The D test timed out at its former 400 s limit and is listed as a known failure until it is rerun
+     - pass
    * - ``repair_unrepairable``
      - A fault list that fills (cause 2), five isolated points (cause 3), three must-repair rows and three columns over budget (cause 1). APPLY leaves all four repair registers at 0.
      - unrepairable causes
-     - not yet run on the integrated design
+     - passes
    * - ``repair_defective_spare``
      - Row 100 takes spare row 0, whose stuck cell at I/O 7 fails the rerun, and spare column 0 goes to I/O 7. With both columns in use the memory is unrepairable, a stuck cell of an applied spare column takes a row, and a stuck cell where two applied spares cross is unrepairable. The third run passes where a spare was given.
      - finding 23
@@ -189,7 +189,7 @@ APB unless the test names the TAP.
    * - ``repair_resets``
      - ``rst_n``, ``trst_n`` and ``por_n`` each alone in mid-analysis and in mid-LOAD, with an access to the repair window in the first cycle after each reset.
      - reset rules
-     - not yet run on the integrated design
+     - fails at a TAP driver assertion on the first TAP access after ``trst_n`` (listed known failure)
    * - ``repair_apply_at_end``
      - RUN_CFG[6] loads the pending results at the end of a March C- run, and the rerun passes. In a diagnosis run under the drop policy it has no effect and the result stays pending.
      - apply at end
