@@ -19,5 +19,9 @@ collar/cmb_addr_scramble.v
 collar/cmb_data_gen.v
 collar/cmb_ring_node.v
 collar/cmb_ram_collar.v
+flash/cmb_flash_regs.v
+flash/cmb_flash_engine.v
+flash/cmb_flash_bist.v
+flash/cmb_flash_collar.v
 top/cmb_ram_group.v
 top/cmb_top.v

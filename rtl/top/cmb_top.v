@@ -42,8 +42,7 @@ module cmb_top #(
     output wire bist_fail,
     output wire irq,
     // verilator lint_off UNUSEDSIGNAL
-    // The strap, flash read data and busy, and the fuse inputs reach units
-    // that are not built yet
+    // The strap and the fuse inputs reach units that are not built yet
     input  wire fuse_autoload,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -73,10 +72,8 @@ module cmb_top #(
     output wire [127:0] fl_wdata,
     output wire [  1:0] fl_pulse,
     output wire [  1:0] fl_test,
-    // verilator lint_off UNUSEDSIGNAL
     input  wire [127:0] fl_rdata,
     input  wire [  1:0] fl_busy,
-    // verilator lint_on UNUSEDSIGNAL
     input  wire [  1:0] flf_cmd_valid,
     input  wire [  5:0] flf_cmd,
     input  wire [ 31:0] flf_addr,
@@ -100,8 +97,8 @@ module cmb_top #(
   localparam integer WINDOWS = 7;
   localparam integer FLASH = 4;
 
-  // The flash and repair windows answer with an error until those units land
-  localparam [WINDOWS-1:0] WINDOW_PRESENT = 7'b001_1111;
+  // The repair window answers with an error until that unit lands
+  localparam [WINDOWS-1:0] WINDOW_PRESENT = 7'b011_1111;
 
   // Port widths must match the inventory
   generate
@@ -240,7 +237,7 @@ module cmb_top #(
 
   // Register windows
   // verilator lint_off UNUSEDSIGNAL
-  // Requests to the absent flash and repair windows never leave the arbiter
+  // Requests to the absent repair window never leave the arbiter
   wire [   WINDOWS-1:0] blk_valid;
   // verilator lint_on UNUSEDSIGNAL
   wire                  blk_write;
@@ -279,16 +276,13 @@ module cmb_top #(
   );
 
   // Absent windows never see a request
-  assign blk_done[WINDOWS-1:FLASH+1] = 2'b00;
-  assign blk_error[WINDOWS-1:FLASH+1] = 2'b00;
-  assign blk_rdata[WINDOWS*32-1:(FLASH+1)*32] = 64'd0;
+  assign blk_done[WINDOWS-1] = 1'b0;
+  assign blk_error[WINDOWS-1] = 1'b0;
+  assign blk_rdata[WINDOWS*32-1:(WINDOWS-1)*32] = 32'd0;
 
   // Scheduler
   wire [CONTROLLERS-1:0] ctrl_start;
-  // verilator lint_off UNUSEDSIGNAL
-  // The flash slot has nothing to abort yet
   wire [CONTROLLERS-1:0] ctrl_abort;
-  // verilator lint_on UNUSEDSIGNAL
   wire                   cfg_locked;
   wire [CONTROLLERS-1:0] ctrl_busy;
   wire [CONTROLLERS-1:0] ctrl_done;
@@ -296,6 +290,8 @@ module cmb_top #(
   wire [CONTROLLERS-1:0] ctrl_error;
   wire [           63:0] seq_collar_enable;
   wire [            3:0] seq_sequential;
+  wire [            1:0] flash_bank_enable;
+  wire                   flash_parallel;
 
   cmb_scheduler u_scheduler (
       .clk              (clk),
@@ -316,8 +312,8 @@ module cmb_top #(
       .ctrl_error       (ctrl_error),
       .seq_collar_enable(seq_collar_enable),
       .seq_sequential   (seq_sequential),
-      .flash_bank_enable(2'b00),
-      .flash_parallel   (1'b0),
+      .flash_bank_enable(flash_bank_enable),
+      .flash_parallel   (flash_parallel),
       .repair_busy      (1'b0),
       .repair_loaded    (1'b0),
       .bist_busy        (bist_busy),
@@ -409,29 +405,75 @@ module cmb_top #(
     end
   endgenerate
 
-  // Flash controller slot: not built yet, so a request to it ends at once
-  // with an error and the run never reads as passing.
-  reg flash_done_reg;
-  always @(posedge clk) begin
-    if (!clk_rst_n) begin
-      flash_done_reg <= 1'b0;
-    end else begin
-      flash_done_reg <= ctrl_start[FLASH];
+  // Flash controller and collars
+  wire [  1:0] bank_test;
+  wire [  1:0] bank_cmd_valid;
+  wire [  5:0] bank_cmd;
+  wire [ 31:0] bank_addr;
+  wire [127:0] bank_wdata;
+  wire [  1:0] bank_pulse;
+  wire [127:0] bank_rdata;
+  wire [  1:0] bank_busy;
+
+  cmb_flash_bist u_flash (
+      .clk              (clk),
+      .rst_n            (clk_rst_n),
+      .s_reg_valid      (blk_valid[FLASH+1]),
+      .s_reg_write      (blk_write),
+      .s_reg_addr       (blk_addr),
+      .s_reg_wdata      (blk_wdata),
+      .s_reg_done       (blk_done[FLASH+1]),
+      .s_reg_error      (blk_error[FLASH+1]),
+      .s_reg_rdata      (blk_rdata[32*(FLASH+1)+:32]),
+      .ctrl_start       (ctrl_start[FLASH]),
+      .ctrl_abort       (ctrl_abort[FLASH]),
+      .cfg_locked       (cfg_locked),
+      .ctrl_busy        (ctrl_busy[FLASH]),
+      .ctrl_done        (ctrl_done[FLASH]),
+      .ctrl_fail        (ctrl_fail[FLASH]),
+      .ctrl_error       (ctrl_error[FLASH]),
+      .flash_bank_enable(flash_bank_enable),
+      .flash_parallel   (flash_parallel),
+      .bank_test        (bank_test),
+      .bank_cmd_valid   (bank_cmd_valid),
+      .bank_cmd         (bank_cmd),
+      .bank_addr        (bank_addr),
+      .bank_wdata       (bank_wdata),
+      .bank_pulse       (bank_pulse),
+      .bank_rdata       (bank_rdata),
+      .bank_busy        (bank_busy)
+  );
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < CMB_FLASH_BANKS; bank = bank + 1) begin : g_flash
+      cmb_flash_collar u_collar (
+          .clk          (clk),
+          .rst_n        (clk_rst_n),
+          .test         (bank_test[bank]),
+          .cmd_valid    (bank_cmd_valid[bank]),
+          .cmd          (bank_cmd[3*bank+:3]),
+          .addr         (bank_addr[16*bank+:16]),
+          .wdata        (bank_wdata[64*bank+:64]),
+          .pulse        (bank_pulse[bank]),
+          .rdata        (bank_rdata[64*bank+:64]),
+          .busy         (bank_busy[bank]),
+          .flf_cmd_valid(flf_cmd_valid[bank]),
+          .flf_cmd      (flf_cmd[3*bank+:3]),
+          .flf_addr     (flf_addr[16*bank+:16]),
+          .flf_wdata    (flf_wdata[64*bank+:64]),
+          .flf_pulse    (flf_pulse[bank]),
+          .fl_cmd_valid (fl_cmd_valid[bank]),
+          .fl_cmd       (fl_cmd[3*bank+:3]),
+          .fl_addr      (fl_addr[16*bank+:16]),
+          .fl_wdata     (fl_wdata[64*bank+:64]),
+          .fl_pulse     (fl_pulse[bank]),
+          .fl_test      (fl_test[bank]),
+          .fl_rdata     (fl_rdata[64*bank+:64]),
+          .fl_busy      (fl_busy[bank])
+      );
     end
-  end
-
-  assign ctrl_busy[FLASH]  = flash_done_reg;
-  assign ctrl_done[FLASH]  = flash_done_reg;
-  assign ctrl_fail[FLASH]  = 1'b0;
-  assign ctrl_error[FLASH] = 1'b1;
-
-  // Flash functional path until the flash collar lands
-  assign fl_cmd_valid = flf_cmd_valid;
-  assign fl_cmd = flf_cmd;
-  assign fl_addr = flf_addr;
-  assign fl_wdata = flf_wdata;
-  assign fl_pulse = flf_pulse;
-  assign fl_test = 2'b00;
+  endgenerate
 
   // Repair chain and repair ports until the repair controller lands
   assign fuse_req = 1'b0;

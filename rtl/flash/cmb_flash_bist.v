@@ -1,0 +1,262 @@
+// Flash BIST controller, the scheduler's controller 4. A start either ends at
+// once (CONFIG_ERROR or no bank enabled) or starts the bank engines, both
+// together in a parallel run or bank 1 on the release of bank 0 in a series
+// run. The run is done when every enabled bank is released or timed out,
+// counted at the bank port, which is two cycles behind the engines.
+module cmb_flash_bist (
+    input wire clk,
+    input wire rst_n,
+
+    // Register port, flash window
+    input  wire        s_reg_valid,
+    input  wire        s_reg_write,
+    input  wire [11:0] s_reg_addr,
+    input  wire [31:0] s_reg_wdata,
+    output wire        s_reg_done,
+    output wire        s_reg_error,
+    output wire [31:0] s_reg_rdata,
+
+    // Controller port
+    input  wire       ctrl_start,
+    input  wire       ctrl_abort,
+    input  wire       cfg_locked,
+    output wire       ctrl_busy,
+    output wire       ctrl_done,
+    output wire       ctrl_fail,
+    output wire       ctrl_error,
+    output wire [1:0] flash_bank_enable,
+    output wire       flash_parallel,
+
+    // Collars, bank b at [b] or [w*b +: w]
+    output wire [  1:0] bank_test,
+    output wire [  1:0] bank_cmd_valid,
+    output wire [  5:0] bank_cmd,
+    output wire [ 31:0] bank_addr,
+    output wire [127:0] bank_wdata,
+    output wire [  1:0] bank_pulse,
+    input  wire [127:0] bank_rdata,
+    input  wire [  1:0] bank_busy
+);
+
+  localparam [3:0] RESULT_PASS = 4'd2;
+  localparam [3:0] RESULT_FAIL = 4'd3;
+  localparam [3:0] RESULT_TIMEOUT = 4'd4;
+  localparam [3:0] RESULT_ABORTED = 4'd5;
+  localparam [3:0] RESULT_CONFIG_ERROR = 4'd6;
+
+  // Configuration
+  wire [  1:0] bank_enable;
+  wire         series;
+  wire [ 23:0] prog_pulse;
+  wire [ 23:0] erase_pulse;
+  wire [ 23:0] read_wait;
+  wire [ 23:0] pause;
+  wire [ 23:0] busy_timeout;
+  wire [  7:0] prog_limit;
+  wire [  7:0] erase_limit;
+  wire [ 63:0] user_word;
+  wire [ 31:0] range0;
+  wire [ 31:0] range1;
+  wire [511:0] steps;
+  wire         config_error;
+
+  // Engine events
+  wire [  1:0] engine_start;
+  wire [  1:0] engine_abort;
+  wire [  1:0] fail_valid;
+  wire [  3:0] fail_kind;
+  wire [ 31:0] fail_addr;
+  wire [127:0] fail_bits;
+  wire [127:0] fail_rdata;
+  wire [  7:0] fail_step;
+  wire [  1:0] prog_pulse_event;
+  wire [  1:0] erase_pulse_event;
+  wire [  1:0] endurance_event;
+  wire [  1:0] timeout_event;
+  wire [  1:0] release_event;
+  wire [  1:0] engine_running;
+  wire [  7:0] current_step;
+
+  // Run state
+  reg          run_reg;
+  reg          bank1_pending_reg;
+  reg  [  1:0] finished_reg;
+  reg  [  1:0] release_delay_reg;
+  reg  [  1:0] released_reg;
+  reg          config_run_reg;
+  reg          aborted_reg;
+  reg          timed_out_reg;
+  reg          failed_reg;
+  reg          fail_held_reg;
+  reg          error_held_reg;
+
+  // Start
+  wire         start_ok = ctrl_start && !config_error;
+  wire         series_bank1 = bank1_pending_reg && release_event[0] && !ctrl_abort;
+
+  assign engine_start[0] = start_ok && bank_enable[0];
+  assign engine_start[1] = (start_ok && bank_enable[1] && (!series || !bank_enable[0]))
+      || series_bank1;
+
+  // A timeout aborts the other bank in the same cycle
+  assign engine_abort[0] = run_reg && (ctrl_abort || timeout_event[1]);
+  assign engine_abort[1] = run_reg && (ctrl_abort || timeout_event[0]);
+
+  // End of run
+  wire       bank1_cancel = bank1_pending_reg && (ctrl_abort || timeout_event[0]);
+  wire [1:0] finished_now = finished_reg | released_reg | timeout_event | {bank1_cancel, 1'b0};
+  wire       done_now = run_reg && (&finished_now);
+  wire       timed_out_now = timed_out_reg || (|timeout_event);
+  wire       failed_now = failed_reg || (|fail_valid);
+
+  reg  [3:0] result;
+  always @(*) begin
+    if (config_run_reg) result = RESULT_CONFIG_ERROR;
+    else if (aborted_reg) result = RESULT_ABORTED;
+    else if (timed_out_now) result = RESULT_TIMEOUT;
+    else if (failed_now) result = RESULT_FAIL;
+    else result = RESULT_PASS;
+  end
+
+  wire result_error = result == RESULT_TIMEOUT || result == RESULT_ABORTED;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg           <= 1'b0;
+      bank1_pending_reg <= 1'b0;
+      finished_reg      <= 2'b11;
+      release_delay_reg <= 2'b00;
+      released_reg      <= 2'b00;
+      config_run_reg    <= 1'b0;
+      aborted_reg       <= 1'b0;
+      timed_out_reg     <= 1'b0;
+      failed_reg        <= 1'b0;
+      fail_held_reg     <= 1'b0;
+      error_held_reg    <= 1'b0;
+    end else begin
+      // A held bank that lets go just before a start must not end the new run
+      release_delay_reg <= ctrl_start ? 2'b00 : release_event;
+      released_reg      <= ctrl_start ? 2'b00 : release_delay_reg;
+
+      if (ctrl_start) begin
+        run_reg           <= 1'b1;
+        bank1_pending_reg <= start_ok && series && (&bank_enable);
+        finished_reg      <= start_ok ? ~bank_enable : 2'b11;
+        config_run_reg    <= config_error;
+        aborted_reg       <= 1'b0;
+        timed_out_reg     <= 1'b0;
+        failed_reg        <= 1'b0;
+        fail_held_reg     <= 1'b0;
+        error_held_reg    <= 1'b0;
+      end else if (run_reg) begin
+        finished_reg  <= finished_now;
+        timed_out_reg <= timed_out_now;
+        failed_reg    <= failed_now;
+        if (bank1_cancel || series_bank1) bank1_pending_reg <= 1'b0;
+        if (ctrl_abort && !done_now) aborted_reg <= 1'b1;
+        if (done_now) begin
+          run_reg        <= 1'b0;
+          fail_held_reg  <= result != RESULT_PASS;
+          error_held_reg <= result_error;
+        end
+      end
+    end
+  end
+
+  assign ctrl_busy         = run_reg;
+  assign ctrl_done         = done_now;
+  assign ctrl_fail         = done_now ? result != RESULT_PASS : fail_held_reg;
+  assign ctrl_error        = done_now ? result_error : error_held_reg;
+  assign flash_bank_enable = bank_enable;
+  assign flash_parallel    = !series;
+
+  // Registers
+  cmb_flash_regs u_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_reg_valid      (s_reg_valid),
+      .s_reg_write      (s_reg_write),
+      .s_reg_addr       (s_reg_addr),
+      .s_reg_wdata      (s_reg_wdata),
+      .s_reg_done       (s_reg_done),
+      .s_reg_error      (s_reg_error),
+      .s_reg_rdata      (s_reg_rdata),
+      .cfg_locked       (cfg_locked),
+      .bank_enable      (bank_enable),
+      .series           (series),
+      .prog_pulse       (prog_pulse),
+      .erase_pulse      (erase_pulse),
+      .read_wait        (read_wait),
+      .pause            (pause),
+      .busy_timeout     (busy_timeout),
+      .prog_limit       (prog_limit),
+      .erase_limit      (erase_limit),
+      .user_word        (user_word),
+      .range0           (range0),
+      .range1           (range1),
+      .steps            (steps),
+      .config_error     (config_error),
+      .run_start        (ctrl_start),
+      .run_done         (done_now),
+      .run_result       (result),
+      .fail_valid       (fail_valid),
+      .fail_kind        (fail_kind),
+      .fail_addr        (fail_addr),
+      .fail_bits        (fail_bits),
+      .fail_rdata       (fail_rdata),
+      .fail_step        (fail_step),
+      .prog_pulse_event (prog_pulse_event),
+      .erase_pulse_event(erase_pulse_event),
+      .endurance_event  (endurance_event),
+      .timeout_event    (timeout_event),
+      .abort_event      (engine_abort & engine_running),
+      .released         (released_reg),
+      .current_step     (current_step)
+  );
+
+  // Bank engines
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_engine
+      cmb_flash_engine u_engine (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .start            (engine_start[bank]),
+          .abort_request    (engine_abort[bank]),
+          .prog_pulse       (prog_pulse),
+          .erase_pulse      (erase_pulse),
+          .read_wait        (read_wait),
+          .pause            (pause),
+          .busy_timeout     (busy_timeout),
+          .prog_limit       (prog_limit),
+          .erase_limit      (erase_limit),
+          .user_word        (user_word),
+          .range0           (range0),
+          .range1           (range1),
+          .steps            (steps),
+          .test_reg         (bank_test[bank]),
+          .cmd_valid_reg    (bank_cmd_valid[bank]),
+          .cmd_reg          (bank_cmd[3*bank+:3]),
+          .addr_reg         (bank_addr[16*bank+:16]),
+          .wdata_reg        (bank_wdata[64*bank+:64]),
+          .pulse_reg        (bank_pulse[bank]),
+          .bank_rdata       (bank_rdata[64*bank+:64]),
+          .bank_busy        (bank_busy[bank]),
+          .fail_valid       (fail_valid[bank]),
+          .fail_kind        (fail_kind[2*bank+:2]),
+          .fail_addr        (fail_addr[16*bank+:16]),
+          .fail_bits        (fail_bits[64*bank+:64]),
+          .fail_rdata       (fail_rdata[64*bank+:64]),
+          .fail_step        (fail_step[4*bank+:4]),
+          .prog_pulse_event (prog_pulse_event[bank]),
+          .erase_pulse_event(erase_pulse_event[bank]),
+          .endurance_event  (endurance_event[bank]),
+          .timeout_event    (timeout_event[bank]),
+          .release_event    (release_event[bank]),
+          .running          (engine_running[bank]),
+          .current_step     (current_step[4*bank+:4])
+      );
+    end
+  endgenerate
+
+endmodule
