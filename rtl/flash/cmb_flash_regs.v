@@ -176,9 +176,9 @@ module cmb_flash_regs (
   // Access decode
   wire [11:0] offset = s_reg_addr;
   wire        is_step = offset[11:6] == 6'b0000_01;
-  wire        is_bank = offset[11:5] == 7'b0000_100 && offset[4] == 1'b1;
+  wire        is_bank = offset[11:4] == 8'h09 || offset[11:4] == 8'h0A;
   wire        is_log = offset[11:7] == 5'b0001_0;
-  wire        bank_index = offset[3];
+  wire        bank_index = offset[5];
   wire [ 1:0] log_entry = offset[6:5];
   wire [ 2:0] log_word = offset[4:2];
   wire [ 3:0] step_index = offset[5:2];

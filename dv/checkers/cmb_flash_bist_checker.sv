@@ -1,0 +1,137 @@
+// Bound checkers for the flash engine and the flash collar
+module cmb_flash_engine_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        start,
+    input logic        abort_request,
+    input logic [23:0] prog_pulse,
+    input logic [23:0] erase_pulse,
+    input logic        test_reg,
+    input logic        cmd_valid_reg,
+    input logic [ 2:0] cmd_reg,
+    input logic        pulse_reg,
+    input logic        bank_busy
+);
+
+  localparam logic [2:0] CMD_READ = 3'd0;
+  localparam logic [2:0] CMD_ERASE = 3'd2;
+
+  // Busy as the engine may know it. After a PROGRAM or ERASE_SECTOR command
+  // or a pulse edge leaves the engine, the bank can be busy until a busy
+  // sample taken from the fourth cycle on reads low. A new segment allows
+  // samples from the second cycle after its start.
+  logic       pulse_last;
+  logic [2:0] age;
+  logic       cleared;
+  logic [23:0] width;
+  logic       cut;
+
+  wire edge_out = (cmd_valid_reg && cmd_reg != CMD_READ) || (pulse_last && !pulse_reg);
+  wire rise = pulse_reg && !pulse_last;
+  wire fall = pulse_last && !pulse_reg;
+  wire [23:0] expected = (cmd_reg == CMD_ERASE) ? erase_pulse : prog_pulse;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pulse_last <= 1'b0;
+      age        <= 3'd0;
+      cleared    <= 1'b0;
+      width      <= '0;
+      cut        <= 1'b0;
+    end else begin
+      pulse_last <= pulse_reg;
+      if (start) begin
+        age     <= 3'd2;
+        cleared <= 1'b0;
+      end else if (edge_out) begin
+        age     <= 3'd1;
+        cleared <= 1'b0;
+      end else begin
+        if (age != 3'd7) age <= age + 3'd1;
+        if (age >= 3'd4 && !bank_busy) cleared <= 1'b1;
+      end
+      width <= pulse_reg ? width + 24'd1 : '0;
+      if (rise) cut <= 1'b0;
+      if (abort_request) cut <= 1'b1;
+    end
+  end
+
+  a_command_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid_reg |-> cleared)
+  else $error("flash engine: command while the bank may be busy");
+
+  a_pulse_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rise |-> cleared)
+  else $error("flash engine: pulse rises while the bank may be busy");
+
+  a_command_not_in_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cmd_valid_reg && pulse_reg))
+  else $error("flash engine: command while the pulse is high");
+
+  a_pulse_width :
+  assert property (@(posedge clk) disable iff (!rst_n) (fall && !cut) |-> width == expected)
+  else $error("flash engine: pulse of %0d cycles, expected %0d", width, expected);
+
+  a_quiet_outside_test :
+  assert property (@(posedge clk) disable iff (!rst_n) !test_reg |-> !cmd_valid_reg && !pulse_reg)
+  else $error("flash engine: command or pulse without the bank in test");
+
+endmodule
+
+module cmb_flash_collar_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        flf_cmd_valid,
+    input logic [ 2:0] flf_cmd,
+    input logic [15:0] flf_addr,
+    input logic [63:0] flf_wdata,
+    input logic        flf_pulse,
+    input logic        fl_cmd_valid,
+    input logic [ 2:0] fl_cmd,
+    input logic [15:0] fl_addr,
+    input logic [63:0] fl_wdata,
+    input logic        fl_pulse,
+    input logic        fl_test
+);
+
+  a_pass_through :
+  assert property (@(posedge clk) !fl_test |->
+      {fl_cmd_valid, fl_cmd, fl_addr, fl_wdata, fl_pulse}
+      == {flf_cmd_valid, flf_cmd, flf_addr, flf_wdata, flf_pulse})
+  else $error("flash collar: functional side not passed through");
+
+  a_test_cleared_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !fl_test)
+  else $error("flash collar: fl_test high after a reset edge");
+
+endmodule
+
+bind cmb_flash_engine cmb_flash_engine_checker u_cmb_flash_engine_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .abort_request(abort_request),
+    .prog_pulse   (prog_pulse),
+    .erase_pulse  (erase_pulse),
+    .test_reg     (test_reg),
+    .cmd_valid_reg(cmd_valid_reg),
+    .cmd_reg      (cmd_reg),
+    .pulse_reg    (pulse_reg),
+    .bank_busy    (bank_busy)
+);
+
+bind cmb_flash_collar cmb_flash_collar_checker u_cmb_flash_collar_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flf_cmd_valid(flf_cmd_valid),
+    .flf_cmd      (flf_cmd),
+    .flf_addr     (flf_addr),
+    .flf_wdata    (flf_wdata),
+    .flf_pulse    (flf_pulse),
+    .fl_cmd_valid (fl_cmd_valid),
+    .fl_cmd       (fl_cmd),
+    .fl_addr      (fl_addr),
+    .fl_wdata     (fl_wdata),
+    .fl_pulse     (fl_pulse),
+    .fl_test      (fl_test)
+);
