@@ -1538,6 +1538,32 @@ Result code   Name          Meaning
 
 A start finds CONFIG_ERROR when FL_PROG_PULSE, FL_ERASE_PULSE, FL_READ_WAIT, FL_BUSY_TIMEOUT or either pulse limit is 0, or when a step reached before the first END has a reserved op or pattern, a LOOP target not below its own index, or a range whose first word is above its last.
 
+Run details
+~~~~~~~~~~~
+
+The rules above leave a few cases open. The controller settles them as follows.
+
+A PAUSE or LOOP step takes its entry cycle and one more, plus FL_PAUSE for a PAUSE, and the step after it takes its own entry cycle. For example, with FL_READ_WAIT = 2, the program READ, PAUSE, READ issues its second READ 8 + FL_PAUSE cycles after the first, and READ, LOOP, READ issues it 8 cycles after the first.
+
+An ERASE step walks the sectors from the sector of the range's first word to the sector of its last word. The pattern and range checks of CONFIG_ERROR apply only to steps that use them, which are PROGRAM and READ for the pattern and ERASE, PROGRAM and READ for the range. CONFIG_ERROR is found before the bank enables are looked at, so a rejected run with no bank enabled still reports CONFIG_ERROR. Both end with done in cycle 1.
+
+A read is compared only if its data cycle c + RW is before the abort cycle a. A read still waiting for its data is dropped and cannot add to the log.
+
+When a bank times out in a parallel run, the other bank is aborted as if the scheduler had aborted it, and its FL_BANK_STATUS aborted flag is set, but the result stays TIMEOUT. A bank still held after a timeout when the next run starts stays held until it sees busy low. If the new run enables it, its segment starts with ``fl_test`` already high and the first busy sample is taken in cycle 2 as usual.
+
+The registers report these values.
+
+==================  ============================================================================
+Register or field   Value
+==================  ============================================================================
+FL_CYCLE            cycle in which done rose, counted from the start cycle 0
+log word 0 and 1    data cycle c + RW of the failing read, counted the same way
+current step        index of the step in progress. After END it is the END step, and 15 after running past step 15
+endurance, pulses   saturate at 0xFFFFFFFF
+``ctrl_fail``       1 for every result other than PASS
+``ctrl_error``      1 for TIMEOUT and ABORTED only
+==================  ============================================================================
+
 Scheduler interface
 ~~~~~~~~~~~~~~~~~~~
 

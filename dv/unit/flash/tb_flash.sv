@@ -798,15 +798,31 @@ module tb_flash;
     flf_pulse <= '0;
   endtask
 
-  string test_name;
-
-  initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "program_example";
-    $display("test %s", test_name);
+  // Reset of the controller, collars and banks between tests of one run
+  task automatic reset_all();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    cfg_locked <= 1'b0;
     repeat (3) @(posedge clk);
+    for (int b = 0; b < 2; b++) begin
+      if (b == 0) begin
+        g_bank[0].u_bank.memory.delete();
+        g_bank[0].u_bank.slow_program.delete();
+        g_bank[0].u_bank.erase_resist.delete();
+        g_bank[0].u_bank.stuck_busy = 1'b0;
+      end else begin
+        g_bank[1].u_bank.memory.delete();
+        g_bank[1].u_bank.slow_program.delete();
+        g_bank[1].u_bank.erase_resist.delete();
+        g_bank[1].u_bank.stuck_busy = 1'b0;
+      end
+    end
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    case (test_name)
+  endtask
+
+  task automatic run_test(input string name);
+    case (name)
       "program_example": test_program_example();
       "erase_example": test_erase_example();
       "pulse_width": test_pulse_width();
@@ -820,8 +836,30 @@ module tb_flash;
       "registers": test_registers();
       "reset": test_reset();
       "functional": test_functional();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: fail($sformatf("unknown test %s", name));
     endcase
+  endtask
+
+  string test_name;
+  string all_tests[] = '{"registers", "functional", "program_example", "erase_example",
+                         "pulse_width", "pause", "config_error", "timeout", "abort", "loops",
+                         "log", "series", "reset"};
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "program_example";
+    $display("test %s", test_name);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (test_name == "all") begin
+      foreach (all_tests[i]) begin
+        $display("test %s", all_tests[i]);
+        run_test(all_tests[i]);
+        reset_all();
+      end
+    end else begin
+      run_test(test_name);
+    end
     repeat (4) @(posedge clk);
     errors += g_bank[0].u_bank.errors + g_bank[1].u_bank.errors;
     if (errors == 0) $display("TEST PASSED");
