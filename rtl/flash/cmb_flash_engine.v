@@ -99,6 +99,7 @@ module cmb_flash_engine (
   reg  [        1:0] after_reg;
   reg  [TIMER_W-1:0] timer_reg;
   reg  [        4:0] step_reg;
+  reg  [        4:0] hold_next_reg;
   reg  [       15:0] word_reg;
   reg  [        7:0] pulses_reg;
   reg                aborting_reg;
@@ -109,6 +110,7 @@ module cmb_flash_engine (
   reg  [        1:0] after_next;
   reg  [TIMER_W-1:0] timer_next;
   reg  [        4:0] step_next;
+  reg  [        4:0] hold_next;
   reg  [       15:0] word_next;
   reg  [        7:0] pulses_next;
   reg                aborting_next;
@@ -192,6 +194,7 @@ module cmb_flash_engine (
     after_next        = after_reg;
     timer_next        = timer_reg - {{(TIMER_W - 1) {1'b0}}, 1'b1};
     step_next         = step_reg;
+    hold_next         = hold_next_reg;
     word_next         = word_reg;
     pulses_next       = pulses_reg;
     aborting_next     = aborting_reg || (abort_request && running);
@@ -411,16 +414,16 @@ module cmb_flash_engine (
             OP_PAUSE: begin
               state_next = STATE_HOLD;
               timer_next = {1'b0, pause};
-              step_next  = step_reg + 5'd1;
+              hold_next  = step_reg + 5'd1;
             end
             OP_LOOP: begin
               state_next = STATE_HOLD;
               timer_next = {TIMER_W{1'b0}};
               if (loop_done) begin
-                step_next  = step_reg + 5'd1;
+                hold_next  = step_reg + 5'd1;
                 jump_clear = 1'b1;
               end else begin
-                step_next  = {1'b0, target};
+                hold_next  = {1'b0, target};
                 jump_count = 1'b1;
               end
             end
@@ -440,6 +443,7 @@ module cmb_flash_engine (
           release_event = 1'b1;
         end else if (timer_zero) begin
           state_next = STATE_ENTER;
+          step_next  = hold_next_reg;
         end
       end
 
@@ -477,6 +481,7 @@ module cmb_flash_engine (
       after_reg     <= AFTER_START;
       timer_reg     <= {TIMER_W{1'b0}};
       step_reg      <= 5'd0;
+      hold_next_reg <= 5'd0;
       word_reg      <= 16'd0;
       pulses_reg    <= 8'd0;
       aborting_reg  <= 1'b0;
@@ -495,6 +500,7 @@ module cmb_flash_engine (
       after_reg     <= after_next;
       timer_reg     <= timer_next;
       step_reg      <= step_next;
+      hold_next_reg <= hold_next;
       word_reg      <= word_next;
       pulses_reg    <= pulses_next;
       aborting_reg  <= aborting_next;

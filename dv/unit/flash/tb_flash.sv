@@ -507,6 +507,16 @@ module tb_flash;
     check("gap over a loop", gap_loop, 2 + 3 + 3);
     check("release after the loop", find(0, "RELEASE") - find(0, "READ", 1), 2 + 3 + 3);
     check("done at release", done_cycle, find(0, "RELEASE"));
+
+    // An abort in a pause leaves the pause as the current step
+    program_steps('{step(OP_READ, ONES), step(OP_PAUSE), step(OP_READ, ONES), step(OP_END)});
+    write_reg(FL_PAUSE, 32'd100);
+    start_run();
+    abort_at(40);
+    wait_done();
+    check("release in a pause", find(0, "RELEASE"), 42);
+    expect_reg(FL_BANK_STATUS, 32'h0000_001C, "FL_BANK_STATUS after an abort in a pause");
+    expect_result(ABORTED, "abort in a pause");
   endtask
 
   task automatic config_case(input string what, input logic [11:0] addr, input logic [31:0] value,
@@ -662,6 +672,11 @@ module tb_flash;
     start_run();
     wait_done();
     expect_reg(FL_ENDURANCE, 32'd1, "FL_ENDURANCE without a second erase");
+    program_steps('{step(OP_ERASE), step(OP_PROGRAM, ONES, 0, 0, VERIFY),
+                    step(OP_PROGRAM, ONES, 0, 0, VERIFY), step(OP_END)});
+    start_run();
+    wait_done();
+    expect_reg(FL_ENDURANCE, 32'd1, "FL_ENDURANCE of verified programs without a second erase");
   endtask
 
   task automatic test_log();
@@ -767,10 +782,21 @@ module tb_flash;
     @(posedge clk);
     #(HALF_PERIOD / 2);
     if (fl_test !== 2'b00 || fl_pulse !== 2'b00) fail("reset does not release both banks at once");
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
     cfg_locked <= 1'b0;
-    // An access in the first cycle after the reset
+
+    // A write in the first cycle after the reset
+    @(posedge clk);
+    rst_n <= 1'b1;
+    s_reg_valid <= 1'b1;
+    s_reg_write <= 1'b1;
+    s_reg_addr <= FL_PAUSE;
+    s_reg_wdata <= 32'd9;
+    @(posedge clk);
+    s_reg_valid <= 1'b0;
+    @(posedge clk);
+    if (!s_reg_done || s_reg_error) fail("write in the first cycle after reset not served");
+    expect_reg(FL_PAUSE, 32'd9, "FL_PAUSE written in the first cycle after reset");
     read_reg(FL_PROG_PULSE, value);
     check("FL_PROG_PULSE after reset", value, 4500);
     expect_reg(FL_STATUS, 32'd0, "FL_STATUS after reset");
