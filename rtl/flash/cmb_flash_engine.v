@@ -123,6 +123,7 @@ module cmb_flash_engine (
   reg                pulse_next;
   reg                jump_clear;
   reg                jump_count;
+  reg                step_finish;
 
   // Current step
   wire [        3:0] step_index = step_reg[3:0];
@@ -207,6 +208,7 @@ module cmb_flash_engine (
     pulse_next        = 1'b0;
     jump_clear        = 1'b0;
     jump_count        = 1'b0;
+    step_finish       = 1'b0;
     fail_valid        = 1'b0;
     fail_kind         = KIND_READ;
     prog_pulse_event  = 1'b0;
@@ -267,14 +269,9 @@ module cmb_flash_engine (
                   word_next  = next_word;
                 end
               end else begin
-                state_next = STATE_ENTER;
-                step_next  = step_reg + 5'd1;
-                if (erase_step) begin
-                  erased_next = 1'b1;
-                end else if (erased_reg) begin
-                  erased_next     = 1'b0;
-                  endurance_event = 1'b1;
-                end
+                state_next  = STATE_ENTER;
+                step_next   = step_reg + 5'd1;
+                step_finish = 1'b1;
               end
             end
             default: begin
@@ -365,12 +362,7 @@ module cmb_flash_engine (
             state_next     = STATE_ENTER;
             step_next      = step_reg + 5'd1;
             cmd_valid_next = 1'b0;
-            if (erase_step) begin
-              erased_next = 1'b1;
-            end else if (op == OP_PROGRAM && erased_reg) begin
-              erased_next     = 1'b0;
-              endurance_event = 1'b1;
-            end
+            step_finish    = 1'b1;
           end
         end
       end
@@ -458,6 +450,16 @@ module cmb_flash_engine (
 
       default: ;
     endcase
+
+    // Endurance: a completed PROGRAM step after a completed ERASE step
+    if (step_finish) begin
+      if (erase_step) begin
+        erased_next = 1'b1;
+      end else if (op == OP_PROGRAM && erased_reg) begin
+        erased_next     = 1'b0;
+        endurance_event = 1'b1;
+      end
+    end
 
     // A new segment, also for a bank still held after a timeout
     if (start) begin
