@@ -316,3 +316,26 @@ counts, and a pulse is high for exactly its count. An abort cuts a pulse on
 the next cycle, and the bank is released once busy falls, under the same
 timeout. The first four failures are logged in full and later ones are
 counted.
+
+Each engine decides in every cycle what its bank port does two cycles later,
+because the decision passes the engine's own output register and then the
+collar's. Busy comes back through the collar's input register, so a sample
+taken at the bank in cycle j is acted on at the port in cycle j + 3. After a
+PROGRAM or ERASE_SECTOR command or a pulse fall the engine ignores busy for
+four cycles, then waits for a low sample with the timeout counter running. One
+25-bit down counter per engine serves the pulse, the read wait, the pause and
+the timeout in turn, since a bank only ever waits for one of them. The read
+data is compared in the cycle it leaves the collar, and the same cycle decides
+the next command, which is what lets a verify retry follow its read by exactly
+three cycles.
+
+====================== =====================================================
+Module                 Job
+====================== =====================================================
+``cmb_flash_bist``     run start and end, series hand-over, abort and
+                       timeout spread, result
+``cmb_flash_engine``   one per bank: steps, loops, timers, bank commands
+``cmb_flash_regs``     flash window, program check, counts and failure log
+``cmb_flash_collar``   one per bank: output and input registers, functional
+                       mux
+====================== =====================================================

@@ -21,7 +21,8 @@ a scheduler starts them.
                                                       │    ▼          │      │
                                                       │ cmb_ram_collar x16 ──┼──► SRAM pins
                                                       └──────────────────────┘
-           flash BIST, diagnosis capture, redundancy analysis, repair chain:
+                  cmb_flash_bist ──► cmb_flash_collar x2 ──► flash pins
+           diagnosis capture, redundancy analysis, repair chain:
            specified in doc/interface.rst, not built yet (see known issues)
 ```
 
@@ -83,6 +84,14 @@ machine image.
   and inverted storage, physical backgrounds and masks, a per-bit comparator, a
   32-bit MISR, and the STATUS, EXEC_STATUS, DIAGNOSIS, SIGNATURE and RESOURCE
   registers on the ring.
+- **Flash BIST.** One controller with an engine per bank, so the banks run
+  their own steps in a parallel run and one after the other in a series run. A
+  16-step program store (erase, program, read, pause, loop, end) with five
+  patterns, two ranges, both directions, program and erase verify with their
+  pulse limits, 24-bit pulse, wait, pause and busy-timeout counts, abort, the
+  endurance and pulse counters and a four-entry failure log. Each bank has a
+  flash collar that passes the functional side through with no flop outside
+  test.
 - **Testbench.** Bus-functional models for the TAP and APB, a memory model for
   every type that injects stuck-at, transition, state and idempotent coupling,
   read destructive, deceptive read destructive, two-read dynamic, address
@@ -98,23 +107,23 @@ machine image.
 | Parallel March C- of group 0, each pass at the pins | 10 x N cycles, no idle cycle | A 163,840, B 40,960, C 5,120 cycles (exactly 10 x N) | `make test` (`parallel_group0_faults`) |
 | Pure-pause element, 16 repeats of a 37-cycle pause | exact to the cycle | 592 pause cycles | `make test` (`pause_repeat16`) |
 | cmb_top synthesis, ASAP7 slow corner, ideal clocks, before placement | clk 2.222 ns and TCK 20 ns with no negative slack | 315,949 cells, 44,512 µm², worst setup slack +675 ps (clk) and +3,866 ps (TCK), worst hold +17 ps | `make synth` |
+| Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command, pulse edge and busy edge at the specified cycle | `make test` (`flash_program_example`, `flash_erase_example`) |
+| Flash pulse width | exactly FL_PROG_PULSE or FL_ERASE_PULSE cycles | 1 and 2 cycles exact | `make test` (`flash_pulse_width`) |
+| cmb_flash_bist synthesis, ASAP7 slow corner, ideal clock | clk 2.222 ns with no negative slack | SYNTH_RESULT | `make synth SYNTH_TOP=cmb_flash_bist SYNTH_F=rtl/flash.f` |
 | Mutants killed | 30 drawn, at most 2 waived | 24 killed, 1 waived, 5 known survivors | `make mutants` |
 
-The redundancy-analysis, datalog and flash-pulse targets are not measured,
-because those units are not built yet.
+The redundancy-analysis and datalog targets are not measured, because those
+units are not built yet.
 
 ## Known issues
 
 - The diagnosis capture (datalog, March syndromes, bitmap mode, resume), the
-  redundancy analysers, repair registers and repair controller, and the flash
-  BIST with its collars are specified in `doc/interface.rst` but not built.
-  Until they are, the datalog and syndrome offsets of each sequencer window and
-  the flash (0x5000) and repair (0x6000) windows answer with an error,
-  `RUN_CFG` bits 3 to 7 have no effect, the group returns every datalog credit
-  at once, `mem_repair` and the fuse outputs are 0, RESOURCE reads its repair
-  field as 0 and ignores writes to it, the flash pins carry the functional
-  side (`fl_test` is 0), and a run that requests the flash controller reports
-  it as an error.
+  redundancy analysers, repair registers and repair controller are specified
+  in `doc/interface.rst` but not built. Until they are, the datalog and
+  syndrome offsets of each sequencer window and the repair (0x6000) window
+  answer with an error, `RUN_CFG` bits 3 to 7 have no effect, the group
+  returns every datalog credit at once, `mem_repair` and the fuse outputs are
+  0, and RESOURCE reads its repair field as 0 and ignores writes to it.
 - `fault_free_diagnosis_log` and `faults_diagnosis_log` fail because the
   datalog window is missing. They are listed in `dv/known_failures.txt`, and
   `fault_free_diagnosis` and `faults_diagnosis` run the same programs with the
