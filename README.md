@@ -109,7 +109,7 @@ machine image.
 | cmb_top synthesis, ASAP7 slow corner, ideal clocks, before placement | clk 2.222 ns and TCK 20 ns with no negative slack | 315,949 cells, 44,512 µm², worst setup slack +675 ps (clk) and +3,866 ps (TCK), worst hold +17 ps | `make synth` |
 | Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command, pulse edge and busy edge at the specified cycle | `make test` (`flash_program_example`, `flash_erase_example`) |
 | Flash pulse width | exactly FL_PROG_PULSE or FL_ERASE_PULSE cycles | 1 and 2 cycles exact | `make test` (`flash_pulse_width`) |
-| cmb_flash_bist synthesis, ASAP7 slow corner, ideal clock | clk 2.222 ns with no negative slack | SYNTH_RESULT | `make synth SYNTH_TOP=cmb_flash_bist SYNTH_F=rtl/flash.f` |
+| cmb_flash_bist synthesis, ASAP7 slow corner, ideal clock | clk 2.222 ns with no negative slack | 18,615 cells, 2,589 µm², worst setup slack +259 ps, worst hold +11 ps | `make synth SYNTH_TOP=cmb_flash_bist SYNTH_F=rtl/flash.f` |
 | Mutants killed | 30 drawn, at most 2 waived | 24 killed, 1 waived, 5 known survivors | `make mutants` |
 
 The redundancy-analysis and datalog targets are not measured, because those
