@@ -221,6 +221,7 @@ module cmb_flash_bist (
       cmb_flash_engine u_engine (
           .clk              (clk),
           .rst_n            (rst_n),
+          .clear            (ctrl_start),
           .start            (engine_start[bank]),
           .abort_request    (engine_abort[bank]),
           .prog_pulse       (prog_pulse),

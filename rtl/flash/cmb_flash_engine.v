@@ -8,6 +8,7 @@ module cmb_flash_engine (
     input wire rst_n,
 
     // Run control
+    input wire clear,
     input wire start,
     input wire abort_request,
 
@@ -460,6 +461,9 @@ module cmb_flash_engine (
         endurance_event = 1'b1;
       end
     end
+
+    // Every run start shows step 0, also on a bank that is not started
+    if (clear) step_next = 5'd0;
 
     // A new segment, also for a bank still held after a timeout
     if (start) begin

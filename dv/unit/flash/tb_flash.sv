@@ -734,6 +734,12 @@ module tb_flash;
     wait_done();
     check("bank 1 not started", count(1, "TEST"), 0);
     expect_result(ABORTED, "series abort");
+
+    // A start that enables bank 0 alone clears the step of bank 1
+    write_reg(FL_CTRL, 32'h1);
+    start_run();
+    wait_done();
+    expect_reg(FL_BANK_STATUS + 12'h010, 32'd0, "bank 1 status after a run without it");
   endtask
 
   task automatic test_registers();
