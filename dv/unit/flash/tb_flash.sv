@@ -599,6 +599,17 @@ module tb_flash;
     read_reg(FL_BANK_STATUS + 12'h010, value);
     check("bank 1 aborted and released", value[3:0], 4'b1100);
     if (!ctrl_fail || !ctrl_error) fail("timeout does not hold fail and error");
+
+    // Alone, the timed-out bank ends the run at k0 + T while it is still held
+    write_reg(FL_CTRL, 32'h1);
+    g_bank[0].u_bank.stuck_busy = 1'b1;
+    start_run();
+    while (cycle - start_cycle < 40) @(posedge clk);
+    check("done at the timeout", done_cycle, 22);
+    g_bank[0].u_bank.stuck_busy = 1'b0;
+    wait_done();
+    expect_reg(FL_CYCLE_LOW, 32'd22, "FL_CYCLE_LOW after a timeout");
+    expect_result(TIMEOUT, "timeout alone");
   endtask
 
   task automatic test_abort_pulse();
