@@ -21,6 +21,10 @@ collar/cmb_addr_scramble.v
 collar/cmb_data_gen.v
 collar/cmb_ring_node.v
 collar/cmb_ram_collar.v
+flash/cmb_flash_regs.v
+flash/cmb_flash_engine.v
+flash/cmb_flash_bist.v
+flash/cmb_flash_collar.v
 repair/cmb_redundancy_analyzer.v
 repair/cmb_repair_register.v
 repair/cmb_repair_ctrl.v
