@@ -305,13 +305,84 @@ A malformed line or a coordinate out of range stops the simulation with
 ``parallel_group0.flt`` holds the two stuck-at cells of a parallel run of group
 0.
 
-Flash and fuse models
----------------------
+Flash bank model
+----------------
 
-The flash BIST and the repair controller are not built yet, so these models
-only check that they are left alone. A flash bank reports ``fl_test`` high,
-and the fuse model reports ``fuse_req`` high, with ``$error`` once power-on
-reset has begun. Both return 0 on every output.
+``cmb_flash_bank_model`` follows the bank protocol of the interface
+specification. It samples its pins at every rising edge and drives ``fl_busy``
+and ``fl_rdata`` for the next cycle. Its state lives in the package
+``cmb_tb_flash_pkg``, so that the tests and the flash reference model can reach
+it by bank number. Each bank holds 65,536 words of 64 bits, all ones after
+start-up.
+
+================ ============================== ========= ====================
+Parameter        Package field                  Default   Plusarg
+================ ============================== ========= ====================
+A                ``timing[b].access``           3         ``+flash_a=N``
+B                ``timing[b].busy_latency``     2         ``+flash_b=N``
+Tsetup           ``timing[b].setup``            2         ``+flash_tsetup=N``
+Trec             ``timing[b].recovery``         4         ``+flash_trec=N``
+Tprog            ``timing[b].program_time``     2,000     ``+flash_tprog=N``
+Terase           ``timing[b].erase_time``       200,000   ``+flash_terase=N``
+================ ============================== ========= ====================
+
+A plusarg sets the value for both banks at time 0, and a test changes one bank
+with ``set_timing(b, t)`` before it starts a run. Every flash test prints the
+parameters of both banks before each run. A test holds a bank busy by setting
+``stuck_until[b]``, and ``fl_busy`` is then high in every cycle below that
+cycle number.
+
+While a READ's data is not yet due, and after any other command, ``fl_rdata``
+carries a fresh random word every cycle, so a compare on the wrong cycle
+fails. A pulse that ends at least Tprog (or Terase) cycles after it rose
+programs (or erases) when it falls, and a shorter one only adds its busy time.
+Every protocol breach of the specification is reported with ``$error`` and
+counted in ``flash_errors``, and the model stays silent while ``fl_test`` is 0
+and the functional side idles.
+
+Cells and faults
+~~~~~~~~~~~~~~~~
+
+The cells of bank ``b`` are the object ``banks[b]`` of class ``flash_cells``.
+A test adds faults with ``add_fault(kind, word, bit, n)`` and writes a
+programmed word behind the bus with ``poke(word, data)``, which also arms an
+over-program fault on the zero bits. ``read(word)`` returns what the bank
+would put on ``fl_rdata``.
+
+=========================== ============================================================
+Kind                        Victim (word, bit)
+=========================== ============================================================
+``FAULT_STUCK_AT_0``        always reads 0
+``FAULT_STUCK_AT_1``        always reads 1
+``FAULT_SLOW_PROGRAM``      programmed by the ``n``-th effective pulse that programs it,
+                            and an erase of its sector restarts the count
+``FAULT_WORD_LINE_PROGRAM`` goes to 0 on an effective program pulse of another word of
+                            its word line
+``FAULT_BIT_LINE_PROGRAM``  goes to 0 when another word of its local bit line has the
+                            bit programmed
+``FAULT_WORD_LINE_ERASE``   goes to 1 when the sector beside it on the word line is erased
+``FAULT_BIT_LINE_ERASE``    goes to 1 when another sector on its global bit lines is erased
+``FAULT_OVER_ERASE``        after an erase of its sector, the bit reads 1 in every word of
+                            its local bit line until the victim is programmed
+``FAULT_OVER_PROGRAM``      once programmed, stays 0 through ``n - 1`` erases of its sector
+=========================== ============================================================
+
+Pin events
+~~~~~~~~~~
+
+The model also acts as the monitor of its bank. It appends every ``fl_test``
+edge, every command and every pulse edge, with the cycle in which it was seen,
+to ``pin_events[b]``. A command or a rising pulse that meets ``fl_busy`` is a
+protocol error, so a run that ends without one never issued an action to a
+busy bank. ``clear_pin_events()`` empties both lists, and the tests call it at
+every start.
+
+Fuse model
+----------
+
+The repair controller is not built yet, so the fuse model only checks that it
+is left alone. It reports ``fuse_req`` high with ``$error`` once power-on
+reset has begun, and returns 0 on every output.
 
 OpenOCD test
 ------------

@@ -44,6 +44,39 @@ of it.
 
 Redundancy analysis has its result type in the model but no prediction yet.
 
+Flash reference model
+---------------------
+
+``dv/ref/cmb_ref_flash_pkg.sv`` models a flash run from the registers as
+software writes them (class ``flash_config``). ``flash_run_model`` copies the
+timing and the cells of both banks at the start, runs one engine per bank
+under the four timing rules, and gives every command, pulse edge and
+``fl_test`` edge with its cycle, the compares, the result, the counters and
+the log. The engine keeps its own busy spans from the bank parameters, so
+the port timing is predicted without the bank model. It takes the read data
+from its copy of the bank's cells, which means a mistake in the cell class
+would be shared, and for that reason every fault test also checks the model
+against a failure written out by hand.
+
+Model cycle 0 is two cycles before the first ``fl_test`` rise at the pins,
+because the start latency of the scheduler is not specified. The abort cycle
+comes from the pins when the abort cuts a pulse (the pulse is low from
+``a + 2``) and from the completion of the ``SCHED_CTRL`` write when it meets a
+busy wait, where any cycle inside the wait gives the same release. A stuck
+bank's busy span is handed to the model after the run, in model cycles.
+
+We settled these points, which the rules leave open, in the model:
+
+* A step costs one cycle on entry, a LOOP one more and a PAUSE ``1 +
+  FL_PAUSE`` more. So a PAUSE between two READ steps puts
+  ``FL_READ_WAIT + 6 + FL_PAUSE`` cycles between their commands.
+* Running past step 15 releases the bank at ``E + 1``, like an END.
+* When one bank of a parallel run times out, the other bank is aborted and
+  shows its aborted flag, and the result stays TIMEOUT.
+* ``FL_CYCLE_LOW`` and ``FL_CYCLE_HIGH`` hold the cycle in which ``done``
+  rose.
+* A series run with bank 0 disabled starts bank 1 at cycle 2.
+
 Scoreboard
 ----------
 

@@ -1,6 +1,7 @@
 +incdir+../rtl/include
 tb/cmb_tb_pkg.sv
 tb/cmb_sram_model.sv
+tb/cmb_tb_flash_pkg.sv
 tb/cmb_flash_bank_model.sv
 tb/cmb_fuse_model.sv
 tb/cmb_tap_bfm.sv
