@@ -124,7 +124,8 @@ package cmb_ref_flash_pkg;
         bit [31:0] s = steps[i];
         int op = s[2:0];
         if (op == OP_END) break;
-        if (op > OP_LOOP || s[5:3] > PATTERN_USER) return 1;
+        if (op > OP_LOOP) return 1;
+        if ((op == OP_PROGRAM || op == OP_READ) && s[5:3] > PATTERN_USER) return 1;
         if (op == OP_LOOP && s[15:12] >= i) return 1;
         if ((op == OP_ERASE || op == OP_PROGRAM || op == OP_READ)
             && range[s[6]][15:0] > range[s[6]][31:16])
@@ -454,10 +455,10 @@ package cmb_ref_flash_pkg;
       end
       if (release_cycle != NEVER) add_event(release_cycle, EVENT_TEST_FALL);
 
-      // A compare after the release_cycle never happened
-      if (aborted)
+      // A read whose data cycle is not before the abort is never compared
+      if (aborted && abort_at >= 0)
         for (int k = failures.size() - 1; k >= 0; k--)
-          if (failures[k].cycle >= release_cycle) failures.delete(k);
+          if (failures[k].cycle >= abort_at) failures.delete(k);
     endfunction
 
     function bit [31:0] status_word();
@@ -498,6 +499,7 @@ package cmb_ref_flash_pkg;
       for (int b = 0; b < BANKS; b++) engines[b] = engine(b, abort_at);
       if (cfg.config_error()) begin
         result = RESULT_CONFIG_ERROR;
+        done_cycle = 1;
         return;
       end
       if (cfg.ctrl[1:0] == 0) begin
@@ -573,12 +575,10 @@ package cmb_ref_flash_pkg;
       values.push_back(status_word());
       addrs.push_back(FL_FAIL_COUNT);
       values.push_back(failures.size());
-      if (result != RESULT_CONFIG_ERROR) begin
-        addrs.push_back(FL_CYCLE_LOW);
-        values.push_back(done_cycle[31:0]);
-        addrs.push_back(FL_CYCLE_HIGH);
-        values.push_back(done_cycle[47:32]);
-      end
+      addrs.push_back(FL_CYCLE_LOW);
+      values.push_back(done_cycle[31:0]);
+      addrs.push_back(FL_CYCLE_HIGH);
+      values.push_back(done_cycle[47:32]);
       for (int b = 0; b < BANKS; b++) begin
         bit [15:0] base = FL_BANK_STATUS0 + 16'(16 * b);
         addrs.push_back(base);

@@ -146,17 +146,9 @@
     check($sformatf("flash %s SCHED_STATUS.done", what), status[1], 1);
     check($sformatf("flash %s SCHED_STATUS.fail", what), status[2], !passed);
     check($sformatf("flash %s bist_fail", what), cmb_tb_top.bist_fail, !passed);
-    case (result)
-      cmb_ref_flash_pkg::RESULT_PASS, cmb_ref_flash_pkg::RESULT_FAIL: begin
-        check($sformatf("flash %s ctrl_fail", what), status[16+FLASH_CONTROLLER], !passed);
-        check($sformatf("flash %s ctrl_error", what), status[24+FLASH_CONTROLLER], 0);
-      end
-      cmb_ref_flash_pkg::RESULT_TIMEOUT, cmb_ref_flash_pkg::RESULT_ABORTED:
-      check($sformatf("flash %s ctrl_error", what), status[24+FLASH_CONTROLLER], 1);
-      default:
-      check_true($sformatf("flash %s ctrl_fail or ctrl_error", what),
-                 status[16+FLASH_CONTROLLER] || status[24+FLASH_CONTROLLER]);
-    endcase
+    check($sformatf("flash %s ctrl_fail", what), status[16+FLASH_CONTROLLER], !passed);
+    check($sformatf("flash %s ctrl_error", what), status[24+FLASH_CONTROLLER],
+          result == cmb_ref_flash_pkg::RESULT_TIMEOUT || result == cmb_ref_flash_pkg::RESULT_ABORTED);
   endtask
 
   // One flash run started alone, waited for, modelled and checked
