@@ -1547,6 +1547,8 @@ A PAUSE or LOOP step takes its entry cycle and one more, plus FL_PAUSE for a PAU
 
 An ERASE step walks the sectors from the sector of the range's first word to the sector of its last word. The pattern and range checks of CONFIG_ERROR apply only to steps that use them, which are PROGRAM and READ for the pattern and ERASE, PROGRAM and READ for the range. CONFIG_ERROR is found before the bank enables are looked at, so a rejected run with no bank enabled still reports CONFIG_ERROR. Both end with done in cycle 1.
 
+Running past step 15 releases the bank at E + 1, as an END step would. A series run with bank 0 disabled starts bank 1 in cycle 2.
+
 A read is compared only if its data cycle c + RW is before the abort cycle a. A read still waiting for its data is dropped and cannot add to the log.
 
 When a bank times out in a parallel run, the other bank is aborted as if the scheduler had aborted it, and its FL_BANK_STATUS aborted flag is set, but the result stays TIMEOUT. A bank still held after a timeout when the next run starts stays held until it sees busy low. If the new run enables it, its segment starts with ``fl_test`` already high and the first busy sample is taken in cycle 2 as usual.

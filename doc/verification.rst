@@ -65,17 +65,9 @@ comes from the pins when the abort cuts a pulse (the pulse is low from
 busy wait, where any cycle inside the wait gives the same release. A stuck
 bank's busy span is handed to the model after the run, in model cycles.
 
-We settled these points, which the rules leave open, in the model:
-
-* A step costs one cycle on entry, a LOOP one more and a PAUSE ``1 +
-  FL_PAUSE`` more. So a PAUSE between two READ steps puts
-  ``FL_READ_WAIT + 6 + FL_PAUSE`` cycles between their commands.
-* Running past step 15 releases the bank at ``E + 1``, like an END.
-* When one bank of a parallel run times out, the other bank is aborted and
-  shows its aborted flag, and the result stays TIMEOUT.
-* ``FL_CYCLE_LOW`` and ``FL_CYCLE_HIGH`` hold the cycle in which ``done``
-  rose.
-* A series run with bank 0 disabled starts bank 1 at cycle 2.
+The model follows the run details of the interface specification, including
+the step costs of PAUSE and LOOP, the aborted flag of the other bank after a
+timeout, and reads dropped at an abort.
 
 Scoreboard
 ----------
