@@ -238,9 +238,11 @@ package cmb_tb_flash_pkg;
 
   function automatic string timing_text(int bank);
     flash_timing_t t = timing[bank];
-    return $sformatf("A %0d, B %0d, Tsetup %0d, Trec %0d, Tprog %0d, Terase %0d%s", t.access,
-                     t.busy_latency, t.setup, t.recovery, t.program_time, t.erase_time,
-                     stuck_until[bank] > 0 ? ", stuck busy" : "");
+    string text = $sformatf("A %0d, B %0d, Tsetup %0d, Trec %0d, Tprog %0d, Terase %0d",
+                            t.access, t.busy_latency, t.setup, t.recovery, t.program_time,
+                            t.erase_time);
+    if (stuck_until[bank] > 0) text = {text, $sformatf(", busy held below cycle %0d", stuck_until[bank])};
+    return text;
   endfunction
 
 endpackage

@@ -239,10 +239,12 @@
       cmb_tb_flash_pkg::EVENT_TEST_FALL: name = "fl_test fall";
       cmb_tb_flash_pkg::EVENT_PULSE_RISE: name = "pulse rise";
       cmb_tb_flash_pkg::EVENT_PULSE_FALL: name = "pulse fall";
-      default:
-      name = $sformatf("%s 0x%04h", e.command == cmb_tb_flash_pkg::CMD_READ ? "READ"
-                       : e.command == cmb_tb_flash_pkg::CMD_PROGRAM ? "PROGRAM" : "ERASE_SECTOR",
-                       e.addr);
+      default: begin
+        if (e.command == cmb_tb_flash_pkg::CMD_READ) name = "READ";
+        else if (e.command == cmb_tb_flash_pkg::CMD_PROGRAM) name = "PROGRAM";
+        else name = "ERASE_SECTOR";
+        name = {name, $sformatf(" 0x%04h", e.addr)};
+      end
     endcase
     return $sformatf("%s at %0d", name, e.cycle - base);
   endfunction
@@ -273,9 +275,9 @@
       cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0A00, 16'h0A00);
       cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_ERASE, 0, 0, 0, 1);
       table_cycles = '{0, 7, 13, 19, 24, 29, 34, 39, 46, 52, 58, 63};
-      table_events = '{"ERASE_SECTOR 0x0A00", "pulse rise", "pulse fall", "READ 0x0A00",
-                       "READ 0x0A01", "READ 0x0A02", "READ 0x0A03", "ERASE_SECTOR 0x0A00",
-                       "pulse rise", "pulse fall", "READ 0x0A03", "READ 0x0A04"};
+      table_events = '{"ERASE_SECTOR 0x0a00", "pulse rise", "pulse fall", "READ 0x0a00",
+                       "READ 0x0a01", "READ 0x0a02", "READ 0x0a03", "ERASE_SECTOR 0x0a00",
+                       "pulse rise", "pulse fall", "READ 0x0a03", "READ 0x0a04"};
     end
     cmb_tb_flash_pkg::set_timing(1, cmb_tb_flash_pkg::default_timing());
     return cfg;
@@ -308,7 +310,7 @@
     longint table_cycles[$];
     string table_events[$];
     cfg = flash_example_setup(erase, table_cycles, table_events);
-    flash_run(erase ? "erase verify example" : "program verify example", cfg, model);
+    flash_run(erase ? string'("erase verify example") : string'("program verify example"), cfg, model);
     flash_table_check("model", model.engines[0].events, table_cycles, table_events);
     flash_table_check("pins", cmb_tb_flash_pkg::pin_events[0], table_cycles, table_events);
     check("example model result", model.result, cmb_ref_flash_pkg::RESULT_PASS);
@@ -401,7 +403,7 @@
       end
       5, 6: begin
         bit word_line = index == 5;
-        name = word_line ? "word-line erase disturb" : "bit-line erase disturb";
+        name = word_line ? string'("word-line erase disturb") : string'("bit-line erase disturb");
         addr = word_line ? 16'h0205 : 16'h0403;
         cells.add_fault(word_line ? cmb_tb_flash_pkg::FAULT_WORD_LINE_ERASE
                                   : cmb_tb_flash_pkg::FAULT_BIT_LINE_ERASE, addr,
@@ -524,7 +526,7 @@
       model.run();
       $display("flash abort run %0d: abort seen at model cycle %0d, release at %0d", run,
                model.abort_at, model.engines[0].release_cycle);
-      flash_check(run == 0 ? "abort in the erase pulse" : "abort in the busy wait", model, status);
+      flash_check(run == 0 ? string'("abort in the erase pulse") : string'("abort in the busy wait"), model, status);
       check("model result after abort", model.result, cmb_ref_flash_pkg::RESULT_ABORTED);
       check("aborted erase left word 0 programmed", cmb_tb_flash_pkg::banks[0].read(0),
             run == 0 ? 64'h0 : 64'hFFFF_FFFF_FFFF_FFFF);
@@ -562,7 +564,7 @@
       offset = flash_offset();
       model.stuck[0].push_back('{-16, free_at - 1 - offset});
       model.run();
-      flash_check(run == 0 ? "timeout, one bank" : "timeout beside a running bank", model, status);
+      flash_check(run == 0 ? string'("timeout, one bank") : string'("timeout beside a running bank"), model, status);
       check("model result", model.result, cmb_ref_flash_pkg::RESULT_TIMEOUT);
       check("model timeout cycle", model.engines[0].timeout_at, 102);
     end
@@ -632,7 +634,7 @@
       bad.steps[0] = flash_step(cmb_ref_flash_pkg::OP_READ);
       if (run == 0) bad.read_wait = 0;
       else bad.steps[1] = flash_step(cmb_ref_flash_pkg::OP_LOOP, 0, 0, 0, 0, 1, 2);
-      flash_run(run == 0 ? "config error, read wait 0" : "config error, loop target", bad, model);
+      flash_run(run == 0 ? string'("config error, read wait 0") : string'("config error, loop target"), bad, model);
       check("config error model result", model.result, cmb_ref_flash_pkg::RESULT_CONFIG_ERROR);
       check("config error port activity", cmb_tb_flash_pkg::pin_events[0].size()
             + cmb_tb_flash_pkg::pin_events[1].size(), 0);
@@ -698,7 +700,7 @@
     cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS,
                               0, 0, 1);
     flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
-    flash_run(power_on ? "run after por_n" : "run after rst_n", cfg, model);
+    flash_run(power_on ? string'("run after por_n") : string'("run after rst_n"), cfg, model);
     check("model result after reset", model.result, cmb_ref_flash_pkg::RESULT_PASS);
   endtask
 
@@ -788,7 +790,7 @@
       cfg = flash_example_setup(erase, table_cycles, table_events);
       model = new(cfg);
       model.run();
-      flash_table_check(erase ? "model erase" : "model program", model.engines[0].events,
+      flash_table_check(erase ? string'("model erase") : string'("model program"), model.engines[0].events,
                         table_cycles, table_events);
     end
 
