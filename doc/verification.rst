@@ -180,9 +180,13 @@ APB unless the test names the TAP.
      - model independence
      - STATUS_MODEL
    * - ``flash_top_pulse_widths``
-     - Three runs on both banks with program pulses of 1, 2 and 37 cycles, erase pulses of 1, 2 and 1,000 and pauses of 1, 2 and 2^24 - 1. Every width and pause is measured at the pins and printed on a ``RESULT flash pulse`` line.
+     - Three runs on both banks with program pulses of 1, 2 and 37 cycles, erase pulses of 1, 2 and 1,000 and pauses of 1, 2 and 1,000. Every width and pause is measured at the pins and printed on a ``RESULT flash pulse`` line.
      - pulse and pause counts
      - STATUS_PULSE
+   * - ``flash_top_pause_max``
+     - The same program with a pause of 2^24 - 1 cycles (about 37 ms at 450 MHz). The whole chip is simulated through the pause, which takes most of an hour, so the test has a timeout of two hours.
+     - longest pause
+     - STATUS_PAUSE_MAX
    * - ``flash_top_example_program``, ``flash_top_example_erase``
      - The program-verify and erase-verify examples of the specification, cycle by cycle at the pins, with the bank parameters of the examples.
      - timing rules

@@ -179,13 +179,16 @@
   endfunction
 
   // Pulse widths and pauses at the pins
-  task automatic test_flash_pulse_widths();
+  // The longest pause runs alone, because 2^24 - 1 cycles of the whole chip
+  // take the simulator most of an hour
+  task automatic test_flash_pulse_widths(bit longest_pause);
     int program_pulses[3] = '{1, 2, 37};
     int erase_pulses[3] = '{1, 2, 1000};
-    int pauses[3] = '{1, 2, PAUSE_MAX};
+    int pauses[3] = '{1, 2, 1000};
     string measured = "";
     flash_set_both(flash_timing(3, 2, 2, 4, 1, 1));
-    for (int r = 0; r < 3; r++) begin
+    if (longest_pause) pauses[0] = PAUSE_MAX;
+    for (int r = 0; r < (longest_pause ? 1 : 3); r++) begin
       flash_config cfg = flash_short_config(3'b011);
       flash_run_model model;
       int widths[2][$];
@@ -836,7 +839,8 @@
   task automatic flash_test(string name, output bit found);
     found = 1;
     case (name)
-      "flash_pulse_widths": test_flash_pulse_widths();
+      "flash_pulse_widths": test_flash_pulse_widths(0);
+      "flash_pause_max": test_flash_pulse_widths(1);
       "flash_example_program": test_flash_example(0);
       "flash_example_erase": test_flash_example(1);
       "flash_endurance": test_flash_endurance();
