@@ -111,8 +111,7 @@ package cmb_ref_flash_pkg;
         PATTERN_ONES: return '1;
         PATTERN_ZEROS: return '0;
         PATTERN_CHECKER: return word[0] ? 64'hAAAA_AAAA_AAAA_AAAA : 64'h5555_5555_5555_5555;
-        PATTERN_INVERSE_CHECKER:
-        return word[0] ? 64'h5555_5555_5555_5555 : 64'hAAAA_AAAA_AAAA_AAAA;
+        PATTERN_INVERSE_CHECKER: return word[0] ? 64'h5555_5555_5555_5555 : 64'hAAAA_AAAA_AAAA_AAAA;
         default: return user_word;
       endcase
     endfunction
@@ -230,7 +229,7 @@ package cmb_ref_flash_pkg;
     function longint wait_busy(longint k0);
       longint j = first_low(k0);
       if (j - k0 >= cfg.busy_timeout) begin
-        timed_out = 1;
+        timed_out  = 1;
         timeout_at = k0 + cfg.busy_timeout;
         if (abort_at >= 0 && abort_at < timeout_at) aborted = 1;
         stop_at(j + 3);
@@ -281,7 +280,7 @@ package cmb_ref_flash_pkg;
       add_event(p + length, EVENT_PULSE_FALL);
       last_wait_end = -1;
       spans.push_back('{p + timing.busy_latency,
-                        p + length - 1 + timing.busy_latency + timing.recovery});
+                      p + length - 1 + timing.busy_latency + timing.recovery});
       if (code == CMD_PROGRAM) begin
         prog_pulses++;
         if (length >= timing.program_time) cells.program_word(addr, data);
@@ -458,7 +457,7 @@ package cmb_ref_flash_pkg;
       // A read whose data cycle is not before the abort is never compared
       if (aborted && abort_at >= 0)
         for (int k = failures.size() - 1; k >= 0; k--)
-          if (failures[k].cycle >= abort_at) failures.delete(k);
+        if (failures[k].cycle >= abort_at) failures.delete(k);
     endfunction
 
     function bit [31:0] status_word();
@@ -527,16 +526,18 @@ package cmb_ref_flash_pkg;
         if (cfg.ctrl[0]) engines[0].run(2);
         if (cfg.ctrl[1]) begin
           if (!cfg.ctrl[0]) engines[1].run(2);
-          else if (!engines[0].timed_out && !engines[0].aborted) engines[1].run(engines[0].release_cycle);
+          else if (!engines[0].timed_out && !engines[0].aborted)
+            engines[1].run(engines[0].release_cycle);
         end
       end
 
       done_cycle = 0;
       for (int b = 0; b < BANKS; b++)
-        if (engines[b].started && engines[b].finish() > done_cycle) done_cycle = engines[b].finish();
+      if (engines[b].started && engines[b].finish() > done_cycle) done_cycle = engines[b].finish();
 
       // Failures in compare order, bank 0 first on a tie
-      for (int b = 0; b < BANKS; b++) foreach (engines[b].failures[k]) failures.push_back(engines[b].failures[k]);
+      for (int b = 0; b < BANKS; b++)
+      foreach (engines[b].failures[k]) failures.push_back(engines[b].failures[k]);
       failures.sort() with (item.cycle * 2 + item.bank);
 
       if (abort_at >= 0 && (engines[0].aborted && engines[0].abort_at == abort_at
@@ -609,7 +610,8 @@ package cmb_ref_flash_pkg;
         else want = "nothing";
         if (k < seen.size()) got = event_text(seen[k], offset);
         else got = "nothing";
-        if (want != got) return $sformatf("bank %0d event %0d: expected %s, seen %s", b, k, want, got);
+        if (want != got)
+          return $sformatf("bank %0d event %0d: expected %s, seen %s", b, k, want, got);
       end
       return "";
     endfunction

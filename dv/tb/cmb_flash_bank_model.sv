@@ -41,7 +41,7 @@ module cmb_flash_bank_model #(
   logic [63:0] read_word = '0;
 
   initial begin
-    busy = 1'b0;
+    busy  = 1'b0;
     rdata = '0;
   end
 
@@ -88,8 +88,17 @@ module cmb_flash_bank_model #(
 
     // Protocol checks on this cycle's pins against this cycle's busy
     if (check_enable) begin
-      if ($isunknown(cmd_valid) || $isunknown(pulse) || $isunknown(test)
-          || (cmd_valid === 1'b1 && ($isunknown(cmd) || $isunknown(addr))))
+      if ($isunknown(
+              cmd_valid
+          ) || $isunknown(
+              pulse
+          ) || $isunknown(
+              test
+          ) || (cmd_valid === 1'b1 && ($isunknown(
+              cmd
+          ) || $isunknown(
+              addr
+          ))))
         protocol_error("unknown value on a control input");
       if (cmd_valid === 1'b1 && busy) protocol_error($sformatf("command %0d while busy", cmd));
       if (cmd_valid === 1'b1 && pulse === 1'b1) protocol_error("command while the pulse is high");
@@ -126,7 +135,7 @@ module cmb_flash_bank_model #(
       if (cmd == 3'(CMD_READ)) begin
         read_valid = 1;
         read_ready = now + t.access;
-        read_word = banks[BANK].read(int'(addr));
+        read_word  = banks[BANK].read(int'(addr));
       end else if (cmd == 3'(CMD_PROGRAM) || cmd == 3'(CMD_ERASE)) begin
         armed = 1;
         armed_command = int'(cmd);

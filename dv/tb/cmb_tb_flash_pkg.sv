@@ -59,8 +59,16 @@ package cmb_tb_flash_pkg;
   } flash_fault_t;
 
   function automatic flash_timing_t default_timing();
-    return '{access: 3, busy_latency: 2, setup: 2, recovery: 4, program_time: 2000,
-             erase_time: 200000};
+    return
+    '{
+        access : 3,
+        busy_latency: 2,
+        setup: 2,
+        recovery: 4,
+        program_time: 2000,
+        erase_time: 200000
+    }
+    ;
   endfunction
 
   function automatic int sector_of(int word);
@@ -106,7 +114,7 @@ package cmb_tb_flash_pkg;
 
     function flash_cells copy();
       flash_cells other = new();
-      other.cells = cells;
+      other.cells  = cells;
       other.faults = faults;
       return other;
     endfunction
@@ -126,8 +134,9 @@ package cmb_tb_flash_pkg;
     function logic [63:0] read(int word);
       logic [63:0] data = cells[word];
       foreach (faults[k]) begin
-        if (faults[k].kind == FAULT_OVER_ERASE && faults[k].active
-            && same_local_bit_line(faults[k].word, word))
+        if (faults[k].kind == FAULT_OVER_ERASE && faults[k].active && same_local_bit_line(
+                faults[k].word, word
+            ))
           data[faults[k].bit_index] = 1'b1;
       end
       foreach (faults[k]) begin
@@ -174,8 +183,9 @@ package cmb_tb_flash_pkg;
         if (victim == word) continue;
         if (faults[k].kind == FAULT_WORD_LINE_PROGRAM && same_word_line(victim, word))
           cells[victim][i] = 1'b0;
-        if (faults[k].kind == FAULT_BIT_LINE_PROGRAM && same_local_bit_line(victim, word)
-            && !data[i])
+        if (faults[k].kind == FAULT_BIT_LINE_PROGRAM && same_local_bit_line(
+                victim, word
+            ) && !data[i])
           cells[victim][i] = 1'b0;
       end
     endfunction
@@ -238,10 +248,17 @@ package cmb_tb_flash_pkg;
 
   function automatic string timing_text(int bank);
     flash_timing_t t = timing[bank];
-    string text = $sformatf("A %0d, B %0d, Tsetup %0d, Trec %0d, Tprog %0d, Terase %0d",
-                            t.access, t.busy_latency, t.setup, t.recovery, t.program_time,
-                            t.erase_time);
-    if (stuck_until[bank] > 0) text = {text, $sformatf(", busy held below cycle %0d", stuck_until[bank])};
+    string text = $sformatf(
+        "A %0d, B %0d, Tsetup %0d, Trec %0d, Tprog %0d, Terase %0d",
+        t.access,
+        t.busy_latency,
+        t.setup,
+        t.recovery,
+        t.program_time,
+        t.erase_time
+    );
+    if (stuck_until[bank] > 0)
+      text = {text, $sformatf(", busy held below cycle %0d", stuck_until[bank])};
     return text;
   endfunction
 

@@ -39,7 +39,7 @@
 
   function automatic void flash_show_timing();
     for (int b = 0; b < cmb_tb_flash_pkg::BANKS; b++)
-      $display("flash bank %0d: %s", b, cmb_tb_flash_pkg::timing_text(b));
+    $display("flash bank %0d: %s", b, cmb_tb_flash_pkg::timing_text(b));
   endfunction
 
   // Short pulses and waits, so that programs stay within a few thousand cycles
@@ -55,13 +55,13 @@
   endfunction
 
   function automatic bit [31:0] flash_step(int op, int pattern = 0, int range = 0, bit down = 0,
-                                          bit verify = 0, int target = 0, int count = 0);
+                                           bit verify = 0, int target = 0, int count = 0);
     return cmb_ref_flash_pkg::step_word(op, pattern, range, down, verify, target, count);
   endfunction
 
   // Register traffic
   task automatic flash_write_config(flash_config cfg);
-    bit [15:0] addrs[$];
+    bit [15:0] addrs [$];
     bit [31:0] values[$];
     cfg.writes(addrs, values);
     foreach (addrs[k]) write_reg(addrs[k], values[k]);
@@ -92,7 +92,7 @@
     while (waited < limit) begin
       seen = 0;
       foreach (cmb_tb_flash_pkg::pin_events[bank][k])
-        if (cmb_tb_flash_pkg::pin_events[bank][k].kind == kind) seen++;
+      if (cmb_tb_flash_pkg::pin_events[bank][k].kind == kind) seen++;
       if (seen >= count) return;
       cmb_tb_top.wait_cycles(1);
       waited++;
@@ -147,8 +147,9 @@
     check($sformatf("flash %s SCHED_STATUS.fail", what), status[2], !passed);
     check($sformatf("flash %s bist_fail", what), cmb_tb_top.bist_fail, !passed);
     check($sformatf("flash %s ctrl_fail", what), status[16+FLASH_CONTROLLER], !passed);
-    check($sformatf("flash %s ctrl_error", what), status[24+FLASH_CONTROLLER],
-          result == cmb_ref_flash_pkg::RESULT_TIMEOUT || result == cmb_ref_flash_pkg::RESULT_ABORTED);
+    check(
+        $sformatf("flash %s ctrl_error", what), status[24+FLASH_CONTROLLER],
+        result == cmb_ref_flash_pkg::RESULT_TIMEOUT || result == cmb_ref_flash_pkg::RESULT_ABORTED);
   endtask
 
   // One flash run started alone, waited for, modelled and checked
@@ -172,10 +173,13 @@
     end
     if (model.failures[index].bank != bank || model.failures[index].kind != kind
         || model.failures[index].addr != addr)
-      fail_case($sformatf("model %s failure %0d", what, index),
-                $sformatf("bank %0d kind %0d 0x%04h", bank, kind, addr),
-                $sformatf("bank %0d kind %0d 0x%04h", model.failures[index].bank,
-                          model.failures[index].kind, model.failures[index].addr));
+      fail_case($sformatf("model %s failure %0d", what, index), $sformatf(
+                "bank %0d kind %0d 0x%04h", bank, kind, addr), $sformatf(
+                "bank %0d kind %0d 0x%04h",
+                model.failures[index].bank,
+                model.failures[index].kind,
+                model.failures[index].addr
+                ));
   endfunction
 
   // Pulse widths and pauses at the pins
@@ -215,22 +219,30 @@
           if (e.command == cmb_tb_flash_pkg::CMD_READ) reads.push_back(e.cycle);
         end
         if (e.kind == cmb_tb_flash_pkg::EVENT_PULSE_FALL && k > 0)
-          widths[last_command == cmb_tb_flash_pkg::CMD_ERASE]
-              .push_back(int'(e.cycle - cmb_tb_flash_pkg::pin_events[0][k-1].cycle));
+          widths[last_command==cmb_tb_flash_pkg::CMD_ERASE].push_back(
+              int'(e.cycle - cmb_tb_flash_pkg::pin_events[0][k-1].cycle));
       end
       check($sformatf("program pulses of run %0d", r), widths[0].size(), 2);
       check($sformatf("erase pulses of run %0d", r), widths[1].size(), 1);
       check($sformatf("reads of run %0d", r), reads.size(), 2);
-      foreach (widths[0][k]) check($sformatf("program pulse width, run %0d", r), widths[0][k], cfg.prog_pulse);
-      foreach (widths[1][k]) check($sformatf("erase pulse width, run %0d", r), widths[1][k], cfg.erase_pulse);
+      foreach (widths[0][k])
+      check($sformatf("program pulse width, run %0d", r), widths[0][k], cfg.prog_pulse);
+      foreach (widths[1][k])
+      check($sformatf("erase pulse width, run %0d", r), widths[1][k], cfg.erase_pulse);
 
       // READ, then RW + 3 to the next earliest action, one cycle for each step
       // entry, one for the PAUSE itself and FL_PAUSE
       pause = reads.size() == 2 ? reads[1] - reads[0] - cfg.read_wait - 6 : -1;
       check($sformatf("pause at the pins, run %0d", r), pause, cfg.pause);
-      measured = {measured, $sformatf(" | program %0d erase %0d pause %0d",
-                                      widths[0].size() > 0 ? widths[0][0] : -1,
-                                      widths[1].size() > 0 ? widths[1][0] : -1, pause)};
+      measured = {
+        measured,
+        $sformatf(
+            " | program %0d erase %0d pause %0d",
+            widths[0].size() > 0 ? widths[0][0] : -1,
+            widths[1].size() > 0 ? widths[1][0] : -1,
+            pause
+        )
+      };
     end
     $display("RESULT flash pulse%s (cycles at the pins, bank 0)", measured);
   endtask
@@ -238,8 +250,8 @@
   function automatic string flash_event_short(flash_event_t e, longint base);
     string name;
     case (e.kind)
-      cmb_tb_flash_pkg::EVENT_TEST_RISE: name = "fl_test rise";
-      cmb_tb_flash_pkg::EVENT_TEST_FALL: name = "fl_test fall";
+      cmb_tb_flash_pkg::EVENT_TEST_RISE:  name = "fl_test rise";
+      cmb_tb_flash_pkg::EVENT_TEST_FALL:  name = "fl_test fall";
       cmb_tb_flash_pkg::EVENT_PULSE_RISE: name = "pulse rise";
       cmb_tb_flash_pkg::EVENT_PULSE_FALL: name = "pulse fall";
       default: begin
@@ -257,19 +269,27 @@
                                                       ref string table_events[$]);
     flash_config cfg = flash_short_config(3'b001);
     flash_fresh_banks();
-    cfg.read_wait = 2;
+    cfg.read_wait   = 2;
     cfg.pulse_limit = 16'h1008;
     if (!erase) begin
       cmb_tb_flash_pkg::set_timing(0, flash_timing(2, 1, 0, 3, 4, 6));
       cmb_tb_flash_pkg::banks[0].add_fault(cmb_tb_flash_pkg::FAULT_SLOW_PROGRAM, 16'h0040, 0, 2);
       cfg.prog_pulse = 4;
       cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0040, 16'h0041);
-      cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS,
-                                0, 0, 1);
+      cfg.steps[0] =
+          flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS, 0, 0, 1);
       table_cycles = '{0, 5, 9, 16, 21, 26, 30, 37, 42};
-      table_events = '{"PROGRAM 0x0040", "pulse rise", "pulse fall", "READ 0x0040",
-                       "PROGRAM 0x0040", "pulse rise", "pulse fall", "READ 0x0040",
-                       "PROGRAM 0x0041"};
+      table_events = '{
+          "PROGRAM 0x0040",
+          "pulse rise",
+          "pulse fall",
+          "READ 0x0040",
+          "PROGRAM 0x0040",
+          "pulse rise",
+          "pulse fall",
+          "READ 0x0040",
+          "PROGRAM 0x0041"
+      };
     end else begin
       cmb_tb_flash_pkg::set_timing(0, flash_timing(2, 2, 2, 1, 4, 6));
       cmb_tb_flash_pkg::banks[0].add_fault(cmb_tb_flash_pkg::FAULT_OVER_PROGRAM, 16'h0A03, 0, 2);
@@ -278,9 +298,20 @@
       cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0A00, 16'h0A00);
       cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_ERASE, 0, 0, 0, 1);
       table_cycles = '{0, 7, 13, 19, 24, 29, 34, 39, 46, 52, 58, 63};
-      table_events = '{"ERASE_SECTOR 0x0a00", "pulse rise", "pulse fall", "READ 0x0a00",
-                       "READ 0x0a01", "READ 0x0a02", "READ 0x0a03", "ERASE_SECTOR 0x0a00",
-                       "pulse rise", "pulse fall", "READ 0x0a03", "READ 0x0a04"};
+      table_events = '{
+          "ERASE_SECTOR 0x0a00",
+          "pulse rise",
+          "pulse fall",
+          "READ 0x0a00",
+          "READ 0x0a01",
+          "READ 0x0a02",
+          "READ 0x0a03",
+          "ERASE_SECTOR 0x0a00",
+          "pulse rise",
+          "pulse fall",
+          "READ 0x0a03",
+          "READ 0x0a04"
+      };
     end
     cmb_tb_flash_pkg::set_timing(1, cmb_tb_flash_pkg::default_timing());
     return cfg;
@@ -299,11 +330,11 @@
       end
     end
     foreach (table_cycles[row]) begin
-      string seen = first + row < events.size() ? flash_event_short(events[first+row], c)
-                                                 : "nothing";
+      string seen = first + row < events.size() ? flash_event_short(
+          events[first+row], c
+      ) : "nothing";
       string expected = $sformatf("%s at %0d", table_events[row], table_cycles[row]);
-      if (seen != expected)
-        fail_case($sformatf("%s example row %0d", source, row), expected, seen);
+      if (seen != expected) fail_case($sformatf("%s example row %0d", source, row), expected, seen);
     end
   endfunction
 
@@ -313,7 +344,8 @@
     longint table_cycles[$];
     string table_events[$];
     cfg = flash_example_setup(erase, table_cycles, table_events);
-    flash_run(erase ? string'("erase verify example") : string'("program verify example"), cfg, model);
+    flash_run(erase ? string'("erase verify example") : string'("program verify example"), cfg,
+              model);
     flash_table_check("model", model.engines[0].events, table_cycles, table_events);
     flash_table_check("pins", cmb_tb_flash_pkg::pin_events[0], table_cycles, table_events);
     check("example model result", model.result, cmb_ref_flash_pkg::RESULT_PASS);
@@ -329,8 +361,8 @@
     cmb_tb_flash_pkg::set_timing(1, flash_timing(2, 1, 0, 2, 4, 10));
     cfg.range[0] = cmb_ref_flash_pkg::range_word(0, 7);
     cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_ERASE, 0, 0, 0, 1);
-    cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS,
-                              0, 0, 1);
+    cfg.steps[1] =
+        flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS, 0, 0, 1);
     cfg.steps[2] = flash_step(cmb_ref_flash_pkg::OP_LOOP, 0, 0, 0, 0, 0, loops);
     flash_run("endurance", cfg, model);
     for (int b = 0; b < cmb_tb_flash_pkg::BANKS; b++) begin
@@ -339,21 +371,22 @@
             8 * (loops + 1));
       check($sformatf("model erase pulses bank %0d", b), model.engines[b].erase_pulses, loops + 1);
     end
-    $display("RESULT flash endurance %0d loops, %0d program and %0d erase pulses a bank, done at %0d",
-             loops, model.engines[0].prog_pulses, model.engines[0].erase_pulses, model.done_cycle);
+    $display(
+        "RESULT flash endurance %0d loops, %0d program and %0d erase pulses a bank, done at %0d",
+        loops, model.engines[0].prog_pulses, model.engines[0].erase_pulses, model.done_cycle);
   endtask
 
   // Each fault of the bank model under the program that targets it
-  function automatic flash_config flash_fault_case(int index, output string name,
-                                                   output int kind, output int addr,
-                                                   output int count);
+  function automatic flash_config flash_fault_case(int index, output string name, output int kind,
+                                                   output int addr, output int count);
     flash_config cfg = flash_short_config(3'(1 << (index % 2)));
     int bank = index % 2;
     cmb_tb_flash_pkg::flash_cells cells = cmb_tb_flash_pkg::banks[bank];
     bit [31:0] erase = flash_step(cmb_ref_flash_pkg::OP_ERASE);
     bit [31:0] erase_verify = flash_step(cmb_ref_flash_pkg::OP_ERASE, 0, 0, 0, 1);
-    bit [31:0] program_zeros = flash_step(cmb_ref_flash_pkg::OP_PROGRAM,
-                                          cmb_ref_flash_pkg::PATTERN_ZEROS, 0, 0, 1);
+    bit [31:0] program_zeros = flash_step(
+        cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS, 0, 0, 1
+    );
     count = 1;
     case (index)
       0: begin
@@ -387,7 +420,8 @@
         cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0000, 16'h0007);
         cfg.range[1] = cmb_ref_flash_pkg::range_word(16'h0200, 16'h0200);
         cfg.steps[0] = erase;
-        cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ONES, 1);
+        cfg.steps[1] =
+            flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ONES, 1);
         cfg.steps[2] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES);
         kind = cmb_ref_flash_pkg::KIND_READ;
         addr = 16'h0001;
@@ -408,14 +442,15 @@
         bit word_line = index == 5;
         name = word_line ? string'("word-line erase disturb") : string'("bit-line erase disturb");
         addr = word_line ? 16'h0205 : 16'h0403;
-        cells.add_fault(word_line ? cmb_tb_flash_pkg::FAULT_WORD_LINE_ERASE
-                                  : cmb_tb_flash_pkg::FAULT_BIT_LINE_ERASE, addr,
-                        word_line ? 9 : 0);
+        cells.add_fault(
+            word_line ? cmb_tb_flash_pkg::FAULT_WORD_LINE_ERASE
+                                  : cmb_tb_flash_pkg::FAULT_BIT_LINE_ERASE,
+            addr, word_line ? 9 : 0);
         cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0000, 16'h0000);
         cfg.range[1] = cmb_ref_flash_pkg::range_word(addr & 16'hFFF8, addr | 7);
         cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_ERASE, 0, 1);
-        cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS,
-                                  1, 0, 1);
+        cfg.steps[1] =
+            flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS, 1, 0, 1);
         cfg.steps[2] = erase;
         cfg.steps[3] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ZEROS, 1);
         kind = cmb_ref_flash_pkg::KIND_READ;
@@ -460,7 +495,7 @@
   endfunction
 
   function automatic void flash_fault_expect(int index, string name, flash_run_model model,
-                                            int kind, int addr, int count);
+                                             int kind, int addr, int count);
     check($sformatf("model %s failure count", name), model.failures.size(), count);
     check($sformatf("model %s result", name), model.result, cmb_ref_flash_pkg::RESULT_FAIL);
     flash_expect_failure(name, model, 0, index < 9 ? index % 2 : 0, kind, addr);
@@ -509,8 +544,9 @@
       model = new(cfg);
       flash_write_config(cfg);
       flash_start(5'h10, 1);
-      flash_wait_event(0, run == 0 ? cmb_tb_flash_pkg::EVENT_PULSE_RISE
-                                   : cmb_tb_flash_pkg::EVENT_PULSE_FALL, 1, 20000);
+      flash_wait_event(
+          0, run == 0 ? cmb_tb_flash_pkg::EVENT_PULSE_RISE : cmb_tb_flash_pkg::EVENT_PULSE_FALL, 1,
+          20000);
       cmb_tb_top.wait_cycles(500);
       write_reg(SCHED_CTRL, 32'h0000_0002);
       abort_done = longint'(cmb_tb_pkg::cycle);
@@ -529,7 +565,9 @@
       model.run();
       $display("flash abort run %0d: abort seen at model cycle %0d, release at %0d", run,
                model.abort_at, model.engines[0].release_cycle);
-      flash_check(run == 0 ? string'("abort in the erase pulse") : string'("abort in the busy wait"), model, status);
+      flash_check(
+          run == 0 ? string'("abort in the erase pulse") : string'("abort in the busy wait"), model,
+          status);
       check("model result after abort", model.result, cmb_ref_flash_pkg::RESULT_ABORTED);
       check("aborted erase left word 0 programmed", cmb_tb_flash_pkg::banks[0].read(0),
             run == 0 ? 64'h0 : 64'hFFFF_FFFF_FFFF_FFFF);
@@ -567,7 +605,9 @@
       offset = flash_offset();
       model.stuck[0].push_back('{-16, free_at - 1 - offset});
       model.run();
-      flash_check(run == 0 ? string'("timeout, one bank") : string'("timeout beside a running bank"), model, status);
+      flash_check(
+          run == 0 ? string'("timeout, one bank") : string'("timeout beside a running bank"), model,
+          status);
       check("model result", model.result, cmb_ref_flash_pkg::RESULT_TIMEOUT);
       check("model timeout cycle", model.engines[0].timeout_at, 102);
     end
@@ -584,8 +624,8 @@
     cmb_tb_flash_pkg::set_timing(1, flash_timing(2, 1, 0, 3, 4, 10));
     cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0200, 16'h0203);
     cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_ERASE, 0, 0, 1, 1);
-    cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_USER,
-                              0, 1, 1);
+    cfg.steps[1] =
+        flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_USER, 0, 1, 1);
     cfg.steps[2] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_USER);
     cfg.user_word = 64'h0123_4567_89AB_CDEF;
     write_reg(WEIGHT_FLASH, 32'h0000_0403);
@@ -612,15 +652,16 @@
         check("flash over budget: ctrl_error", status[24+FLASH_CONTROLLER], 1);
         check("flash over budget: fail", status[2], 1);
         check("flash over budget: bist_fail", cmb_tb_top.bist_fail, 1);
-        check("flash over budget: port activity", cmb_tb_flash_pkg::pin_events[0].size()
-              + cmb_tb_flash_pkg::pin_events[1].size(), 0);
+        check("flash over budget: port activity",
+              cmb_tb_flash_pkg::pin_events[0].size() + cmb_tb_flash_pkg::pin_events[1].size(), 0);
         continue;
       end
       model.run();
       flash_check($sformatf("scheduler run %0d", run), model, status);
       if (request[0]) begin
         check($sformatf("scheduler run %0d sequencer 0 done", run), status[8], 1);
-        seq_last = cmb_tb_pkg::pin_log[8].size() != 0 ? longint'(cmb_tb_pkg::pin_log[8][$].cycle) : -1;
+        seq_last = -1;
+        if (cmb_tb_pkg::pin_log[8].size() != 0) seq_last = longint'(cmb_tb_pkg::pin_log[8][$].cycle);
         flash_first = flash_event_cycle(0, cmb_tb_flash_pkg::EVENT_TEST_RISE, 0);
         $display("scheduler run %0d: last operation of collar 8 at %0d, fl_test rises at %0d", run,
                  seq_last, flash_first);
@@ -637,10 +678,12 @@
       bad.steps[0] = flash_step(cmb_ref_flash_pkg::OP_READ);
       if (run == 0) bad.read_wait = 0;
       else bad.steps[1] = flash_step(cmb_ref_flash_pkg::OP_LOOP, 0, 0, 0, 0, 1, 2);
-      flash_run(run == 0 ? string'("config error, read wait 0") : string'("config error, loop target"), bad, model);
+      flash_run(
+          run == 0 ? string'("config error, read wait 0") : string'("config error, loop target"),
+          bad, model);
       check("config error model result", model.result, cmb_ref_flash_pkg::RESULT_CONFIG_ERROR);
-      check("config error port activity", cmb_tb_flash_pkg::pin_events[0].size()
-            + cmb_tb_flash_pkg::pin_events[1].size(), 0);
+      check("config error port activity",
+            cmb_tb_flash_pkg::pin_events[0].size() + cmb_tb_flash_pkg::pin_events[1].size(), 0);
     end
   endtask
 
@@ -655,8 +698,8 @@
     flash_fresh_banks();
     flash_set_both(flash_timing(3, 2, 2, 4, 4000, 10));
     cfg.prog_pulse = 5000;
-    cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0040, 16'h0041);
-    cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS);
+    cfg.range[0]   = cmb_ref_flash_pkg::range_word(16'h0040, 16'h0041);
+    cfg.steps[0]   = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS);
     flash_show_timing();
     flash_write_config(cfg);
     flash_start(5'h10, 1);
@@ -691,8 +734,8 @@
       $display("bank %0d: pulse cut %0d cycles after the reset pin fell", b, fall - reset_at);
       check_true($sformatf("bank %0d pulse cut by the reset", b),
                  fall > reset_at && fall <= reset_at + 3);
-      check($sformatf("bank %0d cut pulse had no effect", b),
-            cmb_tb_flash_pkg::banks[b].read(16'h0040), 64'hFFFF_FFFF_FFFF_FFFF);
+      check($sformatf("bank %0d cut pulse had no effect", b), cmb_tb_flash_pkg::banks[b].read(
+            16'h0040), 64'hFFFF_FFFF_FFFF_FFFF);
     end
     check_reg("FL_STATUS after reset", cmb_ref_flash_pkg::FL_STATUS, 0);
     check_reg("FL_PROG_PULSE after reset", cmb_ref_flash_pkg::FL_PROG_PULSE, 4500);
@@ -700,8 +743,8 @@
 
     // A fresh run after the reset
     cfg.prog_pulse = 5;
-    cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS,
-                              0, 0, 1);
+    cfg.steps[0] =
+        flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS, 0, 0, 1);
     flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
     flash_run(power_on ? string'("run after por_n") : string'("run after rst_n"), cfg, model);
     check("model result after reset", model.result, cmb_ref_flash_pkg::RESULT_PASS);
@@ -709,19 +752,84 @@
 
   // Register rules of the flash window
   task automatic test_flash_registers();
-    bit [15:0] resets[$] = '{16'h5000, 16'h5004, 16'h5008, 16'h500C, 16'h5010, 16'h5014,
-                             16'h5018, 16'h501C, 16'h5020, 16'h5024, 16'h5028};
-    bit [31:0] reset_values[$] = '{32'h3, 32'd4500, 32'd450000, 32'd12, 32'd0, 32'hFF_FFFF,
-                                   32'h1008, 32'h0, 32'h0, 32'hFFFF_0000, 32'hFFFF_0000};
-    bit [31:0] masks[$] = '{32'h7, 32'hFF_FFFF, 32'hFF_FFFF, 32'hFF_FFFF, 32'hFF_FFFF,
-                            32'hFF_FFFF, 32'hFFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-                            32'hFFFF_FFFF};
-    bit [15:0] unlisted[$] = '{16'h502C, 16'h5030, 16'h503C, 16'h50B0, 16'h50C0, 16'h50FC,
-                               16'h5180, 16'h5200, 16'h5800, 16'h5FFC, 16'h5002, 16'h5081};
-    bit [15:0] read_only[$] = '{16'h5080, 16'h5084, 16'h5088, 16'h508C, 16'h5090, 16'h5094,
-                                16'h5098, 16'h509C, 16'h50A0, 16'h50AC, 16'h5100, 16'h517C};
-    bit [15:0] locked[$] = '{16'h5000, 16'h5004, 16'h5010, 16'h5018, 16'h5024, 16'h5040,
-                             16'h507C, WEIGHT_FLASH, BUDGET};
+    bit [15:0] resets[$] = '{
+        16'h5000,
+        16'h5004,
+        16'h5008,
+        16'h500C,
+        16'h5010,
+        16'h5014,
+        16'h5018,
+        16'h501C,
+        16'h5020,
+        16'h5024,
+        16'h5028
+    };
+    bit [31:0] reset_values[$] = '{
+        32'h3,
+        32'd4500,
+        32'd450000,
+        32'd12,
+        32'd0,
+        32'hFF_FFFF,
+        32'h1008,
+        32'h0,
+        32'h0,
+        32'hFFFF_0000,
+        32'hFFFF_0000
+    };
+    bit [31:0] masks[$] = '{
+        32'h7,
+        32'hFF_FFFF,
+        32'hFF_FFFF,
+        32'hFF_FFFF,
+        32'hFF_FFFF,
+        32'hFF_FFFF,
+        32'hFFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF
+    };
+    bit [15:0] unlisted[$] = '{
+        16'h502C,
+        16'h5030,
+        16'h503C,
+        16'h50B0,
+        16'h50C0,
+        16'h50FC,
+        16'h5180,
+        16'h5200,
+        16'h5800,
+        16'h5FFC,
+        16'h5002,
+        16'h5081
+    };
+    bit [15:0] read_only[$] = '{
+        16'h5080,
+        16'h5084,
+        16'h5088,
+        16'h508C,
+        16'h5090,
+        16'h5094,
+        16'h5098,
+        16'h509C,
+        16'h50A0,
+        16'h50AC,
+        16'h5100,
+        16'h517C
+    };
+    bit [15:0] locked[$] = '{
+        16'h5000,
+        16'h5004,
+        16'h5010,
+        16'h5018,
+        16'h5024,
+        16'h5040,
+        16'h507C,
+        WEIGHT_FLASH,
+        BUDGET
+    };
     flash_config cfg = flash_short_config(3'b011);
     bit [31:0] data;
     bit [31:0] previous;
@@ -729,8 +837,8 @@
     bit error;
 
     // Reset values, every step, result and log word
-    foreach (resets[k]) check_reg($sformatf("reset value 0x%04h", resets[k]), resets[k],
-                                  reset_values[k]);
+    foreach (resets[k])
+      check_reg($sformatf("reset value 0x%04h", resets[k]), resets[k], reset_values[k]);
     for (bit [15:0] a = 16'h5040; a < 16'h50B0; a += 4)
       check_reg($sformatf("reset value 0x%04h", a), a, 0);
     for (bit [15:0] a = 16'h5100; a < 16'h5180; a += 4)
@@ -749,15 +857,15 @@
 
     // Unlisted offsets answer with an error either way
     foreach (unlisted[k]) begin
-      access(0, unlisted[k], 0, data, error);
+      access (0, unlisted[k], 0, data, error);
       check($sformatf("read of unlisted 0x%04h, error", unlisted[k]), error, 1);
-      access(1, unlisted[k], 32'hFFFF_FFFF, data, error);
+      access (1, unlisted[k], 32'hFFFF_FFFF, data, error);
       check($sformatf("write of unlisted 0x%04h, error", unlisted[k]), error, 1);
     end
 
     // Read-only registers refuse writes and keep their value
     foreach (read_only[k]) begin
-      access(1, read_only[k], 32'h5A5A_5A5A, data, error);
+      access (1, read_only[k], 32'h5A5A_5A5A, data, error);
       check($sformatf("write of read-only 0x%04h, error", read_only[k]), error, 1);
       check_reg($sformatf("read-only 0x%04h after the write", read_only[k]), read_only[k], 0);
     end
@@ -771,7 +879,7 @@
     check_reg("FL_STATUS while running", cmb_ref_flash_pkg::FL_STATUS, 32'h11);
     foreach (locked[k]) begin
       read_reg(locked[k], previous);
-      access(1, locked[k], previous ^ 32'h1, data, error);
+      access (1, locked[k], previous ^ 32'h1, data, error);
       check($sformatf("locked write of 0x%04h while running, error", locked[k]), error, 1);
       check_reg($sformatf("0x%04h after the locked write", locked[k]), locked[k], previous);
     end
@@ -790,11 +898,11 @@
     flash_config cfg;
     flash_run_model model;
     for (int erase = 0; erase < 2; erase++) begin
-      cfg = flash_example_setup(erase, table_cycles, table_events);
+      cfg   = flash_example_setup(erase, table_cycles, table_events);
       model = new(cfg);
       model.run();
-      flash_table_check(erase ? string'("model erase") : string'("model program"), model.engines[0].events,
-                        table_cycles, table_events);
+      flash_table_check(erase ? string'("model erase") : string'("model program"),
+                        model.engines[0].events, table_cycles, table_events);
     end
 
     // Abort at 150 in an erase pulse that rose at 100, B = 2 and Trec = 1
@@ -812,8 +920,8 @@
       table_events = '{"ERASE_SECTOR 0x0000", "pulse rise", "pulse fall"};
       flash_table_check($sformatf("model abort at %0d", abort_at), model.engines[0].events,
                         table_cycles, table_events);
-      check($sformatf("model release after abort at %0d", abort_at),
-            model.engines[0].release_cycle, abort_at == 150 ? 158 : 107);
+      check($sformatf("model release after abort at %0d", abort_at), model.engines[0].release_cycle,
+            abort_at == 150 ? 158 : 107);
       check("model result of the abort example", model.result, cmb_ref_flash_pkg::RESULT_ABORTED);
     end
 
@@ -826,7 +934,7 @@
       int addr;
       int count;
       flash_fresh_banks();
-      cfg = flash_fault_case(index, name, kind, addr, count);
+      cfg   = flash_fault_case(index, name, kind, addr, count);
       model = new(cfg);
       model.run();
       flash_fault_expect(index, name, model, kind, addr, count);
