@@ -946,6 +946,7 @@
 
   task automatic flash_test(string name, output bit found);
     found = 1;
+    if (name.substr(0, 5) == "flash_") flash_show_timing();
     case (name)
       "flash_pulse_widths": test_flash_pulse_widths(0);
       "flash_pause_max": test_flash_pulse_widths(1);
