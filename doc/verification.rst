@@ -178,47 +178,47 @@ APB unless the test names the TAP.
    * - ``flash_top_model_check``
      - The flash model alone reproduces both timing examples of the specification, the abort example (release at 158, and at 107 for a pulse that rises at ``a + 1``) and the hand-written failure of every fault case.
      - model independence
-     - STATUS_MODEL
+     - passes
    * - ``flash_top_pulse_widths``
      - Three runs on both banks with program pulses of 1, 2 and 37 cycles, erase pulses of 1, 2 and 1,000 and pauses of 1, 2 and 1,000. Every width and pause is measured at the pins and printed on a ``RESULT flash pulse`` line.
      - pulse and pause counts
-     - STATUS_PULSE
+     - passes
    * - ``flash_top_pause_max``
      - The same program with a pause of 2^24 - 1 cycles (about 37 ms at 450 MHz). The whole chip is simulated through the pause, which takes most of an hour, so the test has a timeout of two hours.
      - longest pause
-     - STATUS_PAUSE_MAX
+     - not yet run to the end; the same program passes with pauses of 1, 2 and 1,000
    * - ``flash_top_example_program``, ``flash_top_example_erase``
      - The program-verify and erase-verify examples of the specification, cycle by cycle at the pins, with the bank parameters of the examples.
      - timing rules
-     - STATUS_EXAMPLES
+     - passes
    * - ``flash_top_endurance``
      - ERASE with verify, PROGRAM all zeros with verify and LOOP 3 on both banks with different busy timing. Endurance 4, 32 program and 4 erase pulses a bank.
      - loops, endurance counter
-     - STATUS_ENDURANCE
+     - passes
    * - ``flash_top_faults``
      - Each fault of the bank model under the program that targets it, alternating banks, and five stuck bits over both banks for the log overflow, two of them compared in the same cycle.
      - fault coverage, log order
-     - STATUS_FAULTS
+     - fails: a bank left out of a run keeps the step field of the run before (listed known failure)
    * - ``flash_top_abort``
      - An abort 500 cycles into a 4,000-cycle erase pulse, and one inside a 3,000-cycle busy wait after the pulse. Release cycle, ABORTED, flags and an erase with no effect.
      - abort rules
-     - STATUS_ABORT
+     - passes
    * - ``flash_top_timeout``
      - Bank 0 held busy through a timeout of 100, alone and beside bank 1 in a pause. TIMEOUT at cycle 102, ``bist_fail``, ``fl_test`` held until busy falls, and bank 1 aborted at 102.
      - timeout rules
-     - STATUS_TIMEOUT
+     - passes
    * - ``flash_top_scheduler``
      - Flash weights 3 and 4 (instances 64 and 65) against budgets of 6, 7 and 8, parallel and series banks, beside sequencer 0 in parallel and series scheduling, and two CONFIG_ERROR runs.
      - demand and budget, CONFIG_ERROR
-     - STATUS_SCHEDULER
+     - fails: a CONFIG_ERROR start keeps the step fields of the run before (listed known failure)
    * - ``flash_top_reset_rst``, ``flash_top_reset_por``
      - ``rst_n`` or ``por_n`` alone in a 5,000-cycle program pulse. The pulse is cut with no protocol error and no effect, the flash window answers in the first cycle after the reset, and a new run passes.
      - reset rules
-     - STATUS_RESET
+     - passes
    * - ``flash_top_registers``
      - Reset values, field widths, unlisted and misaligned offsets, read-only registers and locked writes while a run is in progress.
      - register rules
-     - STATUS_REGISTERS
+     - passes
 
 The status is that of ``make test`` on the integrated design. The diagnosis
 tests run with ``+no_datalog``, which skips the datalog check and says so in
