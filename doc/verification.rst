@@ -198,7 +198,7 @@ APB unless the test names the TAP.
    * - ``flash_top_faults``
      - Each fault of the bank model under the program that targets it, alternating banks, and five stuck bits over both banks for the log overflow, two of them compared in the same cycle.
      - fault coverage, log order
-     - fails: a bank left out of a run keeps the step field of the run before (listed known failure)
+     - passes
    * - ``flash_top_abort``
      - An abort 500 cycles into a 4,000-cycle erase pulse, and one inside a 3,000-cycle busy wait after the pulse. Release cycle, ABORTED, flags and an erase with no effect.
      - abort rules
@@ -210,7 +210,7 @@ APB unless the test names the TAP.
    * - ``flash_top_scheduler``
      - Flash weights 3 and 4 (instances 64 and 65) against budgets of 6, 7 and 8, parallel and series banks, beside sequencer 0 in parallel and series scheduling, and two CONFIG_ERROR runs.
      - demand and budget, CONFIG_ERROR
-     - fails: a CONFIG_ERROR start keeps the step fields of the run before (listed known failure)
+     - passes
    * - ``flash_top_reset_rst``, ``flash_top_reset_por``
      - ``rst_n`` or ``por_n`` alone in a 5,000-cycle program pulse. The pulse is cut with no protocol error and no effect, the flash window answers in the first cycle after the reset, and a new run passes.
      - reset rules
