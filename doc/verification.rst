@@ -69,6 +69,31 @@ returned. The repair model holds the 24 repair registers and follows APPLY,
 CLEAR, RESOURCE writes, apply at end and LOAD. It also builds and checks the
 1040-bit fuse frame with its header and CRC.
 
+Flash reference model
+---------------------
+
+``dv/ref/cmb_ref_flash_pkg.sv`` models a flash run from the registers as
+software writes them (class ``flash_config``). ``flash_run_model`` copies the
+timing and the cells of both banks at the start, runs one engine per bank
+under the four timing rules, and gives every command, pulse edge and
+``fl_test`` edge with its cycle, the compares, the result, the counters and
+the log. The engine keeps its own busy spans from the bank parameters, so
+the port timing is predicted without the bank model. It takes the read data
+from its copy of the bank's cells, which means a mistake in the cell class
+would be shared, and for that reason every fault test also checks the model
+against a failure written out by hand.
+
+Model cycle 0 is two cycles before the first ``fl_test`` rise at the pins,
+because the start latency of the scheduler is not specified. The abort cycle
+comes from the pins when the abort cuts a pulse (the pulse is low from
+``a + 2``) and from the completion of the ``SCHED_CTRL`` write when it meets a
+busy wait, where any cycle inside the wait gives the same release. A stuck
+bank's busy span is handed to the model after the run, in model cycles.
+
+The model follows the run details of the interface specification, including
+the step costs of PAUSE and LOOP, the aborted flag of the other bank after a
+timeout, and reads dropped at an abort.
+
 Scoreboard
 ----------
 
@@ -256,6 +281,49 @@ APB unless the test names the TAP.
    * - ``repair_apply_at_end``
      - RUN_CFG[6] loads the pending results at the end of a March C- run, and the rerun passes. In a diagnosis run under the drop policy it has no effect and the result stays pending.
      - apply at end
+   * - ``flash_top_model_check``
+     - The flash model alone reproduces both timing examples of the specification, the abort example (release at 158, and at 107 for a pulse that rises at ``a + 1``) and the hand-written failure of every fault case.
+     - model independence
+     - passes
+   * - ``flash_top_pulse_widths``
+     - Three runs on both banks with program pulses of 1, 2 and 37 cycles, erase pulses of 1, 2 and 1,000 and pauses of 1, 2 and 1,000. Every width and pause is measured at the pins and printed on a ``RESULT flash pulse`` line.
+     - pulse and pause counts
+     - passes
+   * - ``flash_top_pause_max``
+     - The same program with a pause of 2^24 - 1 cycles (about 37 ms at 450 MHz). The whole chip is simulated through the pause, which takes most of an hour, so the test has a timeout of two hours.
+     - longest pause
+     - not yet run to the end; the same program passes with pauses of 1, 2 and 1,000
+   * - ``flash_top_example_program``, ``flash_top_example_erase``
+     - The program-verify and erase-verify examples of the specification, cycle by cycle at the pins, with the bank parameters of the examples.
+     - timing rules
+     - passes
+   * - ``flash_top_endurance``
+     - ERASE with verify, PROGRAM all zeros with verify and LOOP 3 on both banks with different busy timing. Endurance 4, 32 program and 4 erase pulses a bank.
+     - loops, endurance counter
+     - passes
+   * - ``flash_top_faults``
+     - Each fault of the bank model under the program that targets it, alternating banks, and five stuck bits over both banks for the log overflow, two of them compared in the same cycle.
+     - fault coverage, log order
+     - passes
+   * - ``flash_top_abort``
+     - An abort 500 cycles into a 4,000-cycle erase pulse, and one inside a 3,000-cycle busy wait after the pulse. Release cycle, ABORTED, flags and an erase with no effect.
+     - abort rules
+     - passes
+   * - ``flash_top_timeout``
+     - Bank 0 held busy through a timeout of 100, alone and beside bank 1 in a pause. TIMEOUT at cycle 102, ``bist_fail``, ``fl_test`` held until busy falls, and bank 1 aborted at 102.
+     - timeout rules
+     - passes
+   * - ``flash_top_scheduler``
+     - Flash weights 3 and 4 (instances 64 and 65) against budgets of 6, 7 and 8, parallel and series banks, beside sequencer 0 in parallel and series scheduling, and two CONFIG_ERROR runs.
+     - demand and budget, CONFIG_ERROR
+     - passes
+   * - ``flash_top_reset_rst``, ``flash_top_reset_por``
+     - ``rst_n`` or ``por_n`` alone in a 5,000-cycle program pulse. The pulse is cut with no protocol error and no effect, the flash window answers in the first cycle after the reset, and a new run passes.
+     - reset rules
+     - passes
+   * - ``flash_top_registers``
+     - Reset values, field widths, unlisted and misaligned offsets, read-only registers and locked writes while a run is in progress.
+     - register rules
      - passes
 
 The status of the tests up to ``pause_repeat16`` is that of ``make test`` on
@@ -508,6 +576,9 @@ model needs the cycle of each pop and the TAP driver does not show it.
 
 The datalog drop policy, resume, syndromes beyond the model's collection,
 the flash controller and abort have no top-level test yet.
+redundancy analysis, repair and a RAM sequencer abort have no top-level test
+yet. The flash bank model's own protocol checks are not exercised by a test
+that breaks the protocol on purpose.
 
 The rules that a second look at the plan added for units that are not built
 yet have planned tests:
@@ -518,11 +589,6 @@ yet have planned tests:
 
    * - Planned test
      - What it will check
-   * - ``flash_timeout_fails_chip``
-     - A flash bank held busy past the timeout ends the flash run with its
-       timeout status, and ``bist_done`` rises with ``bist_fail`` set, like a
-       controller rejected for its demand (``sched_unit`` covers the
-       rejection now).
    * - ``repair_defective_spare``
      - A type B fault in row 100 is repaired by spare row 0, and a stuck cell
        at I/O 7 of that spare then fails the rerun. The analyser allocates a
