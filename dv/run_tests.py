@@ -161,6 +161,10 @@ def verilator_env():
     return env
 
 
+def is_block(build):
+    return any(source.endswith("rtl/cmb_top.f") for source in build.sources)
+
+
 def build_one(build, build_dir, jobs):
     out = build_dir / build.name
     out.mkdir(parents=True, exist_ok=True)
@@ -255,16 +259,23 @@ def main():
         return 1
 
     # Builds
-    needed = sorted({test.build for test in selected})
+    # Builds of the whole block start first and get a share of the cores
+    # each, because Verilator joins a build's C++ into as many files as it
+    # has jobs, and one file for the whole top compiles for a very long time.
+    needed = sorted({test.build for test in selected}, key=lambda name: (not is_block(builds[name]), name))
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     parallel_builds = min(jobs, len(needed))
-    build_jobs = max(1, jobs // parallel_builds)
+    block_builds = sum(1 for name in needed if is_block(builds[name]))
+    block_jobs = max(1, jobs // max(1, block_builds))
+    small_jobs = max(1, jobs // parallel_builds)
     failed_builds = set()
     print_lock = threading.Lock()
 
     def do_build(name):
         started = time.monotonic()
-        ok, output = build_one(builds[name], build_dir, build_jobs)
+        ok, output = build_one(
+            builds[name], build_dir, block_jobs if is_block(builds[name]) else small_jobs
+        )
         with print_lock:
             if ok:
                 print(f"BUILT {name} ({time.monotonic() - started:.0f} s)", flush=True)
