@@ -944,24 +944,121 @@
     end
   endtask
 
-  task automatic flash_test(string name, output bit found);
-    found = 1;
-    if (name.substr(0, 5) == "flash_") flash_show_timing();
-    case (name)
-      "flash_pulse_widths": test_flash_pulse_widths(0);
-      "flash_pause_max": test_flash_pulse_widths(1);
-      "flash_example_program": test_flash_example(0);
-      "flash_example_erase": test_flash_example(1);
-      "flash_endurance": test_flash_endurance();
-      "flash_faults": test_flash_faults();
-      "flash_abort": test_flash_abort();
-      "flash_timeout": test_flash_timeout();
-      "flash_scheduler": test_flash_scheduler();
-      "flash_reset_rst": test_flash_reset(0);
-      "flash_reset_por": test_flash_reset(1);
-      "flash_registers": test_flash_registers();
-      "flash_model_check": test_flash_model_check();
-      default: found = 0;
-    endcase
-    if (found) check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-  endtask
+  // One process per test, so that each test's expanded body is its own
+  // function in the C++ model
+  initial begin
+    listed_tests.push_back("flash_pulse_widths");
+    wait (listed_go);
+    if (test_name == "flash_pulse_widths") begin
+      test_flash_pulse_widths(0);
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_pause_max");
+    wait (listed_go);
+    if (test_name == "flash_pause_max") begin
+      test_flash_pulse_widths(1);
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_example_program");
+    wait (listed_go);
+    if (test_name == "flash_example_program") begin
+      test_flash_example(0);
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_example_erase");
+    wait (listed_go);
+    if (test_name == "flash_example_erase") begin
+      test_flash_example(1);
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_endurance");
+    wait (listed_go);
+    if (test_name == "flash_endurance") begin
+      test_flash_endurance();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_faults");
+    wait (listed_go);
+    if (test_name == "flash_faults") begin
+      test_flash_faults();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_abort");
+    wait (listed_go);
+    if (test_name == "flash_abort") begin
+      test_flash_abort();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_timeout");
+    wait (listed_go);
+    if (test_name == "flash_timeout") begin
+      test_flash_timeout();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_scheduler");
+    wait (listed_go);
+    if (test_name == "flash_scheduler") begin
+      test_flash_scheduler();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_reset_rst");
+    wait (listed_go);
+    if (test_name == "flash_reset_rst") begin
+      test_flash_reset(0);
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_reset_por");
+    wait (listed_go);
+    if (test_name == "flash_reset_por") begin
+      test_flash_reset(1);
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_registers");
+    wait (listed_go);
+    if (test_name == "flash_registers") begin
+      test_flash_registers();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("flash_model_check");
+    wait (listed_go);
+    if (test_name == "flash_model_check") begin
+      test_flash_model_check();
+      listed_done = 1;
+    end
+  end

@@ -877,21 +877,103 @@
     check_collar_repair("after a logging run with apply at end", 0, 16'h0040);
   endtask
 
-  task automatic repair_test(string name, output bit found);
-    found = 1;
-    repair = new();
-    case (name)
-      "repair_ref_model": test_repair_ref_model();
-      "repair_maps_b": test_repair_maps_b();
-      "repair_maps_d": test_repair_maps_d();
-      "repair_maps_a": test_repair_maps_a();
-      "repair_unrepairable": test_repair_unrepairable();
-      "repair_defective_spare": test_repair_defective_spare();
-      "repair_warm_reset": test_repair_warm_reset();
-      "repair_autoload_fused": test_repair_autoload();
-      "repair_fuse_transfer": test_repair_fuse_transfer();
-      "repair_resets": test_repair_resets();
-      "repair_apply_at_end": test_repair_apply_at_end();
-      default: found = 0;
-    endcase
-  endtask
+  // One process per test, so that each test's expanded body is its own
+  // function in the C++ model
+  initial begin
+    listed_tests.push_back("repair_ref_model");
+    wait (listed_go);
+    if (test_name == "repair_ref_model") begin
+      test_repair_ref_model();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("repair_maps_b");
+    wait (listed_go);
+    if (test_name == "repair_maps_b") begin
+      test_repair_maps_b();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("repair_maps_d");
+    wait (listed_go);
+    if (test_name == "repair_maps_d") begin
+      test_repair_maps_d();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("repair_maps_a");
+    wait (listed_go);
+    if (test_name == "repair_maps_a") begin
+      test_repair_maps_a();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("repair_unrepairable");
+    wait (listed_go);
+    if (test_name == "repair_unrepairable") begin
+      test_repair_unrepairable();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("repair_defective_spare");
+    wait (listed_go);
+    if (test_name == "repair_defective_spare") begin
+      test_repair_defective_spare();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("repair_warm_reset");
+    wait (listed_go);
+    if (test_name == "repair_warm_reset") begin
+      test_repair_warm_reset();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("repair_autoload_fused");
+    wait (listed_go);
+    if (test_name == "repair_autoload_fused") begin
+      test_repair_autoload();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("repair_fuse_transfer");
+    wait (listed_go);
+    if (test_name == "repair_fuse_transfer") begin
+      test_repair_fuse_transfer();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("repair_resets");
+    wait (listed_go);
+    if (test_name == "repair_resets") begin
+      test_repair_resets();
+      listed_done = 1;
+    end
+  end
+
+  initial begin
+    listed_tests.push_back("repair_apply_at_end");
+    wait (listed_go);
+    if (test_name == "repair_apply_at_end") begin
+      test_repair_apply_at_end();
+      listed_done = 1;
+    end
+  end

@@ -1079,7 +1079,12 @@ module cmb_tb_tests;
     check("pause gap", gap, 16 * 37 + 1);
   endtask
 
-  // Diagnosis capture, repair and flash tests
+  // Diagnosis capture, repair and flash tests. Each runs in a process of its
+  // own, started by listed_go when the test selection below names it.
+  string listed_tests[$];
+  bit listed_go = 0;
+  bit listed_done = 0;
+
   `include "cmb_tb_diag_tests.svh"
   `include "cmb_tb_repair_tests.svh"
   `include "cmb_tb_flash_tests.svh"
@@ -1119,11 +1124,14 @@ module cmb_tb_tests;
       "ring_mid_run": test_ring_mid_run();
       "pause_repeat16": test_pause_repeat16();
       default: begin
-        bit found;
-        diag_test(test_name, found);
-        if (!found) repair_test(test_name, found);
-        if (!found) flash_test(test_name, found);
-        if (!found) fail_case("test name", "a listed test", test_name);
+        bit found = 0;
+        foreach (listed_tests[k]) if (listed_tests[k] == test_name) found = 1;
+        if (found) begin
+          listed_go = 1;
+          wait (listed_done);
+        end else begin
+          fail_case("test name", "a listed test", test_name);
+        end
       end
     endcase
     finish_test();
