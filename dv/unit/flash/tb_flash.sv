@@ -474,6 +474,8 @@ module tb_flash;
                     step(OP_READ, ZEROS), step(OP_END)});
     start_run();
     wait_done();
+    $display("RESULT flash pulse: FL_ERASE_PULSE 2 and FL_PROG_PULSE 1, pulses high %0d and %0d cycles",
+             find(0, "PULSE_LOW") - find(0, "PULSE"), find(0, "PULSE_LOW", 1) - find(0, "PULSE", 1));
     check("erase pulse width", find(0, "PULSE_LOW") - find(0, "PULSE"), 2);
     check("program pulse width", find(0, "PULSE_LOW", 1) - find(0, "PULSE", 1), 1);
     check("second program pulse width", find(0, "PULSE_LOW", 2) - find(0, "PULSE", 2), 1);
@@ -517,6 +519,23 @@ module tb_flash;
     check("release in a pause", find(0, "RELEASE"), 42);
     expect_reg(FL_BANK_STATUS, 32'h0000_001C, "FL_BANK_STATUS after an abort in a pause");
     expect_result(ABORTED, "abort in a pause");
+  endtask
+
+  // Longest pause. The wait is event driven, because a cycle loop in the
+  // testbench would dominate the 2^24-cycle run.
+  task automatic test_pause_max();
+    longint gap;
+    defaults();
+    set_range(0, 5, 5);
+    write_reg(FL_PAUSE, 32'hFF_FFFF);
+    program_steps('{step(OP_READ, ONES), step(OP_PAUSE), step(OP_READ, ONES), step(OP_END)});
+    start_run();
+    @(posedge ctrl_done);
+    wait_done();
+    gap = find(0, "READ", 1) - find(0, "READ");
+    $display("RESULT flash pause: FL_PAUSE %0d, READ to READ %0d cycles (RW + 6 + FL_PAUSE)",
+             24'hFF_FFFF, gap);
+    check("gap over the longest pause", gap, 2 + 6 + 24'hFF_FFFF);
   endtask
 
   task automatic config_case(input string what, input logic [11:0] addr, input logic [31:0] value,
@@ -879,6 +898,7 @@ module tb_flash;
       "registers": test_registers();
       "reset": test_reset();
       "functional": test_functional();
+      "pause_max": test_pause_max();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -911,7 +931,10 @@ module tb_flash;
   end
 
   initial begin
-    repeat (WATCHDOG_CYCLES * 4) @(posedge clk);
+    string name;
+    longint limit = WATCHDOG_CYCLES * 4;
+    if ($value$plusargs("test=%s", name) && name == "pause_max") limit = 40_000_000;
+    #(2 * HALF_PERIOD * limit);
     $display("TEST FAILED: watchdog");
     $finish;
   end
