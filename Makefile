@@ -41,7 +41,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test ra mutants model formal synth clean
+.PHONY: all lint elab test test-long ra mutants model formal synth clean
 all: lint elab test
 
 define require_filelist
@@ -93,6 +93,11 @@ ra:
 	@cmp -s $(BUILD_DIR)/ra/ra_maps.txt dv/tests/cases/ra_maps.txt || { \
 	  echo "ra: dv/tests/cases/ra_maps.txt is not what dv/ra/ra_maps.py writes"; exit 1; }
 	@python3 dv/run_tests.py --build-dir $(BUILD_DIR)/sim -j $(JOBS) analyzer_ra_maps
+
+# Tests too long for CI
+test-long:
+	@python3 dv/run_tests.py --build-dir $(BUILD_DIR)/sim -j $(JOBS) \
+	  --tests-file dv/tests_long.txt $(if $(SEED),--seed $(SEED)) $(TESTS)
 
 # Mutation testing on copies of rtl/, every row unless MUTANTS names some
 MUTANTS ?=

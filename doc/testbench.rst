@@ -314,21 +314,6 @@ A malformed line or a coordinate out of range stops the simulation with
 Flash bank model
 ----------------
 
-Variable            Default   Meaning
-=================== ========= ==================================================
-``ack_delay``       4         cycles from ``fuse_req`` to ``fuse_ack``
-``program_cycles``  2000      STORE programming time after ``fuse_req`` falls
-``ack_never``       0         ``fuse_ack`` never rises, for the rise timeout
-``ack_stuck_high``  0         ``fuse_ack`` is held high, for the fall timeout
-=================== ========= ==================================================
-
-A request that ends early is not an error while ``por_n`` is low, nor, with
-``ack_never`` set, before ``fuse_ack`` rose. The counters ``loads``,
-``stores`` and ``aborted`` and the cycle of the first shift
-(``first_shift_cycle``, the rising edge that sampled it) let a test check a
-transfer. A STORE lost to ``por_n`` during programming leaves the image as it
-was.
-=======
 ``cmb_flash_bank_model`` follows the bank protocol of the interface
 specification. It samples its pins at every rising edge and drives ``fl_busy``
 and ``fl_rdata`` for the next cycle. Its state lives in the package
@@ -401,22 +386,33 @@ every start.
 Fuse model
 ----------
 
-The repair controller is not built yet, so the fuse model only checks that it
-is left alone. It reports ``fuse_req`` high with ``$error`` once power-on
-reset has begun, and returns 0 on every output.
-
 The fuse model ``u_fuse`` is the fuse controller of the specification. It
 holds one 1040-bit frame in ``image``, all zeros until a test calls
 ``preload(frame)``, and it reports every protocol error with ``$error``. Its
 settings and test hooks are variables that a test writes directly.
 
-=================== ========= ===========================================
+=================== ========= ==================================================
+Variable            Default   Meaning
+=================== ========= ==================================================
+``ack_delay``       4         cycles from ``fuse_req`` to ``fuse_ack``
+``program_cycles``  2000      STORE programming time after ``fuse_req`` falls
+``ack_never``       0         ``fuse_ack`` never rises, for the rise timeout
+``ack_stuck_high``  0         ``fuse_ack`` is held high, for the fall timeout
+=================== ========= ==================================================
+
+A request that ends early is not an error while ``por_n`` is low, nor, with
+``ack_never`` set, before ``fuse_ack`` rose. The counters ``loads``,
+``stores`` and ``aborted`` and the cycle of the first shift
+(``first_shift_cycle``, the rising edge that sampled it) let a test check a
+transfer. A STORE lost to ``por_n`` during programming leaves the image as it
+was.
+
 OpenOCD test
 ------------
 
-The OpenOCD test drives the TAP from a real debugger. The build defines
-``CMB_TB_OPENOCD``, which puts ``cmb_tb_openocd`` in place of the test
-program. It hands the TAP pins to a remote_bitbang server written in C
+The OpenOCD test drives the TAP from a real debugger. It runs in the ``top``
+build with ``+openocd``, which starts ``cmb_tb_openocd`` and keeps the test
+program idle. It hands the TAP pins to a remote_bitbang server written in C
 (``dv/tb/cmb_bitbang_dpi.c``), which listens on 127.0.0.1 at a port chosen by
 the system and starts ``openocd`` with the remote_bitbang adapter and
 ``dv/tests/cases/openocd_mbist.cfg``. Each pin write from OpenOCD advances

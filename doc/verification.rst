@@ -58,7 +58,7 @@ The pop cycles come from a monitor on the APB pins. The capture details of
 the specification put the pop two cycles before ``pready``, and the monitor
 records it there and leaves out pops that completed with an error.
 
-
+Redundancy analysis has its result type in the model but no prediction yet.
 Redundancy analysis and repair have a model of their own
 (``dv/ref/cmb_ref_repair_pkg.sv``). Its analyser takes the failing words of a
 collar in issue order, each as a physical row and its failing I/Os, applies
@@ -439,7 +439,8 @@ abstract ones that end a run whenever they like and honour an abort within
 ``ABORT_LIMIT`` cycles. With all 66 weights free, a bounded run of depth 10
 did not finish in over an hour, so we split the work into four tasks.
 
-========== ============ ==================================================Task       Method       What it proves
+========== ============ =========================================================
+Task       Method       What it proves
 ========== ============ =========================================================
 control    abc pdr      locking, start and abort rules, register read-back, the
                         published result and the invariants that the other
@@ -454,6 +455,7 @@ weights    k-induction  the weights hold and read back what was written
 values     k-induction  the demand registered at a start is the one that the
                         weights, ``COLLAR_EN`` and the sequential flag give
 ========== ============ =========================================================
+
 Three reductions make this tractable, and each is sound for the property it
 serves. In control, headroom, budget and reject, the demand pipeline (the
 per-type sums, the largest weight and the flash sum and maximum) and the
@@ -466,16 +468,20 @@ proven on the cut design also hold on the full one. Finally, the induction
 needs a few invariants about the scheduler's own state (for example, that the
 headroom plus the demand of the running controllers equals the budget), and
 these are asserted, and proven, alongside the properties they support.
+
 The harness also holds a progress bound (``SCHED_PROGRESS``: with every run
 ending within one cycle, the scheduler is idle again within ``RUN_BOUND``
 cycles of a start). It has no task, because abc pdr did not converge on it
 within several minutes, so the bound is not proven. In simulation,
 ``scheduler_never_stalls`` in the bound checker covers similar ground.
+
 A sequential group's demand is checked as a value that is at least every
 enabled weight and equal to one of them, rather than against a second
 maximum tree, because solvers find that form much easier.
+
 Datalog buffer
 ~~~~~~~~~~~~~~
+
 ``cmb_diag_capture_formal.sv`` proves, by k-induction, that the datalog
 buffer of group 0 (18 records) loses and duplicates nothing under the stall
 policy. An abstract sequencer spends credits by the rule of "Buffer and
@@ -483,22 +489,27 @@ credits": a group of up to eight loggable reads may issue only if the credit
 count covers it, and its reads reach the capture one at a time, any number
 of cycles later. A register master reads ``DLOG_HEAD0`` and writes
 ``DLOG_POP``, one access at a time. The proof shows that:
+
 * no record is dropped (``log_overflow`` stays 0),
 * the credit count plus the reads in flight, the record stage and the buffer
   occupancy always equal the depth, so the credits bound the occupancy,
 * every head read returns the oldest record not yet popped, or 0 when the
   buffer is empty, and a pop is refused exactly when the buffer is empty.
+
 The payload is abstracted to a tag. Every failing loggable read carries its
 sequence number in ``shadow_cycle[4:0]``, which lands in word 0 of its
 record, and the rest of the record is left free. The buffer moves a record
 as one word of its record store, so a tag that arrives in order, once and
 unchanged stands for the whole record. Resume runs are outside the proof,
 because they never stall and follow the drop policy.
+
 Runtimes
 ~~~~~~~~
+
 The figures below come from one run of each task on a shared eight-core
 machine with a load average of 20 to 30, so the wall time is several times
 the processor time.
+
 ================================ ========= =========== ===========================
 Proof                            Wall time Processor   Result
 ================================ ========= =========== ===========================
@@ -510,20 +521,22 @@ scheduler weights                573 s     111 s       pass
 scheduler values                 over 25 m about 3 m   undecided when stopped
 datalog buffer                   249 s     57 s        pass
 ================================ ========= =========== ===========================
+
 Headroom and values are still open, so ``make formal`` does not pass yet and
 is not part of CI. Budget and reject assume the two invariants that headroom
 proves (the headroom balance and the demand each running controller holds),
 so their pass is conditional on it until headroom closes. A second headroom
 run with z3 was also stopped undecided, after 11 minutes of processor time.
-=======
 Redundancy analyser
 -------------------
+
 The analyser has its own testbench in ``dv/unit/analyzer``. It plays the
 collar and the sequencer: a failing word sits in the compare register for one
 cycle, its physical row follows one cycle later on the shadow, and
 ``pass_end`` comes two cycles after the last compare. Between words the row
 and the bits carry random noise, and so do the row and bank bits above the
 type's own, so a word paired with the wrong row shows up at once.
+
 ========================= =====================================================
 Test                      What it checks
 ========================= =====================================================
@@ -539,6 +552,7 @@ Test                      What it checks
 ``analyzer_*wide``        Top bank, row and I/O on types A, B and D
 ``analyzer_ra_maps``      The redundancy-analysis figure below
 ========================= =====================================================
+
 For the figure, ``dv/ra/ra_maps.py`` draws 2,000 type B maps from seed 2026:
 single cells, full word lines, full bit lines or whole I/Os, small clusters,
 maps with applied spares and stuck cells inside them, and heavy maps that are
@@ -552,6 +566,7 @@ The solver then tries every set of new columns up to the free ones and checks
 whether the rows left over fit the free rows. The maps and verdicts are
 committed in ``dv/tests/cases/ra_maps.txt``, and ``make ra`` writes them again
 and stops if they differ before it runs the test.
+
 The testbench turns each map into the reads of March C- elements 1 to 5 in
 issue order, row-fast, up and down. A stuck-at-1 cell fails the r0 reads of
 elements 1, 3 and 5 and a stuck-at-0 cell the r1 reads of elements 2 and 4.
@@ -560,6 +575,7 @@ repair register and checks that no cell a read can reach is still stuck,
 spare cells included, and that the applied spares are kept. Every miss is
 printed with its map. The test fails below 98% or when any map that the
 solver finds unrepairable is called repaired.
+
 ========================================== ==================
 Result (seed 1)                            Maps
 ========================================== ==================
@@ -573,7 +589,6 @@ Not yet covered
 Redundancy analysis, repair, the flash controller and abort have no top-level
 test yet. The datalog tests run every logging run on APB, because the credit
 model needs the cycle of each pop and the TAP driver does not show it.
-
 The datalog drop policy, resume, syndromes beyond the model's collection,
 the flash controller and abort have no top-level test yet.
 redundancy analysis, repair and a RAM sequencer abort have no top-level test
@@ -594,7 +609,6 @@ yet have planned tests:
        at I/O 7 of that spare then fails the rerun. The analyser allocates a
        spare column at I/O 7, or marks the memory unrepairable when none is
        free, and never masks the failure as covered.
-
    * - ``syndrome_range``
      - A broken bit line in a type B memory fails 1,024 words. Runs over
        shrinking syndrome address ranges give every failing word its

@@ -40,6 +40,11 @@ VERILATOR_FLAGS = [
     "unique",
     "--x-initial",
     "unique",
+    # Large functions cost the C++ compiler far more than many small ones
+    "--output-split-cfuncs",
+    "1000",
+    "--output-groups",
+    "32",
 ]
 
 
@@ -95,10 +100,10 @@ def read_builds():
     return builds
 
 
-def read_tests(builds):
+def read_tests(builds, path=TESTS_FILE):
     tests = {}
-    for number, fields in list_lines(TESTS_FILE):
-        where = f"dv/tests.txt:{number}"
+    for number, fields in list_lines(path):
+        where = f"{path.relative_to(REPO)}:{number}"
         if len(fields) < 3:
             raise ListError(f"{where}: expected name, build and timeout")
         name, build, timeout = fields[0], fields[1], fields[2]
@@ -162,7 +167,7 @@ def verilator_env():
 
 
 def is_block(build):
-    return any(source.endswith("rtl/cmb_top.f") for source in build.sources)
+    return any(source.endswith("cmb_top.f") for source in build.sources)
 
 
 def build_one(build, build_dir, jobs):
@@ -235,14 +240,17 @@ def main():
     parser.add_argument("--seed", type=int, help="seed for every selected test")
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "sim")
+    parser.add_argument("--tests-file", type=Path, default=TESTS_FILE, help="test list")
     args = parser.parse_args()
     jobs = max(1, args.jobs)
     build_dir = args.build_dir if args.build_dir.is_absolute() else REPO / args.build_dir
 
     try:
         builds = read_builds()
-        tests = read_tests(builds)
-        known = read_known_failures(tests)
+        tests_file = args.tests_file if args.tests_file.is_absolute() else REPO / args.tests_file
+        tests = read_tests(builds, tests_file)
+        # Known failures may name tests of the main list as well
+        known = read_known_failures({**read_tests(builds), **tests})
     except ListError as error:
         print(f"error: {error}")
         print("0 passed, 0 failed")

@@ -270,6 +270,10 @@ def main():
     jobs = max(1, args.jobs)
     parallel = min(jobs, len(selected))
     build_jobs = max(1, (os.cpu_count() or 1) // parallel)
+
+    # A build of the whole block gets half the cores, as in the test runner
+    def jobs_for(build):
+        return max(build_jobs, (os.cpu_count() or 1) // 2) if run_tests.is_block(build) else build_jobs
     build_dir.mkdir(parents=True, exist_ok=True)
     print_lock = threading.Lock()
     outcomes = {}
@@ -282,7 +286,7 @@ def main():
     baseline = {}
 
     def do_baseline(name):
-        results = run_baseline(builds[name], sorted(needed[name]), tests, build_dir, build_jobs)
+        results = run_baseline(builds[name], sorted(needed[name]), tests, build_dir, jobs_for(builds[name]))
         baseline.update(results)
         with print_lock:
             for test_name, (verdict, detail) in sorted(results.items()):
@@ -299,7 +303,7 @@ def main():
             outcome = Outcome("baseline-fails", f"{mutant.test} fails on the clean RTL")
         else:
             test = tests[mutant.test]
-            outcome = run_mutant(mutant, test, builds[test.build], build_dir, build_jobs)
+            outcome = run_mutant(mutant, test, builds[test.build], build_dir, jobs_for(builds[test.build]))
         if outcome.verdict == "survived" and mutant.id in waivers:
             outcome = Outcome("waived", waivers[mutant.id], outcome.build_seconds, outcome.test_seconds)
         elif outcome.verdict == "survived" and mutant.id in known:

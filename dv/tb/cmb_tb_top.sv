@@ -247,12 +247,9 @@ module cmb_tb_top;
       .pslverr(pslverr)
   );
 
-  // Test program
-`ifdef CMB_TB_OPENOCD
-  cmb_tb_openocd u_tests ();
-`else
+  // Test program, or the OpenOCD session with +openocd
   cmb_tb_tests u_tests ();
-`endif
+  cmb_tb_openocd u_openocd ();
 
   // Watchdog
   always @(posedge clk) begin

@@ -1092,6 +1092,8 @@ module cmb_tb_tests;
   // Test selection
   initial begin
     for (int g = 0; g < GROUPS; g++) models[g] = new(g);
+    // The OpenOCD session drives the TAP on its own
+    if ($test$plusargs("openocd")) wait (0);
     if (!$value$plusargs("test=%s", test_name)) begin
       $display("TEST FAILED no +test=NAME given");
       $finish;
