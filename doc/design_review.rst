@@ -45,7 +45,7 @@ known issues say why.
      - serious
      - Start, apply and RESOURCE writes are refused while the repair
        controller is busy.
-     - ``repair_autoload``, ``repair_fuse_transfer``
+     - ``repair_autoload_fused``, ``repair_fuse_transfer``
    * - 5
      - After a diagnosis run with drops, the analyser's repair is applied and
        the resume replay reads the spares, so the rest of the log never
@@ -53,19 +53,20 @@ known issues say why.
      - serious
      - Pending result until an explicit apply; replays keep the original
        repair state and do not feed the analyser.
-     - none yet (diagnosis capture not built)
+     - ``diag_resume_after_repair`` (the change flag), ``repair_apply_at_end``
+       (no apply in a logging run)
    * - 6
      - Records c1 to c32 fill the buffer, c33 to c35 drop, a pop frees space,
        c36 to c40 are logged, and resume suppresses all of them.
      - serious
      - After the first drop every later record of the pass is dropped.
-     - ``model/credit.m``; RTL test none yet
+     - ``model/credit.m``, ``diag_drop_resume``
    * - 7
      - The datalog has only physical coordinates, and the logical address is
        known only in the collars.
      - serious
      - The diagnosis capture holds a scrambler for each type of its group.
-     - none yet (diagnosis capture not built)
+     - ``faults_diagnosis_log``, ``diag_bitmap``
    * - 8
      - STATUS bits cross one by one, so done can be captured without fail.
      - serious
@@ -75,12 +76,13 @@ known issues say why.
      - The analyser's one-cycle loop estimates 2.65 ns against 2.222 ns.
      - serious
      - A state-free first stage, then a one-cycle decision stage.
-     - none yet (analyser not built)
+     - ``make synth SYNTH_TOP=cmb_redundancy_analyzer`` (decision stage
+       +739 ps on type A, before placement)
    * - 10
      - 32 records of 208 bits exceed the flop-array limit.
      - serious
      - Depth per group is its deepest latency plus 8 plus 2.
-     - ``model/credit.m`` (no-stall bound); RTL test none yet
+     - ``model/credit.m`` (no-stall bound), ``diag_no_stall``
    * - 11
      - Three cells of one I/O in one row of a mux-4 memory make the row
        must-repair, and a repairable map is called unrepairable.
@@ -92,7 +94,7 @@ known issues say why.
        several controllers in one cycle chains five adders.
      - minor
      - Demand registered at start, configuration locked, one launch a cycle.
-     - ``sched_unit``, ``sched_abort_early`` and the scheduler checker's budget assertion; the bounded proof in ``make formal`` has not finished
+     - ``sched_unit``, ``sched_abort_early`` and the scheduler checker's budget assertion; in ``make formal`` the budget task passes but rests on the headroom task, which is still undecided
    * - 13
      - Ring reads cannot choose a collar during a run.
      - minor
@@ -104,12 +106,14 @@ known issues say why.
      - minor
      - Busy is treated as high for a fixed window after every command and
        pulse edge.
-     - none yet (flash not built)
+     - ``flash_abort`` and ``flash_pulse_width`` (unit),
+       ``flash_top_abort``, ``flash_top_pulse_widths``, with the
+       no-command-while-busy assertions on
    * - 15
      - Reads past the 64th set no syndrome bit, silently.
      - minor
      - A syndrome-truncated status bit.
-     - none yet
+     - ``syndrome_truncation``
    * - 16
      - APB hangs while ``rst_n`` is asserted.
      - minor
@@ -156,7 +160,7 @@ known issues say why.
      - serious
      - ``bist_fail`` includes every rejected, timed-out or aborted
        controller.
-     - ``sched_unit``
+     - ``sched_unit``, ``flash_top_timeout``
    * - 23
      - A failure inside an applied spare is masked as covered, so the memory
        fails forever and is never marked unrepairable.
@@ -171,7 +175,7 @@ known issues say why.
      - minor
      - A programmable address range limits which words take a syndrome
        entry.
-     - none yet (diagnosis capture not built)
+     - ``syndrome_range``
    * - 25
      - ``rst_n`` clears the acknowledge, so one request is answered twice and
        a later access runs after it was reported failed.
@@ -200,16 +204,16 @@ known issues say why.
        fill.
      - serious
      - Drop every later record of the pass after the first drop.
-     - ``model/credit.m``
+     - ``model/credit.m``, ``diag_drop_resume``
    * - 30
      - Resume that suppresses only cycles below the resume cycle logs it
        twice.
      - minor
      - Suppress up to and including the resume cycle.
-     - ``model/credit.m``
+     - ``model/credit.m``, ``diag_drop_resume``
    * - 31
      - A passing result that keeps its credit until a pop stalls a fault-free
        run.
      - serious
      - A passing result returns its credit in its capture cycle.
-     - ``model/credit.m``
+     - ``model/credit.m``, ``diag_no_stall``, ``fault_free_diagnosis_log``

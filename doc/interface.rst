@@ -673,8 +673,6 @@ Offset      Register      Access Reset        Fields
 
 A ``PROG_LENGTH`` write of 0 or above 32, and a ``RUN_CFG`` write with program
 3, complete with an error.
-``RUN_CFG`` bits 3 to 7 act only once the diagnosis capture and the analyser
-are present, as listed in the README's known issues.
 
 ``SEQ_STATUS``:
 

@@ -522,11 +522,14 @@ scheduler values                 over 25 m about 3 m   undecided when stopped
 datalog buffer                   249 s     57 s        pass
 ================================ ========= =========== ===========================
 
-Headroom and values are still open, so ``make formal`` does not pass yet and
-is not part of CI. Budget and reject assume the two invariants that headroom
+Headroom and values are still open, so ``make formal`` as a whole does not
+pass yet. Budget and reject assume the two invariants that headroom
 proves (the headroom balance and the demand each running controller holds),
 so their pass is conditional on it until headroom closes. A second headroom
 run with z3 was also stopped undecided, after 11 minutes of processor time.
+CI runs the datalog proof alone (``make formal
+FORMAL_SBY=dv/formal/cmb_diag_capture.sby``).
+
 Redundancy analyser
 -------------------
 
@@ -586,30 +589,11 @@ Unrepairable by the solver, marked         757 of 757
 Not yet covered
 ---------------
 
-Redundancy analysis, repair, the flash controller and abort have no top-level
-test yet. The datalog tests run every logging run on APB, because the credit
-model needs the cycle of each pop and the TAP driver does not show it.
-The datalog drop policy, resume, syndromes beyond the model's collection,
-the flash controller and abort have no top-level test yet.
-redundancy analysis, repair and a RAM sequencer abort have no top-level test
-yet. The flash bank model's own protocol checks are not exercised by a test
-that breaks the protocol on purpose.
-
-The rules that a second look at the plan added for units that are not built
-yet have planned tests:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Planned test
-     - What it will check
-   * - ``repair_defective_spare``
-     - A type B fault in row 100 is repaired by spare row 0, and a stuck cell
-       at I/O 7 of that spare then fails the rerun. The analyser allocates a
-       spare column at I/O 7, or marks the memory unrepairable when none is
-       free, and never masks the failure as covered.
-   * - ``syndrome_range``
-     - A broken bit line in a type B memory fails 1,024 words. Runs over
-       shrinking syndrome address ranges give every failing word its
-       syndrome, and a range that still overflows sets the overflow flag.
+The datalog tests run every logging run on APB, because the credit model
+needs the cycle of each pop and the TAP driver does not show it. No test
+breaks the flash bank protocol on purpose to show that the bank model reports
+it. The longest pause (2^24 - 1 cycles) has a unit and a top-level test in
+``dv/tests_long.txt``, which ``make test-long`` runs outside CI, and neither
+has been seen to finish. The ``syndrome_range`` test breaks a bit line over 32
+words, not the 1,024 of a whole type B bit line, because each range piece is
+one more run. Every test has been run with its listed seed only.
