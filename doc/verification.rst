@@ -290,7 +290,7 @@ APB unless the test names the TAP.
      - pulse and pause counts
      - passes
    * - ``flash_top_pause_max``
-     - The same program with a pause of 2^24 - 1 cycles (about 37 ms at 450 MHz). The whole chip is simulated through the pause, which takes most of an hour, so the test has a timeout of two hours.
+     - The same program with a pause of 2^24 - 1 cycles (about 37 ms at 450 MHz). The whole chip is simulated through the pause, which takes most of an hour, so the test is in ``dv/tests_long.txt`` (``make test-long``, outside CI) with a timeout of two hours.
      - longest pause
      - not yet run to the end; the same program passes with pauses of 1, 2 and 1,000
    * - ``flash_top_example_program``, ``flash_top_example_erase``
