@@ -592,8 +592,10 @@ Not yet covered
 The datalog tests run every logging run on APB, because the credit model
 needs the cycle of each pop and the TAP driver does not show it. No test
 breaks the flash bank protocol on purpose to show that the bank model reports
-it. The longest pause (2^24 - 1 cycles) has a unit and a top-level test in
-``dv/tests_long.txt``, which ``make test-long`` runs outside CI, and neither
-has been seen to finish. The ``syndrome_range`` test breaks a bit line over 32
+it. The longest pause (2^24 - 1 cycles) is measured in CI by the unit test
+``flash_pause_max`` (about 22 minutes). The same pause through the whole chip,
+``flash_top_pause_max``, is in ``dv/tests_long.txt``, which ``make test-long``
+runs outside CI, and it has not been seen to finish. No test holds a pulse of
+2^24 - 1 cycles. The ``syndrome_range`` test breaks a bit line over 32
 words, not the 1,024 of a whole type B bit line, because each range piece is
 one more run. Every test has been run with its listed seed only.
