@@ -909,19 +909,19 @@ module tb_flash;
                          "log", "series", "reset"};
 
   initial begin
+    string run_list[$];
     if (!$value$plusargs("test=%s", test_name)) test_name = "program_example";
     $display("test %s", test_name);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    if (test_name == "all") begin
-      foreach (all_tests[i]) begin
-        $display("test %s", all_tests[i]);
-        run_test(all_tests[i]);
-        reset_all();
-      end
-    end else begin
-      run_test(test_name);
+    // One call site, because Verilator expands run_test wherever it is called
+    if (test_name == "all") foreach (all_tests[i]) run_list.push_back(all_tests[i]);
+    else run_list.push_back(test_name);
+    foreach (run_list[i]) begin
+      if (test_name == "all") $display("test %s", run_list[i]);
+      run_test(run_list[i]);
+      if (test_name == "all") reset_all();
     end
     repeat (4) @(posedge clk);
     errors += g_bank[0].u_bank.errors + g_bank[1].u_bank.errors;

@@ -837,8 +837,31 @@ module tb_repair;
     fail("watchdog");
   end
 
+  // One process per test, so each test's expanded body is its own function
+  // in the C++ model. The test selection hands them a name in turn.
+  int current_test = -1;
+  bit test_finished = 0;
+
+  `define CMB_REPAIR_TEST(INDEX, TASK) \
+    initial begin \
+      wait (current_test == INDEX); \
+      TASK(); \
+      test_finished = 1; \
+    end
+
+  `CMB_REPAIR_TEST(0, test_refusals)
+  `CMB_REPAIR_TEST(1, test_apply_clear)
+  `CMB_REPAIR_TEST(2, test_load_store)
+  `CMB_REPAIR_TEST(3, test_blank)
+  `CMB_REPAIR_TEST(4, test_crc)
+  `CMB_REPAIR_TEST(5, test_timeout)
+  `CMB_REPAIR_TEST(6, test_reset)
+  `CMB_REPAIR_TEST(7, test_autoload)
+
   initial begin
     string test_name;
+    int run_list[$];
+    string known[$];
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "load_store";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -849,38 +872,22 @@ module tb_repair;
     end
     clear_written();
     power_on();
-    case (test_name)
-      "load_store": test_load_store();
-      "blank": test_blank();
-      "crc": test_crc();
-      "timeout": test_timeout();
-      "reset": test_reset();
-      "autoload": test_autoload();
-      "refusals": test_refusals();
-      "apply_clear": test_apply_clear();
-      "all": begin
-        test_refusals();
-        power_on();
-        test_apply_clear();
-        power_on();
-        test_load_store();
-        power_on();
-        test_blank();
-        power_on();
-        test_crc();
-        power_on();
-        test_timeout();
-        power_on();
-        test_reset();
-        power_on();
-        test_autoload();
-      end
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+    known = '{"refusals", "apply_clear", "load_store", "blank", "crc", "timeout", "reset", "autoload"};
+    foreach (known[index]) if (test_name == "all" || test_name == known[index]) run_list.push_back(index);
+    if (run_list.size() == 0) fail($sformatf("unknown test %s", test_name));
+    foreach (run_list[index]) begin
+      if (index > 0) power_on();
+      test_finished = 0;
+      current_test = run_list[index];
+      wait (test_finished);
+      current_test = -1;
+    end
     repeat (10) @(posedge clk);
     if (model_errors != 0) fail("fuse controller model reported errors");
     $display("TEST PASSED");
     $finish;
   end
+
+  `undef CMB_REPAIR_TEST
 
 endmodule
