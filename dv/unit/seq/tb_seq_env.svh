@@ -103,7 +103,11 @@ class tb_seq_env #(
       @(posedge vif.clk);
       waited++;
     end
-    check(run_ended, "run did not end");
+    // A run that never ends would make every later run wait out the watchdog
+    if (!run_ended) begin
+      $display("TEST FAILED run did not end within %0d cycles (watchdog)", watchdog);
+      $finish;
+    end
     vif.cfg_locked <= 0;
     repeat (2) @(posedge vif.clk);
 
