@@ -18,32 +18,37 @@ module cmb_diag_syndrome_checker #(
     input logic                     clear_reg
 );
 
+  // From a random initial state the synchronized reset may read released
+  // before its first edge, so nothing is checked until a reset has been seen
+  logic reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Valid entries
   valid_count_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_count <= 4'(ENTRIES));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) valid_count <= 4'(ENTRIES));
 
   valid_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(valid_count) == $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(valid_count) == $countones(
       entry_valid_reg
   ));
 
   // Allocation
   one_allocation :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(allocate));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(allocate));
 
   allocation_to_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) (allocate & entry_valid_reg) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (allocate & entry_valid_reg) == '0);
 
   allocation_or_update :
-  assert property (@(posedge clk) disable iff (!rst_n) allocate == '0 || set_bit == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) allocate == '0 || set_bit == '0);
 
   one_update :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(set_bit));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(set_bit));
 
   // An entry keeps its key while it stays valid
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     key_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         entry_valid_reg[entry] && !clear_reg
         |=> $stable(
         entry_key_reg[entry*KEY_W+:KEY_W]
@@ -52,22 +57,22 @@ module cmb_diag_syndrome_checker #(
 
   // Register port
   done_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) s_reg_done |=> !s_reg_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_reg_done |=> !s_reg_done);
 
   done_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n) s_reg_done |-> $past(s_reg_valid, 2));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_reg_done |-> $past(s_reg_valid, 2));
 
   no_request_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) s_reg_valid |=> !s_reg_valid ##1 !s_reg_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_reg_valid |=> !s_reg_valid ##1 !s_reg_valid);
 
   quiet_between_answers :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_reg_done |-> !s_reg_error && s_reg_rdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !s_reg_done |-> !s_reg_error && s_reg_rdata == '0);
 
   error_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) s_reg_error |-> s_reg_rdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_reg_error |-> s_reg_rdata == '0);
 
   write_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_reg_valid && s_reg_write |-> ##2 s_reg_rdata == '0);
 
 endmodule

@@ -950,7 +950,9 @@
     listed_tests.push_back("flash_pulse_widths");
     wait (listed_go);
     if (test_name == "flash_pulse_widths") begin
+      flash_show_timing();
       test_flash_pulse_widths(0);
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -959,7 +961,9 @@
     listed_tests.push_back("flash_pause_max");
     wait (listed_go);
     if (test_name == "flash_pause_max") begin
+      flash_show_timing();
       test_flash_pulse_widths(1);
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -968,7 +972,9 @@
     listed_tests.push_back("flash_example_program");
     wait (listed_go);
     if (test_name == "flash_example_program") begin
+      flash_show_timing();
       test_flash_example(0);
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -977,7 +983,9 @@
     listed_tests.push_back("flash_example_erase");
     wait (listed_go);
     if (test_name == "flash_example_erase") begin
+      flash_show_timing();
       test_flash_example(1);
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -986,7 +994,9 @@
     listed_tests.push_back("flash_endurance");
     wait (listed_go);
     if (test_name == "flash_endurance") begin
+      flash_show_timing();
       test_flash_endurance();
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -995,7 +1005,9 @@
     listed_tests.push_back("flash_faults");
     wait (listed_go);
     if (test_name == "flash_faults") begin
+      flash_show_timing();
       test_flash_faults();
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -1004,7 +1016,9 @@
     listed_tests.push_back("flash_abort");
     wait (listed_go);
     if (test_name == "flash_abort") begin
+      flash_show_timing();
       test_flash_abort();
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -1013,7 +1027,9 @@
     listed_tests.push_back("flash_timeout");
     wait (listed_go);
     if (test_name == "flash_timeout") begin
+      flash_show_timing();
       test_flash_timeout();
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -1022,7 +1038,9 @@
     listed_tests.push_back("flash_scheduler");
     wait (listed_go);
     if (test_name == "flash_scheduler") begin
+      flash_show_timing();
       test_flash_scheduler();
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -1031,7 +1049,9 @@
     listed_tests.push_back("flash_reset_rst");
     wait (listed_go);
     if (test_name == "flash_reset_rst") begin
+      flash_show_timing();
       test_flash_reset(0);
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -1040,7 +1060,9 @@
     listed_tests.push_back("flash_reset_por");
     wait (listed_go);
     if (test_name == "flash_reset_por") begin
+      flash_show_timing();
       test_flash_reset(1);
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -1049,7 +1071,9 @@
     listed_tests.push_back("flash_registers");
     wait (listed_go);
     if (test_name == "flash_registers") begin
+      flash_show_timing();
       test_flash_registers();
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end
@@ -1058,7 +1082,9 @@
     listed_tests.push_back("flash_model_check");
     wait (listed_go);
     if (test_name == "flash_model_check") begin
+      flash_show_timing();
       test_flash_model_check();
+      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
       listed_done = 1;
     end
   end

@@ -3,27 +3,33 @@
 Memory built-in self-test, diagnosis and repair for the 64 SRAMs and two
 NOR-flash banks of the zonal SoC, in hand-written Verilog-2005. A tester
 reaches it through a 1149.1 TAP and the safety processor through APB. Four
-RAM sequencers each drive a group of 16 collars on a broadcast test bus, and
-a scheduler starts them.
+RAM sequencers each drive a group of 16 collars on a broadcast test bus, a
+flash controller drives both flash banks, and a scheduler starts the five
+controllers under a power budget. Failures are logged cycle by cycle,
+analysed for the spare rows and columns of the 24 repairable SRAMs, and the
+repair is held in soft repair registers that a fuse chain stores and loads.
 
 ```
    tck/tms/tdi ──► cmb_tap ─► cmb_tap_regif ══(TCK│clk)══╗
    APB ─────────► cmb_apb_slave ─────────────────────────╬─► cmb_reg_arbiter
                                                           ║        │ register windows
-                         ┌────────────────────────────────╨────────┤
-                         ▼                                         ▼
-                  cmb_scheduler ──start/abort/done──► cmb_ram_group x4
-                   (budget, weights,                  ┌──────────────────────┐
-                    bist_done/fail, irq)              │ cmb_ram_sequencer    │
-                                                      │  program, addr gen,  │
-                                                      │  ring master         │
-                                                      │    │ test bus ▲ fail │
-                                                      │    ▼          │      │
-                                                      │ cmb_ram_collar x16 ──┼──► SRAM pins
-                                                      └──────────────────────┘
-                  cmb_flash_bist ──► cmb_flash_collar x2 ──► flash pins
-           diagnosis capture, redundancy analysis, repair chain:
-           specified in doc/interface.rst, not built yet (see known issues)
+      ┌───────────────────────────────┬───────────────────╨────────┼──────────────────┐
+      ▼                               ▼                            ▼                  ▼
+ cmb_scheduler ─start/abort/done─► cmb_ram_group x4         cmb_flash_bist      cmb_repair_ctrl
+  (budget, weights,               ┌────────────────────────┐  │ engine x2         │ fuse port
+   bist_done/fail, irq)           │ cmb_ram_sequencer      │  ▼                   │ repair chain
+      │                           │  program, addr gen,    │ cmb_flash_collar x2 │ (1,008 bits)
+      └──────── start/done ──────►│  ring master           │  │                   │
+                                  │ cmb_diag_capture       │  ▼ flash pins        │
+                                  │  datalog, syndromes    │                      │
+                                  │    │ test bus ▲ fail   │                      │
+                                  │    ▼          │        │                      │
+                                  │ cmb_ram_collar x16 ────┼──► SRAM pins         │
+                                  │ cmb_redundancy_analyzer│                      │
+                                  │ cmb_repair_register ◄──┼──────────────────────┘
+                                  │  (collars 0-7, groups  │──► mem_repair
+                                  │   0-2)                 │
+                                  └────────────────────────┘
 ```
 
 ## Documents
@@ -33,58 +39,76 @@ a scheduler starts them.
 | `doc/interface.rst` | specification of every port, register, protocol and record |
 | `doc/architecture.rst` | the design, its units, pipeline, clocks and flow control |
 | `doc/design_review.rst` | review cases, their fixes and the tests that cover them |
-| `doc/verification.rst` | test plan and fault coverage of the default programs |
-| `doc/testbench.rst` | bus-functional models, memory models and fault files |
+| `doc/verification.rst` | test plan, reference models, proofs and fault coverage |
+| `doc/testbench.rst` | bus-functional models, memory, flash and fuse models, fault files |
 | `sw/cmb_regs.h` | C register header |
 
 ## Layout
 
 `rtl/` holds the RTL with one `.f` file list per shipped build, `dv/` the
-bound checkers, unit testbenches, the top-level testbench, the reference model
-and the tests, `model/` the Murphi protocol models, `syn/` the Yosys and
-OpenSTA scripts, and `sw/` the register header.
+bound checkers, unit testbenches, the top-level testbench, the reference
+models, the proofs and the tests, `model/` the Murphi protocol models, `syn/`
+the Yosys and OpenSTA scripts, and `sw/` the register header.
 
 ## Running
 
 | Command | What it does |
 | --- | --- |
-| `make test` | all unit and top-level tests (the test command) |
+| `make test` | all unit and top-level tests of `dv/tests.txt` (the test command) |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs in `dv/formal` (CI runs the datalog proof only, see known issues) |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make ra` | the redundancy-analysis figure over 2,000 type B fault maps (`analyzer_ra_maps`) |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
+| `make test-long` | the two tests of `dv/tests_long.txt` with a pause of 2^24 - 1 cycles (outside CI, about an hour each) |
 | `make model` | the Murphi models with rumur (outside CI; needs Debian's `rumur`) |
-| `make formal` | SymbiYosys proofs in `dv/formal` (outside CI; see known issues) |
 | `make synth` | Yosys and OpenSTA at the ASAP7 slow corner (outside CI) |
 
-`.ci/run` installs the Debian packages it needs and runs lint, elab, mutants
-and test, in about 25 minutes on eight cores.
-Verilator 5.052, slang, Yosys and OpenROAD's ASAP7 platform come with the
-machine image.
+`.ci/run` installs the Debian packages it needs and runs lint, elab, the
+datalog proof, mutants and test.
+Verilator 5.052, slang, Yosys, SymbiYosys with Yices and OpenROAD's ASAP7
+platform come with the machine image.
 
 ## Features that work
 
 - **Test access.** 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and
   a four-phase crossing to the test clock whose reset rules were checked with
   a Murphi model. APB4 slave, and an arbiter that serves one access at a time
-  with the TAP first on a tie.
-- **Scheduler.** Series and parallel launching under a 16-bit power budget
-  with an 8-bit weight for each of the 66 memories, demands registered at
-  start, rejection of a controller over budget, abort, `bist_done`,
-  `bist_fail` and `irq`.
+  with the TAP first on a tie. All seven register windows are present.
+- **Scheduler.** Series and parallel launching of the four RAM sequencers and
+  the flash controller under a 16-bit power budget with an 8-bit weight for
+  each of the 66 memories, demands registered at start, rejection of a
+  controller over budget, abort, `bist_done`, `bist_fail` and `irq`. A start
+  is refused while the repair controller is busy.
 - **RAM sequencers.** Four, each with a 32-element user program store, March
   C- and the diagnosis sequence in a constant table, every element field
   (direction, row-, column- and bank-fast order, linear, complement and stride
   modes, backgrounds, polarity, three 24-bit pauses, pure-pause elements,
   repeat 1 to 16, diagnosis mode), parallel runs one memory type at a time and
-  sequential runs, the invalid-test checks, a 34-bit test cycle, abort, the
-  datalog credit stall, and the collar ring master.
+  sequential runs, the invalid-test checks, a 34-bit test cycle, abort, and
+  the collar ring master.
 - **RAM collars.** All 64, with the functional and test mux, the input
   register on the macro pins, 0 to 3 input and 0 to 2 output stages, the
   scrambling table of each memory type with row mirroring, bit-line interleave
   and inverted storage, physical backgrounds and masks, a per-bit comparator, a
   32-bit MISR, and the STATUS, EXEC_STATUS, DIAGNOSIS, SIGNATURE and RESOURCE
   registers on the ring.
+- **Diagnosis capture.** One per sequencer. A record for every failing
+  loggable read (34-bit test cycle, collar, element, operation, repeat,
+  logical address or the physical coordinate in bitmap mode, failing bits),
+  pushed into a flop-based buffer of 16 to 20 records. Issue credits stall the
+  sequencer only between address groups, the drop policy keeps a clean prefix
+  of each pass, and a resume run replays one collar's pass with suppression up
+  to the last record held. An eight-entry March syndrome table with an address
+  range, overflow and truncation flags.
+- **Redundancy analysis and repair.** An analyser on each of the 24 repairable
+  collars (types A, B and D) that takes one failing word a cycle in any run,
+  with a state-free first stage, a one-cycle must-repair and fault-list stage,
+  and a final allocation that tries the spare orders after the pass. Pending
+  results, APPLY, CLEAR and apply-at-end. Soft repair registers reset only by
+  `por_n`, driving `mem_repair`, chained to a repair controller that stores
+  and loads a 1,040-bit fuse frame with header and CRC, with both handshake
+  timeouts and the autoload after `por_n`.
 - **Flash BIST.** One controller with an engine per bank, so the banks run
   their own steps in a parallel run and one after the other in a series run. A
   16-step program store (erase, program, read, pause, loop, end) with five
@@ -93,12 +117,19 @@ machine image.
   endurance and pulse counters and a four-entry failure log. Each bank has a
   flash collar that passes the functional side through with no flop outside
   test.
-- **Testbench.** Bus-functional models for the TAP and APB, a memory model for
+- **Testbench.** Bus-functional models for the TAP and APB; a memory model for
   every type that injects stuck-at, transition, state and idempotent coupling,
   read destructive, deceptive read destructive, two-read dynamic, address
-  decoder and retention faults through the scrambling table, a
-  transaction-level reference model with a cycle-exact pin scoreboard, and one
-  test that drives the TAP from OpenOCD over remote_bitbang.
+  decoder and retention faults through the scrambling table, and carries spare
+  rows and columns that can hold faults; a flash bank model with the
+  program and erase disturb faults; a fuse controller model. Transaction-level
+  reference models for the operation stream and datalog (with credits, drops,
+  resume and syndromes), the analyser and repair, and the flash timing rules,
+  with a cycle-exact pin scoreboard. One test drives the TAP from OpenOCD over
+  remote_bitbang.
+- **Proof.** `dv/formal/cmb_diag_capture.sby` proves by k-induction that the
+  datalog buffer of group 0 drops, duplicates and reorders nothing under the
+  stall policy and that the credits bound its occupancy.
 
 ## Measured results
 
@@ -107,52 +138,56 @@ machine image.
 | Type A element, 3 operations over 16,384 words | at most k x N + 6 = 49,158 cycles, no idle cycle | 49,158 cycles | `make test` (`element_timing_a`) |
 | Parallel March C- of group 0, each pass at the pins | 10 x N cycles, no idle cycle | A 163,840, B 40,960, C 5,120 cycles (exactly 10 x N) | `make test` (`parallel_group0_faults`) |
 | Pure-pause element, 16 repeats of a 37-cycle pause | exact to the cycle | 592 pause cycles | `make test` (`pause_repeat16`) |
-| cmb_top synthesis, ASAP7 slow corner, ideal clocks, before placement | clk 2.222 ns and TCK 20 ns with no negative slack | 315,949 cells, 44,512 µm², worst setup slack +675 ps (clk) and +3,866 ps (TCK), worst hold +17 ps | `make synth` |
-| Redundancy analysis, 2,000 random type B fault maps fed as March C- reads | at least 98% of the maps that the exhaustive solver finds repairable, and every unrepairable map marked | 1,243 of 1,243 repaired (100.0%), 757 of 757 marked unrepairable | `make ra` |
-| Redundancy analyser synthesis, ASAP7 slow corner, ideal clock, ports at 30% of the period | clk 2.222 ns with no negative setup slack | Type A (144 bits): 14,784 cells, 1,693 µm², worst setup slack +45 ps (failing bits to the encode registers) and +739 ps in the decision stage. Type B (72 bits): 7,905 cells, 912 µm², +273 ps. Hold is -17 ps only from input ports straight into flops, which stand-alone synthesis gives no delay | `make synth SYNTH_TOP=cmb_redundancy_analyzer SYNTH_F=rtl/cmb_top.f SYNTH_PARAMS=MEM_TYPE=0` (or 1) |
-| Mutants killed | 34 drawn, at most 2 waived | 27 killed, 1 waived, 6 known survivors | `make mutants` |
-
-The datalog and flash-pulse targets are not measured, because those units
-are not built yet.
-| Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command, pulse edge and busy edge at the specified cycle | `make test` (`flash_program_example`, `flash_erase_example`) |
-| Flash pulse width | exactly FL_PROG_PULSE or FL_ERASE_PULSE cycles | 1 and 2 cycles exact | `make test` (`flash_pulse_width`) |
+| Datalog records of the default diagnosis sequence over the fault primitives | every record names the cycle, element, operation, address and bit that the reference model predicts | 31 records over three groups, each equal to the model's in every field, and every covered fault logged once | `make test` (`faults_diagnosis_log`) |
+| Full datalog buffer in mid-element, stall policy | a stall only between address groups, issue resumes at the next operation | 1,024 records, 99,524 stall cycles, every stall at the cycle the credit model predicts, and `DLOG_STALLS` equal to the model's count | `make test` (`diag_stall_mid_element`) |
+| Redundancy analysis, 2,000 random type B fault maps fed as March C- reads | at least 98% of the maps that the exhaustive solver finds repairable | 1,243 of 1,243 repaired (100.0%), and 757 of 757 unrepairable maps marked | `make ra` (`analyzer_ra_maps`) |
+| Flash pulse widths and pauses at the pins | equal to the programmed counts | program pulses of 1, 2 and 37, erase pulses of 1, 2 and 1,000, pauses of 1, 2 and 1,000 cycles, all exact | `make test` (`flash_top_pulse_widths`) |
+| Longest flash pause, FL_PAUSE = 2^24 - 1 | exact to the cycle | READ to READ 16,777,223 cycles = FL_READ_WAIT + 6 + FL_PAUSE | `make test` (`flash_pause_max`, unit level) |
+| Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command and pulse edge at the specified cycle | `make test` (`flash_top_example_program`, `flash_top_example_erase`) |
+| cmb_top synthesis, ASAP7 slow corner, ideal clocks, before placement, without the diagnosis capture, analysers, repair and flash units | clk 2.222 ns and TCK 20 ns with no negative slack | 315,949 cells, 44,512 µm², worst setup slack +675 ps (clk) and +3,866 ps (TCK), worst hold +17 ps | `make synth` |
+| Redundancy analyser synthesis, ASAP7 slow corner, ideal clock, ports at 30% of the period | clk 2.222 ns with no negative setup slack | type A: 14,784 cells, 1,693 µm², +45 ps (failing bits into the first stage), +739 ps in the decision stage. Type B: 7,905 cells, 912 µm², +273 ps | `make synth SYNTH_TOP=cmb_redundancy_analyzer SYNTH_F=rtl/cmb_top.f SYNTH_PARAMS=MEM_TYPE=0` (or 1) |
 | cmb_flash_bist synthesis, ASAP7 slow corner, ideal clock | clk 2.222 ns with no negative slack | 18,615 cells, 2,589 µm², worst setup slack +259 ps, worst hold +11 ps | `make synth SYNTH_TOP=cmb_flash_bist SYNTH_F=rtl/flash.f` |
-| Mutants killed | 30 drawn, at most 2 waived | 24 killed, 1 waived, 5 known survivors | `make mutants` |
-
-The redundancy-analysis and datalog targets are not measured, because those
-units are not built yet.
+| Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
+| Mutants | killed, at most 2 waived | 44 rows (46 drawn, 2 removed because their lines are gone): 36 killed, 1 waived, 7 known survivors | `make mutants` |
 
 ## Known issues
 
-- The diagnosis capture (datalog, March syndromes, bitmap mode, resume), the
-  redundancy analysers, repair registers and repair controller are specified
-  in `doc/interface.rst` but not built. Until they are, the datalog and
-  syndrome offsets of each sequencer window and the repair (0x6000) window
-  answer with an error, `RUN_CFG` bits 3 to 7 have no effect, the group
-  returns every datalog credit at once, `mem_repair` and the fuse outputs are
-  0, and RESOURCE reads its repair field as 0 and ignores writes to it.
-- `fault_free_diagnosis_log` and `faults_diagnosis_log` fail because the
-  datalog window is missing. They are listed in `dv/known_failures.txt`, and
-  `fault_free_diagnosis` and `faults_diagnosis` run the same programs with the
-  datalog check skipped (the test prints that it skipped it).
-- Six mutants survive and are listed with their reasons in
-  `dv/mutants/known_survivors.txt` (m20, m23, m25, m28, m29, m42): four change
-  a reset value or a table arm that no run reaches, two change a generate
-  condition that is false either way. None has a test or an eqy proof yet.
-- `make formal` runs unbounded proofs of the scheduler
-  (`dv/formal/cmb_scheduler.sby`) and of the datalog buffer
-  (`dv/formal/cmb_diag_capture.sby`). Their reductions are described in
-  `doc/verification.rst`. The datalog proof and four of the six scheduler
-  tasks pass, but the headroom and values tasks were still undecided after
-  25 minutes on a loaded machine, so `make formal` does not pass yet and
-  stays outside CI. The budget and reject tasks assume the headroom
-  invariants, so they hold only once headroom closes. The progress bound in
-  the scheduler harness has no task.
+KNOWN_FAILURES_TEXT
+- The longest flash pause through the whole chip (`flash_top_pause_max` in
+  `dv/tests_long.txt`) simulates all 64 memory models for 16.7 M cycles and
+  has not been seen to finish. The same pause is measured in CI at the unit
+  level. No test holds a pulse of 2^24 - 1 cycles.
+- Seven mutants survive and are listed with their reasons in
+  `dv/mutants/known_survivors.txt` (m20, m23, m25, m28, m29, m34, m42): five
+  change a reset value or a table arm that no run reaches, two change a
+  generate condition that is false either way. None has a test or an eqy
+  proof yet, and only two may be waived.
+- `make formal` as a whole does not pass. The scheduler's headroom and values
+  tasks were still undecided after 25 minutes, and the budget and reject
+  tasks assume the headroom invariants, so the budget property is not proven
+  yet. The progress bound in the scheduler harness has no task. CI runs the
+  datalog proof alone. The scheduler's `abort_seen_reg` can never be set,
+  because no abort can arrive while it sums, and the logic behind it is dead.
+- `PROG_SUMMARY[15:8]` and `SEQ_STATUS.truncated` count every read of the
+  program, while the specification counts compare-enabled reads. The
+  reference model counts the same way, so no test sees the difference for
+  programs with reads that do not compare.
+- In a resume run a read that the filter suppresses returns no credit. This
+  differs from the credit rule of the specification but has no effect,
+  because a resume run never stalls.
+- The flash controller's `ctrl_done`, `ctrl_fail` and `ctrl_error` come
+  combinationally from the busy sample in the cycle of a timeout.
+- `make synth` has not been rerun on cmb_top with the diagnosis capture, the
+  24 analysers, the repair path and the flash BIST in it, so the whole-block
+  cell count and timing are not known. The analyser's first stage has only
+  +45 ps of setup slack on type A before placement.
+- The logging tests run on APB only, because the credit model needs the
+  cycle of each pop and the TAP driver does not show it.
 - The crossing RTL waits for its synchronizers to show sampled levels after
   `por_n` before it arms. The Murphi model starts with the synchronizers
   already settled, so it does not check that part.
-- `make coverage` and `make pnr` do not exist yet.
-  The synthesis figure is before placement with ideal clocks, so it is not
-  the sign-off timing the requirements ask for.
+- `make coverage` and `make pnr` do not exist yet. The synthesis figures are
+  before placement with ideal clocks, so they are not the sign-off timing the
+  requirements ask for.
 - The memory models' checks for unknown pin values cannot fire in Verilator,
   which has no X.
