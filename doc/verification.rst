@@ -214,7 +214,7 @@ APB unless the test names the TAP.
    * - ``diag_stall_pass_boundary``
      - The last 18 words of one type C collar fail once each in a single write-and-read diagnosis element, so the buffer is full when the next collar's pass starts and its first group waits for the test's pops. The stall before the first group of the second pass must be nonzero and equal the model's.
      - credits kept across a pass boundary
-     - not yet run in this form, listed known failure (see ``dv/known_failures.txt``)
+     - passes (811 stall cycles, 399 of them before the first group of the second pass)
    * - ``diag_drop_resume``
      - The diagnosis sequence under the drop policy over four stuck-at-1 cells (28 records). The buffer fills, ten records are dropped, pops in mid-pass log nothing more, and a resume run from the last record held logs the rest. Both runs together give the full predicted log once each, and both give the same syndromes.
      - drop policy, resume suppression
@@ -238,7 +238,7 @@ APB unless the test names the TAP.
    * - ``diag_resume_after_repair``
      - Resume runs on a type B collar report ``DLOG_STATUS[12]`` clear with the repair register untouched, set after a ``RESOURCE`` write through the ring (also on a second resume), and clear again after a new original run and after ``rst_n``.
      - repair-change tracking
-     - fails, listed known failure: the repair registers are not built, so nothing sets ``DLOG_STATUS[12]``
+     - fails, listed known failure: with the repair path in, ``DLOG_STATUS[12]`` reads 1 in resume runs where the test expects 0, and ``STATUS[5:4]`` reads 2 after the test's RESOURCE write; not yet traced
    * - ``syndrome_range``
      - A bit line of a type B memory broken from row 992 fails 32 words through two diagnosis reads and one normal read each. Runs over halved ``SYN_RANGE`` pieces, under the drop policy, give every failing word its syndrome 3'b111 exactly once. Every run's table, ``SYN_OVERFLOW`` and ``SYN_OUTSIDE`` equal the model.
      - syndrome table, range and overflow
@@ -273,7 +273,7 @@ APB unless the test names the TAP.
    * - ``repair_fuse_transfer``
      - STORE and LOAD round trip (with refusals while the STORE programs), unused bits dropped, a blank fuse, a bad CRC and a bad register bit, both fuse timeouts, the LOAD that waits for ``fuse_ack`` to fall, and ``por_n`` in mid-STORE and mid-LOAD.
      - fuse chain
-     - failed three checks on a wrong expected value in the test, which is corrected but not yet rerun (listed known failure)
+     - passes
    * - ``repair_resets``
      - ``rst_n``, ``trst_n`` and ``por_n`` each alone in mid-analysis and in mid-LOAD, with an access to the repair window in the first cycle after each reset.
      - reset rules

@@ -152,7 +152,19 @@ platform come with the machine image.
 
 ## Known issues
 
-KNOWN_FAILURES_TEXT
+- Two top-level tests fail and are listed in `dv/known_failures.txt`, so
+  they do not fail CI. `diag_resume_after_repair` reads `DLOG_STATUS[12]` as
+  1 in resume runs where it expects 0, and `STATUS[5:4]` as 2 after its
+  RESOURCE write. `repair_resets` stops at the TAP driver's
+  check (`tdo_en` low in Shift-IR) on the first TAP access after `trst_n` in
+  mid-analysis, so its later `por_n`, `rst_n` and `trst_n` parts have not run.
+  Neither has been traced to the design or the test yet.
+- CI (`.ci/run`) is likely over the 60 minutes aimed at on eight cores. In
+  one run lint, elab and the datalog proof took about 4 minutes and the
+  mutant stage about 38 minutes, most of it the whole-block builds of the two
+  known survivors m28 and m29 and their tests. `make test` adds its own
+  whole-block build (about 8 minutes) and the 22-minute longest-pause test.
+  The whole script has not been timed end to end.
 - The longest flash pause through the whole chip (`flash_top_pause_max` in
   `dv/tests_long.txt`) simulates all 64 memory models for 16.7 M cycles and
   has not been seen to finish. The same pause is measured in CI at the unit
