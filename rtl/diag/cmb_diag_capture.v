@@ -97,19 +97,6 @@ module cmb_diag_capture #(
 
   // Group tables
   /* verilator lint_off UNUSEDSIGNAL */
-  function [COLLARS*3-1:0] collar_type_table;
-    input integer group;
-    integer slot;
-    integer mem_type;
-    begin
-      collar_type_table = {COLLARS * 3{1'b0}};
-      for (slot = 0; slot < COLLARS; slot = slot + 1) begin
-        mem_type = cmb_collar_type(group, slot);
-        collar_type_table[slot*3+:3] = mem_type[2:0];
-      end
-    end
-  endfunction
-
   // Bitmap slots: column [2:0], row [12:3], bank [14:13]
   function [TYPES*LADDR_W-1:0] coordinate_mask_table;
     input integer unused;
@@ -131,7 +118,7 @@ module cmb_diag_capture #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam [COLLARS*3-1:0] COLLAR_TYPES = collar_type_table(GROUP);
+  localparam [COLLARS*3-1:0] COLLAR_TYPES = cmb_collar_type_table(GROUP);
   localparam [TYPES*LADDR_W-1:0] COORDINATE_MASKS = coordinate_mask_table(0);
 
   // Logical address, one scrambler per type of the group

@@ -67,6 +67,23 @@ function integer cmb_collar_type;
   end
 endfunction
 
+// Memory type of every collar of a group, three bits a collar
+function [CMB_COLLARS*3-1:0] cmb_collar_type_table;
+  input integer group;
+  integer slot;
+  // verilator lint_off UNUSEDSIGNAL
+  // Type numbers fit in three bits
+  integer mem_type;
+  // verilator lint_on UNUSEDSIGNAL
+  begin
+    cmb_collar_type_table = {CMB_COLLARS * 3{1'b0}};
+    for (slot = 0; slot < CMB_COLLARS; slot = slot + 1) begin
+      mem_type = cmb_collar_type(group, slot);
+      cmb_collar_type_table[slot*3+:3] = mem_type[2:0];
+    end
+  end
+endfunction
+
 function integer cmb_inst_type;
   input integer inst;
   begin

@@ -84,19 +84,6 @@ module cmb_seq_pass #(
   // Group tables. The map returns integers, and the tables keep their low
   // bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [COLLARS*3-1:0] collar_type_table;
-    input integer group;
-    integer slot;
-    integer mem_type;
-    begin
-      collar_type_table = {COLLARS * 3{1'b0}};
-      for (slot = 0; slot < COLLARS; slot = slot + 1) begin
-        mem_type = cmb_collar_type(group, slot);
-        collar_type_table[slot*3+:3] = mem_type[2:0];
-      end
-    end
-  endfunction
-
   function [TYPES*COLLARS-1:0] type_collar_table;
     input integer group;
     integer slot;
@@ -129,7 +116,7 @@ module cmb_seq_pass #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam [COLLARS*3-1:0] COLLAR_TYPES = collar_type_table(GROUP);
+  localparam [COLLARS*3-1:0] COLLAR_TYPES = cmb_collar_type_table(GROUP);
   localparam [TYPES*COLLARS-1:0] TYPE_COLLARS = type_collar_table(GROUP);
   localparam [TYPES*4-1:0] TYPE_BANK_BITS = type_shape_table(0);
   localparam [TYPES*4-1:0] TYPE_ROW_BITS = type_shape_table(1);
