@@ -267,9 +267,8 @@ def main():
         return 1
 
     # Builds
-    # Builds of the whole block start first and get a share of the cores
-    # each, because Verilator joins a build's C++ into as many files as it
-    # has jobs, and one file for the whole top compiles for a very long time.
+    # Builds of the whole block start first and share the cores between
+    # them, because they take far longer than any unit build.
     needed = sorted({test.build for test in selected}, key=lambda name: (not is_block(builds[name]), name))
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     parallel_builds = min(jobs, len(needed))

@@ -731,110 +731,15 @@
 
 // One process per test, so that each test's expanded body is its own
 // function in the C++ model
-initial begin
-  listed_tests.push_back("diag_last_address");
-  wait (listed_go);
-  if (test_name == "diag_last_address") begin
-    test_last_address();
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("diag_stall_mid_element");
-  wait (listed_go);
-  if (test_name == "diag_stall_mid_element") begin
-    test_stall_mid_element();
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("diag_stall_pass_boundary");
-  wait (listed_go);
-  if (test_name == "diag_stall_pass_boundary") begin
-    test_stall_pass_boundary();
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("diag_drop_resume");
-  wait (listed_go);
-  if (test_name == "diag_drop_resume") begin
-    test_drop_resume();
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("diag_bitmap");
-  wait (listed_go);
-  if (test_name == "diag_bitmap") begin
-    test_bitmap();
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("syndrome_range");
-  wait (listed_go);
-  if (test_name == "syndrome_range") begin
-    test_syndrome_range();
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("syndrome_truncation");
-  wait (listed_go);
-  if (test_name == "syndrome_truncation") begin
-    test_syndrome_truncation();
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("diag_no_stall");
-  wait (listed_go);
-  if (test_name == "diag_no_stall") begin
-    test_no_stall();
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("diag_reset_rst");
-  wait (listed_go);
-  if (test_name == "diag_reset_rst") begin
-    test_reset_in_log(0);
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("diag_reset_por");
-  wait (listed_go);
-  if (test_name == "diag_reset_por") begin
-    test_reset_in_log(1);
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("diag_register_rules");
-  wait (listed_go);
-  if (test_name == "diag_register_rules") begin
-    test_register_rules();
-    listed_done = 1;
-  end
-end
-
-initial begin
-  listed_tests.push_back("diag_resume_after_repair");
-  wait (listed_go);
-  if (test_name == "diag_resume_after_repair") begin
-    test_resume_after_repair();
-    listed_done = 1;
-  end
-end
+`CMB_LISTED_TEST("diag_last_address", test_last_address())
+`CMB_LISTED_TEST("diag_stall_mid_element", test_stall_mid_element())
+`CMB_LISTED_TEST("diag_stall_pass_boundary", test_stall_pass_boundary())
+`CMB_LISTED_TEST("diag_drop_resume", test_drop_resume())
+`CMB_LISTED_TEST("diag_bitmap", test_bitmap())
+`CMB_LISTED_TEST("syndrome_range", test_syndrome_range())
+`CMB_LISTED_TEST("syndrome_truncation", test_syndrome_truncation())
+`CMB_LISTED_TEST("diag_no_stall", test_no_stall())
+`CMB_LISTED_TEST("diag_reset_rst", test_reset_in_log(0))
+`CMB_LISTED_TEST("diag_reset_por", test_reset_in_log(1))
+`CMB_LISTED_TEST("diag_register_rules", test_register_rules())
+`CMB_LISTED_TEST("diag_resume_after_repair", test_resume_after_repair())

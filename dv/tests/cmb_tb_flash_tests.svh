@@ -944,147 +944,22 @@
     end
   endtask
 
+  task automatic flash_check_model();
+    check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
+  endtask
+
   // One process per test, so that each test's expanded body is its own
   // function in the C++ model
-  initial begin
-    listed_tests.push_back("flash_pulse_widths");
-    wait (listed_go);
-    if (test_name == "flash_pulse_widths") begin
-      flash_show_timing();
-      test_flash_pulse_widths(0);
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_pause_max");
-    wait (listed_go);
-    if (test_name == "flash_pause_max") begin
-      flash_show_timing();
-      test_flash_pulse_widths(1);
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_example_program");
-    wait (listed_go);
-    if (test_name == "flash_example_program") begin
-      flash_show_timing();
-      test_flash_example(0);
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_example_erase");
-    wait (listed_go);
-    if (test_name == "flash_example_erase") begin
-      flash_show_timing();
-      test_flash_example(1);
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_endurance");
-    wait (listed_go);
-    if (test_name == "flash_endurance") begin
-      flash_show_timing();
-      test_flash_endurance();
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_faults");
-    wait (listed_go);
-    if (test_name == "flash_faults") begin
-      flash_show_timing();
-      test_flash_faults();
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_abort");
-    wait (listed_go);
-    if (test_name == "flash_abort") begin
-      flash_show_timing();
-      test_flash_abort();
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_timeout");
-    wait (listed_go);
-    if (test_name == "flash_timeout") begin
-      flash_show_timing();
-      test_flash_timeout();
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_scheduler");
-    wait (listed_go);
-    if (test_name == "flash_scheduler") begin
-      flash_show_timing();
-      test_flash_scheduler();
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_reset_rst");
-    wait (listed_go);
-    if (test_name == "flash_reset_rst") begin
-      flash_show_timing();
-      test_flash_reset(0);
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_reset_por");
-    wait (listed_go);
-    if (test_name == "flash_reset_por") begin
-      flash_show_timing();
-      test_flash_reset(1);
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_registers");
-    wait (listed_go);
-    if (test_name == "flash_registers") begin
-      flash_show_timing();
-      test_flash_registers();
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("flash_model_check");
-    wait (listed_go);
-    if (test_name == "flash_model_check") begin
-      flash_show_timing();
-      test_flash_model_check();
-      check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
-      listed_done = 1;
-    end
-  end
+  `CMB_LISTED_TEST("flash_pulse_widths", begin flash_show_timing(); test_flash_pulse_widths(0); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_pause_max", begin flash_show_timing(); test_flash_pulse_widths(1); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_example_program", begin flash_show_timing(); test_flash_example(0); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_example_erase", begin flash_show_timing(); test_flash_example(1); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_endurance", begin flash_show_timing(); test_flash_endurance(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_faults", begin flash_show_timing(); test_flash_faults(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_abort", begin flash_show_timing(); test_flash_abort(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_timeout", begin flash_show_timing(); test_flash_timeout(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_scheduler", begin flash_show_timing(); test_flash_scheduler(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_reset_rst", begin flash_show_timing(); test_flash_reset(0); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_reset_por", begin flash_show_timing(); test_flash_reset(1); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_registers", begin flash_show_timing(); test_flash_registers(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_model_check", begin flash_show_timing(); test_flash_model_check(); flash_check_model(); end)

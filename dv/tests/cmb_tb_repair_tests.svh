@@ -879,112 +879,14 @@
 
   // One process per test, so that each test's expanded body is its own
   // function in the C++ model
-  initial begin
-    listed_tests.push_back("repair_ref_model");
-    wait (listed_go);
-    if (test_name == "repair_ref_model") begin
-      repair = new();
-      test_repair_ref_model();
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("repair_maps_b");
-    wait (listed_go);
-    if (test_name == "repair_maps_b") begin
-      repair = new();
-      test_repair_maps_b();
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("repair_maps_d");
-    wait (listed_go);
-    if (test_name == "repair_maps_d") begin
-      repair = new();
-      test_repair_maps_d();
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("repair_maps_a");
-    wait (listed_go);
-    if (test_name == "repair_maps_a") begin
-      repair = new();
-      test_repair_maps_a();
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("repair_unrepairable");
-    wait (listed_go);
-    if (test_name == "repair_unrepairable") begin
-      repair = new();
-      test_repair_unrepairable();
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("repair_defective_spare");
-    wait (listed_go);
-    if (test_name == "repair_defective_spare") begin
-      repair = new();
-      test_repair_defective_spare();
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("repair_warm_reset");
-    wait (listed_go);
-    if (test_name == "repair_warm_reset") begin
-      repair = new();
-      test_repair_warm_reset();
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("repair_autoload_fused");
-    wait (listed_go);
-    if (test_name == "repair_autoload_fused") begin
-      repair = new();
-      test_repair_autoload();
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("repair_fuse_transfer");
-    wait (listed_go);
-    if (test_name == "repair_fuse_transfer") begin
-      repair = new();
-      test_repair_fuse_transfer();
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("repair_resets");
-    wait (listed_go);
-    if (test_name == "repair_resets") begin
-      repair = new();
-      test_repair_resets();
-      listed_done = 1;
-    end
-  end
-
-  initial begin
-    listed_tests.push_back("repair_apply_at_end");
-    wait (listed_go);
-    if (test_name == "repair_apply_at_end") begin
-      repair = new();
-      test_repair_apply_at_end();
-      listed_done = 1;
-    end
-  end
+  `CMB_LISTED_TEST("repair_ref_model", begin repair = new(); test_repair_ref_model(); end)
+  `CMB_LISTED_TEST("repair_maps_b", begin repair = new(); test_repair_maps_b(); end)
+  `CMB_LISTED_TEST("repair_maps_d", begin repair = new(); test_repair_maps_d(); end)
+  `CMB_LISTED_TEST("repair_maps_a", begin repair = new(); test_repair_maps_a(); end)
+  `CMB_LISTED_TEST("repair_unrepairable", begin repair = new(); test_repair_unrepairable(); end)
+  `CMB_LISTED_TEST("repair_defective_spare", begin repair = new(); test_repair_defective_spare(); end)
+  `CMB_LISTED_TEST("repair_warm_reset", begin repair = new(); test_repair_warm_reset(); end)
+  `CMB_LISTED_TEST("repair_autoload_fused", begin repair = new(); test_repair_autoload(); end)
+  `CMB_LISTED_TEST("repair_fuse_transfer", begin repair = new(); test_repair_fuse_transfer(); end)
+  `CMB_LISTED_TEST("repair_resets", begin repair = new(); test_repair_resets(); end)
+  `CMB_LISTED_TEST("repair_apply_at_end", begin repair = new(); test_repair_apply_at_end(); end)

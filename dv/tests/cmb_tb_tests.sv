@@ -1085,6 +1085,16 @@ module cmb_tb_tests;
   bit listed_go = 0;
   bit listed_done = 0;
 
+  `define CMB_LISTED_TEST(NAME, CALL) \
+    initial begin \
+      listed_tests.push_back(NAME); \
+      wait (listed_go); \
+      if (test_name == NAME) begin \
+        CALL; \
+        listed_done = 1; \
+      end \
+    end
+
   `include "cmb_tb_diag_tests.svh"
   `include "cmb_tb_repair_tests.svh"
   `include "cmb_tb_flash_tests.svh"
