@@ -266,53 +266,30 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
-    # Builds
     # Builds of the whole block start first and share the cores between
-    # them, because they take far longer than any unit build.
+    # them, because they take far longer than any unit build. The tests of a
+    # build start as soon as it is done, so a long unit test does not wait
+    # for the whole block.
     needed = sorted({test.build for test in selected}, key=lambda name: (not is_block(builds[name]), name))
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     parallel_builds = min(jobs, len(needed))
     block_builds = sum(1 for name in needed if is_block(builds[name]))
     block_jobs = max(1, jobs // max(1, block_builds))
     small_jobs = max(1, jobs // parallel_builds)
-    failed_builds = set()
     print_lock = threading.Lock()
+    counts = {"passed": 0, "failed": 0, "known": 0, "built": 0}
 
-    def do_build(name):
-        started = time.monotonic()
-        ok, output = build_one(
-            builds[name], build_dir, block_jobs if is_block(builds[name]) else small_jobs
-        )
+    # One line a test, which the mutant runner takes as its clean-RTL baseline
+    results_path = build_dir / "results.tsv"
+    results_path.unlink(missing_ok=True)
+
+    def report(test, reason, output, seed, seconds):
+        timing = f"seed {seed}, {seconds:.1f} s"
         with print_lock:
-            if ok:
-                print(f"BUILT {name} ({time.monotonic() - started:.0f} s)", flush=True)
-            else:
-                failed_builds.add(name)
-                print(f"BUILD FAILED {name}, log in {build_dir / name / 'build.log'}")
-                print(tail(output), flush=True)
-
-    with concurrent.futures.ThreadPoolExecutor(parallel_builds) as pool:
-        list(pool.map(do_build, needed))
-
-    # Tests
-    passed = 0
-    failed = 0
-    known_failed = 0
-    runnable = [test for test in selected if test.build not in failed_builds]
-    for test in selected:
-        if test.build in failed_builds:
-            failed += 1
-            print(f"FAIL {test.name}: build {test.build} failed")
-
-    def do_test(test):
-        reason, output, seed, seconds = run_test(test, builds[test.build], build_dir, args.seed)
-        return test, reason, output, seed, seconds
-
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        for test, reason, output, seed, seconds in pool.map(do_test, runnable):
-            timing = f"seed {seed}, {seconds:.1f} s"
+            with results_path.open("a") as results:
+                results.write(f"{test.name}\t{'passed' if reason is None else 'failed'}\t{seconds:.1f}\n")
             if reason is None:
-                passed += 1
+                counts["passed"] += 1
                 if test.name in known:
                     print(f"UNEXPECTED-PASS {test.name} ({timing}): listed as {known[test.name]}")
                 else:
@@ -321,20 +298,54 @@ def main():
                     if line.startswith("RESULT "):
                         print(f"  {line[len('RESULT '):]}")
             elif test.name in known:
-                known_failed += 1
+                counts["known"] += 1
                 print(f"KNOWN-FAIL {test.name}: {known[test.name]}")
             else:
-                failed += 1
+                counts["failed"] += 1
                 print(f"FAIL {test.name} ({timing}): {reason}")
                 print(f"  log {build_dir / 'logs' / (test.name + '.log')}, last {TAIL_LINES} lines:")
                 print(tail(output))
             sys.stdout.flush()
 
+    def do_test(test):
+        reason, output, seed, seconds = run_test(test, builds[test.build], build_dir, args.seed)
+        report(test, reason, output, seed, seconds)
+
+    with concurrent.futures.ThreadPoolExecutor(jobs) as test_pool:
+        test_runs = []
+
+        def do_build(name):
+            started = time.monotonic()
+            ok, output = build_one(
+                builds[name], build_dir, block_jobs if is_block(builds[name]) else small_jobs
+            )
+            with print_lock:
+                if ok:
+                    counts["built"] += 1
+                    print(f"BUILT {name} ({time.monotonic() - started:.0f} s)", flush=True)
+                else:
+                    print(f"BUILD FAILED {name}, log in {build_dir / name / 'build.log'}")
+                    print(tail(output), flush=True)
+                    for test in selected:
+                        if test.build == name:
+                            counts["failed"] += 1
+                            print(f"FAIL {test.name}: build {name} failed", flush=True)
+            if ok:
+                test_runs.extend(test_pool.submit(do_test, test) for test in selected if test.build == name)
+
+        with concurrent.futures.ThreadPoolExecutor(parallel_builds) as build_pool:
+            list(build_pool.map(do_build, needed))
+        for run in test_runs:
+            run.result()
+
+    passed = counts["passed"]
+    failed = counts["failed"]
+    known_failed = counts["known"]
     if known_failed:
         print(f"{known_failed} known failures")
     print(f"{passed} passed, {failed} failed")
     ran = passed + failed + known_failed > 0
-    return 0 if failed == 0 and not failed_builds and ran else 1
+    return 0 if failed == 0 and counts["built"] == len(needed) and ran else 1
 
 
 if __name__ == "__main__":
