@@ -99,10 +99,14 @@ test-long:
 	@python3 dv/run_tests.py --build-dir $(BUILD_DIR)/sim -j $(JOBS) \
 	  --tests-file dv/tests_long.txt $(if $(SEED),--seed $(SEED)) $(TESTS)
 
-# Mutation testing on copies of rtl/, every row unless MUTANTS names some
+# Mutation testing on copies of rtl/, every row unless MUTANTS names some.
+# MUTANT_BASELINE names the results.tsv of a make test on the same tree and
+# default seeds, whose passed tests then need no clean-RTL build here.
 MUTANTS ?=
+MUTANT_BASELINE ?=
 mutants:
-	@python3 dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants -j $(JOBS) $(MUTANTS)
+	@python3 dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants -j $(JOBS) \
+	  $(if $(MUTANT_BASELINE),--baseline-results $(MUTANT_BASELINE)) $(MUTANTS)
 
 # Murphi models, outside CI
 model:

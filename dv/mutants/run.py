@@ -241,6 +241,8 @@ def main():
     parser.add_argument("--waivers", type=Path, default=WAIVERS_FILE)
     parser.add_argument("--known", type=Path, default=KNOWN_FILE)
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "mutants")
+    parser.add_argument("--baseline-results", type=Path,
+                        help="results.tsv of a test run on this same RTL; its passed tests need no baseline build")
     args = parser.parse_args()
     build_dir = args.build_dir if args.build_dir.is_absolute() else REPO / args.build_dir
 
@@ -284,6 +286,15 @@ def main():
         if mutant.test in tests:
             needed.setdefault(tests[mutant.test].build, set()).add(mutant.test)
     baseline = {}
+    if args.baseline_results and args.baseline_results.is_file():
+        for text in args.baseline_results.read_text().splitlines():
+            fields = text.split("\t")
+            if len(fields) >= 2 and fields[1] == "passed":
+                baseline[fields[0]] = ("passed", "")
+        for name in list(needed):
+            needed[name] -= set(baseline)
+            if not needed[name]:
+                del needed[name]
 
     def do_baseline(name):
         results = run_baseline(builds[name], sorted(needed[name]), tests, build_dir, jobs_for(builds[name]))
