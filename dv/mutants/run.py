@@ -5,7 +5,9 @@ import argparse
 import concurrent.futures
 import dataclasses
 import os
+import re
 import shutil
+import subprocess
 import sys
 import threading
 import time
@@ -189,6 +191,39 @@ def run_baseline(build, names, tests, build_dir, jobs):
     return results
 
 
+def git(*arguments):
+    result = subprocess.run(["git", "-C", str(REPO), *arguments], capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def traced_line(mutant):
+    """The row's line carried through the edits of its file since the row was drawn.
+
+    Returns None when git cannot tell or an edit touched the line itself.
+    """
+    added = git("log", "--format=%H", "--reverse", "-S", f"{mutant.id}\t{mutant.file}\t",
+                "--", str(TABLE_FILE.relative_to(REPO)))
+    if not added:
+        return None
+    diff = git("diff", "-U0", added.split()[0], "--", mutant.file)
+    if diff is None:
+        return None
+    line = mutant.line
+    shift = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@", diff, re.M):
+        old_start = int(match.group(1))
+        old_count = int(match.group(2) or 1)
+        new_count = int(match.group(3) or 1)
+        if old_count == 0:
+            if old_start < line:
+                shift += new_count
+        elif old_start + old_count - 1 < line:
+            shift += new_count - old_count
+        elif old_start <= line:
+            return None
+    return line + shift
+
+
 def run_mutant(mutant, test, build, build_dir, jobs):
     work = build_dir / mutant.id
     shutil.rmtree(work, ignore_errors=True)
@@ -203,9 +238,13 @@ def run_mutant(mutant, test, build, build_dir, jobs):
     if line > len(lines) or lines[line - 1].strip() != mutant.old:
         # Edits above the row move its line; the text must still stand exactly once
         matches = [number for number, text in enumerate(lines, 1) if text.strip() == mutant.old]
-        if len(matches) != 1:
+        traced = traced_line(mutant)
+        if traced in matches:
+            line = traced
+        elif len(matches) == 1:
+            line = matches[0]
+        else:
             return Outcome("line-gone", f"the table's old text stands {len(matches)} times in the file")
-        line = matches[0]
     original = lines[line - 1]
     indent = original[: len(original) - len(original.lstrip())]
     ending = original[len(original.rstrip("\r\n")) :]
