@@ -349,7 +349,7 @@ package cmb_ref_pkg;
 
   function automatic bit [31:0] prog_summary(const ref element_t program_elements[$]);
     bit [31:0] summary = '0;
-    int reads = read_count(program_elements);
+    int reads = compare_read_count(program_elements);
     foreach (program_elements[e]) begin
       element_t el = program_elements[e];
       if (el.diagnosis) summary[3] = 1'b1;
@@ -1189,7 +1189,7 @@ package cmb_ref_pkg;
       fail_map = '0;
       invalid_map = plan.invalid_map;
       invalid = plan.invalid_map != 0;
-      truncated = read_count(plan.program_elements) > SYNDROME_READS;
+      truncated = compare_read_count(plan.program_elements) > SYNDROME_READS;
       summary = prog_summary(plan.program_elements);
       capture.start_run(plan);
       for (int c = 0; c < COLLARS; c++) begin

@@ -226,7 +226,7 @@ module cmb_seq_program #(
   reg [ELEMENTS-1:0] element_in_program;
   reg [ELEMENTS-1:0] element_has_ops;
   reg [ELEMENTS-1:0] element_masked;
-  reg [ELEMENTS*COUNT_W-1:0] element_reads;
+  reg [ELEMENTS*COUNT_W-1:0] element_compares;
   reg [ELEMENTS*COUNT_W-1:0] element_log_count;
   reg [ELEMENTS-1:0] element_slots;
   reg [3:0] op_count;
@@ -244,14 +244,14 @@ module cmb_seq_program #(
       element_in_program[element] = element[5:0] < program_length;
       element_has_ops[element] = op_count != 4'd0;
       element_masked[element] = 1'b0;
-      element_reads[element*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      element_compares[element*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
       element_log_count[element*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
       for (op = 0; op < OPS_PER_ELEMENT; op = op + 1) begin
         nibble = ops[op*4+:4];
         if (op[3:0] < op_count) begin
           element_masked[element] = element_masked[element] | nibble[OP_MASKED];
-          element_reads[element*COUNT_W+:COUNT_W] = element_reads[element*COUNT_W+:COUNT_W]
-              + {3'd0, nibble[OP_READ]};
+          element_compares[element*COUNT_W+:COUNT_W] = element_compares[element*COUNT_W+:COUNT_W]
+              + {3'd0, nibble[OP_READ] & nibble[OP_COMPARE]};
           element_log_count[element*COUNT_W+:COUNT_W] =
               element_log_count[element*COUNT_W+:COUNT_W]
               + {3'd0, nibble[OP_READ] & nibble[OP_COMPARE] & program_cfg[element*CFG_W+23]};
@@ -314,12 +314,12 @@ module cmb_seq_program #(
       end
     end
 
-    // Read count, first half of the adder tree
+    // Compare-enabled read count, first half of the adder tree
     for (pair = 0; pair < ELEMENTS / 2; pair = pair + 1) begin
       pair_reads[pair] = (element_in_program[2*pair]
-          ? {1'b0, element_reads[2*pair*COUNT_W+:COUNT_W]} : {(COUNT_W + 1) {1'b0}})
+          ? {1'b0, element_compares[2*pair*COUNT_W+:COUNT_W]} : {(COUNT_W + 1) {1'b0}})
           + (element_in_program[2*pair+1]
-          ? {1'b0, element_reads[(2*pair+1)*COUNT_W+:COUNT_W]} : {(COUNT_W + 1) {1'b0}});
+          ? {1'b0, element_compares[(2*pair+1)*COUNT_W+:COUNT_W]} : {(COUNT_W + 1) {1'b0}});
     end
     for (pair = 0; pair < ELEMENTS / 4; pair = pair + 1) begin
       quad_reads[pair] = {1'b0, pair_reads[2*pair]} + {1'b0, pair_reads[2*pair+1]};

@@ -180,7 +180,7 @@ class tb_seq_model #(
       if (cfg[8:7] == 2 && cfg[12:9] > summary[7:4]) summary[7:4] = cfg[12:9];
       for (int j = 0; j < cfg[3:0]; j++) begin
         if (ops[4*j+3]) summary[2] = 1;
-        if (ops[4*j]) reads++;
+        if (ops[4*j] && ops[4*j+2]) reads++;
       end
     end
     summary[15:8] = reads > 255 ? 255 : reads;
