@@ -35,6 +35,13 @@ interface tb_seq_if #(
   logic [2:0] tb_operation;
   logic [3:0] tb_repeat;
   logic run_start;
+  logic run_logging;
+  logic run_drop;
+  logic run_bitmap;
+  logic run_resume;
+  logic run_analysis;
+  logic run_apply_end;
+  logic program_long;
   logic [15:0] collar_test;
   logic [15:0] collar_invalid;
   logic [15:0] collar_active;

@@ -481,6 +481,8 @@ class tb_seq_model #(
   int model_slots;
   int last_pass_slots;
   bit expect_fail;
+  bit expect_logging;
+  bit expect_long;
   logic [15:0] expect_fail_map;
   logic [15:0] expect_done_map;
   logic [15:0] active_now;
@@ -635,6 +637,8 @@ class tb_seq_model #(
         // Run start
         if (vif.ctrl_start && !vif.ctrl_busy && model_on) begin
           start_cycle = t;
+          expect_logging = program_has_diagnosis();
+          expect_long = expect_logging && program_reads() > 64;
           pass_index = 0;
           pass_begin = t + 1;
           slot_index = 0;
@@ -697,6 +701,15 @@ class tb_seq_model #(
                   expected_invalid
                   ));
             check(vif.ctrl_busy == (done_due < 0 || t < done_due), $sformatf("cycle %0d: busy", t));
+
+            // Run flags, from the cycle after run_start; RUN_CFG[7:3] stay 0 here
+            if (t > start_cycle + 1) begin
+              check(vif.run_logging == expect_logging && vif.program_long == expect_long,
+                    $sformatf("cycle %0d: run_logging %0d program_long %0d, expected %0d %0d", t,
+                              vif.run_logging, vif.program_long, expect_logging, expect_long));
+              check({vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
+                     vif.run_apply_end} == 5'd0, $sformatf("cycle %0d: run options set", t));
+            end
           end else if (t > start_cycle) begin
             check(vif.collar_test == 0 && vif.collar_active == 0, $sformatf(
                   "cycle %0d: run fields left", t));
