@@ -759,6 +759,11 @@ package cmb_ref_pkg;
     bit model_error;
     string model_error_text;
 
+    // Repair registers written since the last original logging run, and
+    // DLOG_STATUS[12] of the current or last run
+    bit [15:0] repair_changed;
+    bit replay_changed;
+
     // Syndromes
     syndrome_t entries[$];
     bit syn_overflow;
@@ -784,6 +789,8 @@ package cmb_ref_pkg;
       syn_high = 'hFFFF;
       clear_run();
       pops.delete();
+      repair_changed = '0;
+      replay_changed = 0;
     endfunction
 
     function void clear_run();
@@ -823,6 +830,13 @@ package cmb_ref_pkg;
       syn_low = plan.cfg.syn_range[15:0];
       syn_high = plan.cfg.syn_range[31:16];
       many_reads = logging && compare_read_count(plan.program_elements) > SYNDROME_READS;
+      replay_changed = resume && repair_changed[plan.cfg.resume_collar];
+      if (logging && !resume) repair_changed = '0;
+    endfunction
+
+    // A load of the collar's repair register between runs
+    function void repair_written(int collar);
+      repair_changed[collar] = 1'b1;
     endfunction
 
     function void start_pass();
@@ -957,6 +971,7 @@ package cmb_ref_pkg;
       w[9] = held == depth;
       w[10] = overflow;
       w[11] = bitmap;
+      w[12] = replay_changed;
       return w;
     endfunction
 
@@ -1012,6 +1027,10 @@ package cmb_ref_pkg;
     int diag_low_bit;
     int diag_bit_count;
     bit [31:0] signature;
+
+    // Repair register as the test set it, kept by rst_n. There is no
+    // analyser here, so the STATUS repair field reads 2 or 0.
+    bit [41:0] repair_register;
 
     function new(int mem_type);
       this.mem_type = mem_type;
@@ -1096,7 +1115,9 @@ package cmb_ref_pkg;
     endfunction
 
     function bit [7:0] status_word();
-      return {4'b0, invalid, fail, passed, done};
+      bit applied = repair_register[25:24] != 0 || repair_register[1:0] != 0;
+      bit [1:0] repair_field = applied ? 2'd2 : 2'd0;
+      return {2'b0, repair_field, invalid, fail, passed, done};
     endfunction
 
     function bit [63:0] exec_word();

@@ -687,7 +687,8 @@
     end
   endtask
 
-  // A resume run flags a repair register written since the original run
+  // A resume run flags a repair register written since the original run.
+  // The configuration is a handle, so we hand it back set for an original run.
   task automatic resume_once(run_config cfg, bit changed, string when);
     run_plan plan;
     bit [31:0] data;
@@ -695,15 +696,28 @@
     cfg.resume_collar = cfg.collar_en == 0 ? 0 : $clog2(cfg.collar_en);
     cfg.suppress = 0;
     run_one(cfg, 1, plan);
+    cfg.resume = 0;
     read_reg(seq_reg(cfg.group, DLOG_STATUS), data);
     check($sformatf("DLOG_STATUS[12] %s", when), data[12], changed);
+  endtask
+
+  // RESOURCE write and read-back, with the model's copy of the repair register
+  task automatic set_resource(int group, int collar, bit [41:0] value);
+    const int resource = 5;
+    collar_model model = models[group].collars[collar];
+    bit [63:0] data;
+    ring_write(group, collar, resource, {6'b0, value, 16'b0});
+    model.repair_register = value;
+    models[group].capture.repair_written(collar);
+    ring_read(group, collar, resource, data);
+    check($sformatf("RESOURCE group %0d collar %0d", group, collar), data,
+          model.resource_word(value));
   endtask
 
   task automatic test_resume_after_repair();
     run_config cfg = single_collar(0, 4, 2);
     run_plan plan;
     element_t program_elements[$];
-    int resource = 5;
     program_elements.push_back(element('{OP_W0}));
     program_elements.push_back(element('{OP_R0}));
     program_elements[1].diagnosis = 1;
@@ -715,14 +729,14 @@
     resume_once(cfg, 0, "with the repair register untouched");
 
     // Spare row 0 on row 5, away from the faulty row
-    ring_write(0, 4, resource, 64'h15 << 16);
+    set_resource(0, 4, 42'h15);
     resume_once(cfg, 1, "after a RESOURCE write");
     resume_once(cfg, 1, "on a second resume");
 
     run_one(cfg, 1, plan);
     resume_once(cfg, 0, "after a new original run");
 
-    ring_write(0, 4, resource, 64'h0);
+    set_resource(0, 4, 42'h0);
     cmb_tb_top.warm_reset(20);
     cmb_tb_top.wait_cycles(4);
     models[0].reset();
