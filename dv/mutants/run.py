@@ -5,7 +5,10 @@ import argparse
 import concurrent.futures
 import dataclasses
 import os
+import re
 import shutil
+import signal
+import subprocess
 import sys
 import threading
 import time
@@ -21,7 +24,10 @@ import run_tests  # noqa: E402
 TABLE_FILE = HERE / "mutants.tsv"
 WAIVERS_FILE = HERE / "waivers.txt"
 KNOWN_FILE = HERE / "known_survivors.txt"
+PROOFS_FILE = HERE / "proofs.txt"
 MAX_WAIVERS = 2
+PROOF_TIMEOUT = 600
+PROOF_TOOLS = {".sby": "sby", ".eqy": "eqy", ".ys": "yosys"}
 COLUMNS = ("id", "file", "line", "class", "old", "new", "test")
 
 
@@ -42,6 +48,7 @@ class Outcome:
     detail: str = ""
     build_seconds: float = 0.0
     test_seconds: float = 0.0
+    proof_seconds: float = 0.0
 
 
 class TableError(Exception):
@@ -94,6 +101,20 @@ def read_waivers(path, mutants):
     if len(waivers) > MAX_WAIVERS:
         raise TableError(f"{path.name}: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
     return waivers
+
+
+def read_proofs(path, mutants):
+    """Lines of "id proof" naming rows of the table and proof files under the repository."""
+    proofs = {}
+    for mutant_id, text in read_reasons(path, mutants).items():
+        where = f"{path.name}: {mutant_id}"
+        proof = REPO / text.strip()
+        if len(text.split()) != 1 or proof.suffix not in PROOF_TOOLS:
+            raise TableError(f"{where}: the proof must be one .sby, .eqy or .ys file")
+        if not proof.is_file():
+            raise TableError(f"{where}: {text.strip()} not found")
+        proofs[mutant_id] = proof
+    return proofs
 
 
 def relocate(path, rtl_copy):
@@ -189,12 +210,9 @@ def run_baseline(build, names, tests, build_dir, jobs):
     return results
 
 
-def run_mutant(mutant, test, build, build_dir, jobs):
-    work = build_dir / mutant.id
-    shutil.rmtree(work, ignore_errors=True)
-    rtl_copy = work / "rtl"
+def apply_mutant(mutant, rtl_copy):
+    """Copy rtl/ to rtl_copy with the row's line replaced; return the changed file or an Outcome."""
     shutil.copytree(RTL, rtl_copy)
-
     target = rtl_copy / Path(mutant.file).relative_to("rtl")
     if not target.is_file():
         return Outcome("line-gone", f"{mutant.file} not found")
@@ -211,6 +229,75 @@ def run_mutant(mutant, test, build, build_dir, jobs):
     ending = original[len(original.rstrip("\r\n")) :]
     lines[line - 1] = indent + mutant.new + ending
     target.write_text("".join(lines))
+    return target
+
+
+def run_proof(mutant, proof, build_dir, jobs):
+    """Run an equivalence proof of the clean RTL (gold/) against the mutated copy (gate/).
+
+    The proof file is copied next to both trees and reads them by those names.
+    """
+    work = build_dir / mutant.id
+    shutil.rmtree(work, ignore_errors=True)
+    target = apply_mutant(mutant, work / "gate")
+    if isinstance(target, Outcome):
+        return target
+    shutil.copytree(RTL, work / "gold")
+    shutil.copy(proof, work / proof.name)
+    tool = PROOF_TOOLS[proof.suffix]
+    if tool == "yosys":
+        command = [tool, "-q", "-l", "proof/yosys.log", "-s", proof.name]
+        (work / "proof").mkdir()
+    else:
+        # sby names each task's folder proof_<task>
+        option = "--prefix" if tool == "sby" else "-d"
+        command = [tool, "-f", "-j", str(jobs), option, "proof", proof.name]
+    started = time.monotonic()
+    with open(work / "proof.log", "w") as log:
+        process = subprocess.Popen(command, stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
+                                   cwd=work, start_new_session=True)
+        try:
+            status = process.wait(timeout=PROOF_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = None
+    seconds = time.monotonic() - started
+    output = (work / "proof.log").read_text(errors="replace")
+    if status is None:
+        return Outcome("timeout", f"{tool} gave no result within {PROOF_TIMEOUT} s", proof_seconds=seconds)
+
+    # The proof must read the mutated file, itself or through a file list under gate/
+    changed = target.relative_to(work / "gate").as_posix()
+    script = proof.read_text()
+    listed = [work / name for name in re.findall(r"-F\s+(gate/\S+\.f)", script)]
+    if f"gate/{changed}" not in script and not any(
+            path.is_file() and changed in path.read_text().split() for path in listed):
+        return Outcome("not-applied", f"{proof.name} does not read gate/{changed}", proof_seconds=seconds)
+
+    # Every task of an sby file must pass
+    lines = [line.strip() for line in output.splitlines() if line.strip()]
+    if tool == "sby":
+        done = [line for line in lines if " DONE (" in line]
+        proved = bool(done) and all(line.endswith("DONE (PASS, rc=0)") for line in done)
+    elif tool == "eqy":
+        proved = any("Successfully proved designs equivalent" in line for line in lines)
+    else:
+        log = (work / "proof" / "yosys.log").read_text(errors="replace")
+        proved = "Equivalence successfully proven!" in log
+    if status != 0 or not proved:
+        last = lines[-1] if lines else "no output"
+        return Outcome("not-proved", f"{tool} exit {status}: {last}", proof_seconds=seconds)
+    return Outcome("proved-equivalent", f"{proof.relative_to(REPO)}", proof_seconds=seconds)
+
+
+def run_mutant(mutant, test, build, build_dir, jobs):
+    work = build_dir / mutant.id
+    shutil.rmtree(work, ignore_errors=True)
+    rtl_copy = work / "rtl"
+    target = apply_mutant(mutant, rtl_copy)
+    if isinstance(target, Outcome):
+        return target
 
     mutated = on_copy(build, rtl_copy, work / "filelists")
     verdict, detail, build_seconds, test_seconds = build_and_run(test, mutated, work, jobs)
@@ -240,6 +327,7 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE_FILE)
     parser.add_argument("--waivers", type=Path, default=WAIVERS_FILE)
     parser.add_argument("--known", type=Path, default=KNOWN_FILE)
+    parser.add_argument("--proofs", type=Path, default=PROOFS_FILE)
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "mutants")
     args = parser.parse_args()
     build_dir = args.build_dir if args.build_dir.is_absolute() else REPO / args.build_dir
@@ -253,6 +341,10 @@ def main():
         waivers = read_waivers(args.waivers, mutants)
         # Survivors that still need a test or a proof
         known = read_reasons(args.known, mutants)
+        proofs = read_proofs(args.proofs, mutants) if args.proofs.is_file() else {}
+        for name in proofs:
+            if name in known or name in waivers:
+                raise TableError(f"{name} has a proof, so it is neither waived nor a known survivor")
         unknown = [name for name in args.ids if name not in mutants]
         if unknown:
             raise TableError(f"unknown mutant {unknown[0]}")
@@ -281,7 +373,7 @@ def main():
     # A mutant only counts as killed by a test that passes on the clean RTL
     needed = {}
     for mutant in selected:
-        if mutant.test in tests:
+        if mutant.id not in proofs and mutant.test in tests:
             needed.setdefault(tests[mutant.test].build, set()).add(mutant.test)
     baseline = {}
 
@@ -297,7 +389,9 @@ def main():
         list(pool.map(do_baseline, sorted(needed)))
 
     def do_mutant(mutant):
-        if mutant.test not in tests:
+        if mutant.id in proofs:
+            outcome = run_proof(mutant, proofs[mutant.id], build_dir, build_jobs)
+        elif mutant.test not in tests:
             outcome = Outcome("no-test", f"{mutant.test} is not in dv/tests.txt")
         elif baseline[mutant.test][0] != "passed":
             outcome = Outcome("baseline-fails", f"{mutant.test} fails on the clean RTL")
@@ -314,6 +408,8 @@ def main():
                               outcome.build_seconds, outcome.test_seconds)
         outcomes[mutant.id] = outcome
         timing = f"build {outcome.build_seconds:.0f} s, test {outcome.test_seconds:.1f} s"
+        if mutant.id in proofs:
+            timing = f"proof {outcome.proof_seconds:.0f} s"
         with print_lock:
             print(
                 f"{outcome.verdict.upper()} {mutant.id} {mutant.file}:{mutant.line} "
@@ -325,7 +421,7 @@ def main():
         list(pool.map(do_mutant, selected))
 
     passed = sum(1 for outcome in outcomes.values()
-                 if outcome.verdict in ("killed", "waived", "unexpected-kill"))
+                 if outcome.verdict in ("killed", "waived", "unexpected-kill", "proved-equivalent"))
     survivors = sum(1 for outcome in outcomes.values() if outcome.verdict == "known-survivor")
     failed = len(outcomes) - passed - survivors
     if survivors:
