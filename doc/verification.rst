@@ -530,6 +530,71 @@ run with z3 was also stopped undecided, after 11 minutes of processor time.
 CI runs the datalog proof alone (``make formal
 FORMAL_SBY=dv/formal/cmb_diag_capture.sby``).
 
+Surviving mutants
+~~~~~~~~~~~~~~~~~
+
+A mutant of ``dv/mutants/mutants.tsv`` that no test can kill is either proved
+equivalent to the clean RTL or listed in ``dv/mutants/known_survivors.txt``,
+and at most two are waived. ``dv/mutants/proofs.txt`` names the proof of each
+proved row. For such a row ``make mutants`` builds and simulates nothing: the
+runner copies the clean ``rtl/`` to ``gold/`` and the mutated copy to
+``gate/`` next to the proof file, runs the proof there and reports
+``PROVED-EQUIVALENT`` only when every task of it passes within 600 s. A
+counterexample, an error or the time limit fails the row, and so does a
+proof that does not read the mutated file.
+
+A reset-value mutant changes only the state after reset, so its proof is
+sequential. The sby file elaborates the module that holds the line twice,
+from ``gold/`` and from ``gate/``, for every parameter set that ``cmb_top``
+uses, and joins the two copies in a miter (``miter -equiv``) that shares
+their inputs and asserts that every output is equal. One reset cycle is
+simulated (``sim -w``) to give both copies their reset state as the initial
+state. Registers without a reset and undefined bits are left free, separately
+in each copy. ABC's signal correspondence (``&scorr``) then merges the
+registers that are equal in every reachable state, and abc pdr proves the
+rest unbounded.
+
+The two generate-condition mutants share ``cmb_top_netlist.ys``. It
+elaborates ``cmb_top`` at its default parameters with the four
+``cmb_ram_group`` instances in it and every other module as a black box.
+``expose -evert`` turns each box's inputs into outputs and its outputs into
+shared inputs, so the Yosys equivalence passes (``equiv_make``,
+``equiv_simple``, ``equiv_induct``) check every connection to every box, and
+a text dump of the boxes with their types and parameters must match as well.
+We tried eqy on this scope first, but its partitioner had not finished after
+ten minutes on the 4,352-bit buses.
+
+To show that the proofs can fail, we ran the same files against four
+mutants that are not equivalent, from a scratch table outside the
+repository. A top-level chain input tied low and a changed ``MEM_TYPE`` on
+one analyser were both rejected by ``cmb_top_netlist.ys``. The killed row
+m21 was rejected by ``m23.sby``, and a changed reset value of the flash
+controller's held fail flag (which ``ctrl_fail`` shows at once) by
+``m34.sby``. Each rejection was a counterexample, not an error.
+
+The wall times below come from one ``make mutants`` run with three proofs
+at a time on the shared machine (load average 20 to 30).
+
+====== ===================================== ========= ==========================
+Mutant Proof                                 Wall time Result
+====== ===================================== ========= ==========================
+m23    ``m23.sby``, groups 0 to 3            48 s      proved equivalent
+m28    ``cmb_top_netlist.ys``                43 s      proved equivalent
+m29    ``cmb_top_netlist.ys``                46 s      proved equivalent
+m34    ``m34.sby``                           234 s     proved equivalent
+m20    ``cmb_seq_issue`` miter, group 0      over 15 m undecided, known survivor
+m25    ``cmb_ram_sequencer`` miter, group 0  over 15 m undecided, known survivor
+m42    analyser miter, types A, B and D      over 10 m undecided, known survivor
+====== ===================================== ========= ==========================
+
+m25 needs the sequencer scope, because ``cmb_seq_program`` alone shows the
+table arm on its fetch port for element indices past 5, and only the issue
+stage keeps the index inside the program. For m20 and m25 the miter with free
+registers without a reset fails at once: the issue stage's shadow payload has
+no reset and reaches an output before its first load, so it differs between
+the two copies. Their runs in the table started every such register at zero
+in both copies instead.
+
 Redundancy analyser
 -------------------
 

@@ -58,7 +58,7 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs in `dv/formal` (CI runs the datalog proof only, see known issues) |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test, or against its equivalence proof for the rows in `dv/mutants/proofs.txt` |
 | `make ra` | the redundancy-analysis figure over 2,000 type B fault maps (`analyzer_ra_maps`) |
 | `make test-long` | the two tests of `dv/tests_long.txt` with a pause of 2^24 - 1 cycles (outside CI, about an hour each) |
 | `make model` | the Murphi models with rumur (outside CI; needs Debian's `rumur`) |
@@ -148,7 +148,8 @@ platform come with the machine image.
 | Redundancy analyser synthesis, ASAP7 slow corner, ideal clock, ports at 30% of the period | clk 2.222 ns with no negative setup slack | type A: 14,784 cells, 1,693 µm², +45 ps (failing bits into the first stage), +739 ps in the decision stage. Type B: 7,905 cells, 912 µm², +273 ps | `make synth SYNTH_TOP=cmb_redundancy_analyzer SYNTH_F=rtl/cmb_top.f SYNTH_PARAMS=MEM_TYPE=0` (or 1) |
 | cmb_flash_bist synthesis, ASAP7 slow corner, ideal clock | clk 2.222 ns with no negative slack | 18,615 cells, 2,589 µm², worst setup slack +259 ps, worst hold +11 ps | `make synth SYNTH_TOP=cmb_flash_bist SYNTH_F=rtl/flash.f` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
-| Mutants | killed, at most 2 waived | 44 rows (46 drawn, 2 removed because their lines are gone): 36 killed, 1 waived, 7 known survivors | `make mutants` |
+| Mutants | killed or proved equivalent, at most 2 waived | 44 rows (46 drawn, 2 removed because their lines are gone): 36 killed, 4 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
+| Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28 43 s and m29 46 s (one netlist proof each), m34 234 s | `make mutants MUTANTS="m23 m28 m29 m34"` |
 
 ## Known issues
 
@@ -159,21 +160,28 @@ platform come with the machine image.
   check (`tdo_en` low in Shift-IR) on the first TAP access after `trst_n` in
   mid-analysis, so its later `por_n`, `rst_n` and `trst_n` parts have not run.
   Neither has been traced to the design or the test yet.
-- CI (`.ci/run`) is likely over the 60 minutes aimed at on eight cores. In
-  one run lint, elab and the datalog proof took about 4 minutes and the
-  mutant stage about 38 minutes, most of it the whole-block builds of the two
-  known survivors m28 and m29 and their tests. `make test` adds its own
+- CI (`.ci/run`) may still be over the 60 minutes aimed at on eight cores.
+  The mutant stage no longer builds the whole block: m28 and m29, the only
+  rows whose tests needed it, now run their netlist proof instead, which
+  removes two whole-block builds and the whole-block baseline (about 10
+  minutes each). MUTANT_STAGE_TIME `make test` adds its own
   whole-block build (about 8 minutes) and the 22-minute longest-pause test.
   The whole script has not been timed end to end.
 - The longest flash pause through the whole chip (`flash_top_pause_max` in
   `dv/tests_long.txt`) simulates all 64 memory models for 16.7 M cycles and
   has not been seen to finish. The same pause is measured in CI at the unit
   level. No test holds a pulse of 2^24 - 1 cycles.
-- Seven mutants survive and are listed with their reasons in
-  `dv/mutants/known_survivors.txt` (m20, m23, m25, m28, m29, m34, m42): five
-  change a reset value or a table arm that no run reaches, two change a
-  generate condition that is false either way. None has a test or an eqy
-  proof yet, and only two may be waived.
+- Three mutants survive and are listed with their reasons in
+  `dv/mutants/known_survivors.txt`. m20 and m42 change a reset value that
+  every run loads before use, and m25 a table arm that no program reaches.
+  Their sequential equivalence proofs (a miter from reset, `&scorr` and abc
+  pdr) were stopped undecided after 10 to 15 minutes, so they have neither a
+  test nor a proof, and only one more may be waived. The proofs of m23 and
+  m34 leave the registers without a reset free and separate in the two
+  copies. For m20 and m25 that miter fails at once, because the issue
+  stage's shadow payload has no reset and reaches an output before its first
+  load, so it differs between the copies. Their undecided runs started every
+  register without a reset at zero in both copies.
 - `make formal` as a whole does not pass. The scheduler's headroom and values
   tasks were still undecided after 25 minutes, and the budget and reject
   tasks assume the headroom invariants, so the budget property is not proven
