@@ -164,9 +164,10 @@ platform come with the machine image.
   The mutant stage no longer builds the whole block: m28 and m29, the only
   rows whose tests needed it, now run their netlist proof instead, which
   removes two whole-block builds and the whole-block baseline (about 10
-  minutes each). MUTANT_STAGE_TIME `make test` adds its own
-  whole-block build (about 8 minutes) and the 22-minute longest-pause test.
-  The whole script has not been timed end to end.
+  minutes each). The new mutant stage has not been timed on its own yet.
+  `make test` adds its own whole-block build (about 8 minutes) and the
+  22-minute longest-pause test. The whole script has not been timed end to
+  end.
 - The longest flash pause through the whole chip (`flash_top_pause_max` in
   `dv/tests_long.txt`) simulates all 64 memory models for 16.7 M cycles and
   has not been seen to finish. The same pause is measured in CI at the unit
