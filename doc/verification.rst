@@ -526,8 +526,15 @@ Headroom and values are still open, so ``make formal`` as a whole does not
 pass yet. Budget and reject assume the two invariants that headroom
 proves (the headroom balance and the demand each running controller holds),
 so their pass is conditional on it until headroom closes. A second headroom
-run with z3 was also stopped undecided, after 11 minutes of processor time.
-CI runs the datalog proof alone (``make formal
+run with z3 was also stopped undecided, after 11 minutes of processor time,
+and so were two more: abc pdr (still in frame 4 after 7 minutes) and
+k-induction with bitwuzla (the base case passes in seconds, and the
+induction step was still open after 10 minutes). We think the step is hard
+because the headroom is updated by a launch and a finish sum while the
+invariant adds the running controllers' demands in another order, and a
+bit-level solver has to prove the two adder trees equal. The values task
+cannot go to abc pdr as it stands, because its model keeps undefined bits
+that the AIGER writer refuses. CI runs the datalog proof alone (``make formal
 FORMAL_SBY=dv/formal/cmb_diag_capture.sby``).
 
 Surviving mutants

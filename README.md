@@ -184,9 +184,10 @@ platform come with the machine image.
   load, so it differs between the copies. Their undecided runs started every
   register without a reset at zero in both copies.
 - `make formal` as a whole does not pass. The scheduler's headroom and values
-  tasks were still undecided after 25 minutes, and the budget and reject
-  tasks assume the headroom invariants, so the budget property is not proven
-  yet. The progress bound in the scheduler harness has no task. CI runs the
+  tasks were still undecided after 25 minutes, and later headroom runs with
+  abc pdr and with bitwuzla were undecided too (see `doc/verification.rst`).
+  The budget and reject tasks assume the headroom invariants, so the budget
+  property is not proven yet. The progress bound in the scheduler harness has no task. CI runs the
   datalog proof alone. The scheduler's `abort_seen_reg` can never be set,
   because no abort can arrive while it sums, and the logic behind it is dead.
 - `PROG_SUMMARY[15:8]` and `SEQ_STATUS.truncated` count every read of the
