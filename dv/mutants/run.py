@@ -27,7 +27,7 @@ KNOWN_FILE = HERE / "known_survivors.txt"
 PROOFS_FILE = HERE / "proofs.txt"
 MAX_WAIVERS = 2
 PROOF_TIMEOUT = 600
-PROOF_TOOLS = {".sby": "sby", ".eqy": "eqy", ".ys": "yosys"}
+PROOF_TOOLS = {".sby": "sby", ".ys": "yosys"}
 COLUMNS = ("id", "file", "line", "class", "old", "new", "test")
 
 
@@ -110,7 +110,7 @@ def read_proofs(path, mutants):
         where = f"{path.name}: {mutant_id}"
         proof = REPO / text.strip()
         if len(text.split()) != 1 or proof.suffix not in PROOF_TOOLS:
-            raise TableError(f"{where}: the proof must be one .sby, .eqy or .ys file")
+            raise TableError(f"{where}: the proof must be one .sby or .ys file")
         if not proof.is_file():
             raise TableError(f"{where}: {text.strip()} not found")
         proofs[mutant_id] = proof
@@ -250,8 +250,7 @@ def run_proof(mutant, proof, build_dir, jobs):
         (work / "proof").mkdir()
     else:
         # sby names each task's folder proof_<task>
-        option = "--prefix" if tool == "sby" else "-d"
-        command = [tool, "-f", "-j", str(jobs), option, "proof", proof.name]
+        command = [tool, "-f", "-j", str(jobs), "--prefix", "proof", proof.name]
     started = time.monotonic()
     with open(work / "proof.log", "w") as log:
         process = subprocess.Popen(command, stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
@@ -280,8 +279,6 @@ def run_proof(mutant, proof, build_dir, jobs):
     if tool == "sby":
         done = [line for line in lines if " DONE (" in line]
         proved = bool(done) and all(line.endswith("DONE (PASS, rc=0)") for line in done)
-    elif tool == "eqy":
-        proved = any("Successfully proved designs equivalent" in line for line in lines)
     else:
         log = (work / "proof" / "yosys.log").read_text(errors="replace")
         proved = "Equivalence successfully proven!" in log
