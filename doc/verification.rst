@@ -577,10 +577,14 @@ repository. A top-level chain input tied low and a changed ``MEM_TYPE`` on
 one analyser were both rejected by ``cmb_top_netlist.ys``. The killed row
 m21 was rejected by ``m23.sby``, and a changed reset value of the flash
 controller's held fail flag (which ``ctrl_fail`` shows at once) by
-``m34.sby``. Each rejection was a counterexample, not an error.
+``m34.sby``. Both sby proofs failed with a counterexample. The netlist
+proof left the chain input's equivalences unproven, and for the
+``MEM_TYPE`` change it stopped earlier, because the analyser's exposed ports
+no longer match in width.
 
-The wall times below come from one ``make mutants`` run with three proofs
-at a time on the shared machine (load average 20 to 30).
+The wall times of the proved rows below come from one run of the mutant
+runner over them, three proofs at a time, on the shared machine (load
+average 20 to 30). The undecided rows were separate sby runs.
 
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result
