@@ -22,6 +22,8 @@ MODEL_TIMEOUT ?= 300
 SYNTH_TOP ?= cmb_top
 SYNTH_F ?= rtl/$(SYNTH_TOP).f
 SYNTH_PARAMS ?=
+SYNTH_NAME ?= $(SYNTH_TOP)
+SYNTH_UNITS ?= syn/units.tsv
 
 # Verilog-2005 keywords for every .v file, so SystemVerilog stays out of the RTL.
 # slang runs its default warning set as errors; -Weverything adds sign and
@@ -41,7 +43,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long ra mutants model formal synth clean
+.PHONY: all lint elab test test-long ra mutants model formal synth synth-units clean
 all: lint elab test
 
 define require_filelist
@@ -141,7 +143,7 @@ formal:
 	done
 
 # Synthesis and static timing at the ASAP7 slow corner, outside CI
-SYNTH_OUT = $(BUILD_DIR)/synth/$(SYNTH_TOP)
+SYNTH_OUT = $(BUILD_DIR)/synth/$(SYNTH_NAME)
 
 synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -168,6 +170,17 @@ synth:
 	    exit 1; \
 	  }
 	@cat $(SYNTH_OUT)/summary.txt
+
+# Each unit type of syn/units.tsv synthesized alone, then one table with the
+# instance counts. A unit that fails stops the run.
+synth-units:
+	@test -f $(SYNTH_UNITS) || { echo "synth-units: $(SYNTH_UNITS) not found"; exit 1; }
+	@grep -v '^#' $(SYNTH_UNITS) | while IFS=$$'\t' read -r name top params count; do \
+	  $(MAKE) --no-print-directory synth SYNTH_NAME=$$name SYNTH_TOP=$$top \
+	    SYNTH_PARAMS="$$params" SYNTH_F=rtl/cmb_top.f < /dev/null; \
+	done
+	@python3 syn/unit_table.py $(SYNTH_UNITS) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/units.md
+	@cat $(BUILD_DIR)/synth/units.md
 
 clean:
 	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants

@@ -36,8 +36,14 @@ if {![regexp {(\d+)\s+\S+\s+cells\n} $area_text -> cell_count]
   error "no cell count in $out/area.rpt"
 }
 
+# Flops and latches
+set flop_count 0
+foreach {line count} [regexp -all -inline -line {^\s*(\d+)\s+[0-9.]+\s+(?:DFF|DHL|DLL|ASYNC_DFF)\S*_ASAP7\S*$} $area_text] {
+  incr flop_count $count
+}
+
 set summary [open $out/summary.txt w]
-puts $summary [format "%s: %d cells, area %.1f um2" $top $cell_count $cell_area]
+puts $summary [format "%s: %d cells, %d flops, area %.1f um2" $top $cell_count $flop_count $cell_area]
 foreach clock [all_clocks] {
   set name [get_name $clock]
   puts $summary [format "%s: clock %s period %.0f ps, setup slack %s, hold slack %s" \
