@@ -20,6 +20,7 @@ diag/cmb_diag_syndrome.v
 collar/cmb_addr_scramble.v
 collar/cmb_data_gen.v
 collar/cmb_ring_node.v
+collar/cmb_compare_desc.v
 collar/cmb_ram_collar.v
 flash/cmb_flash_regs.v
 flash/cmb_flash_engine.v

@@ -1,9 +1,9 @@
-// RAM collar: functional and test mux, input register, compare pipeline and
-// the collar's ring registers. In test the input register drives the macro
-// with the logical address, write data and mask that we compute from the
-// test bus. The compare descriptor travels 2 + I + O stages to meet the read
-// data, where the expected word is regenerated and the compare register
-// holds the fail flag and failing bits.
+// RAM collar: functional and test mux, input register, compare and the
+// collar's ring registers. In test the input register drives the macro with
+// the logical address, write data and mask that we compute from the test bus.
+// A valid bit travels 2 + I + O stages to meet the read data, where the
+// expected word from the group's descriptor line of this memory type is
+// compared and the compare register holds the fail flag and failing bits.
 module cmb_ram_collar (
     clk,
     rst_n,
@@ -27,6 +27,11 @@ module cmb_ram_collar (
     user_bg_a,
     user_bg_b,
     user_mask,
+    compare_expected,
+    compare_address,
+    compare_element,
+    compare_operation,
+    compare_repeat,
     fail_flag,
     fail_bits,
     ring_cmd,
@@ -68,8 +73,8 @@ module cmb_ram_collar (
   localparam integer IN_STAGES = cmb_type_in_stages(MEM_TYPE);
   localparam integer OUT_STAGES = cmb_type_out_stages(MEM_TYPE);
 
-  // Descriptor stage 0 is the input register (cycle 1), the last stage meets
-  // the read data (cycle 2 + I + O).
+  // Valid stage 0 is the input register (cycle 1), the last stage meets the
+  // read data (cycle 2 + I + O).
   localparam integer STAGES = 2 + IN_STAGES + OUT_STAGES;
   localparam integer LAST = STAGES - 1;
 
@@ -78,18 +83,6 @@ module cmb_ram_collar (
   localparam integer REPEAT_W = 4;
   localparam integer BACKGROUND_W = 3;
 
-  // Descriptor fields
-  localparam integer D_MASKED = 0;
-  localparam integer D_POLARITY = D_MASKED + 1;
-  localparam integer D_BACKGROUND = D_POLARITY + 1;
-  localparam integer D_COL = D_BACKGROUND + BACKGROUND_W;
-  localparam integer D_ROW = D_COL + CMB_COL_W;
-  localparam integer D_BANK = D_ROW + CMB_ROW_W;
-  localparam integer D_ELEMENT = D_BANK + CMB_BANK_W;
-  localparam integer D_OPERATION = D_ELEMENT + ELEMENT_W;
-  localparam integer D_REPEAT = D_OPERATION + OPERATION_W;
-  localparam integer DESC_W = D_REPEAT + REPEAT_W;
-
   input clk;
   input rst_n;
 
@@ -97,7 +90,10 @@ module cmb_ram_collar (
   input tb_valid;
   input tb_write;
   input tb_compare;
+  // Only a collar with a bit mask reads it
+  /* verilator lint_off UNUSEDSIGNAL */
   input tb_masked;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [CMB_BANK_W-1:0] tb_bank;
   input [CMB_ROW_W-1:0] tb_row;
   input [CMB_COL_W-1:0] tb_col;
@@ -117,6 +113,13 @@ module cmb_ram_collar (
   /* verilator lint_off UNUSEDSIGNAL */
   input [W-1:0] user_mask;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Compare descriptor of this memory type, valid with this collar's compare
+  input [DW-1:0] compare_expected;
+  input [AW-1:0] compare_address;
+  input [ELEMENT_W-1:0] compare_element;
+  input [OPERATION_W-1:0] compare_operation;
+  input [REPEAT_W-1:0] compare_repeat;
 
   // Fail return
   output fail_flag;
@@ -161,7 +164,6 @@ module cmb_ram_collar (
   reg [DW-1:0] test_wdata_reg;
   reg [DW-1:0] test_bmask_reg;
   reg [STAGES-1:0] compare_pipe_reg;
-  reg [DESC_W-1:0] desc_pipe_reg[0:LAST];
   reg fail_flag_reg;
   reg [DW-1:0] fail_bits_reg;
 
@@ -245,19 +247,7 @@ module cmb_ram_collar (
   assign mem_bmask = mem_test_reg ? test_bmask_reg : func_bmask;
   assign mem_test = mem_test_reg;
 
-  // Descriptor alignment
-  wire [DESC_W-1:0] issue_desc = {
-    tb_repeat,
-    tb_operation,
-    tb_element,
-    tb_bank,
-    tb_row,
-    tb_col,
-    tb_background,
-    tb_polarity,
-    tb_masked
-  };
-
+  // Compare alignment
   always @(posedge clk) begin
     if (!rst_n) begin
       compare_pipe_reg <= {STAGES{1'b0}};
@@ -266,63 +256,10 @@ module cmb_ram_collar (
     end
   end
 
-  always @(posedge clk) begin
-    if (take_compare) begin
-      desc_pipe_reg[0] <= issue_desc;
-    end
-  end
-
-  genvar stage;
-  generate
-    for (stage = 1; stage < STAGES; stage = stage + 1) begin : g_align
-      always @(posedge clk) begin
-        if (compare_pipe_reg[stage-1]) begin
-          desc_pipe_reg[stage] <= desc_pipe_reg[stage-1];
-        end
-      end
-    end
-  endgenerate
-
   // Compare stage
   wire compare_valid = compare_pipe_reg[LAST];
-  wire [DESC_W-1:0] compare_desc = desc_pipe_reg[LAST];
-  wire compare_masked = compare_desc[D_MASKED];
-  wire [CMB_BANK_W-1:0] compare_bank = compare_desc[D_BANK+:CMB_BANK_W];
-  wire [CMB_ROW_W-1:0] compare_row = compare_desc[D_ROW+:CMB_ROW_W];
-  wire [CMB_COL_W-1:0] compare_col = compare_desc[D_COL+:CMB_COL_W];
-  wire [ELEMENT_W-1:0] compare_element = compare_desc[D_ELEMENT+:ELEMENT_W];
-  wire [OPERATION_W-1:0] compare_operation = compare_desc[D_OPERATION+:OPERATION_W];
-  wire [REPEAT_W-1:0] compare_repeat = compare_desc[D_REPEAT+:REPEAT_W];
-  wire [DW-1:0] compare_data;
-  wire [DW-1:0] expected;
-  wire [AW-1:0] compare_addr;
 
-  cmb_data_gen #(
-      .MEM_TYPE(MEM_TYPE),
-      .WIDTH   (W)
-  ) u_compare_data (
-      .row       (compare_row),
-      .col       (compare_col),
-      .background(compare_desc[D_BACKGROUND+:BACKGROUND_W]),
-      .polarity  (compare_desc[D_POLARITY]),
-      .user_bg_a (user_bg_a),
-      .user_bg_b (user_bg_b),
-      .data      (compare_data)
-  );
-
-  cmb_addr_scramble #(
-      .MEM_TYPE(MEM_TYPE)
-  ) u_compare_scramble (
-      .bank(compare_bank),
-      .row (compare_row),
-      .col (compare_col),
-      .addr(compare_addr)
-  );
-
-  // A masked read expects the inverse on mask-zero bits
-  assign expected = compare_data ^ (compare_masked ? ~user_mask[DW-1:0] : {DW{1'b0}});
-
-  wire [DW-1:0] compare_diff = compare_valid ? (mem_rdata ^ expected) : {DW{1'b0}};
+  wire [DW-1:0] compare_diff = compare_valid ? (mem_rdata ^ compare_expected) : {DW{1'b0}};
   wire compare_fail = |compare_diff;
 
   always @(posedge clk) begin
@@ -371,7 +308,7 @@ module cmb_ram_collar (
       .compare_element  (compare_element),
       .compare_operation(compare_operation),
       .compare_repeat   (compare_repeat),
-      .compare_address  ({{(CMB_LADDR_W - AW) {1'b0}}, compare_addr}),
+      .compare_address  ({{(CMB_LADDR_W - AW) {1'b0}}, compare_address}),
       .fail_bits        (fail_bits_reg),
       .repair_bundle    (repair_bundle),
       .repair_state     (repair_state),

@@ -350,6 +350,78 @@ module cmb_ram_group #(
     end
   end
 
+  // Compare descriptor lines, one per memory type of the group
+  // verilator lint_off UNUSEDSIGNAL
+  // Each type fills only its own width of its slot, and the slots of types
+  // the group does not have are never read
+  wire [CMB_TYPES*CMB_WORD_W-1:0] type_expected;
+  wire [CMB_TYPES*CMB_LADDR_W-1:0] type_address;
+  wire [CMB_TYPES*5-1:0] type_element;
+  wire [CMB_TYPES*3-1:0] type_operation;
+  wire [CMB_TYPES*4-1:0] type_repeat;
+  // verilator lint_on UNUSEDSIGNAL
+
+  genvar mem_type;
+  genvar slot_index;
+  generate
+    for (mem_type = 0; mem_type < CMB_TYPES; mem_type = mem_type + 1) begin : g_type
+      if (cmb_group_has_type(GROUP, mem_type) != 0) begin : g_present
+        localparam integer AW = cmb_type_addr_bits(mem_type);
+        localparam integer DW = cmb_type_width(mem_type);
+
+        wire [CMB_COLLARS-1:0] of_type;
+        wire type_test = |(of_type & collar_active & collar_test);
+
+        for (slot_index = 0; slot_index < CMB_COLLARS; slot_index = slot_index + 1) begin : g_slot
+          localparam integer SLOT_TYPE = cmb_collar_type(GROUP, slot_index);
+          assign of_type[slot_index] = SLOT_TYPE == mem_type;
+        end
+
+        cmb_compare_desc #(
+            .GROUP   (GROUP),
+            .MEM_TYPE(mem_type)
+        ) u_compare_desc (
+            .clk              (clk),
+            .rst_n            (rst_n),
+            .tb_valid         (tb_valid),
+            .tb_write         (tb_write),
+            .tb_compare       (tb_compare),
+            .tb_masked        (tb_masked),
+            .tb_bank          (tb_bank),
+            .tb_row           (tb_row),
+            .tb_col           (tb_col),
+            .tb_background    (tb_background),
+            .tb_polarity      (tb_polarity),
+            .tb_element       (tb_element),
+            .tb_operation     (tb_operation),
+            .tb_repeat        (tb_repeat),
+            .type_test        (type_test),
+            .user_bg_a        (user_bg_a),
+            .user_bg_b        (user_bg_b),
+            .user_mask        (user_mask),
+            .compare_expected (type_expected[mem_type*CMB_WORD_W+:DW]),
+            .compare_address  (type_address[mem_type*CMB_LADDR_W+:AW]),
+            .compare_element  (type_element[mem_type*5+:5]),
+            .compare_operation(type_operation[mem_type*3+:3]),
+            .compare_repeat   (type_repeat[mem_type*4+:4])
+        );
+
+        if (DW < CMB_WORD_W) begin : g_expected_pad
+          assign type_expected[mem_type*CMB_WORD_W+DW+:CMB_WORD_W-DW] = {(CMB_WORD_W - DW) {1'b0}};
+        end
+        if (AW < CMB_LADDR_W) begin : g_address_pad
+          assign type_address[mem_type*CMB_LADDR_W+AW+:CMB_LADDR_W-AW] = {(CMB_LADDR_W - AW) {1'b0}};
+        end
+      end else begin : g_absent
+        assign type_expected[mem_type*CMB_WORD_W+:CMB_WORD_W] = {CMB_WORD_W{1'b0}};
+        assign type_address[mem_type*CMB_LADDR_W+:CMB_LADDR_W] = {CMB_LADDR_W{1'b0}};
+        assign type_element[mem_type*5+:5] = 5'd0;
+        assign type_operation[mem_type*3+:3] = 3'd0;
+        assign type_repeat[mem_type*4+:4] = 4'd0;
+      end
+    end
+  endgenerate
+
   genvar collar;
   generate
     for (collar = 0; collar < CMB_COLLARS; collar = collar + 1) begin : g_collar
@@ -396,52 +468,57 @@ module cmb_ram_group #(
           .GROUP (GROUP),
           .COLLAR(collar)
       ) u_collar (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .tb_valid      (tb_valid),
-          .tb_write      (tb_write),
-          .tb_compare    (tb_compare),
-          .tb_masked     (tb_masked),
-          .tb_bank       (tb_bank),
-          .tb_row        (tb_row),
-          .tb_col        (tb_col),
-          .tb_background (tb_background),
-          .tb_polarity   (tb_polarity),
-          .tb_element    (tb_element),
-          .tb_operation  (tb_operation),
-          .tb_repeat     (tb_repeat),
-          .run_start     (run_start),
-          .collar_test   (collar_test[collar]),
-          .collar_invalid(collar_invalid[collar]),
-          .collar_active (collar_active[collar]),
-          .pass_end      (pass_end),
-          .user_bg_a     (user_bg_a),
-          .user_bg_b     (user_bg_b),
-          .user_mask     (user_mask),
-          .fail_flag     (collar_fail_flag[collar]),
-          .fail_bits     (collar_fail_bits[collar]),
-          .ring_cmd      (ring_cmd),
-          .ring_reg      (ring_reg),
-          .ring_si       (ring_chain[collar]),
-          .ring_so       (ring_chain[collar+1]),
-          .func_me       (func_me[collar]),
-          .func_we       (func_we[collar]),
-          .func_addr     (func_addr[ADDR_AT+:AW]),
-          .func_waddr    (collar_func_waddr),
-          .func_wdata    (func_wdata[DATA_AT+:DW]),
-          .func_bmask    (collar_func_bmask),
-          .mem_me        (mem_me[collar]),
-          .mem_we        (mem_we[collar]),
-          .mem_addr      (mem_addr[ADDR_AT+:AW]),
-          .mem_waddr     (collar_mem_waddr),
-          .mem_wdata     (mem_wdata[DATA_AT+:DW]),
-          .mem_bmask     (collar_mem_bmask),
-          .mem_rdata     (mem_rdata[DATA_AT+:DW]),
-          .mem_test      (mem_test[collar]),
-          .repair_bundle (repair_bundle),
-          .repair_state  (repair_state),
-          .resource_write(resource_write),
-          .resource_data (resource_data)
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .tb_valid         (tb_valid),
+          .tb_write         (tb_write),
+          .tb_compare       (tb_compare),
+          .tb_masked        (tb_masked),
+          .tb_bank          (tb_bank),
+          .tb_row           (tb_row),
+          .tb_col           (tb_col),
+          .tb_background    (tb_background),
+          .tb_polarity      (tb_polarity),
+          .tb_element       (tb_element),
+          .tb_operation     (tb_operation),
+          .tb_repeat        (tb_repeat),
+          .run_start        (run_start),
+          .collar_test      (collar_test[collar]),
+          .collar_invalid   (collar_invalid[collar]),
+          .collar_active    (collar_active[collar]),
+          .pass_end         (pass_end),
+          .user_bg_a        (user_bg_a),
+          .user_bg_b        (user_bg_b),
+          .user_mask        (user_mask),
+          .compare_expected (type_expected[MEM_TYPE*CMB_WORD_W+:DW]),
+          .compare_address  (type_address[MEM_TYPE*CMB_LADDR_W+:AW]),
+          .compare_element  (type_element[MEM_TYPE*5+:5]),
+          .compare_operation(type_operation[MEM_TYPE*3+:3]),
+          .compare_repeat   (type_repeat[MEM_TYPE*4+:4]),
+          .fail_flag        (collar_fail_flag[collar]),
+          .fail_bits        (collar_fail_bits[collar]),
+          .ring_cmd         (ring_cmd),
+          .ring_reg         (ring_reg),
+          .ring_si          (ring_chain[collar]),
+          .ring_so          (ring_chain[collar+1]),
+          .func_me          (func_me[collar]),
+          .func_we          (func_we[collar]),
+          .func_addr        (func_addr[ADDR_AT+:AW]),
+          .func_waddr       (collar_func_waddr),
+          .func_wdata       (func_wdata[DATA_AT+:DW]),
+          .func_bmask       (collar_func_bmask),
+          .mem_me           (mem_me[collar]),
+          .mem_we           (mem_we[collar]),
+          .mem_addr         (mem_addr[ADDR_AT+:AW]),
+          .mem_waddr        (collar_mem_waddr),
+          .mem_wdata        (mem_wdata[DATA_AT+:DW]),
+          .mem_bmask        (collar_mem_bmask),
+          .mem_rdata        (mem_rdata[DATA_AT+:DW]),
+          .mem_test         (mem_test[collar]),
+          .repair_bundle    (repair_bundle),
+          .repair_state     (repair_state),
+          .resource_write   (resource_write),
+          .resource_data    (resource_data)
       );
 
       // Analyser and repair register

@@ -1,0 +1,180 @@
+// Compare descriptor line of one memory type in a group. Every collar of the
+// type takes the same operation in the same cycle, so we align the
+// descriptor of a compared read once for all of them, 2 + I + O stages, and
+// regenerate the expected word and logical address at the last stage. Each
+// collar keeps its own valid line and reads these outputs only when its own
+// compare is valid.
+module cmb_compare_desc (
+    clk,
+    rst_n,
+    tb_valid,
+    tb_write,
+    tb_compare,
+    tb_masked,
+    tb_bank,
+    tb_row,
+    tb_col,
+    tb_background,
+    tb_polarity,
+    tb_element,
+    tb_operation,
+    tb_repeat,
+    type_test,
+    user_bg_a,
+    user_bg_b,
+    user_mask,
+    compare_expected,
+    compare_address,
+    compare_element,
+    compare_operation,
+    compare_repeat
+);
+
+  parameter integer GROUP = 0;
+  parameter integer MEM_TYPE = 0;
+
+  `include "cmb_memory_map.vh"
+
+  parameter integer W = cmb_group_width(GROUP);
+
+  localparam integer AW = cmb_type_addr_bits(MEM_TYPE);
+  localparam integer DW = cmb_type_width(MEM_TYPE);
+  localparam integer IN_STAGES = cmb_type_in_stages(MEM_TYPE);
+  localparam integer OUT_STAGES = cmb_type_out_stages(MEM_TYPE);
+
+  // Stage 0 is loaded with the collars' input registers (cycle 1), the last
+  // stage meets the read data (cycle 2 + I + O).
+  localparam integer STAGES = 2 + IN_STAGES + OUT_STAGES;
+  localparam integer LAST = STAGES - 1;
+
+  localparam integer ELEMENT_W = 5;
+  localparam integer OPERATION_W = 3;
+  localparam integer REPEAT_W = 4;
+  localparam integer BACKGROUND_W = 3;
+
+  // Descriptor fields
+  localparam integer D_MASKED = 0;
+  localparam integer D_POLARITY = D_MASKED + 1;
+  localparam integer D_BACKGROUND = D_POLARITY + 1;
+  localparam integer D_COL = D_BACKGROUND + BACKGROUND_W;
+  localparam integer D_ROW = D_COL + CMB_COL_W;
+  localparam integer D_BANK = D_ROW + CMB_ROW_W;
+  localparam integer D_ELEMENT = D_BANK + CMB_BANK_W;
+  localparam integer D_OPERATION = D_ELEMENT + ELEMENT_W;
+  localparam integer D_REPEAT = D_OPERATION + OPERATION_W;
+  localparam integer DESC_W = D_REPEAT + REPEAT_W;
+
+  input clk;
+  input rst_n;
+
+  // Test bus
+  input tb_valid;
+  input tb_write;
+  input tb_compare;
+  input tb_masked;
+  input [CMB_BANK_W-1:0] tb_bank;
+  input [CMB_ROW_W-1:0] tb_row;
+  input [CMB_COL_W-1:0] tb_col;
+  input [BACKGROUND_W-1:0] tb_background;
+  input tb_polarity;
+  input [ELEMENT_W-1:0] tb_element;
+  input [OPERATION_W-1:0] tb_operation;
+  input [REPEAT_W-1:0] tb_repeat;
+
+  // Some collar of this type is active and in test
+  input type_test;
+  input [W-1:0] user_bg_a;
+  input [W-1:0] user_bg_b;
+  // The group's mask is as wide as its widest word
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [W-1:0] user_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  output [DW-1:0] compare_expected;
+  output [AW-1:0] compare_address;
+  output [ELEMENT_W-1:0] compare_element;
+  output [OPERATION_W-1:0] compare_operation;
+  output [REPEAT_W-1:0] compare_repeat;
+
+  reg [LAST-1:0] load_pipe_reg;
+  reg [DESC_W-1:0] desc_pipe_reg[0:LAST];
+
+  wire take_compare = tb_valid && type_test && !tb_write && tb_compare;
+  wire [LAST:0] load_line = {load_pipe_reg, take_compare};
+
+  wire [DESC_W-1:0] issue_desc = {
+    tb_repeat,
+    tb_operation,
+    tb_element,
+    tb_bank,
+    tb_row,
+    tb_col,
+    tb_background,
+    tb_polarity,
+    tb_masked
+  };
+
+  // Descriptor alignment
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_pipe_reg <= {LAST{1'b0}};
+    end else begin
+      load_pipe_reg <= load_line[LAST-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_compare) begin
+      desc_pipe_reg[0] <= issue_desc;
+    end
+  end
+
+  genvar stage;
+  generate
+    for (stage = 1; stage < STAGES; stage = stage + 1) begin : g_align
+      always @(posedge clk) begin
+        if (load_line[stage]) begin
+          desc_pipe_reg[stage] <= desc_pipe_reg[stage-1];
+        end
+      end
+    end
+  endgenerate
+
+  // Expected word and address at the compare stage
+  wire [DESC_W-1:0] compare_desc = desc_pipe_reg[LAST];
+  wire compare_masked = compare_desc[D_MASKED];
+  wire [CMB_BANK_W-1:0] compare_bank = compare_desc[D_BANK+:CMB_BANK_W];
+  wire [CMB_ROW_W-1:0] compare_row = compare_desc[D_ROW+:CMB_ROW_W];
+  wire [CMB_COL_W-1:0] compare_col = compare_desc[D_COL+:CMB_COL_W];
+  wire [DW-1:0] compare_data;
+
+  cmb_data_gen #(
+      .MEM_TYPE(MEM_TYPE),
+      .WIDTH   (W)
+  ) u_compare_data (
+      .row       (compare_row),
+      .col       (compare_col),
+      .background(compare_desc[D_BACKGROUND+:BACKGROUND_W]),
+      .polarity  (compare_desc[D_POLARITY]),
+      .user_bg_a (user_bg_a),
+      .user_bg_b (user_bg_b),
+      .data      (compare_data)
+  );
+
+  cmb_addr_scramble #(
+      .MEM_TYPE(MEM_TYPE)
+  ) u_compare_scramble (
+      .bank(compare_bank),
+      .row (compare_row),
+      .col (compare_col),
+      .addr(compare_address)
+  );
+
+  // A masked read expects the inverse on mask-zero bits
+  assign compare_expected = compare_data ^ (compare_masked ? ~user_mask[DW-1:0] : {DW{1'b0}});
+
+  assign compare_element = compare_desc[D_ELEMENT+:ELEMENT_W];
+  assign compare_operation = compare_desc[D_OPERATION+:OPERATION_W];
+  assign compare_repeat = compare_desc[D_REPEAT+:REPEAT_W];
+
+endmodule
