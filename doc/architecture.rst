@@ -85,9 +85,10 @@ Module                      Count Job
 ``cmb_addr_gen``            4     bank, row and column order, validity flags
 ``cmb_ring_master``         4     one collar register access at a time
 ``cmb_diag_capture``        4     datalog, drop and resume, syndromes
-``cmb_ram_collar``          64    test mux, alignment, compare, MISR
-``cmb_addr_scramble``       64    physical to logical address
-``cmb_data_gen``            64    background, mask and expected data
+``cmb_ram_collar``          64    test mux, compare, MISR
+``cmb_compare_desc``        11    compare descriptor line of one memory type
+``cmb_addr_scramble``       75    physical to logical address
+``cmb_data_gen``            75    background, mask and expected data
 ``cmb_ring_node``           64    SELECT, BYPASS and the collar registers
 ``cmb_redundancy_analyzer`` 24    must-repair, fault list, final allocation
 ``cmb_repair_register``     24    soft repair on ``mem_repair``, chain stage
@@ -101,7 +102,9 @@ Module                      Count Job
 =========================== ===== ============================================
 
 The address generator and ring master sit inside the sequencer, and the
-scrambler, data generator and ring node inside each collar. The diagnosis
+scrambler, data generator and ring node inside each collar. Each group has one
+``cmb_compare_desc`` for each of its memory types (three in groups 0, 1 and 3,
+two in group 2), with its own scrambler and data generator. The diagnosis
 capture holds one more ``cmb_addr_scramble`` for each memory type of its group.
 
 Every memory dimension, bus offset and repair index comes from the constant
@@ -144,9 +147,13 @@ repeat indices. Each collar turns the coordinate into its own logical address
 with ``cmb_addr_scramble`` and computes the write data from the background
 through the same table with ``cmb_data_gen``. Both are wiring and an XOR level
 in front of the input register, so the macro is still driven from flops. For
-the compare the collar delays only the short descriptor and rebuilds the
-expected word at the compare stage. We do this to avoid carrying a 144-bit
-word down the alignment pipeline.
+the compare only the short descriptor is delayed, and the expected word is
+rebuilt at the compare stage. We do this to avoid carrying a 144-bit word down
+the alignment pipeline. Every collar of one memory type in a group takes the
+same operation in the same cycle, so the group holds one descriptor line per
+type (``cmb_compare_desc``) and hands its expected word, address and indices
+to those collars. Each collar keeps only a valid bit for each stage and reads
+the shared outputs when its own compare is valid.
 
 Every operation takes the same path, so a write and a later read of one
 address stay in order with no check. The sequencer prepares the next element
