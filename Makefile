@@ -172,10 +172,12 @@ synth:
 	@cat $(SYNTH_OUT)/summary.txt
 
 # Each unit type of syn/units.tsv synthesized alone, then one table with the
-# instance counts. A unit that fails stops the run.
+# instance counts. A unit that fails stops the run. A dash stands for no
+# parameters.
 synth-units:
 	@test -f $(SYNTH_UNITS) || { echo "synth-units: $(SYNTH_UNITS) not found"; exit 1; }
 	@grep -v '^#' $(SYNTH_UNITS) | while IFS=$$'\t' read -r name top params count; do \
+	  if [ "$$params" = - ]; then params=; fi; \
 	  $(MAKE) --no-print-directory synth SYNTH_NAME=$$name SYNTH_TOP=$$top \
 	    SYNTH_PARAMS="$$params" SYNTH_F=rtl/cmb_top.f < /dev/null; \
 	done
