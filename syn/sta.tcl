@@ -36,9 +36,9 @@ if {![regexp {(\d+)\s+\S+\s+cells\n} $area_text -> cell_count]
   error "no cell count in $out/area.rpt"
 }
 
-# Flops and latches
+# Flops and latches. Yosys prints large areas in E notation.
 set flop_count 0
-foreach {line count} [regexp -all -inline -line {^\s*(\d+)\s+[0-9.]+\s+(?:DFF|DHL|DLL|ASYNC_DFF)\S*_ASAP7\S*$} $area_text] {
+foreach {line count} [regexp -all -inline -line {^\s*(\d+)\s+[0-9.Ee+]+\s+(?:DFF|DHL|DLL|ASYNC_DFF)\S*_ASAP7\S*$} $area_text] {
   incr flop_count $count
 }
 

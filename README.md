@@ -63,6 +63,7 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make test-long` | the two tests of `dv/tests_long.txt` with a pause of 2^24 - 1 cycles (outside CI, about an hour each) |
 | `make model` | the Murphi models with rumur (outside CI; needs Debian's `rumur`) |
 | `make synth` | Yosys and OpenSTA at the ASAP7 slow corner (outside CI) |
+| `make synth-units` | `make synth` on each unit type of `syn/units.tsv`, then a table with the instance counts (outside CI) |
 
 `.ci/run` installs the Debian packages it needs and runs lint, elab, the
 datalog proof, mutants and test.
@@ -144,11 +145,65 @@ platform come with the machine image.
 | Flash pulse widths and pauses at the pins | equal to the programmed counts | program pulses of 1, 2 and 37, erase pulses of 1, 2 and 1,000, pauses of 1, 2 and 1,000 cycles, all exact | `make test` (`flash_top_pulse_widths`) |
 | Longest flash pause, FL_PAUSE = 2^24 - 1 | exact to the cycle | READ to READ 16,777,223 cycles = FL_READ_WAIT + 6 + FL_PAUSE | `make test` (`flash_pause_max`, unit level) |
 | Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command and pulse edge at the specified cycle | `make test` (`flash_top_example_program`, `flash_top_example_erase`) |
-| cmb_top synthesis, ASAP7 slow corner, ideal clocks, before placement, without the diagnosis capture, analysers, repair and flash units | clk 2.222 ns and TCK 20 ns with no negative slack | 315,949 cells, 44,512 µm², worst setup slack +675 ps (clk) and +3,866 ps (TCK), worst hold +17 ps | `make synth` |
-| Redundancy analyser synthesis, ASAP7 slow corner, ideal clock, ports at 30% of the period | clk 2.222 ns with no negative setup slack | type A: 14,784 cells, 1,693 µm², +45 ps (failing bits into the first stage), +739 ps in the decision stage. Type B: 7,905 cells, 912 µm², +273 ps | `make synth SYNTH_TOP=cmb_redundancy_analyzer SYNTH_F=rtl/cmb_top.f SYNTH_PARAMS=MEM_TYPE=0` (or 1) |
-| cmb_flash_bist synthesis, ASAP7 slow corner, ideal clock | clk 2.222 ns with no negative slack | 18,615 cells, 2,589 µm², worst setup slack +259 ps, worst hold +11 ps | `make synth SYNTH_TOP=cmb_flash_bist SYNTH_F=rtl/flash.f` |
+| Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 692,289 cells, 79,983 flops, 91,604 µm² summed over all instances. Worst setup slack +32.5 ps (clk, type A analyser, failing bits into the first stage) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
 | Mutants | killed, at most 2 waived | 44 rows (46 drawn, 2 removed because their lines are gone): 36 killed, 1 waived, 7 known survivors | `make mutants` |
+
+### Synthesis by unit
+
+Each unit type was synthesized alone by `make synth-units`, which runs `make
+synth SYNTH_NAME=<unit> SYNTH_TOP=<module> SYNTH_PARAMS=<parameters>
+SYNTH_F=rtl/cmb_top.f` for every row of `syn/units.tsv` (for example
+`SYNTH_TOP=cmb_ram_collar SYNTH_PARAMS="GROUP=0 COLLAR=0"` for a type A
+collar). Figures are for one instance, at the ASAP7 slow corner with ideal
+clocks, and every port of the unit is timed at 30% of its clock's period. The
+sum is an upper bound for the whole block, because a unit run keeps logic that
+only drives outputs unused in cmb_top and cannot share logic between units.
+
+| Unit | Instances | Cells | Flops | Area (µm²) | Setup slack clk | Setup slack TCK |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: |
+| Collar, type A (groups 0, 1) | 8 | 5,534 | 779 | 769.8 | +678 ps | |
+| Collar, type B (groups 0, 1) | 8 | 3,377 | 515 | 478.4 | +581 ps | |
+| Collar, type C (groups 0, 1) | 16 | 1,988 | 280 | 267.2 | +690 ps | |
+| Collar, type D (group 2) | 8 | 3,413 | 516 | 480.2 | +664 ps | |
+| Collar, type E (group 2) | 8 | 2,916 | 435 | 412.0 | +627 ps | |
+| Collar, type F (group 3) | 4 | 4,347 | 543 | 592.6 | +608 ps | |
+| Collar, type E (group 3) | 4 | 2,972 | 435 | 416.1 | +627 ps | |
+| Collar, type G (group 3) | 8 | 2,116 | 312 | 288.4 | +684 ps | |
+| Compare descriptor lines, all 11 | 11 | 9,250 in all | 1,174 in all | 1,260.2 in all | +761 ps | |
+| Analyser, type A | 8 | 15,176 | 358 | 1,722.6 | +32.5 ps | |
+| Analyser, type B | 8 | 7,835 | 325 | 909.5 | +320 ps | |
+| Analyser, type D | 8 | 7,816 | 338 | 908.3 | +217 ps | |
+| Repair register, types A, B, D | 8 each | 521, 468, 486 | 85, 81, 83 | 73.2, 68.3, 70.5 | +745 ps | |
+| Sequencer, groups 0 and 1 | 2 | 25,492 | 3,944 | 3,592.2 | +331 ps | |
+| Sequencer, group 2 | 1 | 23,269 | 3,512 | 3,272.4 | +440 ps | |
+| Sequencer, group 3 | 1 | 25,421 | 4,020 | 3,599.5 | +363 ps | |
+| Diagnosis capture, groups 0 and 1 | 2 | 19,983 | 4,492 | 3,057.8 | +748 ps | |
+| Diagnosis capture, group 2 | 1 | 12,256 | 2,756 | 1,877.3 | +719 ps | |
+| Diagnosis capture, group 3 | 1 | 19,651 | 4,492 | 3,045.7 | +737 ps | |
+| Syndrome table | 4 | 4,217 | 853 | 646.6 | +1,208 ps | |
+| Repair controller | 1 | 4,777 | 242 | 535.1 | +1,156 ps | |
+| Flash BIST | 1 | 18,880 | 2,687 | 2,605.3 | +325 ps | |
+| Flash collar | 2 | 507 | 151 | 85.6 | +865 ps | |
+| Scheduler | 1 | 8,599 | 874 | 1,137.0 | +73.6 ps | |
+| Register arbiter | 1 | 820 | 104 | 108.1 | +1,130 ps | |
+| TAP | 1 | 274 | 58 | 44.3 | | +3,866 ps |
+| TAP register interface | 1 | 1,489 | 383 | 240.4 | +1,368 ps | +13,742 ps |
+| APB slave | 1 | 423 | 87 | 61.3 | +786 ps | |
+| All instances | 144 | 692,289 | 79,983 | 91,603.8 | | |
+
+The collars take 30% of the cells and the 24 analysers 36%, most of them in
+the analysers' first stage. Before the collars of one memory type shared a
+compare descriptor line, the collars alone came to 245,144 cells and 34,748
+flops. They now come to 209,182 cells and 30,022 flops with the 11 lines, and
+the whole sum fell from 728,251 cells and 96,648 µm² to 692,289 cells and
+91,604 µm². The unit runs stay below 600 MB each.
+
+The worst paths above start at input ports, so they carry the pessimistic 30%
+port delay. In cmb_top the analyser's failing bits and the scheduler's collar
+enables come from flops. The analysers and the TAP register interface show
+-17.4 ps of hold slack at unit level, from an input port with zero minimum
+delay straight into a flop, which does not occur inside cmb_top.
 
 ## Known issues
 
@@ -189,10 +244,13 @@ platform come with the machine image.
   because a resume run never stalls.
 - The flash controller's `ctrl_done`, `ctrl_fail` and `ctrl_error` come
   combinationally from the busy sample in the cycle of a timeout.
-- `make synth` has not been rerun on cmb_top with the diagnosis capture, the
-  24 analysers, the repair path and the flash BIST in it, so the whole-block
-  cell count and timing are not known. The analyser's first stage has only
-  +45 ps of setup slack on type A before placement.
+- `make synth` on the whole cmb_top, flattened, did not finish. With every
+  unit in, Yosys was still in generic synthesis after 90 minutes on the
+  shared machine at 6.6 GB, so the whole-block cell count and the timing of
+  paths between units (fail return OR, the shared expected word to up to 8
+  collars) are not known. The figures above come from the units synthesized
+  one at a time. The last whole-block figure, 315,949 cells, predates the
+  diagnosis capture, analysers, repair and flash units.
 - The logging tests run on APB only, because the credit model needs the
   cycle of each pop and the TAP driver does not show it.
 - The crossing RTL waits for its synchronizers to show sampled levels after
