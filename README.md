@@ -245,10 +245,12 @@ delay straight into a flop, which does not occur inside cmb_top.
 - The flash controller's `ctrl_done`, `ctrl_fail` and `ctrl_error` come
   combinationally from the busy sample in the cycle of a timeout.
 - `make synth` on the whole cmb_top, flattened, did not finish. With every
-  unit in, Yosys was still in generic synthesis after 90 minutes on the
-  shared machine at 6.6 GB, so the whole-block cell count and the timing of
-  paths between units (fail return OR, the shared expected word to up to 8
-  collars) are not known. The figures above come from the units synthesized
+  unit in (before the shared compare descriptor lines), Yosys was stopped
+  after 91 minutes on the shared, loaded machine, still optimizing about
+  872,000 generic gates before cell mapping, with a peak of 9.8 GB under a
+  16 GB limit. So the whole-block cell count and the timing of paths between
+  units (fail return OR, the shared expected word to up to 8 collars) are not
+  known. The figures above come from the units synthesized
   one at a time. The last whole-block figure, 315,949 cells, predates the
   diagnosis capture, analysers, repair and flash units.
 - The logging tests run on APB only, because the credit model needs the
