@@ -852,6 +852,12 @@ Test-Logic-Reset asynchronously, and so do five TCKs with TMS high. TDI is
 sampled on the rising edge of TCK and TDO changes on the falling edge, least
 significant bit first.
 
+The controller follows TMS from the first rising TCK after ``trst_n`` rises,
+although the rest of the TCK side leaves its reset two TCKs later. TMS must be
+held high while ``trst_n`` rises, as 1149.1 recommends, so a release close to a
+TCK edge leaves the TAP in Test-Logic-Reset either way. A debugger can then
+scan at once, for example TMS 0 on the first TCK to reach Run-Test/Idle.
+
 ===== =========== ========== ==================================================
 IR    Instruction DR length  Data register
 ===== =========== ========== ==================================================
@@ -971,7 +977,8 @@ Resets
 Each reset input passes through a reset synchronizer (asynchronous assertion,
 synchronous release), and every flop uses its synchronized reset
 synchronously. The TAP's state and instruction registers are the exception:
-they reset asynchronously from ``trst_n``, as 1149.1 requires.
+they are reset and released by ``trst_n`` itself, without the synchronizer, as
+1149.1 requires.
 
 ============ =================================================================
 Reset        Effect

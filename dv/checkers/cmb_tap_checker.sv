@@ -1,7 +1,9 @@
 // Bound checker for cmb_tap
 module cmb_tap_checker (
     input logic       tck,
+    input logic       trst_n,
     input logic       tck_rst_n,
+    input logic       tms,
     input logic [3:0] state_reg,
     input logic [3:0] ir_reg,
     input logic [3:0] ir_shift_reg,
@@ -17,6 +19,7 @@ module cmb_tap_checker (
   end
 
   localparam logic [3:0] ST_TEST_LOGIC_RESET = 4'h0;
+  localparam logic [3:0] ST_RUN_TEST_IDLE = 4'h1;
   localparam logic [3:0] ST_SHIFT_DR = 4'h4;
   localparam logic [3:0] ST_SHIFT_IR = 4'hB;
   localparam logic [3:0] ST_CAPTURE_IR = 4'hA;
@@ -26,7 +29,13 @@ module cmb_tap_checker (
 
   // Reset
   reset_forces_test_logic_reset :
-  assert property (@(posedge tck) disable iff (!tck_armed) !tck_rst_n |-> state_reg == ST_TEST_LOGIC_RESET);
+  assert property (@(posedge tck) disable iff (!tck_armed) !trst_n |-> state_reg == ST_TEST_LOGIC_RESET);
+
+  // TMS alone moves the controller, also while the TCK-side reset synchronizer
+  // is still releasing
+  leaves_test_logic_reset_on_tms :
+  assert property (@(posedge tck) disable iff (!tck_armed || !trst_n)
+                   state_reg == ST_TEST_LOGIC_RESET && !tms |=> state_reg == ST_RUN_TEST_IDLE);
 
   idcode_in_test_logic_reset :
   assert property (@(posedge tck) disable iff (!tck_armed)
@@ -53,7 +62,9 @@ endmodule
 
 bind cmb_tap cmb_tap_checker u_cmb_tap_checker (
     .tck(tck),
+    .trst_n(trst_n),
     .tck_rst_n(tck_rst_n),
+    .tms(tms),
     .state_reg(state_reg),
     .ir_reg(ir_reg),
     .ir_shift_reg(ir_shift_reg),

@@ -6,6 +6,7 @@ module cmb_tap #(
     parameter [31:0] IDCODE_VALUE = 32'h1C3B_1001
 ) (
     input  tck,
+    input  trst_n,
     input  tck_rst_n,
     input  tms,
     input  tdi,
@@ -95,11 +96,13 @@ module cmb_tap #(
     end
   end
 
-  // The controller and the instruction register reset asynchronously, because
-  // trst_n must force Test-Logic-Reset and IDCODE while TCK is stopped.
-  /* verilator lint_off SYNCASYNCNET */
-  always @(posedge tck or negedge tck_rst_n) begin
-    if (!tck_rst_n) begin
+  // The controller and the instruction register reset from the trst_n pin
+  // itself, so that trst_n works with TCK stopped and the controller obeys TMS
+  // from the first TCK after the release. The release is not retimed. That is
+  // safe because TMS is held high while trst_n rises, as 1149.1 asks, and
+  // Test-Logic-Reset then stays where it is.
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
       state_reg <= ST_TEST_LOGIC_RESET;
       ir_reg <= IR_IDCODE;
     end else begin
@@ -107,7 +110,6 @@ module cmb_tap #(
       ir_reg <= ir_next;
     end
   end
-  /* verilator lint_on SYNCASYNCNET */
 
   wire shift_ir = state_reg == ST_SHIFT_IR;
   wire shift_dr = state_reg == ST_SHIFT_DR;

@@ -158,6 +158,7 @@ module cmb_top #(
 
   cmb_tap u_tap (
       .tck              (tck),
+      .trst_n           (trst_n),
       .tck_rst_n        (tck_rst_n),
       .tms              (tms),
       .tdi              (tdi),

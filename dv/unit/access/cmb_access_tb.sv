@@ -99,6 +99,7 @@ module cmb_access_tb;
       .IDCODE_VALUE(IDCODE_VALUE)
   ) u_tap (
       .tck(tck),
+      .trst_n(trst_n),
       .tck_rst_n(tck_rst_n),
       .tms(tms),
       .tdi(tdi),
@@ -727,6 +728,36 @@ module cmb_access_tb;
     if (error || rdata != 32'hCAFE_0001) fail("read after TAP resets failed");
     tap_access(1'b0, 16'h0010, 32'h0, error, rdata);
     if (error || rdata != 32'h1234_5678) fail("register lost across TAP resets");
+    settle();
+    check_pops();
+    check_registers();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // The controller obeys TMS from the first TCK after trst_n rises, while the
+  // rest of the TCK side is still in its synchronized reset
+  task automatic test_trst_release();
+    logic error;
+    logic [31:0] rdata;
+    for (int round = 0; round < 4; round++) begin
+      tap.reset_trst($urandom_range(50000, 100));
+      #($urandom_range(20000, 0));
+      tap.step(1'b0);
+      if (!tap_idle) fail("TMS low on the first TCK after trst_n did not reach Run-Test/Idle");
+      check_idcode("scanned from the first TCK after trst_n");
+
+      // TMS high first, then the walk to REG_ACCESS and an access
+      tap.reset_trst($urandom_range(50000, 100));
+      tap.step(1'b1);
+      if (!tap_reset) fail("TMS high on the first TCK after trst_n left Test-Logic-Reset");
+      tap.step(1'b0);
+      if (!tap_idle) fail("TMS low on the second TCK after trst_n did not reach Run-Test/Idle");
+      tap_select(IR_REG_ACCESS);
+      tap_forget();
+      tap_access(1'b1, 16'h2030, 32'hA5A5_0000 | round, error, rdata);
+      tap_access(1'b0, 16'h2030, 32'h0, error, rdata);
+      if (error || rdata !== (32'hA5A5_0000 | round)) fail("access right after trst_n failed");
+    end
     settle();
     check_pops();
     check_registers();
@@ -1490,6 +1521,7 @@ module cmb_access_tb;
       "tap_reset": test_tap_reset();
       "clk_reset": test_clk_reset();
       "trst_stopped": test_trst_stopped();
+      "trst_release": test_trst_release();
       "abandon": test_abandon();
       "ack_reset": test_ack_reset();
       "stranded_reset": test_stranded_reset();

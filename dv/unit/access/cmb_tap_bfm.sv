@@ -52,8 +52,9 @@ module cmb_tap_bfm (
     step(1'b0);
   endtask
 
-  // trst_n pulse with TCK stopped, then clocks to release the synchronizer
+  // trst_n pulse with TCK stopped and TMS high across the release
   task automatic reset_trst(input int low_ps);
+    tms = 1'b1;
     trst_n = 1'b0;
     #(low_ps);
     trst_n = 1'b1;
