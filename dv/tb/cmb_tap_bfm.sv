@@ -131,11 +131,13 @@ module cmb_tap_bfm (
     do_clock(tms_value, 1'b0, unused);
   endtask
 
+  // TMS is held high while trst_n rises, as 1149.1 asks, and the next task
+  // walks on from Test-Logic-Reset at the first TCK after the release
   task automatic do_trst_reset();
     trst_n = 1'b0;
+    tms = 1'b1;
     #(4 * half_period_ps);
     trst_n = 1'b1;
-    #(2 * half_period_ps);
   endtask
 
   task automatic do_tms_reset();

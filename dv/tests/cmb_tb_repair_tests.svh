@@ -763,21 +763,62 @@
     write_reg(SCHED_CTRL, {19'b0, 5'(1) << cfg.group, 8'h05});
   endtask
 
-  task automatic first_cycle_access(string what, bit [15:0] addr, bit [31:0] expected);
-    bit [31:0] value;
-    bit error;
-    cmb_tb_top.wait_cycles(2);
-    cmb_tb_top.u_apb.read(addr, value, error);
-    check($sformatf("%s: access right after reset, error", what), error, 0);
-    check($sformatf("%s: access right after reset, data", what), value, expected);
+  // por_n alone, with rst_n and trst_n high and the strap at 0
+  task automatic por_alone();
+    @(negedge cmb_tb_top.clk);
+    cmb_tb_top.fuse_autoload = 1'b0;
+    cmb_tb_top.por_n = 1'b0;
+    repeat (16) @(negedge cmb_tb_top.clk);
+    cmb_tb_top.por_n = 1'b1;
+  endtask
+
+  // An APB read and a TAP read of the repair window, both started in the
+  // first cycle after the reset ends. A clk-domain reset ends two rising edges
+  // after its pin rises, so the APB setup phase sits between the second and
+  // the third edge. Called at the falling clk edge that releases the pin.
+  task automatic first_cycle_accesses(string what, bit [15:0] addr, bit [31:0] expected);
+    bit [31:0] apb_data;
+    bit apb_error;
+    logic [31:0] tap_data;
+    bit tap_error;
+    bit setup_seen;
+    @(posedge cmb_tb_top.clk);
+    fork
+      cmb_tb_top.u_apb.read(addr, apb_data, apb_error);
+      cmb_tb_top.u_tap.reg_access(0, addr, 0, tap_data, tap_error);
+      begin
+        repeat (2) @(posedge cmb_tb_top.clk);
+        setup_seen = cmb_tb_top.psel === 1'b1 && cmb_tb_top.penable === 1'b0;
+      end
+    join
+    check_true($sformatf("%s: APB setup phase in the first cycle after reset", what), setup_seen);
+    check($sformatf("%s: APB access right after reset, error", what), apb_error, 0);
+    check($sformatf("%s: APB access right after reset, data", what), apb_data, expected);
+    check($sformatf("%s: TAP access right after reset, error", what), tap_error, 0);
+    check($sformatf("%s: TAP access right after reset, data", what), tap_data, expected);
+  endtask
+
+  // After trst_n the TAP walks from Test-Logic-Reset on the first TCK, and
+  // APB goes on at once because the clk domain is not reset
+  task automatic accesses_after_trst(string what, bit [15:0] addr, output bit [31:0] apb_data,
+                                     output logic [31:0] tap_data);
+    bit apb_error;
+    bit tap_error;
+    cmb_tb_top.u_tap.trst_reset();
+    fork
+      cmb_tb_top.u_apb.read(addr, apb_data, apb_error);
+      cmb_tb_top.u_tap.reg_access(0, addr, 0, tap_data, tap_error);
+    join
+    check($sformatf("%s: APB access right after trst_n, error", what), apb_error, 0);
+    check($sformatf("%s: TAP access right after trst_n, error", what), tap_error, 0);
   endtask
 
   task automatic test_repair_resets();
     run_plan plan;
     run_config cfg = march_run(0, 16'h0070);
     bit [31:0] status;
+    bit [31:0] apb_data;
     logic [31:0] tap_data;
-    bit tap_error;
     bit [41:0] image_registers[REPAIR_INDICES];
     cmb_tb_pkg::load_fault_file("dv/tests/cases/repair_row100.flt");
     resource_write(5, bundle(2'b00, 0, 0, 2'b10, 0, 60));
@@ -787,7 +828,7 @@
     start_analysis(cfg);
     cmb_tb_top.wait_cycles(30000);
     cmb_tb_top.warm_reset(40);
-    first_cycle_access("rst_n in mid-analysis", REPAIR_PENDING, 32'h0);
+    first_cycle_accesses("rst_n in mid-analysis", REPAIR_PENDING, 32'h0);
     repair.warm_reset();
     models[0].reset();
     check_repair_registers("after rst_n in mid-analysis", 24'hFF_FFFF);
@@ -798,10 +839,9 @@
     plan = new(cfg);
     start_analysis(cfg);
     cmb_tb_top.wait_cycles(20000);
-    cmb_tb_top.u_tap.trst_reset();
-    cmb_tb_top.u_tap.reg_access(0, REPAIR_MASK, 0, tap_data, tap_error);
-    check("TAP access to the repair window right after trst_n, error", tap_error, 0);
-    check("TAP access to the repair window right after trst_n, data", tap_data, 32'h00FF_FFFF);
+    accesses_after_trst("trst_n in mid-analysis", REPAIR_MASK, apb_data, tap_data);
+    check("APB access after trst_n in mid-analysis, data", apb_data, 32'h00FF_FFFF);
+    check("TAP access after trst_n in mid-analysis, data", tap_data, 32'h00FF_FFFF);
     do begin
       cmb_tb_top.wait_cycles(1000);
       read_reg(SCHED_STATUS, status);
@@ -812,11 +852,13 @@
     // por_n in mid-analysis clears the repair state as well
     start_analysis(cfg);
     cmb_tb_top.wait_cycles(30000);
-    cmb_tb_top.power_on_reset();
+    por_alone();
+    first_cycle_accesses("por_n in mid-analysis", REPAIR_REG_BASE + 8 * 5, 32'h0);
     repair.power_on();
-    models[0].reset();
+    for (int g = 0; g < GROUPS; g++) models[g].reset();
     check_repair_registers("after por_n in mid-analysis", 24'hFF_FFFF);
     check_reg("REPAIR_MASK after por_n", REPAIR_MASK, 32'h00FF_FFFF);
+    check_reg("REPAIR_STATUS after por_n", REPAIR_STATUS, 32'h0);
 
     // rst_n and trst_n in mid-LOAD leave the transfer alone
     foreach (image_registers[r]) image_registers[r] = random_bundle(r);
@@ -825,32 +867,42 @@
     wait (cmb_tb_top.fuse_shift === 1'b1);
     cmb_tb_top.wait_cycles(200);
     cmb_tb_top.warm_reset(30);
-    first_cycle_access("rst_n in mid-LOAD", REPAIR_MASK, 32'h00FF_FFFF);
+    first_cycle_accesses("rst_n in mid-LOAD", REPAIR_MASK, 32'h00FF_FFFF);
     repair.warm_reset();
     wait_repair_idle(5000, status);
     void'(repair.load_frame(build_frame(image_registers)));
     check("REPAIR_STATUS after rst_n in mid-LOAD", status, 32'h0000_0102);
     check_repair_registers("after rst_n in mid-LOAD", 24'hFF_FFFF);
 
+    // The loaded flag of the last LOAD stays up, and the TAP read can land
+    // before or after the end of the frame
     foreach (image_registers[r]) image_registers[r] = random_bundle(r);
     cmb_tb_top.u_fuse.preload(build_frame(image_registers));
     command(CMD_LOAD);
     wait (cmb_tb_top.fuse_shift === 1'b1);
-    cmb_tb_top.u_tap.trst_reset();
-    cmb_tb_top.u_tap.reg_access(0, REPAIR_STATUS, 0, tap_data, tap_error);
-    check("TAP access right after trst_n in mid-LOAD, error", tap_error, 0);
+    cmb_tb_top.wait_cycles(200);
+    accesses_after_trst("trst_n in mid-LOAD", REPAIR_STATUS, apb_data, tap_data);
+    check("APB access after trst_n in mid-LOAD, data", apb_data, 32'h0000_0103);
+    check_true("TAP access after trst_n in mid-LOAD, data",
+               tap_data == 32'h0000_0103 || tap_data == 32'h0000_0102);
     wait_repair_idle(5000, status);
     void'(repair.load_frame(build_frame(image_registers)));
     check("REPAIR_STATUS after trst_n in mid-LOAD", status, 32'h0000_0102);
     check_repair_registers("after trst_n in mid-LOAD", 24'hFF_FFFF);
 
-    // por_n in mid-LOAD, then the first access
+    // por_n in mid-LOAD drops the transfer and the loaded flag
     command(CMD_LOAD);
     wait (cmb_tb_top.fuse_shift === 1'b1);
-    cmb_tb_top.wait_cycles(100);
-    por_pulse(0);
-    first_cycle_access("por_n in mid-LOAD", REPAIR_STATUS, 32'h0);
+    cmb_tb_top.wait_cycles(300);
+    por_alone();
+    first_cycle_accesses("por_n in mid-LOAD", REPAIR_STATUS, 32'h0);
+    repair.power_on();
+    for (int g = 0; g < GROUPS; g++) models[g].reset();
     check_repair_registers("after por_n in mid-LOAD", 24'hFF_FFFF);
+    transfer(CMD_LOAD, status);
+    void'(repair.load_frame(cmb_tb_top.u_fuse.image));
+    check("LOAD after por_n in mid-LOAD", status, 32'h0000_0102);
+    check_repair_registers("LOAD after por_n in mid-LOAD", 24'hFF_FFFF);
   endtask
 
   // Apply at end in a non-logging run, and none in a logging run
