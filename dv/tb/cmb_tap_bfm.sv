@@ -132,7 +132,7 @@ module cmb_tap_bfm (
   endtask
 
   // TMS is held high while trst_n rises, as 1149.1 asks, and the next task
-  // walks on from Test-Logic-Reset at the first TCK after the release
+  // walks on from Test-Logic-Reset at the next falling TCK
   task automatic do_trst_reset();
     trst_n = 1'b0;
     tms = 1'b1;

@@ -798,8 +798,8 @@
     check($sformatf("%s: TAP access right after reset, data", what), tap_data, expected);
   endtask
 
-  // After trst_n the TAP walks from Test-Logic-Reset on the first TCK, and
-  // APB goes on at once because the clk domain is not reset
+  // After trst_n the TAP walks from Test-Logic-Reset at once, and APB goes on
+  // as well because the clk domain is not reset
   task automatic accesses_after_trst(string what, bit [15:0] addr, output bit [31:0] apb_data,
                                      output logic [31:0] tap_data);
     bit apb_error;
