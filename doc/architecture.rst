@@ -218,8 +218,9 @@ functional port. ``por_n`` does all of that and also clears the repair
 registers, the repair controller and the loaded flag. Soft repair therefore
 survives a warm reset under functional traffic. The TAP state machine and
 instruction register are the one exception to synchronous reset. 1149.1 needs
-``trst_n`` to force Test-Logic-Reset without TCK running, so those flops reset
-asynchronously.
+``trst_n`` to force Test-Logic-Reset without TCK running, so those flops are
+reset and released by ``trst_n`` itself, without the synchronizer, and the
+controller follows TMS from the first TCK after the release.
 
 Flow control
 ------------

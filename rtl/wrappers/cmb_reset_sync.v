@@ -8,7 +8,7 @@ module cmb_reset_sync (
   reg meta_reg;
   reg sync_reg;
 
-  // This is the only asynchronous reset in the design. Assertion must reach
+  // Besides trst_n at the TAP, this is the only asynchronous reset. Assertion must reach
   // the flops without a running clock, and release is retimed through two
   // flops so every flop downstream can use rst_out_n synchronously.
   always @(posedge clk or negedge rst_in_n) begin
