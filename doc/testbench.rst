@@ -54,6 +54,8 @@ Task                        Action
 =========================== ==========================================================
 ``power_on_reset()``        the full power-on sequence above; a test can repeat it
 ``warm_reset(n)``           ``rst_n`` low for ``n`` cycles, from a falling edge
+``por_reset(s, n)``         ``por_n`` alone low for ``n`` cycles with ``fuse_autoload``
+                            set to ``s``, from a falling edge
 ``assert_rst_n()``          ``rst_n`` low at once, for resets at an arbitrary time
 ``release_rst_n()``         ``rst_n`` high at once
 ``wait_cycles(n)``          ``n`` rising edges of ``clk``
@@ -63,8 +65,10 @@ Task                        Action
 =========================== ==========================================================
 
 ``fuse_autoload`` is a variable of the top, 0 unless a test sets it before it
-calls ``power_on_reset()``. The ``func_*`` and ``flf_*`` inputs stay idle
-(all 0) except during the functional tasks.
+calls ``power_on_reset()`` or ``por_reset()``. The ``func_*`` and ``flf_*``
+inputs stay idle (all 0) except during the functional tasks and the in-field
+reset tests, which drive random addresses and data on them while the block is
+in reset.
 
 ============================ ====================================================
 Plusarg                      Meaning

@@ -279,6 +279,15 @@ module cmb_tb_top;
     rst_n = 1'b1;
   endtask
 
+  // por_n alone, with the autoload strap set for this power-on
+  task automatic por_reset(input bit autoload, input int cycles);
+    @(negedge clk);
+    fuse_autoload = autoload;
+    por_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    por_n = 1'b1;
+  endtask
+
   // Both resets and trst_n low together; the synchronizers need a few
   // edges after release before the test may start
   task automatic power_on_reset();

@@ -1098,6 +1098,7 @@ module cmb_tb_tests;
   `include "cmb_tb_diag_tests.svh"
   `include "cmb_tb_repair_tests.svh"
   `include "cmb_tb_flash_tests.svh"
+  `include "cmb_tb_field_tests.svh"
 
   // Test selection
   initial begin
