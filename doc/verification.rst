@@ -325,6 +325,22 @@ APB unless the test names the TAP.
      - Reset values, field widths, unlisted and misaligned offsets, read-only registers and locked writes while a run is in progress.
      - register rules
      - passes
+   * - ``field_flow``
+     - The power-on flow of a safety processor, over APB only. ``por_n`` with the autoload strap at 1 loads a fused image that repairs five stuck cells (spare rows on types A, B and D and a spare column on type B). A start in the first cycle after ``por_n`` is refused during the autoload. March C- of all 64 SRAMs with analysis and apply at end passes, a read of both flash banks passes, and the rerun passes with the repair registers unchanged.
+     - in-field flow, autoload
+     - passes
+   * - ``field_flow_new_fault``
+     - The same flow with a new stuck cell in instance 4, whose spare row 1 is still free. The analysis run fails on that instance only, APPLY gives spare row 1 to row 700, STORE writes a frame that is checked bit by bit against the transfer format (header, fields, CRC), and after another ``por_n`` the autoload brings it back and March C- of all 64 SRAMs passes.
+     - repair kept across power-on
+     - passes
+   * - ``field_reset_rst``, ``field_reset_por``
+     - ``rst_n`` or ``por_n`` alone while all four sequencers (two of them analysing) and the flash controller run. In reset the memory and flash pins follow the functional side, ``mem_test``, ``fl_test`` and the summary outputs are 0 and APB answers with an error. ``mem_repair`` holds under ``rst_n`` and is 0 under ``por_n``. An APB read set up in the first cycle after the reset and a TAP register read started then are both served. The scheduler, sequencer, collar and flash registers that the run had changed read their reset values, the repair window keeps or loses its state as the reset requires, and new sequencer and flash runs pass.
+     - reset rules
+     - passes
+   * - ``field_reset_trst``
+     - ``trst_n`` alone in the same five-controller run. A DR scan in the first TCK cycle after the reset (two rising edges after the pin) reads IDCODE, an APB read and a TAP register read right after it are served, and the run completes against the scoreboard, the analysis model and the flash model with nothing in the ``clk`` domain changed.
+     - reset rules
+     - passes, with the scan's first TMS sample on the third rising TCK edge after the pin rises
 
 The status of the tests up to ``pause_repeat16`` is that of ``make test`` on
 the integrated design. The diagnosis tests run with ``+no_datalog``, which

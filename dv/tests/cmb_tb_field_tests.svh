@@ -285,8 +285,7 @@
     check("fuse model errors", cmb_tb_top.u_fuse.errors, 0);
   endtask
 
-  // Registers of the clk domain at their reset values; the repair window
-  // follows the repair model
+  // Registers at their reset values, and the repair window against the model
   task automatic field_check_reset_state(string when, bit power_on);
     bit [63:0] wide;
     check_reg({when, ": SCHED_STATUS"}, SCHED_STATUS, 32'h0);
@@ -437,7 +436,7 @@
         else cmb_tb_top.warm_reset(40);
         field_check_in_reset({"in ", name}, power_on, held);
       join
-      // The synchronizer's first edge; the transfer's setup phase follows the second
+      // Past the synchronizer's first edge, so the setup phase follows the second
       cmb_tb_top.wait_cycles(1);
     end
 
