@@ -238,7 +238,7 @@ APB unless the test names the TAP.
    * - ``diag_resume_after_repair``
      - Resume runs on a type B collar report ``DLOG_STATUS[12]`` clear with the repair register untouched, set after a ``RESOURCE`` write through the ring (also on a second resume), and clear again after a new original run and after ``rst_n``.
      - repair-change tracking
-     - fails, listed known failure: with the repair path in, ``DLOG_STATUS[12]`` reads 1 in resume runs where the test expects 0, and ``STATUS[5:4]`` reads 2 after the test's RESOURCE write; not yet traced
+     - passes
    * - ``syndrome_range``
      - A bit line of a type B memory broken from row 992 fails 32 words through two diagnosis reads and one normal read each. Runs over halved ``SYN_RANGE`` pieces, under the drop policy, give every failing word its syndrome 3'b111 exactly once. Every run's table, ``SYN_OVERFLOW`` and ``SYN_OUTSIDE`` equal the model.
      - syndrome table, range and overflow
@@ -246,6 +246,7 @@ APB unless the test names the TAP.
    * - ``syndrome_truncation``
      - A program of 66 compared reads on a type C memory with a stuck-at-1 cell. ``SYN_STATUS[9]`` is set in both runs, and ``SYN_STATUS[10]`` only in the run whose reads 64 and 65 fail.
      - truncation flags
+     - passes
    * - ``repair_ref_model``
      - The repair model alone: the worked example of the final allocation with I/O 5 and I/O 6 on row 300, the CRRC order, a failure in an applied spare row and in crossing spares, and the fuse frame's header and CRC.
      - reference model
@@ -277,10 +278,11 @@ APB unless the test names the TAP.
    * - ``repair_resets``
      - ``rst_n``, ``trst_n`` and ``por_n`` each alone in mid-analysis and in mid-LOAD, with an access to the repair window in the first cycle after each reset.
      - reset rules
-     - fails at a TAP driver assertion on the first TAP access after ``trst_n`` (listed known failure)
+     - passes
    * - ``repair_apply_at_end``
      - RUN_CFG[6] loads the pending results at the end of a March C- run, and the rerun passes. In a diagnosis run under the drop policy it has no effect and the result stays pending.
      - apply at end
+     - passes
    * - ``flash_top_model_check``
      - The flash model alone reproduces both timing examples of the specification, the abort example (release at 158, and at 107 for a pulse that rises at ``a + 1``) and the hand-written failure of every fault case.
      - model independence
