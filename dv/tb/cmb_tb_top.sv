@@ -247,6 +247,18 @@ module cmb_tb_top;
       .pslverr(pslverr)
   );
 
+  // Summed test power against the budget
+  cmb_tb_power_monitor u_power (
+      .clk      (clk),
+      .mem_test (mem_test),
+      .mem_me   (mem_me),
+      .mem_we   (mem_we),
+      .fl_test  (fl_test),
+      .bist_done(bist_done),
+      .bist_fail(bist_fail),
+      .irq      (irq)
+  );
+
   // Test program, or the OpenOCD session with +openocd
   cmb_tb_tests u_tests ();
   cmb_tb_openocd u_openocd ();

@@ -1,0 +1,171 @@
+// Test power at the pins against the budget, and the summary outputs
+module cmb_tb_power_monitor (
+    input logic        clk,
+    input logic [63:0] mem_test,
+    input logic [63:0] mem_me,
+    input logic [63:0] mem_we,
+    input logic [ 1:0] fl_test,
+    input logic        bist_done,
+    input logic        bist_fail,
+    input logic        irq
+);
+
+  localparam int SRAMS = 64;
+  localparam int BANKS = 2;
+  localparam int MEMORIES = 66;
+  localparam int COLLARS = 16;
+  localparam int CONTROLLERS = 5;
+
+  // Set by the test when it opens a window
+  bit [7:0] weight[MEMORIES];
+  int budget = 32'h0000_FFFF;
+  bit watching = 0;
+  string label = "";
+
+  // Power spans of the window. An SRAM draws test power from its first
+  // operation in test to its last one, a flash bank while fl_test is high.
+  longint first_op[SRAMS];
+  longint last_op[SRAMS];
+  longint bank_rise[BANKS][$];
+  longint bank_last[BANKS][$];
+
+  // Busy spans of each controller at the pins (mem_test of its group, fl_test)
+  longint controller_rise[CONTROLLERS];
+  longint controller_last[CONTROLLERS];
+
+  // Summary outputs
+  longint done_rise;
+  longint irq_rise;
+  bit fail_at_done;
+  bit fail_moved;
+
+  // Results of the last window and of the whole test
+  int span_max;
+  int in_test_max;
+  longint over_cycle;
+  int over_sum;
+  int test_span_max = 0;
+  int test_in_test_max = 0;
+  int violations = 0;
+
+  logic [1:0] fl_test_before = '0;
+  logic done_before = 1'b0;
+  logic fail_before = 1'b0;
+  logic irq_before = 1'b0;
+
+  function automatic void open(string name, bit [7:0] weights[MEMORIES], int run_budget);
+    label = name;
+    weight = weights;
+    budget = run_budget;
+    foreach (first_op[i]) begin
+      first_op[i] = -1;
+      last_op[i] = -1;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      bank_rise[b].delete();
+      bank_last[b].delete();
+      // A bank still held from an earlier run counts from now
+      if (fl_test[b]) begin
+        bank_rise[b].push_back(longint'(cmb_tb_pkg::cycle));
+        bank_last[b].push_back(longint'(cmb_tb_pkg::cycle));
+      end
+    end
+    foreach (controller_rise[n]) begin
+      controller_rise[n] = -1;
+      controller_last[n] = -1;
+    end
+    done_rise = -1;
+    irq_rise = -1;
+    fail_at_done = 0;
+    fail_moved = 0;
+    in_test_max = 0;
+    watching = 1;
+  endfunction
+
+  // Largest sum over the spans. The sum only rises at the start of a span,
+  // so the starts are the only cycles to look at.
+  function automatic void close();
+    longint starts[$];
+    longint ends[$];
+    int weights[$];
+    watching = 0;
+    for (int i = 0; i < SRAMS; i++) begin
+      if (first_op[i] < 0) continue;
+      starts.push_back(first_op[i]);
+      ends.push_back(last_op[i]);
+      weights.push_back(int'(weight[i]));
+    end
+    for (int b = 0; b < BANKS; b++)
+      foreach (bank_rise[b][k]) begin
+        starts.push_back(bank_rise[b][k]);
+        ends.push_back(bank_last[b][k]);
+        weights.push_back(int'(weight[SRAMS+b]));
+      end
+
+    span_max = 0;
+    over_cycle = -1;
+    over_sum = 0;
+    foreach (starts[k]) begin
+      int sum = 0;
+      foreach (starts[j]) if (starts[j] <= starts[k] && ends[j] >= starts[k]) sum += weights[j];
+      if (sum > span_max) span_max = sum;
+      if (sum > budget && (over_cycle < 0 || starts[k] < over_cycle)) begin
+        over_cycle = starts[k];
+        over_sum = sum;
+      end
+    end
+    if (span_max > test_span_max) test_span_max = span_max;
+    if (in_test_max > test_in_test_max) test_in_test_max = in_test_max;
+    if (over_cycle >= 0) violations++;
+    $display("power %s: largest summed weight %0d (budget %0d), %0d with every memory in test counted%s",
+             label, span_max, budget, in_test_max,
+             over_cycle >= 0 ? $sformatf(", OVER BUDGET at cycle %0d with %0d", over_cycle, over_sum) : "");
+  endfunction
+
+  int in_test;
+  longint now;
+
+  always @(posedge clk) begin
+    if (watching) begin
+      in_test = 0;
+      now = longint'(cmb_tb_pkg::cycle);
+
+      for (int i = 0; i < SRAMS; i++) begin
+        if (mem_test[i] !== 1'b1) continue;
+        in_test += int'(weight[i]);
+        if (controller_rise[i/COLLARS] < 0) controller_rise[i/COLLARS] = now;
+        controller_last[i/COLLARS] = now;
+        if (mem_me[i] === 1'b1 || mem_we[i] === 1'b1) begin
+          if (first_op[i] < 0) first_op[i] = now;
+          last_op[i] = now;
+        end
+      end
+
+      for (int b = 0; b < BANKS; b++) begin
+        if (fl_test[b] !== 1'b1) continue;
+        in_test += int'(weight[SRAMS+b]);
+        if (!fl_test_before[b] || bank_rise[b].size() == 0) begin
+          bank_rise[b].push_back(now);
+          bank_last[b].push_back(now);
+        end
+        bank_last[b][$] = now;
+        if (controller_rise[CONTROLLERS-1] < 0) controller_rise[CONTROLLERS-1] = now;
+        controller_last[CONTROLLERS-1] = now;
+      end
+      if (in_test > in_test_max) in_test_max = in_test;
+
+      // done and fail change together, and fail holds while done is high
+      if (bist_done && !done_before) begin
+        done_rise = now;
+        fail_at_done = bist_fail;
+      end
+      if (bist_done && done_before && bist_fail !== fail_before) fail_moved = 1;
+      if (irq && !irq_before && irq_rise < 0) irq_rise = now;
+    end
+    fl_test_before <= fl_test;
+    done_before <= bist_done;
+    fail_before <= bist_fail;
+    irq_before <= irq;
+  end
+
+endmodule
