@@ -1098,6 +1098,15 @@ module cmb_tb_tests;
   `include "cmb_tb_diag_tests.svh"
   `include "cmb_tb_repair_tests.svh"
   `include "cmb_tb_flash_tests.svh"
+  `include "cmb_tb_sched_tests.svh"
+
+  `CMB_LISTED_TEST("sched_admit_all", test_sched_admit_all())
+  `CMB_LISTED_TEST("sched_waves", test_sched_waves())
+  `CMB_LISTED_TEST("sched_reject", test_sched_reject())
+  `CMB_LISTED_TEST("sched_weight_edges", test_sched_weight_edges())
+  `CMB_LISTED_TEST("sched_abort", test_sched_abort())
+  `CMB_LISTED_TEST("sched_outcomes", test_sched_outcomes())
+  `CMB_LISTED_TEST("sched_same_register", test_sched_same_register())
 
   // Test selection
   initial begin

@@ -1,0 +1,694 @@
+// Scheduler and APB policy tests, included in cmb_tb_tests
+
+  typedef cmb_ref_sched_pkg::sched_model sched_model;
+  typedef cmb_ref_sched_pkg::weight_table_t weight_table_t;
+
+  localparam bit [15:0] IRQ_STATUS = 16'h0010;
+  localparam bit [15:0] DEMAND0 = 16'h0020;
+  localparam bit [15:0] WEIGHT0 = 16'h0100;
+  localparam bit [15:0] UNMAPPED = 16'h7000;
+  localparam int SCHED_CONTROLLERS = cmb_ref_sched_pkg::CONTROLLERS;
+  localparam int SCHED_MEMORIES = cmb_ref_sched_pkg::MEMORIES;
+
+  // The start of a controller is not fixed beyond 16 cycles, and its end
+  // reaches the scheduler a few cycles after its last pin change, so a
+  // launch is looked for within this many cycles of its event
+  localparam int LAUNCH_SLACK = 32;
+  // Last pin activity of an aborted controller after the abort write returns
+  localparam int ABORT_SLACK = 24;
+
+  // One scheduler run as a test sets it up
+  class sched_case;
+    string name;
+    run_config seq_cfg[GROUPS];
+    flash_config flash_cfg;
+    bit [7:0] weight[SCHED_MEMORIES];
+    int budget = 16'hFFFF;
+    bit parallel = 1;
+    bit irq_enable = 1;
+    bit seq_fail[GROUPS];
+    bit flash_fail;
+    bit flash_stuck;
+    int abort_after = -1;
+    bit probe_locks;
+
+    function new(string case_name);
+      name = case_name;
+      foreach (weight[i]) weight[i] = 8'd1;
+      foreach (seq_fail[g]) seq_fail[g] = 0;
+      flash_fail = 0;
+      flash_stuck = 0;
+      probe_locks = 0;
+    endfunction
+
+    function void set_weights(int first, int count, int value);
+      for (int i = first; i < first + count; i++) weight[i] = value;
+    endfunction
+  endclass
+
+  // Programs. A write element, an optional pure pause and a read element
+  // that passes or, reading the complement, fails on every word.
+  function automatic run_config sched_group(int group, bit [15:0] collars, bit fail,
+                                            int pause_cycles, bit sequential = 0);
+    run_config cfg = new(group, 2);
+    element_t program_elements[$];
+    bit [3:0] read_op = fail ? OP_R1 : OP_R0;
+    cfg.collar_en = collars;
+    cfg.sequential = sequential;
+    cfg.pause[0] = pause_cycles;
+    program_elements.push_back(element('{OP_W0}));
+    if (pause_cycles > 0) program_elements.push_back(pause_element(1, 1));
+    program_elements.push_back(element('{read_op}));
+    set_program(cfg, program_elements);
+    return cfg;
+  endfunction
+
+  function automatic run_config sched_march(int group, bit [15:0] collars);
+    run_config cfg = new(group, 0);
+    cfg.collar_en = collars;
+    return cfg;
+  endfunction
+
+  // Flash: an optional pause, then a read of 16 erased words for ones (pass)
+  // or zeros (fail)
+  function automatic flash_config sched_flash(bit [2:0] ctrl, bit fail, int pause_cycles);
+    flash_config cfg = flash_short_config(ctrl);
+    int step = 0;
+    cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0000, 16'h000F);
+    if (pause_cycles > 0) begin
+      cfg.pause = pause_cycles;
+      cfg.steps[step] = flash_step(cmb_ref_flash_pkg::OP_PAUSE);
+      step++;
+    end
+    cfg.steps[step] = flash_step(cmb_ref_flash_pkg::OP_READ,
+                                 fail ? cmb_ref_flash_pkg::PATTERN_ZEROS :
+                                 cmb_ref_flash_pkg::PATTERN_ONES);
+    return cfg;
+  endfunction
+
+  // Bank 0 alone with busy held high from the start, so it times out
+  function automatic flash_config sched_flash_timeout();
+    flash_config cfg = sched_flash(3'b001, 0, 0);
+    cfg.busy_timeout = 100;
+    return cfg;
+  endfunction
+
+  // Writes that a busy scheduler must refuse
+  task automatic sched_probe_locks(sched_case c);
+    bit [31:0] data;
+    bit error;
+    access(1, BUDGET, 32'h0000_0001, data, error);
+    check("BUDGET write while busy, error", error, 1);
+    access(1, WEIGHT0, 32'h0707_0707, data, error);
+    check("WEIGHT0 write while busy, error", error, 1);
+    access(1, SCHED_CTRL, 32'h0000_1F05, data, error);
+    check("start while busy, error", error, 1);
+    access(1, SCHED_CTRL, 32'h0000_1F07, data, error);
+    check("start and abort together while busy, error", error, 1);
+    access(1, seq_reg(0, PAUSE0), 32'h0000_0005, data, error);
+    check("PAUSE0 write while busy, error", error, 1);
+    read_reg(BUDGET, data);
+    check("BUDGET after refused write", data, c.budget);
+    read_reg(WEIGHT0, data);
+    check("WEIGHT0 after refused write", data, cmb_ref_sched_pkg::weight_word(c.weight, 0));
+  endtask
+
+  // Configures, starts, waits for and checks one run against the model
+  task automatic sched_execute_now(sched_case c);
+    sched_model model = new();
+    bit [4:0] request = '0;
+    bit [31:0] status;
+    bit [31:0] data;
+    bit error;
+    longint start;
+    longint abort_at = -1;
+    longint finish[SCHED_CONTROLLERS];
+    int waited = 0;
+    string lags = "";
+
+    // Weights, budget and interrupt
+    for (int w = 0; w < cmb_ref_sched_pkg::WEIGHT_WORDS; w++)
+      write_reg(WEIGHT0 + 4 * w, cmb_ref_sched_pkg::weight_word(c.weight, w));
+    write_reg(BUDGET, c.budget);
+    write_reg(IRQ_ENABLE, c.irq_enable);
+    write_reg(IRQ_STATUS, 32'h1);
+    cmb_tb_top.wait_cycles(2);
+    check("irq after IRQ_STATUS clear", cmb_tb_top.irq, 0);
+    model.budget = c.budget;
+    model.parallel = c.parallel;
+    model.irq_enable = c.irq_enable;
+
+    // Controllers
+    for (int g = 0; g < GROUPS; g++) begin
+      element_t program_elements[$];
+      if (c.seq_cfg[g] == null) continue;
+      request[g] = 1'b1;
+      configure(c.seq_cfg[g]);
+      c.seq_cfg[g].elements(program_elements);
+      model.demand[g] = cmb_ref_sched_pkg::sequencer_demand(
+          g, c.seq_cfg[g].collar_en, c.seq_cfg[g].sequential || has_diagnosis(program_elements),
+          c.weight);
+      model.end_fail[g] = c.seq_fail[g];
+    end
+    if (c.flash_cfg != null) begin
+      request[FLASH_CONTROLLER] = 1'b1;
+      flash_fresh_banks();
+      flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
+      flash_write_config(c.flash_cfg);
+      model.demand[FLASH_CONTROLLER] = cmb_ref_sched_pkg::flash_demand(c.flash_cfg.ctrl, c.weight);
+      model.end_fail[FLASH_CONTROLLER] = c.flash_fail || c.flash_stuck;
+      model.end_error[FLASH_CONTROLLER] = c.flash_stuck;
+      model.abort_fail[FLASH_CONTROLLER] = 1;
+    end
+    model.request = request;
+
+    // Start, and abort if asked
+    cmb_tb_pkg::clear_pin_log();
+    cmb_tb_flash_pkg::clear_pin_events();
+    cmb_tb_top.u_power.open(c.name, c.weight, c.budget);
+    start = longint'(cmb_tb_pkg::cycle);
+    // Busy held until the run is over, wherever the flash falls in it
+    if (c.flash_stuck) cmb_tb_flash_pkg::stuck_until[0] = 64'sh1000_0000_0000;
+    write_reg(SCHED_CTRL, {19'b0, request, 5'b0, c.parallel, 2'b01});
+    if (c.probe_locks) sched_probe_locks(c);
+    if (c.abort_after >= 0) begin
+      cmb_tb_top.wait_cycles(c.abort_after);
+      // The write is performed a few cycles after this, and a bank that is
+      // pausing lets go two cycles after it, before the task returns. The
+      // other bits of an abort write are ignored.
+      abort_at = longint'(cmb_tb_pkg::cycle);
+      access(1, SCHED_CTRL, 32'h0000_1F06, data, error);
+      check("abort write, error", error, 0);
+      model.abort_cycle = abort_at;
+    end
+
+    // End of the run, then quiet pins
+    while (cmb_tb_top.u_power.done_rise < 0 && waited < 4_000_000) begin
+      cmb_tb_top.wait_cycles(16);
+      waited += 16;
+    end
+    if (cmb_tb_top.u_power.done_rise < 0) fail_case($sformatf("%s: bist_done", c.name), "rises",
+                                                    "never rose");
+    if (c.flash_stuck) cmb_tb_flash_pkg::stuck_until[0] = longint'(cmb_tb_pkg::cycle) + 20;
+    waited = 0;
+    while ((cmb_tb_top.mem_test !== '0 || cmb_tb_top.fl_test !== '0) && waited < 5000) begin
+      cmb_tb_top.wait_cycles(8);
+      waited += 8;
+    end
+    cmb_tb_top.wait_cycles(8);
+    cmb_tb_top.u_power.close();
+    if (cmb_tb_top.u_power.over_cycle >= 0)
+      fail_case($sformatf("%s: summed weight in test", c.name),
+                $sformatf("at most %0d", c.budget),
+                $sformatf("%0d at cycle %0d", cmb_tb_top.u_power.over_sum,
+                          cmb_tb_top.u_power.over_cycle));
+
+    // Model
+    foreach (finish[n]) finish[n] = cmb_tb_top.u_power.controller_last[n];
+    model.plan(start, finish);
+    $display("scheduler %s: %s", c.name, model.text());
+
+    // Summary
+    read_reg(SCHED_STATUS, status);
+    check($sformatf("%s: SCHED_STATUS", c.name), status & 32'hFFFF_FFCF, model.status_word());
+    check($sformatf("%s: bist_done", c.name), cmb_tb_top.bist_done, 1);
+    check($sformatf("%s: bist_fail", c.name), cmb_tb_top.bist_fail, model.fail());
+    check($sformatf("%s: irq", c.name), cmb_tb_top.irq, model.irq_enable);
+    check($sformatf("%s: bist_fail in the cycle bist_done rose", c.name),
+          cmb_tb_top.u_power.fail_at_done, model.fail());
+    check($sformatf("%s: bist_fail moved while bist_done was high", c.name),
+          cmb_tb_top.u_power.fail_moved, 0);
+    if (model.irq_enable) begin
+      longint delay = cmb_tb_top.u_power.irq_rise - cmb_tb_top.u_power.done_rise;
+      check_true($sformatf("%s: irq rises with bist_done (%0d cycles after)", c.name, delay),
+                 cmb_tb_top.u_power.irq_rise >= 0 && delay >= 0 && delay <= 1);
+    end else begin
+      check($sformatf("%s: irq never rose while disabled", c.name),
+            cmb_tb_top.u_power.irq_rise < 0, 1);
+    end
+    for (int n = 0; n < SCHED_CONTROLLERS; n++) begin
+      if (!request[n]) continue;
+      read_reg(DEMAND0 + 4 * n, data);
+      check($sformatf("%s: DEMAND%0d", c.name, n), data, model.demand[n]);
+    end
+
+    // Launches at the pins
+    for (int n = 0; n < SCHED_CONTROLLERS; n++) begin
+      longint rise = cmb_tb_top.u_power.controller_rise[n];
+      if (!request[n]) continue;
+      if (!model.launched[n]) begin
+        check($sformatf("%s: controller %0d not started, first pin change", c.name, n), rise, -1);
+        continue;
+      end
+      if (rise < 0) begin
+        fail_case($sformatf("%s: controller %0d launch", c.name, n), "pin activity", "none");
+        continue;
+      end
+      lags = {lags, $sformatf(" c%0d %0d", n, rise - model.launch_at[n])};
+      if (model.launch_cause[n] >= 0 && rise <= finish[model.launch_cause[n]])
+        fail_case($sformatf("%s: controller %0d launch", c.name, n),
+                  $sformatf("after controller %0d ends at %0d", model.launch_cause[n],
+                            finish[model.launch_cause[n]]), $sformatf("cycle %0d", rise));
+      if (rise > model.launch_at[n] + LAUNCH_SLACK)
+        fail_case($sformatf("%s: controller %0d launch", c.name, n),
+                  $sformatf("by cycle %0d", model.launch_at[n] + LAUNCH_SLACK),
+                  $sformatf("cycle %0d", rise));
+      if (model.aborted[n] && finish[n] > abort_at + ABORT_SLACK)
+        fail_case($sformatf("%s: controller %0d after the abort", c.name, n),
+                  $sformatf("quiet by cycle %0d", abort_at + ABORT_SLACK),
+                  $sformatf("busy until %0d", finish[n]));
+    end
+
+    // irq follows IRQ_STATUS, which only a write of 1 clears
+    read_reg(IRQ_STATUS, data);
+    check($sformatf("%s: IRQ_STATUS", c.name), data, 1);
+    write_reg(IRQ_STATUS, 32'h1);
+    cmb_tb_top.wait_cycles(2);
+    check($sformatf("%s: irq after clear", c.name), cmb_tb_top.irq, 0);
+    check_reg($sformatf("%s: IRQ_STATUS after clear", c.name), IRQ_STATUS, 0);
+
+    $display("RESULT scheduler %s: largest summed weight %0d (budget %0d, %0d counting every memory in test), launch lag%s",
+             c.name, cmb_tb_top.u_power.span_max, c.budget, cmb_tb_top.u_power.in_test_max,
+             lags);
+  endtask
+
+  sched_case sched_request;
+  int unsigned sched_requested = 0;
+  int unsigned sched_served = 0;
+
+  initial begin
+    forever begin
+      wait (sched_requested != sched_served);
+      sched_execute_now(sched_request);
+      sched_served++;
+    end
+  end
+
+  task automatic sched_execute(sched_case c);
+    sched_request = c;
+    sched_requested++;
+    wait (sched_served == sched_requested);
+  endtask
+
+  function automatic void sched_report();
+    $display("RESULT power monitor: largest summed weight in the test %0d, %0d counting every memory in test, %0d windows over budget",
+             cmb_tb_top.u_power.test_span_max, cmb_tb_top.u_power.test_in_test_max,
+             cmb_tb_top.u_power.violations);
+  endfunction
+
+  // Every controller with full March C-, the budget admitting everything
+  task automatic test_sched_admit_all();
+    for (int run = 0; run < 2; run++) begin
+      sched_case c = new(run == 0 ? "admit all, parallel" : "admit all, series");
+      foreach (c.weight[i]) c.weight[i] = $urandom_range(40, 1);
+      c.parallel = run == 0;
+      c.seq_cfg[0] = sched_march(0, 16'hFF00);
+      c.seq_cfg[1] = sched_march(1, 16'hFF00);
+      c.seq_cfg[2] = sched_march(2, 16'hFF00);
+      c.seq_cfg[3] = sched_march(3, 16'hFFF0);
+      c.flash_cfg = sched_flash(3'b011, 0, 2000);
+      sched_execute(c);
+    end
+    sched_report();
+  endtask
+
+  // A budget that only lets part of the request run at once. Demands are
+  // 6, 5, 4, 7 and 3 against 12, so 0 and 1 start, 2 and 4 go when 0 ends
+  // (4 passing 3, which does not fit), and 3 waits for more room.
+  task automatic test_sched_waves();
+    sched_case c = new("waves, parallel");
+    c.set_weights(8, 2, 3);
+    c.weight[16+8] = 2;
+    c.weight[16+9] = 3;
+    c.weight[32+8] = 4;
+    c.set_weights(48 + 8, 1, 3);
+    c.set_weights(48 + 9, 1, 4);
+    c.weight[64] = 1;
+    c.weight[65] = 2;
+    c.budget = 12;
+    c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 500);
+    c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 6000);
+    c.seq_cfg[2] = sched_group(2, 16'h0100, 0, 0);
+    c.seq_cfg[3] = sched_group(3, 16'h0300, 0, 200);
+    c.flash_cfg = sched_flash(3'b011, 0, 8000);
+    c.probe_locks = 1;
+    sched_execute(c);
+
+    // Sequential demand is the largest collar, a parallel group the
+    // largest type, and a series flash run the larger bank
+    c = new("waves, sequential and series demands");
+    c.set_weights(8, 2, 3);
+    c.weight[16+8] = 2;
+    c.weight[16+9] = 3;
+    c.weight[32+8] = 4;
+    c.weight[48+4] = 5;
+    c.weight[48+8] = 4;
+    c.weight[64] = 1;
+    c.weight[65] = 2;
+    c.budget = 9;
+    c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 300, 1);
+    c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 3000);
+    c.seq_cfg[2] = sched_group(2, 16'h0100, 0, 0);
+    c.seq_cfg[3] = sched_group(3, 16'h0110, 0, 0);
+    c.flash_cfg = sched_flash(3'b111, 0, 1000);
+    sched_execute(c);
+    sched_report();
+  endtask
+
+  // One controller over the whole budget is rejected and the rest still run
+  task automatic test_sched_reject();
+    for (int run = 0; run < 3; run++) begin
+      sched_case c = new(run == 0 ? "group 2 over budget, parallel" :
+                         run == 1 ? "group 2 over budget, series" :
+                         "groups 0 and flash over budget, series");
+      c.parallel = run == 0;
+      c.budget = 50;
+      c.set_weights(0, 64, 2);
+      if (run < 2) c.set_weights(32 + 8, 2, 30);
+      else begin
+        c.set_weights(8, 8, 10);
+        c.weight[65] = 51;
+      end
+      c.seq_cfg[0] = sched_group(0, 16'hFF00, 0, 0);
+      c.seq_cfg[1] = sched_group(1, 16'h0F00, 0, 400);
+      c.seq_cfg[2] = sched_group(2, 16'h0300, 0, 0);
+      c.seq_cfg[3] = sched_group(3, 16'hFF00, 0, 0);
+      c.flash_cfg = sched_flash(3'b011, 0, 500);
+      sched_execute(c);
+    end
+    sched_report();
+  endtask
+
+  // Weights of 0 and 255, and a budget of 0
+  task automatic test_sched_weight_edges();
+    for (int run = 0; run < 4; run++) begin
+      sched_case c = new(run == 0 ? "weights 0, budget 0" :
+                         run == 1 ? "weights 255 and 0, budget 0" :
+                         run == 2 ? "weights 255, full budget" : "weights 255, budget 4080");
+      c.set_weights(0, SCHED_MEMORIES, run == 0 || run == 1 ? 0 : 255);
+      if (run == 1) begin
+        c.set_weights(16 + 8, 8, 255);
+        c.weight[65] = 255;
+      end
+      c.budget = run < 2 ? 0 : run == 2 ? 16'hFFFF : 4080;
+      c.seq_cfg[0] = sched_group(0, 16'hFF00, 0, 0);
+      c.seq_cfg[1] = sched_group(1, 16'hFF00, 0, 600);
+      c.seq_cfg[2] = sched_group(2, 16'h0300, 0, 0);
+      c.seq_cfg[3] = sched_group(3, 16'hFF00, 0, 300);
+      c.flash_cfg = sched_flash(3'b011, 0, 300);
+      sched_execute(c);
+    end
+    sched_report();
+  endtask
+
+  // Abort with all five running, abort with two still pending, and a clean
+  // run after them
+  task automatic test_sched_abort();
+    sched_case c = new("abort, all five running");
+    c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 20000);
+    c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 20000);
+    c.seq_cfg[2] = sched_group(2, 16'h0100, 0, 20000);
+    c.seq_cfg[3] = sched_group(3, 16'h0300, 0, 20000);
+    c.flash_cfg = sched_flash(3'b011, 0, 30000);
+    c.abort_after = 3000;
+    sched_execute(c);
+
+    // Demands 2, 2, 1, 1 and 2 against 5: 0, 1 and 2 start, 2 ends early and
+    // 3 takes its place, and the flash is still pending at the abort
+    c = new("abort, flash pending");
+    c.budget = 5;
+    c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 20000);
+    c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 20000);
+    c.seq_cfg[2] = sched_group(2, 16'h0100, 0, 0);
+    c.seq_cfg[3] = sched_group(3, 16'h0100, 0, 20000);
+    c.flash_cfg = sched_flash(3'b011, 0, 1000);
+    c.abort_after = 9000;
+    sched_execute(c);
+
+    c = new("after the aborts");
+    c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 0);
+    c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 0);
+    c.seq_cfg[2] = sched_group(2, 16'h0100, 0, 0);
+    c.seq_cfg[3] = sched_group(3, 16'h0300, 0, 0);
+    c.flash_cfg = sched_flash(3'b011, 0, 0);
+    sched_execute(c);
+    sched_report();
+  endtask
+
+  // bist_done, bist_fail and irq over combinations of outcomes. Every
+  // sequencer takes pass, fail and rejection and the flash controller also
+  // timeout, across the rotation runs. The single-cause runs show each
+  // cause raising fail on its own, and abort is in sched_abort.
+  localparam int OUTCOME_PASS = 0;
+  localparam int OUTCOME_FAIL = 1;
+  localparam int OUTCOME_REJECT = 2;
+  localparam int OUTCOME_TIMEOUT = 3;
+
+  function automatic sched_case sched_outcome_case(string name, int outcome[SCHED_CONTROLLERS],
+                                                   bit parallel, bit irq_enable);
+    sched_case c = new(name);
+    c.parallel = parallel;
+    c.irq_enable = irq_enable;
+    c.budget = 150;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (outcome[g] == OUTCOME_REJECT) c.set_weights(16 * g + 8, 2, 200);
+      c.seq_fail[g] = outcome[g] == OUTCOME_FAIL;
+      c.seq_cfg[g] = sched_group(g, 16'h0300, c.seq_fail[g], 0);
+    end
+    case (outcome[FLASH_CONTROLLER])
+      OUTCOME_FAIL: begin
+        c.flash_fail = 1;
+        c.flash_cfg = sched_flash(3'b011, 1, 0);
+      end
+      OUTCOME_REJECT: begin
+        c.weight[64] = 200;
+        c.flash_cfg = sched_flash(3'b011, 0, 0);
+      end
+      OUTCOME_TIMEOUT: begin
+        c.flash_stuck = 1;
+        c.flash_cfg = sched_flash_timeout();
+      end
+      default: c.flash_cfg = sched_flash(3'b011, 0, 0);
+    endcase
+    return c;
+  endfunction
+
+  task automatic test_sched_outcomes();
+    int outcome[SCHED_CONTROLLERS];
+    foreach (outcome[n]) outcome[n] = OUTCOME_PASS;
+    sched_execute(sched_outcome_case("all pass, irq enabled", outcome, 1, 1));
+    sched_execute(sched_outcome_case("all pass, irq disabled, series", outcome, 0, 0));
+    outcome[FLASH_CONTROLLER] = OUTCOME_TIMEOUT;
+    sched_execute(sched_outcome_case("flash timeout alone", outcome, 1, 1));
+    outcome[FLASH_CONTROLLER] = OUTCOME_PASS;
+    outcome[2] = OUTCOME_FAIL;
+    sched_execute(sched_outcome_case("group 2 fail alone", outcome, 1, 1));
+    outcome[2] = OUTCOME_PASS;
+    outcome[0] = OUTCOME_REJECT;
+    sched_execute(sched_outcome_case("group 0 rejected alone, series", outcome, 0, 1));
+    for (int run = 0; run < 4; run++) begin
+      for (int g = 0; g < GROUPS; g++) outcome[g] = (run + g + 1) % 3;
+      outcome[FLASH_CONTROLLER] = (run + FLASH_CONTROLLER + 1) % 4;
+      sched_execute(sched_outcome_case(
+                    $sformatf("rotation %0d: %0d %0d %0d %0d %0d", run, outcome[0], outcome[1],
+                              outcome[2], outcome[3], outcome[4]), outcome, run != 2, run % 2 == 0));
+    end
+    sched_report();
+  endtask
+
+  // APB and TAP on one register. The cycle in which an access is performed
+  // when it is alone is measured on irq with a write of IRQ_ENABLE, once for
+  // APB and between every two points for the TAP, so an APB transfer can be
+  // placed on the cycle the TAP request reaches the arbiter, or one or two
+  // cycles either side. Both masters go through the same register port, so
+  // two requests in one cycle would be performed in one cycle if each were
+  // alone. TCK drifts against clk by 2 ps a period, so a point whose TAP
+  // measurements before and after it differ is run again.
+  localparam bit [31:0] VALUE_BEFORE = 32'h0000_0111;
+  localparam bit [31:0] VALUE_TAP = 32'h0000_0222;
+  localparam bit [31:0] VALUE_APB = 32'h0000_0333;
+
+  longint same_apb_latency;
+  longint same_apb_took;
+  longint same_tap_latency;
+  string same_latencies = "";
+  int same_repeats = 0;
+
+  task automatic wait_irq_rise(string what, output longint at);
+    int waited = 0;
+    while (cmb_tb_top.u_power.irq_rise < 0 && waited < 4000) begin
+      cmb_tb_top.wait_cycles(1);
+      waited++;
+    end
+    at = cmb_tb_top.u_power.irq_rise;
+    if (at < 0) fail_case(what, "irq rises", "never");
+  endtask
+
+  function automatic void check_capture(string what, logic [63:0] captured, bit error,
+                                        bit [31:0] rdata, bit check_data);
+    check($sformatf("%s: capture busy", what), captured[0], 0);
+    check($sformatf("%s: capture done", what), captured[1], 1);
+    check($sformatf("%s: capture error", what), captured[2], error);
+    if (check_data) check($sformatf("%s: capture data", what), captured[48:17], rdata);
+  endfunction
+
+  task automatic same_tap_calibrate(output longint latency);
+    logic [63:0] captured;
+    bit error;
+    longint t0;
+    longint irq_at;
+    cmb_tb_top.u_apb.write(IRQ_ENABLE, 32'h0, error);
+    cmb_tb_top.u_power.irq_rise = -1;
+    @(posedge cmb_tb_top.tck);
+    t0 = longint'(cmb_tb_pkg::cycle);
+    cmb_tb_top.u_tap.dr_scan(49, cmb_tb_top.u_tap.reg_access_word(1, IRQ_ENABLE, 32'h1),
+                             captured);
+    check("TAP measurement scan: capture busy", captured[0], 0);
+    wait_irq_rise("TAP measurement", irq_at);
+    latency = irq_at - t0;
+    cmb_tb_top.u_apb.write(IRQ_ENABLE, 32'h0, error);
+    cmb_tb_top.u_tap.idle(16);
+  endtask
+
+  task automatic same_register_point(string window, bit [15:0] addr, bit mapped, bit apb_read,
+                                     int offset, bit [31:0] value_before = VALUE_BEFORE,
+                                     bit [31:0] value_tap = VALUE_TAP,
+                                     bit [31:0] value_apb = VALUE_APB);
+    string what = $sformatf("%s 0x%04h, APB %s at %0d", window, addr, apb_read ? "read" : "write",
+                            offset);
+    logic [63:0] first;
+    logic [63:0] second;
+    bit [31:0] data;
+    bit error;
+    bit apb_error;
+    bit [31:0] apb_data;
+    bit placed;
+    longint t0;
+    longint target;
+    longint before;
+    longint apb_took;
+    longint tap_at;
+
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      before = same_tap_latency;
+      placed = 1;
+      if (mapped) cmb_tb_top.u_apb.write(addr, value_before, error);
+      cmb_tb_top.u_power.irq_rise = -1;
+
+      // Both masters
+      @(posedge cmb_tb_top.tck);
+      t0 = longint'(cmb_tb_pkg::cycle);
+      target = t0 + before - same_apb_latency + offset;
+      if (target <= t0 + 1) begin
+        fail_case($sformatf("%s: APB placement", what), "after the TAP scan starts",
+                  $sformatf("cycle %0d, scan at %0d", target, t0));
+        return;
+      end
+      fork
+        cmb_tb_top.u_tap.dr_scan(49, cmb_tb_top.u_tap.reg_access_word(1, addr, value_tap), first);
+        begin
+          wait (longint'(cmb_tb_pkg::cycle) == target);
+          if (apb_read) cmb_tb_top.u_apb.read(addr, apb_data, apb_error);
+          else cmb_tb_top.u_apb.write(addr, value_apb, apb_error);
+          apb_took = longint'(cmb_tb_pkg::cycle) - target;
+        end
+      join
+      // On IRQ_ENABLE, irq shows when the TAP write was performed
+      tap_at = cmb_tb_top.u_power.irq_rise < 0 ? -1 : cmb_tb_top.u_power.irq_rise - t0;
+      cmb_tb_top.u_tap.idle(16);
+      cmb_tb_top.u_tap.dr_scan(49, cmb_tb_top.u_tap.reg_access_word(0, ID, 0), second);
+      cmb_tb_top.u_tap.idle(16);
+      cmb_tb_top.u_apb.read(addr, data, error);
+      same_tap_calibrate(same_tap_latency);
+      if (same_tap_latency == before) break;
+      same_repeats++;
+      $display("%s: TAP measurement moved from %0d to %0d, point repeated", what, before,
+               same_tap_latency);
+      if (attempt == 2) fail_case($sformatf("%s: TAP measurement", what), "steady",
+                                  $sformatf("%0d then %0d", before, same_tap_latency));
+    end
+    same_latencies = {same_latencies, $sformatf(" %0d", before)};
+    $display("%s: TAP alone at %0d, APB took %0d cycles (%0d alone)%s", what, before, apb_took,
+             same_apb_took, addr == IRQ_ENABLE ? $sformatf(", TAP write performed at %0d", tap_at) : "");
+
+    // The TAP goes first when both ask in one cycle, and each access is whole
+    check_capture($sformatf("%s: TAP measurement result", what), first, 0, 0, 0);
+    check_capture($sformatf("%s: TAP write result", what), second, !mapped, 0, 1);
+    check($sformatf("%s: APB error", what), apb_error, !mapped);
+    check($sformatf("%s: read back, error", what), error, !mapped);
+    if (!mapped) return;
+    if (apb_read) begin
+      check($sformatf("%s: APB read data", what), apb_data, offset >= 0 ? value_tap : value_before);
+      check($sformatf("%s: final value", what), data, value_tap);
+    end else begin
+      check($sformatf("%s: final value", what), data, offset >= 0 ? value_apb : value_tap);
+    end
+  endtask
+
+  task automatic test_sched_same_register();
+    bit error;
+    longint x;
+    longint irq_at;
+    logic [63:0] captured;
+    bit [7:0] ones[SCHED_MEMORIES];
+    bit [15:0] addrs[$];
+    string names[$];
+    int waited = 0;
+
+    // IRQ_STATUS.done set by a flash run with no bank enabled
+    foreach (ones[i]) ones[i] = 8'd1;
+    cmb_tb_top.u_power.open("register meeting", ones, 16'hFFFF);
+    write_reg(cmb_ref_flash_pkg::FL_CTRL, 32'h0);
+    write_reg(SCHED_CTRL, 32'h0000_1001);
+    while (!cmb_tb_top.bist_done && waited < 1000) begin
+      cmb_tb_top.wait_cycles(1);
+      waited++;
+    end
+    check_reg("IRQ_STATUS after the empty run", IRQ_STATUS, 1);
+    write_reg(IRQ_ENABLE, 32'h0);
+
+    // APB perform cycle, on irq
+    cmb_tb_top.u_power.irq_rise = -1;
+    x = longint'(cmb_tb_pkg::cycle) + 2;
+    wait (longint'(cmb_tb_pkg::cycle) == x);
+    cmb_tb_top.u_apb.write(IRQ_ENABLE, 32'h1, error);
+    same_apb_took = longint'(cmb_tb_pkg::cycle) - x;
+    wait_irq_rise("APB measurement", irq_at);
+    same_apb_latency = irq_at - x;
+    cmb_tb_top.u_apb.write(IRQ_ENABLE, 32'h0, error);
+
+    cmb_tb_top.u_tap.select_reg_access();
+    cmb_tb_top.u_tap.idle(16);
+    cmb_tb_top.u_tap.dr_scan(49, cmb_tb_top.u_tap.reg_access_word(0, ID, 0), captured);
+    cmb_tb_top.u_tap.idle(16);
+    same_tap_calibrate(same_tap_latency);
+
+    addrs = '{BUDGET, seq_reg(0, PAUSE0), seq_reg(1, PAUSE0), seq_reg(2, PAUSE0),
+              seq_reg(3, PAUSE0), cmb_ref_flash_pkg::FL_USER_LOW, REPAIR_MASK, UNMAPPED};
+    names = '{"global", "sequencer 0", "sequencer 1", "sequencer 2", "sequencer 3", "flash",
+              "repair", "unmapped"};
+    foreach (addrs[k]) begin
+      bit mapped = addrs[k] != UNMAPPED;
+      for (int offset = -1; offset <= 1; offset++)
+        same_register_point(names[k], addrs[k], mapped, 0, offset);
+      if (k == 0) begin
+        same_register_point(names[k], addrs[k], mapped, 0, -2);
+        same_register_point(names[k], addrs[k], mapped, 0, 2);
+      end
+      same_register_point(names[k], addrs[k], mapped, 1, -1);
+      same_register_point(names[k], addrs[k], mapped, 1, 0);
+    end
+
+    // IRQ_ENABLE again, where irq shows the order directly
+    for (int offset = -1; offset <= 1; offset++)
+      same_register_point("global", IRQ_ENABLE, 1, 0, offset, 32'h0, 32'h1, 32'h0);
+    same_register_point("global", IRQ_ENABLE, 1, 1, -1, 32'h0, 32'h1, 32'h0);
+    same_register_point("global", IRQ_ENABLE, 1, 1, 0, 32'h0, 32'h1, 32'h0);
+    $display("RESULT register meeting: APB perform %0d cycles after posting, TAP %s cycles after the scan starts, %0d points repeated",
+             same_apb_latency, same_latencies, same_repeats);
+
+    write_reg(BUDGET, 32'h0000_FFFF);
+    write_reg(REPAIR_MASK, 32'h00FF_FFFF);
+    cmb_tb_top.u_power.close();
+    sched_report();
+  endtask
