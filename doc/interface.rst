@@ -961,6 +961,21 @@ The run ends when every requested controller is done or rejected. Then
 timed-out controller therefore never lets the chip read as passing. An abort
 stops every running controller and rejects the pending ones.
 
+A rejected controller is never started, so it shows no pin activity and only
+its ``ctrl_error`` bit is set. Its ``ctrl_done`` and ``ctrl_fail`` bits stay 0.
+A controller that was started sets ``ctrl_done`` when it ends, also when it
+was aborted or timed out.
+
+The weights stand for the test power of the memories being exercised, and
+``mem_test`` is not a measure of it, because a collar stays in test for its
+whole run, through the passes of other types and collars. For the budget an
+SRAM draws its weight from its first operation in test to its last one in the
+run, and a flash bank while its ``fl_test`` is high. The sum of these weights
+never exceeds ``BUDGET`` in any cycle. For example, group 0 in a parallel run
+of collars 0 and 8 demands the larger of the two weights, and the two collars
+are exercised in different passes although both have ``mem_test`` high
+throughout.
+
 The time from the start write to a controller's first operation is not
 specified beyond 16 cycles, and a model aligns on the first operation seen at
 the pins.

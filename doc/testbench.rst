@@ -23,6 +23,7 @@ Instance               Module                   Role
 ``u_fuse``             ``cmb_fuse_model``       fuse controller
 ``u_tap``              ``cmb_tap_bfm``          TCK, TMS, TDI, TRST_N, samples TDO
 ``u_apb``              ``cmb_apb_bfm``          APB4 master on ``clk``
+``u_power``            ``cmb_tb_power_monitor`` summed test power against the budget
 ``u_tests``            ``cmb_tb_tests``         test program
 ====================== ======================== ====================================
 
@@ -148,6 +149,27 @@ processes are therefore served one at a time, in call order. We do this
 because Verilator inlines a task at every call site, and tests that call the
 scan tasks from many places would otherwise take many minutes to build. The
 package keeps its array and fault functions in a class for the same reason.
+
+Power monitor
+-------------
+
+``u_power`` watches the pins in windows that a test opens with
+``open(name, weights, budget)`` before a scheduler start and closes with
+``close()`` once the pins are quiet. In a window it keeps, for every SRAM, the
+cycles of its first and last operation with ``mem_test`` high, and for every
+flash bank each stretch with ``fl_test`` high. These are the spans that draw
+test power under the specification's budget rule. At ``close()`` it adds up
+the weights of the spans that overlap at each span's first cycle, which is
+where the sum can rise, and reports the largest sum and the first cycle over
+the budget, if any. It also reports the largest sum of the weights of every
+memory with ``mem_test`` or ``fl_test`` high, which is larger in any parallel
+run of more than one type and is not held against the budget.
+
+The monitor also gives the tests the first and last cycle in which each
+controller showed activity at the pins (any ``mem_test`` bit of the group, or
+``fl_test``), the cycle in which ``bist_done`` rose with the value of
+``bist_fail`` in that cycle, whether ``bist_fail`` moved while ``bist_done`` was
+high, and the cycle in which ``irq`` rose.
 
 SRAM model
 ----------

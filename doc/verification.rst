@@ -325,6 +325,43 @@ APB unless the test names the TAP.
      - Reset values, field widths, unlisted and misaligned offsets, read-only registers and locked writes while a run is in progress.
      - register rules
      - passes
+   * - ``sched_admit_all``
+     - All five controllers with full March C- (groups 0 and 1 on the type C collars, group 2 on type E, group 3 on types E and G) and both flash banks, random weights of 1 to 40 and the full budget, in parallel and in series. Every launch against the scheduler model, the demands, ``SCHED_STATUS``, ``bist_done``, ``bist_fail``, ``irq`` and the summed weight at the pins.
+     - demand rules, series order
+     - passes, largest summed weight 551 in parallel (692 counting every memory with ``mem_test`` high) and 238 in series
+   * - ``sched_waves``
+     - Demands of 6, 5, 4, 7 and 3 against a budget of 12, so the parallel scheduler launches in three waves and controller 4 passes controller 3, which does not fit. A second run checks the sequential, per-type and series-flash demand rules in waves. Budget, weight, start, start-with-abort and sequencer configuration writes are refused while busy.
+     - launch order, locking
+     - passes, 12 of 12 and 9 of 9 (13 counting ``mem_test``)
+   * - ``sched_reject``
+     - One controller over the whole budget, in parallel and series, and two at once (group 0 and the flash) in series. The rejected ones show no pin activity and only ``ctrl_error``, the others run and ``bist_fail`` is set.
+     - rejection
+     - passes, largest summed weight 42 of 50
+   * - ``sched_weight_edges``
+     - All weights 0 under a budget of 0, weights of 255 beside 0 under a budget of 0, all weights 255 under the full budget and under 4,080, which gives waves.
+     - weight and budget limits
+     - passes, 0 of 0, 7,140 and 4,080 of 4,080
+   * - ``sched_abort``
+     - An abort with all five controllers running, an abort with the flash still pending (rejected, no pin activity) after group 2 has passed and group 3 taken its place, and a clean run after them. The abort write carries other bits, which are ignored. Every pin is quiet within 24 cycles of the abort.
+     - abort
+     - passes, pins quiet after the abort, largest summed weight 9
+   * - ``sched_outcomes``
+     - ``bist_done``, ``bist_fail`` and ``irq`` over nine runs: all pass with ``irq`` enabled and disabled, a flash timeout, one failing group and one rejected group each alone, and four rotations in which every sequencer takes pass, fail and rejection and the flash controller also timeout. Together with ``sched_abort`` every outcome of every controller is seen, and each cause raises ``fail`` on its own.
+     - summary outputs
+     - passes
+   * - ``sched_same_register``
+     - An APB transfer placed on the cycle in which a TAP access reaches the arbiter, and one and two cycles either side, on one register of every window (``BUDGET``, ``PAUSE0`` of each sequencer, ``FL_USER_LOW``, ``REPAIR_MASK``) and an unmapped address. Two writes leave the later one, with the TAP first on a tie, and an APB read returns the value before or after the TAP write accordingly.
+     - register arbiter
+     - passes, TAP access performed 509 cycles after its scan starts and APB 4 after posting. On a tie the APB transfer takes 9 cycles instead of 6, behind the TAP access
+   * - ``sched_reset_rst``, ``sched_reset_por``, ``sched_reset_trst``
+     - ``rst_n`` or ``por_n`` alone for 40 cycles with all five controllers running. In reset the summary outputs, ``mem_test`` and ``fl_test`` are 0, ``SCHED_STATUS`` is read in the first cycle after the reset, the global registers are back at their reset values and a new run passes. ``trst_n`` in mid-run leaves the run and its result alone.
+     - reset rules
+     - passes
+
+Every scheduler test runs with the power monitor of the testbench on, and
+each run prints its largest summed weight, its launches against the
+scheduler model and the delay of each launch after its event (10 to 14
+cycles from the start write, 3 or 4 after the end that made room).
 
 The status of the tests up to ``pause_repeat16`` is that of ``make test`` on
 the integrated design. The diagnosis tests run with ``+no_datalog``, which

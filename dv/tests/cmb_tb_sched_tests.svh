@@ -565,12 +565,12 @@
     bit placed;
     longint t0;
     longint target;
-    longint before;
+    longint measured;
     longint apb_took;
     longint tap_at;
 
     for (int attempt = 0; attempt < 3; attempt++) begin
-      before = same_tap_latency;
+      measured = same_tap_latency;
       placed = 1;
       if (mapped) cmb_tb_top.u_apb.write(addr, value_before, error);
       cmb_tb_top.u_power.irq_rise = -1;
@@ -578,7 +578,7 @@
       // Both masters
       @(posedge cmb_tb_top.tck);
       t0 = longint'(cmb_tb_pkg::cycle);
-      target = t0 + before - same_apb_latency + offset;
+      target = t0 + measured - same_apb_latency + offset;
       if (target <= t0 + 1) begin
         fail_case($sformatf("%s: APB placement", what), "after the TAP scan starts",
                   $sformatf("cycle %0d, scan at %0d", target, t0));
@@ -600,15 +600,15 @@
       cmb_tb_top.u_tap.idle(16);
       cmb_tb_top.u_apb.read(addr, data, error);
       same_tap_calibrate(same_tap_latency);
-      if (same_tap_latency == before) break;
+      if (same_tap_latency == measured) break;
       same_repeats++;
-      $display("%s: TAP measurement moved from %0d to %0d, point repeated", what, before,
+      $display("%s: TAP measurement moved from %0d to %0d, point repeated", what, measured,
                same_tap_latency);
       if (attempt == 2) fail_case($sformatf("%s: TAP measurement", what), "steady",
-                                  $sformatf("%0d then %0d", before, same_tap_latency));
+                                  $sformatf("%0d then %0d", measured, same_tap_latency));
     end
-    same_latencies = {same_latencies, $sformatf(" %0d", before)};
-    $display("%s: TAP alone at %0d, APB took %0d cycles (%0d alone)%s", what, before, apb_took,
+    same_latencies = {same_latencies, $sformatf(" %0d", measured)};
+    $display("%s: TAP alone at %0d, APB took %0d cycles (%0d alone)%s", what, measured, apb_took,
              same_apb_took, addr == IRQ_ENABLE ? $sformatf(", TAP write performed at %0d", tap_at) : "");
 
     // The TAP goes first when both ask in one cycle, and each access is whole
@@ -690,5 +690,86 @@
     write_reg(BUDGET, 32'h0000_FFFF);
     write_reg(REPAIR_MASK, 32'h00FF_FFFF);
     cmb_tb_top.u_power.close();
+    sched_report();
+  endtask
+
+  // rst_n, por_n or trst_n alone with all five controllers running. The
+  // clk resets stop everything and return the summary to 0, a register
+  // access in the first cycle after the reset is served, and a new run
+  // passes. trst_n leaves the run alone.
+  task automatic test_sched_reset(int which);
+    string names[3] = '{"rst_n", "por_n", "trst_n"};
+    sched_case c = new($sformatf("%s in mid-run", names[which]));
+    bit [7:0] ones[SCHED_MEMORIES];
+    bit [31:0] data;
+    bit error;
+    c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 4000);
+    c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 4000);
+    c.seq_cfg[2] = sched_group(2, 16'h0100, 0, 4000);
+    c.seq_cfg[3] = sched_group(3, 16'h0300, 0, 4000);
+    c.flash_cfg = sched_flash(3'b011, 0, 6000);
+
+    if (which == 2) begin
+      fork
+        sched_execute(c);
+        begin
+          cmb_tb_top.wait_cycles(2500);
+          cmb_tb_top.u_tap.trst_reset();
+          check("bist_busy across trst_n", cmb_tb_top.bist_busy, 1);
+        end
+      join
+      sched_report();
+      return;
+    end
+
+    for (int g = 0; g < GROUPS; g++) configure(c.seq_cfg[g]);
+    flash_fresh_banks();
+    flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
+    flash_write_config(c.flash_cfg);
+    write_reg(IRQ_ENABLE, 32'h1);
+    foreach (ones[i]) ones[i] = 8'd1;
+    cmb_tb_top.u_power.open(c.name, ones, 16'hFFFF);
+    write_reg(SCHED_CTRL, 32'h0000_1F05);
+    cmb_tb_top.wait_cycles(2500);
+    check("all five running before the reset", {cmb_tb_top.fl_test != 0, cmb_tb_top.mem_test[56],
+          cmb_tb_top.mem_test[40], cmb_tb_top.mem_test[24], cmb_tb_top.mem_test[8]}, 5'h1F);
+
+    fork
+      begin
+        @(negedge cmb_tb_top.clk);
+        if (which == 1) cmb_tb_top.por_n = 1'b0;
+        cmb_tb_top.rst_n = 1'b0;
+        repeat (40) @(negedge cmb_tb_top.clk);
+        if (which == 1) cmb_tb_top.por_n = 1'b1;
+        cmb_tb_top.rst_n = 1'b1;
+      end
+      begin
+        cmb_tb_top.wait_cycles(4);
+        check("bist_busy in reset", cmb_tb_top.bist_busy, 0);
+        check("bist_done in reset", cmb_tb_top.bist_done, 0);
+        check("bist_fail in reset", cmb_tb_top.bist_fail, 0);
+        check("irq in reset", cmb_tb_top.irq, 0);
+        check("mem_test in reset", cmb_tb_top.mem_test, 0);
+        check("fl_test in reset", cmb_tb_top.fl_test, 0);
+      end
+    join
+
+    // Two edges through the reset synchronizer, then the first cycle out of reset
+    cmb_tb_top.wait_cycles(2);
+    cmb_tb_top.u_apb.read(SCHED_STATUS, data, error);
+    check("SCHED_STATUS right after reset, error", error, 0);
+    check("SCHED_STATUS right after reset", data & 32'hFFFF_FFCF, 0);
+    cmb_tb_top.wait_cycles(20);
+    cmb_tb_top.u_power.close();
+    if (cmb_tb_top.u_power.over_cycle >= 0)
+      fail_case("summed weight before the reset", "within the budget", "over");
+    check_reg("BUDGET after reset", BUDGET, 32'h0000_FFFF);
+    check_reg("WEIGHT0 after reset", WEIGHT0, 32'h0101_0101);
+    check_reg("IRQ_ENABLE after reset", IRQ_ENABLE, 0);
+    check_reg("IRQ_STATUS after reset", IRQ_STATUS, 0);
+    check("bist_done after reset", cmb_tb_top.bist_done, 0);
+
+    c.name = $sformatf("run after %s", names[which]);
+    sched_execute(c);
     sched_report();
   endtask

@@ -1107,6 +1107,9 @@ module cmb_tb_tests;
   `CMB_LISTED_TEST("sched_abort", test_sched_abort())
   `CMB_LISTED_TEST("sched_outcomes", test_sched_outcomes())
   `CMB_LISTED_TEST("sched_same_register", test_sched_same_register())
+  `CMB_LISTED_TEST("sched_reset_rst", test_sched_reset(0))
+  `CMB_LISTED_TEST("sched_reset_por", test_sched_reset(1))
+  `CMB_LISTED_TEST("sched_reset_trst", test_sched_reset(2))
 
   // Test selection
   initial begin
