@@ -593,7 +593,11 @@
           apb_took = longint'(cmb_tb_pkg::cycle) - target;
         end
       join
-      // On IRQ_ENABLE, irq shows when the TAP write was performed
+      // On IRQ_ENABLE, irq shows when the TAP write was performed, which can
+      // be after the scan task returns
+      if (addr == IRQ_ENABLE)
+        for (int waited = 0; waited < 100 && cmb_tb_top.u_power.irq_rise < 0; waited++)
+          cmb_tb_top.wait_cycles(1);
       tap_at = cmb_tb_top.u_power.irq_rise < 0 ? -1 : cmb_tb_top.u_power.irq_rise - t0;
       cmb_tb_top.u_tap.idle(16);
       cmb_tb_top.u_tap.dr_scan(49, cmb_tb_top.u_tap.reg_access_word(0, ID, 0), second);
@@ -615,6 +619,11 @@
     check_capture($sformatf("%s: TAP measurement result", what), first, 0, 0, 0);
     check_capture($sformatf("%s: TAP write result", what), second, !mapped, 0, 1);
     check($sformatf("%s: APB error", what), apb_error, !mapped);
+    if (addr == IRQ_ENABLE) begin
+      if (offset >= 0) check($sformatf("%s: TAP write performed as if alone", what), tap_at, measured);
+      else check_true($sformatf("%s: TAP write performed after the APB transfer", what),
+                      tap_at > measured);
+    end
     check($sformatf("%s: read back, error", what), error, !mapped);
     if (!mapped) return;
     if (apb_read) begin
