@@ -350,9 +350,9 @@ APB unless the test names the TAP.
      - summary outputs
      - passes
    * - ``sched_same_register``
-     - An APB transfer placed on the cycle in which a TAP access reaches the arbiter, and one and two cycles either side, on one register of every window (``BUDGET``, ``PAUSE0`` of each sequencer, ``FL_USER_LOW``, ``REPAIR_MASK``) and an unmapped address. Two writes leave the later one, with the TAP first on a tie, and an APB read returns the value before or after the TAP write accordingly.
+     - An APB transfer placed on the cycle in which a TAP access reaches the arbiter, and one and two cycles either side, on one register of every window (``BUDGET``, ``PAUSE0`` of each sequencer, ``FL_USER_LOW``, ``REPAIR_MASK``) and an unmapped address. Two writes leave the later one, with the TAP first on a tie, and an APB read returns the value before or after the TAP write accordingly. The same points are run on ``IRQ_ENABLE``, where irq shows when the TAP write was performed.
      - register arbiter
-     - passes, TAP access performed 509 cycles after its scan starts and APB 4 after posting. On a tie the APB transfer takes 9 cycles instead of 6, behind the TAP access
+     - passes, TAP access performed 509 cycles after its scan starts and APB 4 after posting. On a tie the APB transfer takes 9 cycles instead of 6, behind the TAP access, and on ``IRQ_ENABLE`` irq shows the TAP write at 509 on a tie and at 511 behind an APB transfer one cycle earlier
    * - ``sched_reset_rst``, ``sched_reset_por``, ``sched_reset_trst``
      - ``rst_n`` or ``por_n`` alone for 40 cycles with all five controllers running. In reset the summary outputs, ``mem_test`` and ``fl_test`` are 0, ``SCHED_STATUS`` is read in the first cycle after the reset, the global registers are back at their reset values and a new run passes. ``trst_n`` in mid-run leaves the run and its result alone.
      - reset rules
