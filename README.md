@@ -74,7 +74,9 @@ platform come with the machine image.
 
 - **Test access.** 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and
   a four-phase crossing to the test clock whose reset rules were checked with
-  a Murphi model. APB4 slave, and an arbiter that serves one access at a time
+  a Murphi model. The TAP controller and instruction register are reset and
+  released by `trst_n` itself, so a debugger can scan from the first TCK
+  after the release. APB4 slave, and an arbiter that serves one access at a time
   with the TAP first on a tie. All seven register windows are present.
 - **Scheduler.** Series and parallel launching of the four RAM sequencers and
   the flash controller under a 16-bit power budget with an 8-bit weight for
@@ -93,7 +95,9 @@ platform come with the machine image.
   scrambling table of each memory type with row mirroring, bit-line interleave
   and inverted storage, physical backgrounds and masks, a per-bit comparator, a
   32-bit MISR, and the STATUS, EXEC_STATUS, DIAGNOSIS, SIGNATURE and RESOURCE
-  registers on the ring.
+  registers on the ring. The collars of one memory type in a group share one
+  compare descriptor line, which rebuilds the expected word once for all of
+  them.
 - **Diagnosis capture.** One per sequencer. A record for every failing
   loggable read (34-bit test cycle, collar, element, operation, repeat,
   logical address or the physical coordinate in bitmap mode, failing bits),
@@ -125,9 +129,14 @@ platform come with the machine image.
   rows and columns that can hold faults; a flash bank model with the
   program and erase disturb faults; a fuse controller model. Transaction-level
   reference models for the operation stream and datalog (with credits, drops,
-  resume and syndromes), the analyser and repair, and the flash timing rules,
-  with a cycle-exact pin scoreboard. One test drives the TAP from OpenOCD over
-  remote_bitbang.
+  resume and syndromes), the analyser and repair, the flash timing rules and
+  the scheduler, with a cycle-exact pin scoreboard and a monitor that sums
+  the weights of the memories in test every cycle against the budget. The
+  top-level suite also runs the in-field power-on flow over APB (autoload,
+  March C- of all 64 SRAMs with analysis and apply-at-end, flash reads, a new
+  fault repaired and stored, a second autoload), every reset alone with all
+  five controllers busy, and APB and TAP accesses meeting on one register in
+  every window. One test drives the TAP from OpenOCD over remote_bitbang.
 - **Proof.** `dv/formal/cmb_diag_capture.sby` proves by k-induction that the
   datalog buffer of group 0 drops, duplicates and reorders nothing under the
   stall policy and that the credits bound its occupancy.
@@ -147,8 +156,9 @@ platform come with the machine image.
 | Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command and pulse edge at the specified cycle | `make test` (`flash_top_example_program`, `flash_top_example_erase`) |
 | Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 692,289 cells, 79,983 flops, 91,604 µm² summed over all instances. Worst setup slack +32.5 ps (clk, type A analyser, failing bits into the first stage) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
-| Mutants | killed or proved equivalent, at most 2 waived | 44 rows (46 drawn, 2 removed because their lines are gone): 36 killed, 4 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
-| Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28 43 s and m29 46 s (one netlist proof each), m34 234 s | `make mutants MUTANTS="m23 m28 m29 m34"` |
+| Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 6 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
+| Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m53 1 s | `make mutants MUTANTS="m23 m28 m29 m34 m53 m59"` |
+| Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 551 in parallel and 238 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
 
 ### Synthesis by unit
 
@@ -208,13 +218,6 @@ delay straight into a flop, which does not occur inside cmb_top.
 
 ## Known issues
 
-- Two top-level tests fail and are listed in `dv/known_failures.txt`, so
-  they do not fail CI. `diag_resume_after_repair` reads `DLOG_STATUS[12]` as
-  1 in resume runs where it expects 0, and `STATUS[5:4]` as 2 after its
-  RESOURCE write. `repair_resets` stops at the TAP driver's
-  check (`tdo_en` low in Shift-IR) on the first TAP access after `trst_n` in
-  mid-analysis, so its later `por_n`, `rst_n` and `trst_n` parts have not run.
-  Neither has been traced to the design or the test yet.
 - CI (`.ci/run`) may still be over the 60 minutes aimed at on eight cores.
   The mutant stage no longer builds the whole block: m28 and m29, the only
   rows whose tests needed it, now run their netlist proof instead, which
@@ -245,10 +248,23 @@ delay straight into a flop, which does not occur inside cmb_top.
   property is not proven yet. The progress bound in the scheduler harness has no task. CI runs the
   datalog proof alone. The scheduler's `abort_seen_reg` can never be set,
   because no abort can arrive while it sums, and the logic behind it is dead.
-- `PROG_SUMMARY[15:8]` and `SEQ_STATUS.truncated` count every read of the
-  program, while the specification counts compare-enabled reads. The
-  reference model counts the same way, so no test sees the difference for
-  programs with reads that do not compare.
+- The design treats `RUN_CFG[5]` as a resume run even when the program has
+  no diagnosis element, while the reference model's resume needs one. After
+  a non-logging run the capture model also keeps the last `DLOG_STATUS[12]`,
+  which the design clears at every run start. No test reaches either case,
+  and the specification does not yet say which is meant.
+- The scheduler tests check each launch within 32 cycles of its event, not to
+  the exact cycle, and `irq` within one cycle of `bist_done`. They do not
+  cover an abort while the demand is computed, a start refused while the
+  repair controller is busy, the demand of a diagnosis program, or an abort
+  after a failing read.
+- In the top-level testbench, the TAP driver's `trst_n` pulse is not lined up
+  with TCK, so only the access unit test (`access_trst_release`) scans on the
+  very first TCK after the release.
+- The two in-field flow tests (`field_flow`, `field_flow_new_fault`) run full
+  March C- of all 64 SRAMs several times and take about 4 to 8 minutes each.
+  `fuse_req` rising after `por_n` is printed but not checked, and `por_n`
+  with the autoload strap set is only tested from idle.
 - In a resume run a read that the filter suppresses returns no credit. This
   differs from the credit rule of the specification but has no effect,
   because a resume run never stalls.
@@ -261,7 +277,10 @@ delay straight into a flop, which does not occur inside cmb_top.
   16 GB limit. So the whole-block cell count and the timing of paths between
   units (fail return OR, the shared expected word to up to 8 collars) are not
   known. The figures above come from the units synthesized
-  one at a time. The last whole-block figure, 315,949 cells, predates the
+  one at a time. Three further reductions are open: the analyser's first
+  stage as a tree (a trial cut a type A analyser from 15,176 to 6,768 cells
+  but was not finished), one ring shift register per group instead of one
+  per collar, and the flop cell that synthesis picks. The last whole-block figure, 315,949 cells, predates the
   diagnosis capture, analysers, repair and flash units.
 - The logging tests run on APB only, because the credit model needs the
   cycle of each pop and the TAP driver does not show it.
