@@ -1,6 +1,5 @@
 // In-field power-on flow and resets of the whole block, included in cmb_tb_tests
 
-  localparam bit [15:0] IRQ_STATUS = 16'h0010;
   localparam bit [15:0] DEMAND_BASE = 16'h0020;
   localparam bit [15:0] WEIGHT_BASE = 16'h0100;
   localparam int RESET_RST = 0;

@@ -3,7 +3,6 @@
   typedef cmb_ref_sched_pkg::sched_model sched_model;
   typedef cmb_ref_sched_pkg::weight_table_t weight_table_t;
 
-  localparam bit [15:0] IRQ_STATUS = 16'h0010;
   localparam bit [15:0] DEMAND0 = 16'h0020;
   localparam bit [15:0] WEIGHT0 = 16'h0100;
   localparam bit [15:0] UNMAPPED = 16'h7000;
