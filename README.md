@@ -155,6 +155,7 @@ platform come with the machine image.
 | Longest flash pause, FL_PAUSE = 2^24 - 1 | exact to the cycle | READ to READ 16,777,223 cycles = FL_READ_WAIT + 6 + FL_PAUSE | `make test` (`flash_pause_max`, unit level) |
 | Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command and pulse edge at the specified cycle | `make test` (`flash_top_example_program`, `flash_top_example_erase`) |
 | Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 692,289 cells, 79,983 flops, 91,604 µm² summed over all instances. Worst setup slack +32.5 ps (clk, type A analyser, failing bits into the first stage) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
+| CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
 | Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 6 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
 | Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m53 1 s | `make mutants MUTANTS="m23 m28 m29 m34 m53 m59"` |
@@ -218,14 +219,6 @@ delay straight into a flop, which does not occur inside cmb_top.
 
 ## Known issues
 
-- CI (`.ci/run`) may still be over the 60 minutes aimed at on eight cores.
-  The mutant stage no longer builds the whole block: m28 and m29, the only
-  rows whose tests needed it, now run their netlist proof instead, which
-  removes two whole-block builds and the whole-block baseline (about 10
-  minutes each). The new mutant stage has not been timed on its own yet.
-  `make test` adds its own whole-block build (about 8 minutes) and the
-  22-minute longest-pause test. The whole script has not been timed end to
-  end.
 - The longest flash pause through the whole chip (`flash_top_pause_max` in
   `dv/tests_long.txt`) simulates all 64 memory models for 16.7 M cycles and
   has not been seen to finish. The same pause is measured in CI at the unit
