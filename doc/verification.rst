@@ -616,7 +616,8 @@ in each copy. ABC's signal correspondence (``&scorr``) then merges the
 registers that are equal in every reachable state, and abc pdr proves the
 rest unbounded.
 
-The two generate-condition mutants share ``cmb_top_netlist.ys``. It
+The generate-condition and width-check mutants (m28, m29, m59) share
+``cmb_top_netlist.ys``. It
 elaborates ``cmb_top`` at its default parameters with the four
 ``cmb_ram_group`` instances in it and every other module as a black box.
 ``expose -evert`` turns each box's inputs into outputs and its outputs into
@@ -637,9 +638,12 @@ proof left the chain input's equivalences unproven, and for the
 ``MEM_TYPE`` change it stopped earlier, because the analyser's exposed ports
 no longer match in width.
 
-The wall times of the proved rows below come from one run of the mutant
-runner over them, three proofs at a time, on the shared machine (load
-average 20 to 30). The undecided rows were separate sby runs.
+The wall times of m23 to m34 below come from one run of the mutant runner
+over them, three proofs at a time, on the shared machine (load average 20 to
+30), and those of m53 and m59 from later runs of the runner. m53 is the flash
+collar's pulse flop, which reaches the pins only while the test flop is set.
+Its proof was also run against a changed reset value of the test flop and
+failed with a counterexample. The undecided rows were separate sby runs.
 
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result
@@ -648,6 +652,8 @@ m23    ``m23.sby``, groups 0 to 3            48 s      proved equivalent
 m28    ``cmb_top_netlist.ys``                43 s      proved equivalent
 m29    ``cmb_top_netlist.ys``                46 s      proved equivalent
 m34    ``m34.sby``                           234 s     proved equivalent
+m53    ``m53.sby``                           1 s       proved equivalent
+m59    ``cmb_top_netlist.ys``                27 s      proved equivalent
 m20    ``cmb_seq_issue`` miter, group 0      over 15 m undecided, known survivor
 m25    ``cmb_ram_sequencer`` miter, group 0  over 15 m undecided, known survivor
 m42    analyser miter, types A, B and D      over 10 m undecided, known survivor
@@ -724,7 +730,7 @@ The datalog tests run every logging run on APB, because the credit model
 needs the cycle of each pop and the TAP driver does not show it. No test
 breaks the flash bank protocol on purpose to show that the bank model reports
 it. The longest pause (2^24 - 1 cycles) is measured in CI by the unit test
-``flash_pause_max`` (about 22 minutes). The same pause through the whole chip,
+``flash_pause_max`` (8 to 22 minutes, depending on the load). The same pause through the whole chip,
 ``flash_top_pause_max``, is in ``dv/tests_long.txt``, which ``make test-long``
 runs outside CI, and it has not been seen to finish. No test holds a pulse of
 2^24 - 1 cycles. The ``syndrome_range`` test breaks a bit line over 32
