@@ -66,7 +66,9 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make synth-units` | `make synth` on each unit type of `syn/units.tsv`, then a table with the instance counts (outside CI) |
 
 `.ci/run` installs the Debian packages it needs and runs lint, elab, the
-datalog proof, mutants and test.
+datalog proof, test and mutants. The mutants take the test run's
+`build/sim/results.tsv` as their clean-RTL baseline (`make mutants
+MUTANT_BASELINE=build/sim/results.tsv`).
 Verilator 5.052, slang, Yosys, SymbiYosys with Yices and OpenROAD's ASAP7
 platform come with the machine image.
 
