@@ -265,18 +265,22 @@ delay straight into a flop, which does not occur inside cmb_top.
   because a resume run never stalls.
 - The flash controller's `ctrl_done`, `ctrl_fail` and `ctrl_error` come
   combinationally from the busy sample in the cycle of a timeout.
-- `make synth` on the whole cmb_top, flattened, did not finish. With every
-  unit in (before the shared compare descriptor lines), Yosys was stopped
-  after 91 minutes on the shared, loaded machine, still optimizing about
-  872,000 generic gates before cell mapping, with a peak of 9.8 GB under a
-  16 GB limit. So the whole-block cell count and the timing of paths between
-  units (fail return OR, the shared expected word to up to 8 collars) are not
-  known. The figures above come from the units synthesized
-  one at a time. Three further reductions are open: the analyser's first
-  stage as a tree (a trial cut a type A analyser from 15,176 to 6,768 cells
-  but was not finished), one ring shift register per group instead of one
-  per collar, and the flop cell that synthesis picks. The last whole-block figure, 315,949 cells, predates the
-  diagnosis capture, analysers, repair and flash units.
+- `make synth` on the whole cmb_top did not finish in two attempts. The
+  first, with every unit in but before the shared compare descriptor lines,
+  was stopped after 91 minutes on the loaded machine, still optimizing about
+  872,000 generic gates, with a peak of 9.8 GB. The second, on the current
+  RTL with the same script, finished the generic synthesis after about 80
+  minutes (6.6 GB) and was still in the cell mapping with abc when it was
+  stopped. The slang front end flattens the design as it reads it, so
+  leaving out `-flatten` does not make the run hierarchical. So the
+  whole-block cell count and the timing of paths between units (fail return
+  OR, the shared expected word to up to 8 collars) are not known, and the
+  figures above come from the units synthesized one at a time. The last
+  whole-block figure, 315,949 cells, predates the diagnosis capture,
+  analysers, repair and flash units. Three further reductions are open: the
+  analyser's first stage as a tree (a trial cut a type A analyser from
+  15,176 to 6,768 cells but was not finished), one ring shift register per
+  group instead of one per collar, and the flop cell that synthesis picks.
 - The logging tests run on APB only, because the credit model needs the
   cycle of each pop and the TAP driver does not show it.
 - The crossing RTL waits for its synchronizers to show sampled levels after
