@@ -269,7 +269,7 @@ delay straight into a flop, which does not occur inside cmb_top.
   first, with every unit in but before the shared compare descriptor lines,
   was stopped after 91 minutes on the loaded machine, still optimizing about
   872,000 generic gates, with a peak of 9.8 GB. The second, on the current
-  RTL with the same script, finished the generic synthesis after about 80
+  RTL with the script's `-flatten` left out, finished the generic synthesis after about 80
   minutes (6.6 GB) and was still in the cell mapping with abc when it was
   stopped. The slang front end flattens the design as it reads it, so
   leaving out `-flatten` does not make the run hierarchical. So the
