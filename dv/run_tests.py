@@ -133,7 +133,7 @@ def tail(text, count=TAIL_LINES):
     return "\n".join(text.splitlines()[-count:])
 
 
-def run_logged(command, log_path, timeout=None, env=None):
+def run_logged(command, log_path, timeout=None, env=None, cwd=REPO):
     """Run command in its own process group, writing its output to log_path.
 
     Return (exit status or None on time-out, output).
@@ -146,7 +146,7 @@ def run_logged(command, log_path, timeout=None, env=None):
             stdin=subprocess.DEVNULL,
             stdout=log,
             stderr=subprocess.STDOUT,
-            cwd=REPO,
+            cwd=cwd,
             env=env,
             start_new_session=True,
         )

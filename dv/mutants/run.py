@@ -7,7 +7,6 @@ import dataclasses
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import threading
@@ -289,17 +288,8 @@ def run_proof(mutant, proof, build_dir, jobs):
         # sby names each task's folder proof_<task>
         command = [tool, "-f", "-j", str(jobs), "--prefix", "proof", proof.name]
     started = time.monotonic()
-    with open(work / "proof.log", "w") as log:
-        process = subprocess.Popen(command, stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
-                                   cwd=work, start_new_session=True)
-        try:
-            status = process.wait(timeout=PROOF_TIMEOUT)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = None
+    status, output = run_tests.run_logged(command, work / "proof.log", PROOF_TIMEOUT, cwd=work)
     seconds = time.monotonic() - started
-    output = (work / "proof.log").read_text(errors="replace")
     if status is None:
         return Outcome("timeout", f"{tool} gave no result within {PROOF_TIMEOUT} s", proof_seconds=seconds)
 
@@ -312,7 +302,8 @@ def run_proof(mutant, proof, build_dir, jobs):
         return Outcome("not-applied", f"{proof.name} does not read gate/{changed}", proof_seconds=seconds)
 
     # Every task of an sby file must pass
-    lines = [line.strip() for line in output.splitlines() if line.strip()]
+    # The log's first line is the command
+    lines = [line.strip() for line in output.splitlines()[1:] if line.strip()]
     if tool == "sby":
         done = [line for line in lines if " DONE (" in line]
         proved = bool(done) and all(line.endswith("DONE (PASS, rc=0)") for line in done)
