@@ -423,10 +423,11 @@ module cmb_diag_capture #(
     end
   end
 
-  // Credits: a loggable read that passed, and a pop
+  // Credits: a loggable read that passed or was suppressed, and a pop
   wire passed_loggable = loggable_read && !shadow_fail;
+  wire suppressed_loggable = loggable_read && suppressed;
 
-  assign credit_return = {1'b0, passed_loggable} + {1'b0, pop};
+  assign credit_return = {1'b0, passed_loggable || suppressed_loggable} + {1'b0, pop};
 
   assign s_reg_done = done_reg;
   assign s_reg_error = error_reg || pop_refused;

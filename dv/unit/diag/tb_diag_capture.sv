@@ -201,7 +201,8 @@ module tb_diag_capture;
 
   // One operation at the fail return register
   task automatic operation(bit loggable, bit fail, longint unsigned cycle, int collar,
-                           bit [W-1:0] bits, int bank = 1, int row = 'h155, int col = 2);
+                           bit [W-1:0] bits, int bank = 1, int row = 'h155, int col = 2,
+                           bit suppressed = 1'b0);
     shadow_valid <= 1'b1;
     shadow_loggable <= loggable;
     shadow_fail <= fail;
@@ -217,7 +218,8 @@ module tb_diag_capture;
     shadow_collar <= 4'(collar);
     @(posedge clk);
     #0.1ns;
-    check("credit for a passing loggable read", credit_return, {1'b0, loggable && !fail});
+    check("credit for a passing or suppressed loggable read", credit_return,
+          {1'b0, loggable && (!fail || suppressed)});
   endtask
 
   // Ends a run of operations and lets the last one reach the buffer
@@ -351,7 +353,7 @@ module tb_diag_capture;
     repair_written <= '0;
     start_run(1, 0, 1);
     read_check("DLOG_STATUS changed repair", DLOG_STATUS, 32'h0000_1100);
-    for (int k = 4; k < 8; k++) operation(1, 1, k, 3, 144'h4);
+    for (int k = 4; k < 8; k++) operation(1, 1, k, 3, 144'h4, 1, 'h155, 2, k <= 5);
     settle();
     read_check("records after suppression", DLOG_STATUS, 32'h0000_1002);
     read_check("no drop for suppressed reads", DLOG_DROPPED, 0);

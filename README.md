@@ -260,9 +260,6 @@ delay straight into a flop, which does not occur inside cmb_top.
   March C- of all 64 SRAMs several times and take about 4 to 8 minutes each.
   `fuse_req` rising after `por_n` is printed but not checked, and `por_n`
   with the autoload strap set is only tested from idle.
-- In a resume run a read that the filter suppresses returns no credit. This
-  differs from the credit rule of the specification but has no effect,
-  because a resume run never stalls.
 - The flash controller's `ctrl_done`, `ctrl_fail` and `ctrl_error` come
   combinationally from the busy sample in the cycle of a timeout.
 - `make synth` on the whole cmb_top did not finish in two attempts. The
