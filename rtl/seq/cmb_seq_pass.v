@@ -181,7 +181,7 @@ module cmb_seq_pass #(
   wire abort_run = ctrl_abort && busy && state_reg != ST_ABORT && state_reg != ST_END;
 
   // A resume run tests only the resume collar, whatever COLLAR_EN holds
-  wire resume_mode = run_options[OPTION_RESUME];
+  wire resume_mode = run_options[OPTION_RESUME] && diagnosis;
   wire [COLLARS-1:0] resume_collar_bit = {{COLLARS - 1{1'b0}}, 1'b1} << resume_collar;
   wire [COLLARS-1:0] run_collars = resume_mode ? resume_collar_bit : collar_enable;
   wire sequential_run = sequential_mode || diagnosis || resume_mode;
