@@ -114,6 +114,13 @@ module cmb_tap_bfm (
     return 0;
   endfunction
 
+  // Rising TCK edges since the last trst_n release, and which of them the
+  // first step after it used
+  int edges_since_trst = 0;
+  int first_step_edge = -1;
+
+  always @(posedge tck) if (trst_n === 1'b1) edges_since_trst <= edges_since_trst + 1;
+
   // One TCK: TMS and TDI change after the falling edge, TDO is taken at the rising edge
   task automatic do_clock(input logic tms_value, input logic tdi_value, output logic tdo_value);
     tdo_value = 1'b0;
@@ -122,6 +129,7 @@ module cmb_tap_bfm (
     tms = tms_value;
     tdi = tdi_value;
     @(posedge tck);
+    if (first_step_edge < 0) first_step_edge = edges_since_trst + 1;
     tdo_value = tdo;
     #1;
   endtask
@@ -131,13 +139,23 @@ module cmb_tap_bfm (
     do_clock(tms_value, 1'b0, unused);
   endtask
 
-  // TMS is held high while trst_n rises, as 1149.1 asks, and the next task
-  // walks on from Test-Logic-Reset at the next falling TCK
+  // TMS is held high while trst_n rises, as 1149.1 asks. With TCK running
+  // the pulse covers two rising edges and ends a quarter period before a
+  // falling edge, where the next task sets TMS, so that task's first step
+  // is the first rising TCK after the release.
   task automatic do_trst_reset();
     trst_n = 1'b0;
     tms = 1'b1;
-    #(4 * half_period_ps);
+    if (!running || bitbang_mode) begin
+      #(4 * half_period_ps);
+      trst_n = 1'b1;
+      return;
+    end
+    repeat (2) @(posedge tck);
+    #(half_period_ps / 2);
     trst_n = 1'b1;
+    edges_since_trst = 0;
+    first_step_edge = -1;
   endtask
 
   task automatic do_tms_reset();
