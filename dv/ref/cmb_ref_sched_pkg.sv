@@ -12,6 +12,10 @@ package cmb_ref_sched_pkg;
   localparam int WEIGHT_WORDS = 17;
   localparam int TYPES = 7;
 
+  // Cycles from the start write to the first operation of a controller
+  // launched by it, at most
+  localparam int START_LIMIT = 16;
+
   typedef bit [7:0] weight_table_t[MEMORIES];
 
   // Demand
@@ -148,6 +152,35 @@ package cmb_ref_sched_pkg;
       end else begin
         rejected |= pending;
       end
+    endfunction
+
+    // An abort that lands while the start's launches are still going out,
+    // or before them, leaves only a prefix of the launch order started. The
+    // others are rejected. Returns 0 when started is no such prefix.
+    function bit cut_launches(bit [4:0] started);
+      bit [4:0] prefix = '0;
+      bit found = started == '0;
+      foreach (order[k]) begin
+        prefix[order[k]] = 1'b1;
+        if (prefix == started) found = 1;
+      end
+      if (!found) return 0;
+      for (int n = 0; n < CONTROLLERS; n++) begin
+        if (!launched[n] || started[n]) continue;
+        launched[n] = 1'b0;
+        aborted[n] = 1'b0;
+        rejected[n] = 1'b1;
+        launch_at[n] = -1;
+      end
+      while (order.size() > 0 && !started[order[$]]) void'(order.pop_back());
+      return 1;
+    endfunction
+
+    // Two controllers launched on one event go out one a cycle, lowest
+    // index first
+    function bit same_event(int first, int second);
+      return launched[first] && launched[second] && launch_at[first] == launch_at[second]
+          && launch_cause[first] == launch_cause[second];
     endfunction
 
     // Summary bits at the end of the run

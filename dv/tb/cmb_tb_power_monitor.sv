@@ -33,7 +33,12 @@ module cmb_tb_power_monitor (
   longint controller_rise[CONTROLLERS];
   longint controller_last[CONTROLLERS];
 
+  // First and last operation of each sequencer at the memory pins
+  longint operation_first[CONTROLLERS];
+  longint operation_last[CONTROLLERS];
+
   // Summary outputs
+  longint busy_rise;
   longint done_rise;
   longint irq_rise;
   bit fail_at_done;
@@ -49,6 +54,7 @@ module cmb_tb_power_monitor (
   int violations = 0;
 
   logic [1:0] fl_test_before = '0;
+  logic busy_before = 1'b0;
   logic done_before = 1'b0;
   logic fail_before = 1'b0;
   logic irq_before = 1'b0;
@@ -73,7 +79,10 @@ module cmb_tb_power_monitor (
     foreach (controller_rise[n]) begin
       controller_rise[n] = -1;
       controller_last[n] = -1;
+      operation_first[n] = -1;
+      operation_last[n] = -1;
     end
+    busy_rise = -1;
     done_rise = -1;
     irq_rise = -1;
     fail_at_done = 0;
@@ -138,6 +147,8 @@ module cmb_tb_power_monitor (
         if (mem_me[i] === 1'b1 || mem_we[i] === 1'b1) begin
           if (first_op[i] < 0) first_op[i] = now;
           last_op[i] = now;
+          if (operation_first[i/COLLARS] < 0) operation_first[i/COLLARS] = now;
+          operation_last[i/COLLARS] = now;
         end
       end
 
@@ -154,6 +165,8 @@ module cmb_tb_power_monitor (
       end
       if (in_test > in_test_max) in_test_max = in_test;
 
+      if (cmb_tb_top.bist_busy && !busy_before && busy_rise < 0) busy_rise = now;
+
       // done and fail change together, and fail holds while done is high
       if (bist_done && !done_before) begin
         done_rise = now;
@@ -163,6 +176,7 @@ module cmb_tb_power_monitor (
       if (irq && !irq_before && irq_rise < 0) irq_rise = now;
     end
     fl_test_before <= fl_test;
+    busy_before <= cmb_tb_top.bist_busy;
     done_before <= bist_done;
     fail_before <= bist_fail;
     irq_before <= irq;

@@ -9,12 +9,16 @@
   localparam int SCHED_CONTROLLERS = cmb_ref_sched_pkg::CONTROLLERS;
   localparam int SCHED_MEMORIES = cmb_ref_sched_pkg::MEMORIES;
 
-  // The start of a controller is not fixed beyond 16 cycles, and its end
-  // reaches the scheduler a few cycles after its last pin change, so a
-  // launch is looked for within this many cycles of its event
+  // The delay from a controller's end to the launch it makes room for is
+  // not specified, and the end reaches the scheduler a few cycles after the
+  // last pin change, so such a launch is looked for within this many cycles
   localparam int LAUNCH_SLACK = 32;
+  localparam int START_LIMIT = cmb_ref_sched_pkg::START_LIMIT;
   // Last pin activity of an aborted controller after the abort write returns
   localparam int ABORT_SLACK = 24;
+
+  // Controllers that an early abort let start, from the last run
+  bit [4:0] sched_started;
 
   // One scheduler run as a test sets it up
   class sched_case;
@@ -28,13 +32,17 @@
     bit seq_fail[GROUPS];
     bit flash_fail;
     bit flash_stuck;
+    bit seq_abort_fail[GROUPS];
     int abort_after = -1;
+    bit abort_early;
     bit probe_locks;
 
     function new(string case_name);
       name = case_name;
       foreach (weight[i]) weight[i] = 8'd1;
       foreach (seq_fail[g]) seq_fail[g] = 0;
+      foreach (seq_abort_fail[g]) seq_abort_fail[g] = 0;
+      abort_early = 0;
       flash_fail = 0;
       flash_stuck = 0;
       probe_locks = 0;
@@ -123,7 +131,9 @@
     longint abort_at = -1;
     longint finish[SCHED_CONTROLLERS];
     int waited = 0;
+    longint busy_rise;
     string lags = "";
+    string starts = "";
 
     // Weights, budget and interrupt
     for (int w = 0; w < cmb_ref_sched_pkg::WEIGHT_WORDS; w++)
@@ -148,6 +158,7 @@
           g, c.seq_cfg[g].collar_en, c.seq_cfg[g].sequential || has_diagnosis(program_elements),
           c.weight);
       model.end_fail[g] = c.seq_fail[g];
+      model.abort_fail[g] = c.seq_abort_fail[g];
     end
     if (c.flash_cfg != null) begin
       request[FLASH_CONTROLLER] = 1'b1;
@@ -202,13 +213,20 @@
                 $sformatf("%0d at cycle %0d", cmb_tb_top.u_power.over_sum,
                           cmb_tb_top.u_power.over_cycle));
 
-    // Model
+    // Model. The controllers that an early abort let start are read from
+    // ctrl_done, and they must be the first ones of the launch order.
     foreach (finish[n]) finish[n] = cmb_tb_top.u_power.controller_last[n];
     model.plan(start, finish);
+    read_reg(SCHED_STATUS, status);
+    if (c.abort_early) begin
+      sched_started = status[12:8];
+      if (!model.cut_launches(status[12:8]))
+        fail_case($sformatf("%s: controllers started before the abort", c.name),
+                  "a prefix of the launch order", $sformatf("'b%05b", status[12:8]));
+    end
     $display("scheduler %s: %s", c.name, model.text());
 
     // Summary
-    read_reg(SCHED_STATUS, status);
     check($sformatf("%s: SCHED_STATUS", c.name), status & 32'hFFFF_FFCF, model.status_word());
     check($sformatf("%s: bist_done", c.name), cmb_tb_top.bist_done, 1);
     check($sformatf("%s: bist_fail", c.name), cmb_tb_top.bist_fail, model.fail());
@@ -218,9 +236,9 @@
     check($sformatf("%s: bist_fail moved while bist_done was high", c.name),
           cmb_tb_top.u_power.fail_moved, 0);
     if (model.irq_enable) begin
-      longint delay = cmb_tb_top.u_power.irq_rise - cmb_tb_top.u_power.done_rise;
-      check_true($sformatf("%s: irq rises with bist_done (%0d cycles after)", c.name, delay),
-                 cmb_tb_top.u_power.irq_rise >= 0 && delay >= 0 && delay <= 1);
+      check($sformatf("%s: irq rise, cycle of the bist_done rise %0d", c.name,
+                      cmb_tb_top.u_power.done_rise), cmb_tb_top.u_power.irq_rise,
+            cmb_tb_top.u_power.done_rise);
     end else begin
       check($sformatf("%s: irq never rose while disabled", c.name),
             cmb_tb_top.u_power.irq_rise < 0, 1);
@@ -231,17 +249,38 @@
       check($sformatf("%s: DEMAND%0d", c.name, n), data, model.demand[n]);
     end
 
-    // Launches at the pins
+    // Launches at the pins. A sequencer's first operation, or the flash
+    // controller's first fl_test, of a launch on the start is timed from
+    // the bist_busy rise, which follows the start write. An abort may stop a
+    // controller before its first operation.
+    busy_rise = cmb_tb_top.u_power.busy_rise;
+    check_true($sformatf("%s: bist_busy rose", c.name), busy_rise >= 0);
     for (int n = 0; n < SCHED_CONTROLLERS; n++) begin
       longint rise = cmb_tb_top.u_power.controller_rise[n];
+      longint first = n == FLASH_CONTROLLER ? rise : cmb_tb_top.u_power.operation_first[n];
       if (!request[n]) continue;
       if (!model.launched[n]) begin
         check($sformatf("%s: controller %0d not started, first pin change", c.name, n), rise, -1);
         continue;
       end
-      if (rise < 0) begin
-        fail_case($sformatf("%s: controller %0d launch", c.name, n), "pin activity", "none");
+      if (rise < 0 || first < 0) begin
+        if (!model.aborted[n])
+          fail_case($sformatf("%s: controller %0d launch", c.name, n), "pin activity", "none");
         continue;
+      end
+      if (model.launch_cause[n] < 0) begin
+        starts = {starts, $sformatf(" c%0d %0d", n, first - busy_rise)};
+        if (first > busy_rise + START_LIMIT)
+          fail_case($sformatf("%s: controller %0d first operation", c.name, n),
+                    $sformatf("by cycle %0d", busy_rise + START_LIMIT), $sformatf("cycle %0d", first));
+      end
+      for (int m = 0; m < n && n != FLASH_CONTROLLER; m++) begin
+        longint earlier = cmb_tb_top.u_power.operation_first[m];
+        if (!model.same_event(m, n) || earlier < 0) continue;
+        if (first <= earlier)
+          fail_case($sformatf("%s: controller %0d first operation", c.name, n),
+                    $sformatf("after controller %0d's at %0d, one launch a cycle", m, earlier),
+                    $sformatf("cycle %0d", first));
       end
       lags = {lags, $sformatf(" c%0d %0d", n, rise - model.launch_at[n])};
       if (model.launch_cause[n] >= 0 && rise <= finish[model.launch_cause[n]])
@@ -266,9 +305,9 @@
     check($sformatf("%s: irq after clear", c.name), cmb_tb_top.irq, 0);
     check_reg($sformatf("%s: IRQ_STATUS after clear", c.name), IRQ_STATUS, 0);
 
-    $display("RESULT scheduler %s: largest summed weight %0d (budget %0d, %0d counting every memory in test), launch lag%s",
+    $display("RESULT scheduler %s: largest summed weight %0d (budget %0d, %0d counting every memory in test), launch lag%s, first operation after bist_busy%s",
              c.name, cmb_tb_top.u_power.span_max, c.budget, cmb_tb_top.u_power.in_test_max,
-             lags);
+             lags, starts);
   endtask
 
   sched_case sched_request;
@@ -778,6 +817,300 @@
     check("bist_done after reset", cmb_tb_top.bist_done, 0);
 
     c.name = $sformatf("run after %s", names[which]);
+    sched_execute(c);
+    sched_report();
+  endtask
+
+  // A write element, a read of the complement that fails on every word,
+  // and then either a pure pause or the failing read again, 16 times over
+  function automatic run_config sched_fail_first(int group, bit [15:0] collars,
+                                                 int pause_cycles);
+    run_config cfg = new(group, 2);
+    element_t program_elements[$];
+    cfg.collar_en = collars;
+    cfg.pause[0] = pause_cycles;
+    program_elements.push_back(element('{OP_W0}));
+    program_elements.push_back(element('{OP_R1}));
+    if (pause_cycles > 0) program_elements.push_back(pause_element(1, 1));
+    else program_elements.push_back(element('{OP_R1}, 0, 0, 0, 0, 16));
+    set_program(cfg, program_elements);
+    return cfg;
+  endfunction
+
+  // SEQ_STATUS and the collar maps of a group after an abort
+  task automatic sched_check_aborted_group(string name, int group, bit [15:0] collars,
+                                           bit failed);
+    bit [31:0] data;
+    read_reg(seq_reg(group, SEQ_STATUS), data);
+    check($sformatf("%s: group %0d SEQ_STATUS busy, done, fail, aborted, invalid", name, group),
+          data[4:0], {1'b0, 1'b1, failed, 1'b1, 1'b0});
+    check_reg($sformatf("%s: group %0d FAIL_MAP", name, group), seq_reg(group, FAIL_MAP),
+              failed ? collars : 16'h0000);
+    check_reg($sformatf("%s: group %0d DONE_MAP, pass cut short", name, group),
+              seq_reg(group, DONE_MAP), 0);
+  endtask
+
+  // An abort right behind the start write, at every delay from the first
+  // cycle the register port can take it to well after the last launch. The
+  // controllers started before it are a prefix of the launch order and the
+  // others are rejected. If the abort lands while the demands are summed,
+  // none starts. The started set may only grow with the delay.
+  task automatic test_sched_abort_at_start();
+    bit [4:0] started_before = '0;
+    string seen = "";
+    for (int delay = 0; delay <= 16; delay++) begin
+      sched_case c = new($sformatf("abort %0d cycles after the start write", delay));
+      c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 2000);
+      c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 2000);
+      c.seq_cfg[2] = sched_group(2, 16'h0100, 0, 2000);
+      c.seq_cfg[3] = sched_group(3, 16'h0300, 0, 2000);
+      c.flash_cfg = sched_flash(3'b011, 0, 3000);
+      c.abort_after = delay;
+      c.abort_early = 1;
+      sched_execute(c);
+      seen = {seen, $sformatf(" %0d:'b%05b", delay, sched_started)};
+      if ((started_before & ~sched_started) != 0)
+        fail_case($sformatf("%s: controllers started", c.name),
+                  $sformatf("at least 'b%05b as at a shorter delay", started_before),
+                  $sformatf("'b%05b", sched_started));
+      started_before = sched_started;
+    end
+    check("controllers started at the longest delay", started_before, 5'h1F);
+    $display("RESULT abort after the start: delay and controllers started%s", seen);
+    sched_report();
+  endtask
+
+  // Starts are refused while a STORE and then a LOAD keep the repair
+  // controller busy. A refused start leaves the last result, the demands
+  // and IRQ_STATUS alone and moves no pin. Once the controller is idle a
+  // start runs.
+  task automatic test_sched_repair_busy();
+    sched_case c = new("before the fuse transfers");
+    bit [7:0] ones[SCHED_MEMORIES];
+    bit [31:0] status_before;
+    bit [31:0] demand_before[SCHED_CONTROLLERS];
+    bit [31:0] data;
+    bit error;
+    c.set_weights(0, SCHED_MEMORIES, 3);
+    c.seq_fail[0] = 1;
+    c.seq_cfg[0] = sched_group(0, 16'h0300, 1, 0);
+    c.seq_cfg[1] = sched_group(1, 16'h0100, 0, 0);
+    c.seq_cfg[2] = sched_group(2, 16'h0300, 0, 0);
+    c.seq_cfg[3] = sched_group(3, 16'h0100, 0, 0);
+    c.flash_cfg = sched_flash(3'b001, 0, 0);
+    sched_execute(c);
+    read_reg(SCHED_STATUS, status_before);
+    foreach (demand_before[n]) read_reg(DEMAND0 + 4 * n, demand_before[n]);
+    foreach (ones[i]) ones[i] = 8'd1;
+
+    for (int k = 0; k < 2; k++) begin
+      string what = k == 0 ? "during a STORE" : "during a LOAD";
+      cmb_tb_top.u_fuse.ack_delay = 300;
+      cmb_tb_top.u_power.open({"start refused ", what}, ones, 16'hFFFF);
+      write_reg(REPAIR_CMD, {28'b0, k == 0 ? CMD_STORE : CMD_LOAD});
+      access(1, SCHED_CTRL, 32'h0000_1F05, data, error);
+      check({"start ", what, ", error"}, error, 1);
+      read_reg(SCHED_STATUS, data);
+      check({"SCHED_STATUS repair_busy ", what}, data[4], 1);
+      check({"SCHED_STATUS after the refused start ", what}, data & 32'hFFFF_FFCF,
+            status_before & 32'hFFFF_FFCF);
+      foreach (demand_before[n])
+        check_reg($sformatf("DEMAND%0d after the refused start %s", n, what), DEMAND0 + 4 * n,
+                  demand_before[n]);
+      check_reg({"IRQ_STATUS after the refused start ", what}, IRQ_STATUS, 0);
+      cmb_tb_top.wait_cycles(100);
+      check({"bist_busy after the refused start ", what}, cmb_tb_top.bist_busy, 0);
+      wait_repair_idle(20000, data);
+      check({"REPAIR_STATUS after the transfer ", what}, data[5:0], k == 0 ? 6'h20 : 6'h02);
+      cmb_tb_top.u_power.close();
+      check({"bist_busy rise ", what}, cmb_tb_top.u_power.busy_rise, -1);
+      check({"bist_done rise ", what}, cmb_tb_top.u_power.done_rise, -1);
+      foreach (cmb_tb_top.u_power.controller_rise[n])
+        check($sformatf("controller %0d pin activity %s", n, what),
+              cmb_tb_top.u_power.controller_rise[n], -1);
+    end
+    cmb_tb_top.u_fuse.ack_delay = 4;
+
+    c = new("once the repair controller is idle");
+    c.set_weights(0, SCHED_MEMORIES, 2);
+    c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 0);
+    c.seq_cfg[3] = sched_group(3, 16'h0300, 0, 0);
+    c.flash_cfg = sched_flash(3'b011, 0, 0);
+    sched_execute(c);
+    sched_report();
+  endtask
+
+  // The diagnosis program runs sequentially whatever RUN_CFG.sequential
+  // says, so it demands its largest collar weight, and so does a user
+  // program with one diagnosis element. Group 0 demands 7 instead of its
+  // type C sum of 18 and group 3 demands 4 instead of 7, so with a budget of
+  // 11 group 3 starts when group 1 (demand 3) ends. Under a budget of 6
+  // group 0 is rejected and group 3 waits for group 1.
+  task automatic test_sched_diagnosis_demand();
+    for (int run = 0; run < 2; run++) begin
+      sched_case c = new(run == 0 ? "diagnosis demands, budget 11" :
+                         "diagnosis demand over a budget of 6");
+      run_config cfg = new(3, 2);
+      run_config diagnosis = new(0, 1);
+      element_t program_elements[$];
+      element_t read_element = element('{OP_R0});
+      c.weight[8] = 5;
+      c.weight[9] = 7;
+      c.weight[10] = 6;
+      c.weight[16+8] = 2;
+      c.weight[16+9] = 1;
+      c.weight[48+8] = 4;
+      c.weight[48+9] = 3;
+      c.budget = run == 0 ? 11 : 6;
+      diagnosis.collar_en = 16'h0700;
+      c.seq_cfg[0] = diagnosis;
+      c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 0);
+      read_element.diagnosis = 1;
+      program_elements.push_back(element('{OP_W0}));
+      program_elements.push_back(read_element);
+      set_program(cfg, program_elements);
+      cfg.collar_en = 16'h0300;
+      c.seq_cfg[3] = cfg;
+      sched_execute(c);
+    end
+    sched_report();
+  endtask
+
+  // Aborts after failing reads: in a pure pause that follows them, and in
+  // the middle of a failing read element. A failing group ends with done,
+  // fail and error, a passing one with done and error, and the flash
+  // controller with fail and error.
+  task automatic test_sched_abort_after_fail();
+    sched_case c = new("abort in a pause after failing reads");
+    c.seq_cfg[0] = sched_fail_first(0, 16'h0300, 20000);
+    c.seq_abort_fail[0] = 1;
+    c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 20000);
+    c.seq_cfg[2] = sched_fail_first(2, 16'h0100, 20000);
+    c.seq_abort_fail[2] = 1;
+    c.flash_cfg = sched_flash(3'b011, 0, 30000);
+    c.abort_after = 6000;
+    sched_execute(c);
+    sched_check_aborted_group(c.name, 0, 16'h0300, 1);
+    sched_check_aborted_group(c.name, 1, 16'h0300, 0);
+    sched_check_aborted_group(c.name, 2, 16'h0100, 1);
+
+    c = new("abort in a failing read element");
+    c.seq_cfg[0] = sched_fail_first(0, 16'h0300, 0);
+    c.seq_abort_fail[0] = 1;
+    c.seq_cfg[3] = sched_fail_first(3, 16'h0300, 0);
+    c.seq_abort_fail[3] = 1;
+    c.flash_cfg = sched_flash(3'b001, 0, 30000);
+    c.abort_after = 3000;
+    sched_execute(c);
+    sched_check_aborted_group(c.name, 0, 16'h0300, 1);
+    sched_check_aborted_group(c.name, 3, 16'h0300, 1);
+    sched_report();
+  endtask
+
+  // trst_n, then a scan that takes the TAP out of Test-Logic-Reset on the
+  // first rising TCK after the release: IDCODE, and a register read
+  // through REG_ACCESS
+  task automatic test_tap_trst_first_tck();
+    logic [31:0] idcode;
+    logic [31:0] data;
+    bit error;
+    for (int round = 0; round < 4; round++) begin
+      cmb_tb_top.wait_cycles($urandom_range(40, 1));
+      cmb_tb_top.u_tap.trst_reset();
+      cmb_tb_top.u_tap.read_idcode(idcode);
+      check($sformatf("round %0d: TCK edge of the first step after trst_n", round),
+            cmb_tb_top.u_tap.first_step_edge, 1);
+      check($sformatf("round %0d: IDCODE from the first TCK after trst_n", round), idcode,
+            IDCODE_VALUE);
+      cmb_tb_top.wait_cycles($urandom_range(40, 1));
+      cmb_tb_top.u_tap.trst_reset();
+      cmb_tb_top.u_tap.reg_read(ID, data, error);
+      check($sformatf("round %0d: TCK edge of the first step after the second trst_n", round),
+            cmb_tb_top.u_tap.first_step_edge, 1);
+      check($sformatf("round %0d: ID read from the first TCK after trst_n, error", round),
+            error, 0);
+      check($sformatf("round %0d: ID read from the first TCK after trst_n", round), data,
+            ID_VALUE);
+    end
+  endtask
+
+  // por_n with the autoload strap set while all five controllers run. The
+  // reset ends inside the block two rising edges after the pin, and
+  // fuse_req rises in the second cycle after that. A start in the first
+  // cycle after the reset is refused, the fused image reaches the repair
+  // registers and a new run passes.
+  task automatic test_sched_por_autoload();
+    sched_case c = new("por_n with the strap set in mid-run");
+    bit [41:0] image[REPAIR_INDICES];
+    bit [7:0] ones[SCHED_MEMORIES];
+    bit [31:0] data;
+    bit error;
+    longint unsigned release_cycle;
+    int unsigned loads = cmb_tb_top.u_fuse.loads;
+    foreach (image[r]) image[r] = random_bundle(r);
+    cmb_tb_top.u_fuse.preload(build_frame(image));
+    c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 4000);
+    c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 4000);
+    c.seq_cfg[2] = sched_group(2, 16'h0100, 0, 4000);
+    c.seq_cfg[3] = sched_group(3, 16'h0300, 0, 4000);
+    c.flash_cfg = sched_flash(3'b011, 0, 6000);
+
+    for (int g = 0; g < GROUPS; g++) configure(c.seq_cfg[g]);
+    flash_fresh_banks();
+    flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
+    flash_write_config(c.flash_cfg);
+    write_reg(IRQ_ENABLE, 32'h1);
+    foreach (ones[i]) ones[i] = 8'd1;
+    cmb_tb_top.u_power.open(c.name, ones, 16'hFFFF);
+    write_reg(SCHED_CTRL, 32'h0000_1F05);
+    cmb_tb_top.wait_cycles(2500);
+    check("all five running before por_n", {cmb_tb_top.fl_test != 0, cmb_tb_top.mem_test[56],
+          cmb_tb_top.mem_test[40], cmb_tb_top.mem_test[24], cmb_tb_top.mem_test[8]}, 5'h1F);
+
+    fork
+      cmb_tb_top.por_reset(1, 40);
+      begin
+        cmb_tb_top.wait_cycles(4);
+        check("bist_busy in por_n", cmb_tb_top.bist_busy, 0);
+        check("bist_done in por_n", cmb_tb_top.bist_done, 0);
+        check("irq in por_n", cmb_tb_top.irq, 0);
+        check("mem_test in por_n", cmb_tb_top.mem_test, 0);
+        check("fl_test in por_n", cmb_tb_top.fl_test, 0);
+        check("fuse_req in por_n", cmb_tb_top.fuse_req, 0);
+        check_true("mem_repair in por_n", cmb_tb_top.mem_repair === '0);
+      end
+    join
+    release_cycle = cmb_tb_pkg::cycle;
+    repair.power_on();
+
+    // Setup phase in the first cycle after the reset
+    cmb_tb_top.wait_cycles(1);
+    cmb_tb_top.u_apb.write(SCHED_CTRL, 32'h0000_1F05, error);
+    check("start in the first cycle after por_n, error", error, 1);
+    cmb_tb_top.u_apb.read(REPAIR_STATUS, data, error);
+    check("REPAIR_STATUS during the autoload, error", error, 0);
+    check("REPAIR_STATUS during the autoload", data, 32'h0000_0101);
+    check("fuse_req rise, cycles after the cycle of the por_n rise",
+          cmb_tb_top.u_fuse.req_rise_cycle - release_cycle, 3);
+    check("fuse_req during the autoload", cmb_tb_top.fuse_req, 1);
+    check("fuse_write during the autoload", cmb_tb_top.fuse_write, 0);
+    check("bist_busy during the autoload", cmb_tb_top.bist_busy, 0);
+
+    wait_repair_idle(5000, data);
+    check("REPAIR_STATUS after the autoload", data, 32'h0000_0102);
+    check("fuse loads", cmb_tb_top.u_fuse.loads, loads + 1);
+    void'(repair.load_frame(build_frame(image)));
+    check_repair_registers("after the autoload", 24'hFF_FFFF);
+    check_reg("SCHED_STATUS after the autoload", SCHED_STATUS, 32'h0000_0020);
+    check_reg("BUDGET after por_n", BUDGET, 32'h0000_FFFF);
+    check_reg("WEIGHT0 after por_n", WEIGHT0, 32'h0101_0101);
+    check_reg("IRQ_ENABLE after por_n", IRQ_ENABLE, 0);
+    check_reg("IRQ_STATUS after por_n", IRQ_STATUS, 0);
+    cmb_tb_top.u_power.close();
+    if (cmb_tb_top.u_power.over_cycle >= 0)
+      fail_case("summed weight before por_n", "within the budget", "over");
+
+    c.name = "run after the autoload";
     sched_execute(c);
     sched_report();
   endtask

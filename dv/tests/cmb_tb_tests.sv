@@ -1112,6 +1112,12 @@ module cmb_tb_tests;
   `CMB_LISTED_TEST("sched_reset_rst", test_sched_reset(0))
   `CMB_LISTED_TEST("sched_reset_por", test_sched_reset(1))
   `CMB_LISTED_TEST("sched_reset_trst", test_sched_reset(2))
+  `CMB_LISTED_TEST("sched_abort_at_start", test_sched_abort_at_start())
+  `CMB_LISTED_TEST("sched_repair_busy", test_sched_repair_busy())
+  `CMB_LISTED_TEST("sched_diagnosis_demand", test_sched_diagnosis_demand())
+  `CMB_LISTED_TEST("sched_abort_after_fail", test_sched_abort_after_fail())
+  `CMB_LISTED_TEST("sched_por_autoload", begin repair = new(); test_sched_por_autoload(); end)
+  `CMB_LISTED_TEST("tap_trst_first_tck", test_tap_trst_first_tck())
 
   // Test selection
   initial begin
