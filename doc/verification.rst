@@ -346,7 +346,7 @@ APB unless the test names the TAP.
    * - ``sched_admit_all``
      - All five controllers with full March C- (groups 0 and 1 on the type C collars, group 2 on type E, group 3 on types E and G) and both flash banks, random weights of 1 to 40 and the full budget, in parallel and in series. Every launch against the scheduler model, the demands, ``SCHED_STATUS``, ``bist_done``, ``bist_fail``, ``irq`` and the summed weight at the pins.
      - demand rules, series order
-     - passes, largest summed weight 551 in parallel (692 counting every memory with ``mem_test`` high) and 238 in series
+     - passes, largest summed weight 578 in parallel (772 counting every memory with ``mem_test`` high) and 211 in series
    * - ``sched_waves``
      - Demands of 6, 5, 4, 7 and 3 against a budget of 12, so the parallel scheduler launches in three waves and controller 4 passes controller 3, which does not fit. A second run checks the sequential, per-type and series-flash demand rules in waves. Budget, weight, start, start-with-abort and sequencer configuration writes are refused while busy.
      - launch order, locking
@@ -375,11 +375,53 @@ APB unless the test names the TAP.
      - ``rst_n`` or ``por_n`` alone for 40 cycles with all five controllers running. In reset the summary outputs, ``mem_test`` and ``fl_test`` are 0, ``SCHED_STATUS`` is read in the first cycle after the reset, the global registers are back at their reset values and a new run passes. ``trst_n`` in mid-run leaves the run and its result alone.
      - reset rules
      - passes
+   * - ``sched_abort_at_start``
+     - An abort written right behind the start of all five controllers, 0 to 16 cycles after the start write completes. The controllers that report ``ctrl_done`` must be the first ones of the launch order, the others are rejected with only ``ctrl_error`` set and no pin activity, the started set only grows with the delay, and all five have started at 16 cycles.
+     - abort in the first cycles after a start
+     - passes. With the abort written straight after the start, the four sequencers have started and the flash controller is rejected, and from one cycle later all five have started. Through APB an abort cannot reach the scheduler while it sums the demands, so that case is covered by the unit test ``sched_abort_early``, where the abort follows the start on the register port and nothing starts
+   * - ``sched_repair_busy``
+     - Starts written while a STORE and then a LOAD keep the repair controller busy (``fuse_ack`` 300 cycles after ``fuse_req``). Each completes with an error, ``SCHED_STATUS`` keeps the last run's result, ``DEMAND0`` to ``DEMAND4`` and ``IRQ_STATUS`` do not change, ``bist_busy`` stays low and no pin moves. A start after the transfers runs against the model.
+     - start refused while the repair controller is busy
+     - passes
+   * - ``sched_diagnosis_demand``
+     - The diagnosis program on three type C collars of group 0 (weights 5, 7 and 6) with ``RUN_CFG.sequential`` at 0 demands 7, not 18, and a user program with one diagnosis element on two type G collars of group 3 (weights 4 and 3) demands 4, not 7. Under a budget of 11 group 3 starts when group 1 (demand 3) ends, and under a budget of 6 group 0 is rejected.
+     - demand of a logging run
+     - passes, ``DEMAND0`` 7 and ``DEMAND3`` 4, group 3 launched 3 cycles after the last pin activity of group 1
+   * - ``sched_abort_after_fail``
+     - An abort in a pure pause after a read element that failed on every word (groups 0 and 2, beside a passing group 1 and the flash controller), and an abort in the middle of a failing read element repeated 16 times (groups 0 and 3). A failing group ends with ``ctrl_done``, ``ctrl_fail`` and ``ctrl_error``, a passing one without ``ctrl_fail``, and the flash controller with ``ctrl_fail``. ``SEQ_STATUS`` shows done, fail and aborted, ``FAIL_MAP`` holds the failing collars and ``DONE_MAP`` stays 0 because no pass completed.
+     - abort after a failing read
+     - passes
+   * - ``sched_por_autoload``
+     - ``por_n`` alone for 40 cycles with the autoload strap at 1 and a valid fused image, while all five controllers run. In reset the summary outputs, ``mem_test``, ``fl_test``, ``fuse_req`` and ``mem_repair`` are 0. ``fuse_req`` rises with ``fuse_write`` at 0 in the second cycle after the reset ends inside the block, which is three cycles after the cycle in which the pin rose. A start set up in the first cycle after the reset is refused, ``REPAIR_STATUS`` reads 0x101 during the load and 0x102 after it, the repair registers and ``mem_repair`` hold the image, the global registers read their reset values and a new run passes.
+     - autoload after ``por_n`` in mid-run
+     - passes, ``fuse_req`` in cycle c + 3 for the pin rising in cycle c
+   * - ``tap_trst_first_tck``
+     - Four rounds of ``trst_n`` at a random point, each followed by an IDCODE read and, after a second pulse, a ``REG_ACCESS`` read of ``ID``. The driver releases ``trst_n`` while TCK is high, so the first TMS sample of each scan is the first rising TCK after the release, and the test checks that it is.
+     - TAP reset release
+     - passes
 
 Every scheduler test runs with the power monitor of the testbench on, and
 each run prints its largest summed weight, its launches against the
-scheduler model and the delay of each launch after its event (10 to 14
-cycles from the start write, 3 or 4 after the end that made room).
+scheduler model and the delay of each launch after its event.
+
+Launch timing is checked as tightly as the specification allows. A
+controller launched by the start must show its first operation at the pins
+(for the flash controller, its first ``fl_test`` cycle) within 16 cycles of
+the ``bist_busy`` rise, which follows the start write. Sequencers launched on
+one event must show their first operations in index order and in different
+cycles, because the scheduler launches one controller a cycle, lowest index
+first, and every sequencer issues its first operation a fixed number of
+cycles after its own start. ``irq`` must rise in the cycle in which
+``bist_done`` rises. The specification fixes neither the exact start latency
+nor the delay from a controller's end to the launch that its end makes room
+for. No user depends on either, so we did not settle them, and a launch after
+an end is checked in a window instead: after the last pin activity of the
+controller that ended and within 32 cycles of it. In the current runs a
+sequencer's first operation comes 8 cycles after the ``bist_busy`` rise plus
+one cycle for every controller launched before it on the same event, the
+flash controller's first ``fl_test`` 7 to 9 cycles after it, and a launch
+after an end 3 or 4 cycles after the last pin activity of the controller that
+ended.
 
 The status of the tests up to ``pause_repeat16`` is that of ``make test`` on
 the integrated design. The diagnosis tests run with ``+no_datalog``, which

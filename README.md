@@ -161,7 +161,7 @@ platform come with the machine image.
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
 | Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 6 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
 | Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m53 1 s | `make mutants MUTANTS="m23 m28 m29 m34 m53 m59"` |
-| Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 551 in parallel and 238 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
+| Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 578 in parallel and 211 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
 
 ### Synthesis by unit
 
@@ -248,18 +248,17 @@ delay straight into a flop, which does not occur inside cmb_top.
   a non-logging run the capture model also keeps the last `DLOG_STATUS[12]`,
   which the design clears at every run start. No test reaches either case,
   and the specification does not yet say which is meant.
-- The scheduler tests check each launch within 32 cycles of its event, not to
-  the exact cycle, and `irq` within one cycle of `bist_done`. They do not
-  cover an abort while the demand is computed, a start refused while the
-  repair controller is busy, the demand of a diagnosis program, or an abort
-  after a failing read.
-- In the top-level testbench, the TAP driver's `trst_n` pulse is not lined up
-  with TCK, so only the access unit test (`access_trst_release`) scans on the
-  very first TCK after the release.
+- The specification fixes neither the scheduler's exact start latency (only
+  a limit of 16 cycles from the start write to the first operation) nor the
+  delay from a controller's end to the launch that it makes room for. The
+  scheduler tests therefore check a launch on the start against the 16-cycle
+  limit and the launch order, and a launch after an end within 32 cycles of
+  the last pin activity of the controller that ended. An abort written
+  through APB right behind a start arrives after the demands are summed, so
+  the rule that such an abort rejects every requested controller is tested
+  only at the unit level (`sched_abort_early`).
 - The two in-field flow tests (`field_flow`, `field_flow_new_fault`) run full
   March C- of all 64 SRAMs several times and take about 4 to 8 minutes each.
-  `fuse_req` rising after `por_n` is printed but not checked, and `por_n`
-  with the autoload strap set is only tested from idle.
 - In a resume run a read that the filter suppresses returns no credit. This
   differs from the credit rule of the specification but has no effect,
   because a resume run never stalls.
