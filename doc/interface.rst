@@ -1397,7 +1397,7 @@ For example, with T = 30 a fuse controller that raises ``fuse_ack`` 30 cycles af
 Autoload
 ~~~~~~~~
 
-When ``fuse_autoload`` is 1, busy is 1 throughout ``por_n`` and ``fuse_req`` rises (with ``fuse_write`` 0) in the second cycle after ``por_n`` is released, so a start in the first cycle after reset is already refused. The strap is read only then. When the strap is 0, the repair registers stay 0 until a LOAD, APPLY or RESOURCE write.
+When ``fuse_autoload`` is 1, busy is 1 throughout ``por_n`` and ``fuse_req`` rises (with ``fuse_write`` 0) in the second cycle after ``por_n`` is released inside the block, which is cycle c + 3 when the pin rises in cycle c, so a start in the first cycle after reset is already refused. The strap is read only then. When the strap is 0, the repair registers stay 0 until a LOAD, APPLY or RESOURCE write.
 
 Fuse controller model
 ~~~~~~~~~~~~~~~~~~~~~

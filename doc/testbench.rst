@@ -97,7 +97,7 @@ scan checks the captured value 4'b0101 in the same way.
 ================================================ ==================================================
 Task                                             Action
 ================================================ ==================================================
-``trst_reset()``                                 ``trst_n`` low for two TCK periods
+``trst_reset()``                                 ``trst_n`` low for two TCK periods, released while TCK is high
 ``tms_reset()``                                  five TCKs with TMS high
 ``goto_idle()``                                  shortest path to Run-Test/Idle
 ``idle(n)``                                      ``n`` TCKs in Run-Test/Idle
@@ -173,7 +173,10 @@ The monitor also gives the tests the first and last cycle in which each
 controller showed activity at the pins (any ``mem_test`` bit of the group, or
 ``fl_test``), the cycle in which ``bist_done`` rose with the value of
 ``bist_fail`` in that cycle, whether ``bist_fail`` moved while ``bist_done`` was
-high, and the cycle in which ``irq`` rose.
+high, the cycle in which ``irq`` rose, and the cycle in which ``bist_busy``
+rose. For a sequencer the first and last cycles are also kept for its
+operations alone, so a test can tell the first memory operation from the
+first ``mem_test`` cycle.
 
 SRAM model
 ----------

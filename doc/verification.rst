@@ -340,9 +340,9 @@ APB unless the test names the TAP.
      - reset rules
      - passes
    * - ``field_reset_trst``
-     - ``trst_n`` alone in the same five-controller run. A DR scan in the first TCK cycle after the reset (two rising edges after the pin) reads IDCODE, an APB read and a TAP register read right after it are served, and the run completes against the scoreboard, the analysis model and the flash model with nothing in the ``clk`` domain changed.
+     - ``trst_n`` alone in the same five-controller run. A DR scan from the first rising TCK edge after the pin rises reads IDCODE, an APB read and a TAP register read right after it are served, and the run completes against the scoreboard, the analysis model and the flash model with nothing in the ``clk`` domain changed.
      - reset rules
-     - passes, with the scan's first TMS sample on the third rising TCK edge after the pin rises
+     - passes, with the scan's first TMS sample on the first rising TCK edge after the pin rises
    * - ``sched_admit_all``
      - All five controllers with full March C- (groups 0 and 1 on the type C collars, group 2 on type E, group 3 on types E and G) and both flash banks, random weights of 1 to 40 and the full budget, in parallel and in series. Every launch against the scheduler model, the demands, ``SCHED_STATUS``, ``bist_done``, ``bist_fail``, ``irq`` and the summed weight at the pins.
      - demand rules, series order
