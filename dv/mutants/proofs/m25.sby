@@ -18,7 +18,8 @@
 # equal: both copies expose every register as an output, and each compare of
 # the miter is assumed in the first step and asserted in every later one, so
 # the copies start from one free state and must stay equal (1-induction). The
-# invariant and the ctrl_start rule are assumed in both copies. Group 0 is
+# invariant is assumed of the clean copy only, because assuming it of the
+# mutated copy would hide a state in which that copy breaks it. Group 0 is
 # enough because GROUP sets only the fail bit width and the collar tables,
 # and neither reaches the March C- table or the fetch path.
 
@@ -70,7 +71,7 @@ prep -top cmb_ram_sequencer
 flatten
 memory_map
 chformal -lower
-chformal -assert -assert2assume
+chformal -assert -remove
 expose -dff
 rename cmb_ram_sequencer gate
 design -stash gate
