@@ -616,6 +616,49 @@ in each copy. ABC's signal correspondence (``&scorr``) then merges the
 registers that are equal in every reachable state, and abc pdr proves the
 rest unbounded.
 
+That miter was undecided after 10 to 15 minutes for m20, m25 and m42, so
+their proofs state the relation between the two copies and check it by
+1-induction (smtbmc). Each copy exposes every register as an output
+(``expose -dff``), so the miter compares the whole state, and a techmap turns
+the miter's check into an assumption in the first step and an assertion in
+every later one. The copies therefore start from one free state and must
+stay equal. That start covers the registers without a reset, which begin
+equal in both copies, and every later reset, because the reset is just
+another shared input.
+
+A register that the mutant changes can differ between the copies while
+nothing reads it, so it is left out of the exposed state. A small checker,
+bound into the module in the proof file (``bind``), shows it instead
+through a view that is zero while the register is dead:
+
+====== ========================= ==========================================
+Mutant Register                  Compared while
+====== ========================= ==========================================
+m20    ``next_pause_reg``        ``next_found_reg`` is set, because only a
+                                 prefetch sets it and every prefetch loads
+                                 the pause
+m42    ``trial_rows_reg``        ``walking_reg`` is set, because the
+                                 ``pass_end`` that starts a walk clears it
+====== ========================= ==========================================
+
+The m25 line is a case arm, so every register is compared, and the proof has
+three tasks. The fetch port shows the arm only for an element index past 5
+with the March C- program selected. The ``invariant`` task proves on the
+clean sequencer from reset that the issue stage is idle unless the pass
+control is in setup or run, and that outside idle a selected March C- program
+leaves the slot map above element 5 clear. A prefetch takes the lowest slot,
+so its index stays below 6. The invariant holds only because ``RUN_CFG`` is
+locked whenever a start can arrive, so the task assumes that ``ctrl_start``
+comes only while ``cfg_locked`` is set, and the ``scheduler`` task proves
+that of ``cmb_scheduler``, whose two outputs ``cmb_top`` wires straight to
+every sequencer. The ``equal`` task is the two-copy induction with the
+invariant assumed of the clean copy only, since assuming it of the mutated
+copy could hide a state in which that copy breaks it. It runs for group 0
+only, because ``GROUP`` sets only the fail bit width and the collar tables,
+and neither reaches the table or the fetch path. Its miter checks each
+compared port on its own, so that the solver can substitute the equal
+registers, and Bitwuzla closes the induction step in about a minute.
+
 The generate-condition and width-check mutants (m28, m29, m59) share
 ``cmb_top_netlist.ys``. It
 elaborates ``cmb_top`` at its default parameters with the four
@@ -643,7 +686,20 @@ over them, three proofs at a time, on the shared machine (load average 20 to
 30), and those of m53 and m59 from later runs of the runner. m53 is the flash
 collar's pulse flop, which reaches the pins only while the test flop is set.
 Its proof was also run against a changed reset value of the test flop and
-failed with a counterexample. The undecided rows were separate sby runs.
+failed with a counterexample.
+
+The induction proofs were run the same way against six mutants that are not
+equivalent. ``m20.sby`` rejected a reset value of 1 for ``next_found_reg``
+and a prefetch that loads the pause from ``PAUSE0`` instead of the selected
+pause. ``m42.sby`` rejected a reset value of 1 for ``walking_reg`` and a
+final row count taken from the trial column count. ``m25.sby`` rejected a
+changed arm for element 5, which every March C- run fetches, and with its
+``invariant`` task pointed at the mutated copy it rejected a ``RUN_CFG``
+lock that ignores the run's own busy flag. In every case the induction step
+failed, and the runner reported the row as not proved.
+
+The wall times of m20, m25 and m42 come from one run of the runner over the
+three rows, two proofs at a time (load average 17 to 19).
 
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result
@@ -654,18 +710,10 @@ m29    ``cmb_top_netlist.ys``                46 s      proved equivalent
 m34    ``m34.sby``                           234 s     proved equivalent
 m53    ``m53.sby``                           1 s       proved equivalent
 m59    ``cmb_top_netlist.ys``                27 s      proved equivalent
-m20    ``cmb_seq_issue`` miter, group 0      over 15 m undecided, known survivor
-m25    ``cmb_ram_sequencer`` miter, group 0  over 15 m undecided, known survivor
-m42    analyser miter, types A, B and D      over 10 m undecided, known survivor
+m20    ``m20.sby``, groups 0 to 3            17 s      proved equivalent
+m25    ``m25.sby``, three tasks, group 0     142 s     proved equivalent
+m42    ``m42.sby``, types A, B and D         69 s      proved equivalent
 ====== ===================================== ========= ==========================
-
-m25 needs the sequencer scope, because ``cmb_seq_program`` alone shows the
-table arm on its fetch port for element indices past 5, and only the issue
-stage keeps the index inside the program. For m20 and m25 the miter with free
-registers without a reset fails at once: the issue stage's shadow payload has
-no reset and reaches an output before its first load, so it differs between
-the two copies. Their runs in the table started every such register at zero
-in both copies instead.
 
 Redundancy analyser
 -------------------

@@ -159,8 +159,8 @@ platform come with the machine image.
 | Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 692,289 cells, 79,983 flops, 91,604 µm² summed over all instances. Worst setup slack +32.5 ps (clk, type A analyser, failing bits into the first stage) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
 | CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
-| Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 6 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
-| Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m53 1 s | `make mutants MUTANTS="m23 m28 m29 m34 m53 m59"` |
+| Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 9 proved equivalent, 1 waived, no known survivor | `make mutants` |
+| Mutant equivalence proofs, wall time on the shared machine (load average 17 to 30) | each under the runner's 600 s limit | m20 17 s (four groups), m23 48 s (four groups), m25 142 s (three tasks), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m42 69 s (types A, B and D), m53 1 s | `make mutants MUTANTS="m20 m23 m25 m28 m29 m34 m42 m53 m59"` |
 | Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 551 in parallel and 238 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
 
 ### Synthesis by unit
@@ -225,17 +225,6 @@ delay straight into a flop, which does not occur inside cmb_top.
   `dv/tests_long.txt`) simulates all 64 memory models for 16.7 M cycles and
   has not been seen to finish. The same pause is measured in CI at the unit
   level. No test holds a pulse of 2^24 - 1 cycles.
-- Three mutants survive and are listed with their reasons in
-  `dv/mutants/known_survivors.txt`. m20 and m42 change a reset value that
-  every run loads before use, and m25 a table arm that no program reaches.
-  Their sequential equivalence proofs (a miter from reset, `&scorr` and abc
-  pdr) were stopped undecided after 10 to 15 minutes, so they have neither a
-  test nor a proof, and only one more may be waived. The proofs of m23 and
-  m34 leave the registers without a reset free and separate in the two
-  copies. For m20 and m25 that miter fails at once, because the issue
-  stage's shadow payload has no reset and reaches an output before its first
-  load, so it differs between the copies. Their undecided runs started every
-  register without a reset at zero in both copies.
 - `make formal` as a whole does not pass. The scheduler's headroom and values
   tasks were still undecided after 25 minutes, and later headroom runs with
   abc pdr and with bitwuzla were undecided too (see `doc/verification.rst`).
