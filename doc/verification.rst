@@ -692,8 +692,9 @@ leaves the slot map above element 5 clear. A prefetch takes the lowest slot,
 so its index stays below 6. The invariant holds only because ``RUN_CFG`` is
 locked whenever a start can arrive, so the task assumes that ``ctrl_start``
 comes only while ``cfg_locked`` is set, and the ``scheduler`` task proves
-that of ``cmb_scheduler``, whose two outputs ``cmb_top`` wires straight to
-every sequencer. The ``equal`` task is the two-copy induction with the
+that of ``cmb_scheduler``. That ``cmb_top`` wires these two outputs straight
+through ``cmb_ram_group`` to every sequencer was read in the RTL, not proved.
+The ``equal`` task is the two-copy induction with the
 invariant assumed of the clean copy only, since assuming it of the mutated
 copy could hide a state in which that copy breaks it. It runs for group 0
 only, because ``GROUP`` sets only the fail bit width and the collar tables,
