@@ -24,6 +24,10 @@ SYNTH_F ?= rtl/$(SYNTH_TOP).f
 SYNTH_PARAMS ?=
 SYNTH_NAME ?= $(SYNTH_TOP)
 SYNTH_UNITS ?= syn/units.tsv
+SYNTH_FLATTEN ?= 0
+# Address-space limit for Yosys and OpenSTA in bytes, so an overrun fails
+# instead of pushing the machine into swap
+SYNTH_MEMORY ?= 14000000000
 
 # Verilog-2005 keywords for every .v file, so SystemVerilog stays out of the RTL.
 # slang runs its default warning set as errors; -Weverything adds sign and
@@ -159,15 +163,17 @@ synth:
 	@echo "synth $(SYNTH_TOP): yosys"
 	@# abc can hang with a long TMPDIR when TERM is unset or dumb
 	@TMPDIR=/tmp SYNTH_TOP=$(SYNTH_TOP) SYNTH_F=$(SYNTH_F) SYNTH_OUT=$(SYNTH_OUT) \
-	  SYNTH_PARAMS="$(SYNTH_PARAMS)" \
+	  SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_FLATTEN=$(SYNTH_FLATTEN) \
 	  SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
+	  /usr/bin/time -v -o $(SYNTH_OUT)/synth.time prlimit --as=$(SYNTH_MEMORY) \
 	  yosys -q -l $(SYNTH_OUT)/synth.log -c syn/synth.tcl > /dev/null || { \
 	    echo "synth: yosys failed, last lines of $(SYNTH_OUT)/synth.log:"; \
 	    tail -n 40 $(SYNTH_OUT)/synth.log; \
 	    exit 1; \
 	  }
 	@echo "synth $(SYNTH_TOP): sta"
-	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT=$(SYNTH_OUT) SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
+	@TMPDIR=/tmp SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT=$(SYNTH_OUT) SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
+	  /usr/bin/time -v -o $(SYNTH_OUT)/sta.time prlimit --as=$(SYNTH_MEMORY) \
 	  sta -no_init -no_splash -exit syn/sta.tcl < /dev/null > $(SYNTH_OUT)/sta.log 2>&1 || { \
 	    echo "synth: sta failed, last lines of $(SYNTH_OUT)/sta.log:"; \
 	    tail -n 40 $(SYNTH_OUT)/sta.log; \
@@ -183,7 +189,7 @@ synth-units:
 	@grep -v '^#' $(SYNTH_UNITS) | while IFS=$$'\t' read -r name top params count; do \
 	  if [ "$$params" = - ]; then params=; fi; \
 	  $(MAKE) --no-print-directory synth SYNTH_NAME=$$name SYNTH_TOP=$$top \
-	    SYNTH_PARAMS="$$params" SYNTH_F=rtl/cmb_top.f < /dev/null; \
+	    SYNTH_PARAMS="$$params" SYNTH_F=rtl/cmb_top.f SYNTH_FLATTEN=1 < /dev/null; \
 	done
 	@python3 syn/unit_table.py $(SYNTH_UNITS) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/units.md
 	@cat $(BUILD_DIR)/synth/units.md

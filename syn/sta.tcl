@@ -27,12 +27,17 @@ proc worst_slack {clock delay} {
   return [format "%.1f ps" [get_property [lindex $paths 0] slack]]
 }
 
-# Cell count and area from the synthesis report
+# Cell count and area from the synthesis report. A hierarchical report ends
+# with totals over the whole hierarchy, and only those are read.
 set area_file [open $out/area.rpt]
 set area_text [read $area_file]
 close $area_file
+set hierarchy_start [string first "=== design hierarchy ===" $area_text]
+if {$hierarchy_start >= 0} {
+  set area_text [string range $area_text $hierarchy_start end]
+}
 if {![regexp {(\d+)\s+\S+\s+cells\n} $area_text -> cell_count]
-    || ![regexp {Chip area for module \S+: ([0-9.]+)} $area_text -> cell_area]} {
+    || ![regexp {Chip area for (?:top )?module \S+: ([0-9.]+)} $area_text -> cell_area]} {
   error "no cell count in $out/area.rpt"
 }
 
@@ -51,35 +56,69 @@ foreach clock [all_clocks] {
     [worst_slack $name max] [worst_slack $name min]]
 }
 
-# Register or port of a pin, without cell suffix and bit indices
+# Register or port of a pin, without cell suffix and bit index
 proc register_name {pin} {
-  regsub {_[A-Z]+[A-Za-z0-9]*_ASAP7_75t_R.*} [get_full_name $pin] {} name
-  regsub -all {\[[0-9]+\]} $name {} name
+  set name [string map {\\ {}} [get_full_name $pin]]
+  regsub {_[A-Z]+[A-Za-z0-9]*_ASAP7_75t_R.*} $name {} name
+  regsub {\[[0-9]+\]$} $name {} name
   return $name
 }
 
-# Three worst registers or ports of each clock, one path each. The cell count
-# includes the launching flop.
+# Unit of a register: the instance below cmb_top, or below a RAM group
+proc unit_name {name} {
+  set parts [split $name /]
+  if {[llength $parts] < 2} {
+    return top
+  }
+  if {[string match *u_group [lindex $parts 0]] && [llength $parts] > 2} {
+    return [join [lrange $parts 0 1] /]
+  }
+  return [lindex $parts 0]
+}
+
+# Cells on a path, counting the launching flop
+proc path_cells {path} {
+  set cells 0
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if {[string first / [get_full_name $pin]] >= 0 && [get_property $pin direction] eq "output"} {
+      incr cells
+    }
+  }
+  return $cells
+}
+
+# Worst endpoints of each clock, one path each: the three worst of all, then
+# the worst that start and end on registers of different units
+set cross_count 10
 foreach clock [all_clocks] {
   set name [get_name $clock]
   set seen {}
-  foreach path [find_timing_paths -path_group $name -path_delay max -group_path_count 1000] {
+  set cross {}
+  foreach path [find_timing_paths -path_group $name -path_delay max -group_path_count 20000 -endpoint_path_count 1] {
+    set start [register_name [get_property $path startpoint]]
     set end [register_name [get_property $path endpoint]]
     if {$end in $seen} {
       continue
     }
     lappend seen $end
-    set cells 0
-    foreach point [get_property $path points] {
-      set pin [get_property $point pin]
-      if {[string first / [get_full_name $pin]] >= 0 && [get_property $pin direction] eq "output"} {
-        incr cells
-      }
+    set line [format "  %s %.1f ps, %d cells: %s -> %s" $name [get_property $path slack] \
+      [path_cells $path] $start $end]
+    if {[llength $seen] <= 3} {
+      puts $summary $line
     }
-    puts $summary [format "  %s %.1f ps, %d cells: %s -> %s" $name [get_property $path slack] \
-      $cells [register_name [get_property $path startpoint]] $end]
-    if {[llength $seen] == 3} {
+    set is_port [expr {[llength [get_ports -quiet $start]] > 0 || [llength [get_ports -quiet $end]] > 0}]
+    if {!$is_port && [unit_name $start] ne [unit_name $end] && [llength $cross] < $cross_count} {
+      lappend cross $line
+    }
+    if {[llength $seen] >= 3 && [llength $cross] >= $cross_count} {
       break
+    }
+  }
+  if {[llength $cross] > 0} {
+    puts $summary "  $name, worst paths between units:"
+    foreach line $cross {
+      puts $summary "  $line"
     }
   }
 }

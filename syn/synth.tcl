@@ -13,6 +13,18 @@ if {[info exists ::env(SYNTH_PARAMS)]} {
   }
 }
 
+# Keep the hierarchy unless SYNTH_FLATTEN is 1. slang then writes one module
+# per instance, so a unit is optimized and mapped alone and no flat netlist
+# of the whole block is ever built.
+set flatten [expr {[info exists ::env(SYNTH_FLATTEN)] && $::env(SYNTH_FLATTEN) eq "1"}]
+if {$flatten} {
+  set read_args {}
+  set synth_args {-flatten}
+} else {
+  set read_args {--keep-hierarchy}
+  set synth_args {}
+}
+
 # Target for abc in ps, the 450 MHz test clock
 set clk_period 2222
 
@@ -32,11 +44,11 @@ foreach cell $dont_use {
 foreach lib $libs {
   yosys read_liberty -lib $lib
 }
-yosys read_slang -F $filelist --top $top {*}$param_args
+yosys read_slang -F $filelist --top $top {*}$read_args {*}$param_args
 yosys hierarchy -check -top $top
 
 # Generic synthesis
-yosys synth -top $top -flatten
+yosys synth -top $top {*}$synth_args
 
 # Map to cells
 yosys dfflibmap {*}$lib_args {*}$dont_use_args
@@ -62,5 +74,5 @@ yosys autoname
 yosys select -assert-none t:\$*
 
 # Reports and netlist
-yosys tee -q -o $out/area.rpt stat {*}$lib_args
+yosys tee -q -o $out/area.rpt stat -top $top {*}$lib_args
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
