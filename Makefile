@@ -47,7 +47,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long ra mutants model formal synth synth-units clean
+.PHONY: all lint elab test test-long ra mutants model formal synth synth-group synth-units clean
 all: lint elab test
 
 define require_filelist
@@ -180,6 +180,12 @@ synth:
 	    exit 1; \
 	  }
 	@cat $(SYNTH_OUT)/summary.txt
+
+# The reduced top of syn/cmb_synth_group_top.v: test access, scheduler and
+# one RAM group, group 3 unless SYNTH_PARAMS says GROUP=n
+synth-group:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=cmb_synth_group_top \
+	  SYNTH_F=syn/cmb_synth_group_top.f SYNTH_PARAMS="$(SYNTH_PARAMS)"
 
 # Each unit type of syn/units.tsv synthesized alone, then one table with the
 # instance counts. A unit that fails stops the run. A dash stands for no

@@ -1,0 +1,2 @@
+-F ../rtl/cmb_top.f
+cmb_synth_group_top.v
