@@ -56,11 +56,11 @@ foreach clock [all_clocks] {
     [worst_slack $name max] [worst_slack $name min]]
 }
 
-# Register or port of a pin, without cell suffix and bit index
+# Register or port of a pin, without cell suffix and bit indices
 proc register_name {pin} {
   set name [string map {\\ {}} [get_full_name $pin]]
   regsub {_[A-Z]+[A-Za-z0-9]*_ASAP7_75t_R.*} $name {} name
-  regsub {\[[0-9]+\]$} $name {} name
+  regsub {(\[[0-9]+\])+$} $name {} name
   return $name
 }
 
@@ -89,13 +89,15 @@ proc path_cells {path} {
 }
 
 # Worst endpoints of each clock, one path each: the three worst of all, then
-# the worst that start and end on registers of different units
-set cross_count 10
+# the worst path between each pair of units, where the units of a group's
+# collars count as one kind
+set pair_count 20
 foreach clock [all_clocks] {
   set name [get_name $clock]
   set seen {}
+  set pairs {}
   set cross {}
-  foreach path [find_timing_paths -path_group $name -path_delay max -group_path_count 20000 -endpoint_path_count 1] {
+  foreach path [find_timing_paths -path_group $name -path_delay max -group_path_count 200000 -endpoint_path_count 1] {
     set start [register_name [get_property $path startpoint]]
     set end [register_name [get_property $path endpoint]]
     if {$end in $seen} {
@@ -107,19 +109,57 @@ foreach clock [all_clocks] {
     if {[llength $seen] <= 3} {
       puts $summary $line
     }
-    set is_port [expr {[llength [get_ports -quiet $start]] > 0 || [llength [get_ports -quiet $end]] > 0}]
-    if {!$is_port && [unit_name $start] ne [unit_name $end] && [llength $cross] < $cross_count} {
-      lappend cross $line
+    if {[llength [get_ports -quiet $start]] > 0 || [llength [get_ports -quiet $end]] > 0} {
+      continue
     }
-    if {[llength $seen] >= 3 && [llength $cross] >= $cross_count} {
-      break
+    set start_unit [unit_name $start]
+    set end_unit [unit_name $end]
+    if {$start_unit eq $end_unit} {
+      continue
+    }
+    regsub -all {\[[0-9]+\]} "$start_unit $end_unit" {} pair
+    if {$pair ni $pairs && [llength $pairs] < $pair_count} {
+      lappend pairs $pair
+      lappend cross $line
     }
   }
   if {[llength $cross] > 0} {
-    puts $summary "  $name, worst paths between units:"
+    puts $summary "  $name, worst path between each pair of units:"
     foreach line $cross {
       puts $summary "  $line"
     }
   }
+}
+# Worst path through each named crossing between units, where the design
+# has one. Each pattern names hierarchical pins.
+set crossings {
+  "fail return OR" {*u_group/u_sequencer/fail_flag *u_group/u_sequencer/fail_bits*}
+  "expected word to the collars" {*u_group/g_collar*.u_collar/compare_expected*}
+  "test bus to the collars" {*u_group/g_collar*.u_collar/tb_*}
+  "ring into the master" {*u_group/u_sequencer/ring_so}
+  "ring out of the master" {*u_group/u_sequencer/ring_cmd* *u_group/u_sequencer/ring_reg* *u_group/u_sequencer/ring_si}
+  "collar to collar on the ring" {*u_group/g_collar*.u_collar/ring_si}
+  "controller state into the scheduler" {u_scheduler/ctrl_busy* u_scheduler/ctrl_done* u_scheduler/ctrl_fail* u_scheduler/ctrl_error*}
+  "collar enables into the scheduler" {u_scheduler/seq_collar_enable* u_scheduler/seq_sequential* u_scheduler/flash_*}
+  "scheduler to the controllers" {u_scheduler/ctrl_start* u_scheduler/ctrl_abort* u_scheduler/cfg_locked}
+  "analysis results into the repair controller" {u_repair_ctrl/analysis_*}
+}
+foreach {label patterns} $crossings {
+  set pins {}
+  foreach pattern $patterns {
+    set pins [concat $pins [get_pins -quiet $pattern]]
+  }
+  if {[llength $pins] == 0} {
+    continue
+  }
+  set paths [find_timing_paths -through $pins -path_delay max -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts $summary "  $label: no timed path"
+    continue
+  }
+  set path [lindex $paths 0]
+  puts $summary [format "  %s: %.1f ps, %d cells: %s -> %s" $label [get_property $path slack] \
+    [path_cells $path] [register_name [get_property $path startpoint]] \
+    [register_name [get_property $path endpoint]]]
 }
 close $summary
