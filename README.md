@@ -62,7 +62,8 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make ra` | the redundancy-analysis figure over 2,000 type B fault maps (`analyzer_ra_maps`) |
 | `make test-long` | the two tests of `dv/tests_long.txt` with a pause of 2^24 - 1 cycles (outside CI, about an hour each) |
 | `make model` | the Murphi models with rumur (outside CI; needs Debian's `rumur`) |
-| `make synth` | Yosys and OpenSTA at the ASAP7 slow corner (outside CI) |
+| `make synth` | Yosys and OpenSTA at the ASAP7 slow corner, hierarchical (outside CI) |
+| `make synth-group` | `make synth` on the reduced top of `syn/cmb_synth_group_top.v`: TAP, crossing, APB, arbiter, scheduler and RAM group 3 (outside CI) |
 | `make synth-units` | `make synth` on each unit type of `syn/units.tsv`, then a table with the instance counts (outside CI) |
 
 `.ci/run` installs the Debian packages it needs and runs lint, elab, the
@@ -157,19 +158,62 @@ platform come with the machine image.
 | Longest flash pause, FL_PAUSE = 2^24 - 1 | exact to the cycle | READ to READ 16,777,223 cycles = FL_READ_WAIT + 6 + FL_PAUSE | `make test` (`flash_pause_max`, unit level) |
 | Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command and pulse edge at the specified cycle | `make test` (`flash_top_example_program`, `flash_top_example_erase`) |
 | Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 692,289 cells, 79,983 flops, 91,604 µm² summed over all instances. Worst setup slack +32.5 ps (clk, type A analyser, failing bits into the first stage) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
+| Reduced top: TAP, crossing, APB, arbiter, scheduler and RAM group 3 in one netlist, hierarchical, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 120,907 cells, 17,852 flops, 16,463.5 µm². Worst setup slack +499 ps on clk (sequencer pass state into the issue stage's next pause) and +3,866 ps on TCK (`tdo_en` to its port). Paths between units below. Yosys 8 min 45 s at 586 MB, OpenSTA 2 min 51 s at 612 MB | `make synth-group` |
 | CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
 | Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 6 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
 | Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m53 1 s | `make mutants MUTANTS="m23 m28 m29 m34 m53 m59"` |
 | Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 551 in parallel and 238 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
 
+### Synthesis of the reduced top
+
+The whole cmb_top has not finished synthesis yet (see known issues), so the
+paths between units are taken from a reduced top, `syn/cmb_synth_group_top.v`.
+It is wired like cmb_top with the TAP, the crossing, the APB slave, the
+arbiter, the scheduler and RAM group 3 (its sequencer, diagnosis capture,
+syndrome table, three compare descriptor lines and 16 collars of types F, E
+and G). It leaves out groups 0 to 2 with their analysers and repair
+registers, the repair controller, and the flash controller and collars. The
+scheduler's ports for the missing controllers are tied idle, their register
+windows are marked absent at the arbiter, and their slices of the memory
+buses are tied low. Group 3 has no repairable memory, so no analyser path is
+in this netlist. `make synth-group SYNTH_PARAMS="GROUP=0"` builds another
+group instead.
+
+Yosys keeps the hierarchy (slang's `--keep-hierarchy`, then `synth` without
+`-flatten`), so every module is optimized and mapped alone and OpenSTA links
+the hierarchical netlist. slang writes one module for every instance, 100 in
+this netlist. The cell count is about 10% above the sum of the same units
+synthesized alone, because constants and unused outputs no longer cross the
+module boundaries. The figures are at the ASAP7 slow corner with ideal
+clocks, before placement.
+
+| Path between units | Setup slack | Worst path |
+| --- | ---: | --- |
+| Fail return OR, collar compare register to the sequencer | +1,886 ps | collar 7 failing bits to the issue stage's fail bits, 6 cells |
+| Expected word of a compare descriptor line to its collars | +1,265 ps | type F line's column into collar 0's diagnosis register, 21 cells |
+| Test bus, sequencer issue register to the collars | +1,545 ps | issue payload into collar 4's write data, 10 cells |
+| Ring, master out to a collar | +1,492 ps | ring register into collar 1's shift register, 11 cells |
+| Ring, master through the collars and back | +1,679 ps | ring register to the master's receive register, 8 cells |
+| Sequencer state into the scheduler | +842 ps | pass state to the scheduler's headroom, 31 cells |
+| Collar enables into the scheduler | +537 ps | sequencer's RUN_CFG to the scheduler's largest weight, 40 cells |
+| Scheduler start and abort to the controllers | +1,022 ps | abort into the issue stage's test cycle, 21 cells |
+| TCK, TAP to the crossing | +19,550 ps | instruction register to the pending address, 9 cells |
+
+No clk path is negative, so no RTL was changed. The worst path between units
+ends in the scheduler, which is synthesized whole here, but its inputs from
+groups 0 to 2 and the flash controller are tied, so their own arrival times
+are not measured. It is the first path to check once the whole block
+finishes.
+
 ### Synthesis by unit
 
 Each unit type was synthesized alone by `make synth-units`, which runs `make
 synth SYNTH_NAME=<unit> SYNTH_TOP=<module> SYNTH_PARAMS=<parameters>
-SYNTH_F=rtl/cmb_top.f` for every row of `syn/units.tsv` (for example
-`SYNTH_TOP=cmb_ram_collar SYNTH_PARAMS="GROUP=0 COLLAR=0"` for a type A
-collar). Figures are for one instance, at the ASAP7 slow corner with ideal
+SYNTH_F=rtl/cmb_top.f SYNTH_FLATTEN=1` for every row of `syn/units.tsv` (for
+example `SYNTH_TOP=cmb_ram_collar SYNTH_PARAMS="GROUP=0 COLLAR=0"` for a type
+A collar). Each unit is flattened, as it was when the table was measured.
+Figures are for one instance, at the ASAP7 slow corner with ideal
 clocks, and every port of the unit is timed at 30% of its clock's period. The
 sum is an upper bound for the whole block, because a unit run keeps logic that
 only drives outputs unused in cmb_top and cannot share logic between units.
@@ -265,22 +309,28 @@ delay straight into a flop, which does not occur inside cmb_top.
   because a resume run never stalls.
 - The flash controller's `ctrl_done`, `ctrl_fail` and `ctrl_error` come
   combinationally from the busy sample in the cycle of a timeout.
-- `make synth` on the whole cmb_top did not finish in two attempts. The
-  first, with every unit in but before the shared compare descriptor lines,
-  was stopped after 91 minutes on the loaded machine, still optimizing about
-  872,000 generic gates, with a peak of 9.8 GB. The second, on the current
-  RTL with the script's `-flatten` left out, finished the generic synthesis after about 80
-  minutes (6.6 GB) and was still in the cell mapping with abc when it was
-  stopped. The slang front end flattens the design as it reads it, so
-  leaving out `-flatten` does not make the run hierarchical. So the
-  whole-block cell count and the timing of paths between units (fail return
-  OR, the shared expected word to up to 8 collars) are not known, and the
-  figures above come from the units synthesized one at a time. The last
-  whole-block figure, 315,949 cells, predates the diagnosis capture,
-  analysers, repair and flash units. Three further reductions are open: the
-  analyser's first stage as a tree (a trial cut a type A analyser from
-  15,176 to 6,768 cells but was not finished), one ring shift register per
-  group instead of one per collar, and the flop cell that synthesis picks.
+- `make synth` on the whole cmb_top has not finished. The first two runs
+  read the design flat: one was stopped after 91 minutes still optimizing
+  about 872,000 generic gates (9.8 GB), the other finished the generic
+  synthesis after about 80 minutes (6.6 GB) and was stopped in the cell
+  mapping. `make synth` now keeps the hierarchy (slang's `--keep-hierarchy`,
+  `synth` without `-flatten`, a hierarchical netlist linked by OpenSTA) and
+  runs Yosys and OpenSTA under a 14 GB address limit. slang writes one module
+  for every instance, 411 below cmb_top, even where the parameters are equal
+  (the 24 analysers have three parameter sets). The third run, the first
+  hierarchical one, was stopped after 74 minutes at a peak of 5.8 GB, in the
+  generic abc step of `synth` at module 341 of 411. Each type A analyser took
+  4 to 6 minutes there on the loaded machine and 10 analysers were still to
+  come, followed by the cell mapping and timing, which would have run past
+  the time available. The whole-block cell count and the timing of the
+  analysers' inputs and of the repair controller are therefore still not
+  known. The reduced top of `make synth-group` finished in under 9 minutes
+  and gives the paths between the units of one group (see above). Four
+  changes are open that would shorten the whole run or shrink the block:
+  merging the modules of equal parameters before synthesis, the analyser's
+  first stage as a tree (a trial cut a type A analyser from 15,176 to 6,768
+  cells but was not finished), one ring shift register per group instead of
+  one per collar, and the flop cell that synthesis picks.
 - The logging tests run on APB only, because the credit model needs the
   cycle of each pop and the TAP driver does not show it.
 - The crossing RTL waits for its synchronizers to show sampled levels after
