@@ -27,12 +27,17 @@ proc worst_slack {clock delay} {
   return [format "%.1f ps" [get_property [lindex $paths 0] slack]]
 }
 
-# Cell count and area from the synthesis report
+# Cell count and area from the synthesis report. A hierarchical report ends
+# with totals over the whole hierarchy, and only those are read.
 set area_file [open $out/area.rpt]
 set area_text [read $area_file]
 close $area_file
+set hierarchy_start [string first "=== design hierarchy ===" $area_text]
+if {$hierarchy_start >= 0} {
+  set area_text [string range $area_text $hierarchy_start end]
+}
 if {![regexp {(\d+)\s+\S+\s+cells\n} $area_text -> cell_count]
-    || ![regexp {Chip area for module \S+: ([0-9.]+)} $area_text -> cell_area]} {
+    || ![regexp {Chip area for (?:top )?module \S+: ([0-9.]+)} $area_text -> cell_area]} {
   error "no cell count in $out/area.rpt"
 }
 
@@ -53,34 +58,108 @@ foreach clock [all_clocks] {
 
 # Register or port of a pin, without cell suffix and bit indices
 proc register_name {pin} {
-  regsub {_[A-Z]+[A-Za-z0-9]*_ASAP7_75t_R.*} [get_full_name $pin] {} name
-  regsub -all {\[[0-9]+\]} $name {} name
+  set name [string map {\\ {}} [get_full_name $pin]]
+  regsub {_[A-Z]+[A-Za-z0-9]*_ASAP7_75t_R.*} $name {} name
+  regsub {(\[[0-9]+\])+$} $name {} name
   return $name
 }
 
-# Three worst registers or ports of each clock, one path each. The cell count
-# includes the launching flop.
+# Unit of a register: the instance below cmb_top, or below a RAM group
+proc unit_name {name} {
+  set parts [split $name /]
+  if {[llength $parts] < 2} {
+    return top
+  }
+  if {[string match *u_group [lindex $parts 0]] && [llength $parts] > 2} {
+    return [join [lrange $parts 0 1] /]
+  }
+  return [lindex $parts 0]
+}
+
+# Cells on a path, counting the launching flop
+proc path_cells {path} {
+  set cells 0
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if {[string first / [get_full_name $pin]] >= 0 && [get_property $pin direction] eq "output"} {
+      incr cells
+    }
+  }
+  return $cells
+}
+
+# Worst endpoints of each clock, one path each: the three worst of all, then
+# the worst path between each pair of units, where the units of a group's
+# collars count as one kind
+set pair_count 20
 foreach clock [all_clocks] {
   set name [get_name $clock]
   set seen {}
-  foreach path [find_timing_paths -path_group $name -path_delay max -group_path_count 1000] {
+  set pairs {}
+  set cross {}
+  foreach path [find_timing_paths -path_group $name -path_delay max -group_path_count 200000 -endpoint_path_count 1] {
+    set start [register_name [get_property $path startpoint]]
     set end [register_name [get_property $path endpoint]]
     if {$end in $seen} {
       continue
     }
     lappend seen $end
-    set cells 0
-    foreach point [get_property $path points] {
-      set pin [get_property $point pin]
-      if {[string first / [get_full_name $pin]] >= 0 && [get_property $pin direction] eq "output"} {
-        incr cells
-      }
+    set line [format "  %s %.1f ps, %d cells: %s -> %s" $name [get_property $path slack] \
+      [path_cells $path] $start $end]
+    if {[llength $seen] <= 3} {
+      puts $summary $line
     }
-    puts $summary [format "  %s %.1f ps, %d cells: %s -> %s" $name [get_property $path slack] \
-      $cells [register_name [get_property $path startpoint]] $end]
-    if {[llength $seen] == 3} {
-      break
+    if {[llength [get_ports -quiet $start]] > 0 || [llength [get_ports -quiet $end]] > 0} {
+      continue
+    }
+    set start_unit [unit_name $start]
+    set end_unit [unit_name $end]
+    if {$start_unit eq $end_unit} {
+      continue
+    }
+    regsub -all {\[[0-9]+\]} "$start_unit $end_unit" {} pair
+    if {$pair ni $pairs && [llength $pairs] < $pair_count} {
+      lappend pairs $pair
+      lappend cross $line
     }
   }
+  if {[llength $cross] > 0} {
+    puts $summary "  $name, worst path between each pair of units:"
+    foreach line $cross {
+      puts $summary "  $line"
+    }
+  }
+}
+# Worst path through each named crossing between units, where the design
+# has one. Each pattern names hierarchical pins.
+set crossings {
+  "fail return OR" {*u_group/u_sequencer/fail_flag *u_group/u_sequencer/fail_bits*}
+  "expected word to the collars" {*u_group/g_collar*.u_collar/compare_expected*}
+  "test bus to the collars" {*u_group/g_collar*.u_collar/tb_*}
+  "ring into the master" {*u_group/u_sequencer/ring_so}
+  "ring out of the master" {*u_group/u_sequencer/ring_cmd* *u_group/u_sequencer/ring_reg* *u_group/u_sequencer/ring_si}
+  "collar to collar on the ring" {*u_group/g_collar*.u_collar/ring_si}
+  "controller state into the scheduler" {u_scheduler/ctrl_busy* u_scheduler/ctrl_done* u_scheduler/ctrl_fail* u_scheduler/ctrl_error*}
+  "collar enables into the scheduler" {u_scheduler/seq_collar_enable* u_scheduler/seq_sequential* u_scheduler/flash_*}
+  "scheduler to the controllers" {u_scheduler/ctrl_start* u_scheduler/ctrl_abort* u_scheduler/cfg_locked}
+  "analysis results into the repair controller" {u_repair_ctrl/analysis_*}
+}
+foreach {label patterns} $crossings {
+  set pins {}
+  foreach pattern $patterns {
+    set pins [concat $pins [get_pins -quiet $pattern]]
+  }
+  if {[llength $pins] == 0} {
+    continue
+  }
+  set paths [find_timing_paths -through $pins -path_delay max -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts $summary "  $label: no timed path"
+    continue
+  }
+  set path [lindex $paths 0]
+  puts $summary [format "  %s: %.1f ps, %d cells: %s -> %s" $label [get_property $path slack] \
+    [path_cells $path] [register_name [get_property $path startpoint]] \
+    [register_name [get_property $path endpoint]]]
 }
 close $summary
