@@ -291,6 +291,8 @@ package cmb_ref_pkg;
     bit drop;
     bit bitmap;
     bit resume;
+    bit apply_end;
+    bit analysis;
     int resume_collar;
     bit suppress;
     longint unsigned resume_cycle;
@@ -317,7 +319,7 @@ package cmb_ref_pkg;
     endfunction
 
     function bit [31:0] run_cfg_word();
-      return {26'b0, resume, bitmap, drop, sequential, program_select[1:0]};
+      return {24'b0, analysis, apply_end, resume, bitmap, drop, sequential, program_select[1:0]};
     endfunction
   endclass
 
@@ -327,6 +329,7 @@ package cmb_ref_pkg;
     return 1'b0;
   endfunction
 
+  // RUN_CFG[5] does nothing in a run that does not log
   function automatic bit resume_run(run_config cfg, const ref element_t program_elements[$]);
     return cfg.resume && has_diagnosis(program_elements);
   endfunction
@@ -727,6 +730,7 @@ package cmb_ref_pkg;
   class capture_model;
     int group;
     int depth;
+    cmb_ref_repair_pkg::repair_model repair;
     bit logging;
     bit drop;
     bit bitmap;
@@ -759,9 +763,9 @@ package cmb_ref_pkg;
     bit model_error;
     string model_error_text;
 
-    // Repair registers written since the last original logging run, and
-    // DLOG_STATUS[12] of the current or last run
-    bit [15:0] repair_changed;
+    // Repair register loads of each collar at the last original logging run,
+    // and DLOG_STATUS[12] of the current or last run
+    int unsigned loads_seen[COLLARS];
     bit replay_changed;
 
     // Syndromes
@@ -772,8 +776,9 @@ package cmb_ref_pkg;
     longint unsigned overflow_count;
     longint unsigned outside_count;
 
-    function new(int group);
+    function new(int group, cmb_ref_repair_pkg::repair_model repair);
       this.group = group;
+      this.repair = repair;
       depth = datalog_depth(group);
       reset();
     endfunction
@@ -789,8 +794,17 @@ package cmb_ref_pkg;
       syn_high = 'hFFFF;
       clear_run();
       pops.delete();
-      repair_changed = '0;
+      track_repairs();
       replay_changed = 0;
+    endfunction
+
+    // Change tracking starts afresh
+    function void track_repairs();
+      for (int c = 0; c < COLLARS; c++) loads_seen[c] = repair.collar_loads(group, c);
+    endfunction
+
+    function bit repair_changed(int collar);
+      return repair.collar_loads(group, collar) != loads_seen[collar];
     endfunction
 
     function void clear_run();
@@ -830,13 +844,11 @@ package cmb_ref_pkg;
       syn_low = plan.cfg.syn_range[15:0];
       syn_high = plan.cfg.syn_range[31:16];
       many_reads = logging && compare_read_count(plan.program_elements) > SYNDROME_READS;
-      replay_changed = resume && repair_changed[plan.cfg.resume_collar];
-      if (logging && !resume) repair_changed = '0;
-    endfunction
 
-    // A load of the collar's repair register between runs
-    function void repair_written(int collar);
-      repair_changed[collar] = 1'b1;
+      // Every start clears DLOG_STATUS[12]. A run that does not log keeps the
+      // tracking, so a later resume still sees a load made before it.
+      replay_changed = resume && repair_changed(plan.cfg.resume_collar);
+      if (logging && !resume) track_repairs();
     endfunction
 
     function void start_pass();
@@ -995,14 +1007,6 @@ package cmb_ref_pkg;
     endfunction
   endclass
 
-  typedef struct {
-    int rows[2];
-    int columns[2];
-    bit [1:0] row_used;
-    bit [1:0] column_used;
-    bit repairable;
-  } repair_result_t;
-
   // Collar registers
   class collar_model;
     int mem_type;
@@ -1027,10 +1031,6 @@ package cmb_ref_pkg;
     int diag_low_bit;
     int diag_bit_count;
     bit [31:0] signature;
-
-    // Repair register as the test set it, kept by rst_n. There is no
-    // analyser here, so the STATUS repair field reads 2 or 0.
-    bit [41:0] repair_register;
 
     function new(int mem_type);
       this.mem_type = mem_type;
@@ -1114,10 +1114,9 @@ package cmb_ref_pkg;
       passed = !fail;
     endfunction
 
-    function bit [7:0] status_word();
-      bit applied = repair_register[25:24] != 0 || repair_register[1:0] != 0;
-      bit [1:0] repair_field = applied ? 2'd2 : 2'd0;
-      return {2'b0, repair_field, invalid, fail, passed, done};
+    // The repair field comes from the repair model
+    function bit [7:0] status_word(int repair_field);
+      return {2'b0, 2'(repair_field), invalid, fail, passed, done};
     endfunction
 
     function bit [63:0] exec_word();
@@ -1178,11 +1177,13 @@ package cmb_ref_pkg;
     longint unsigned cycle_count;
     bit [31:0] summary = 32'h0000_0500;
     capture_model capture;
+    cmb_ref_repair_pkg::repair_model repair;
 
-    function new(int group);
+    function new(int group, cmb_ref_repair_pkg::repair_model repair);
       this.group = group;
+      this.repair = repair;
       for (int c = 0; c < COLLARS; c++) collars[c] = new(collar_type(group, c));
-      capture = new(group);
+      capture = new(group, repair);
       reset();
     endfunction
 
@@ -1248,6 +1249,10 @@ package cmb_ref_pkg;
     function void end_run();
       busy = 0;
       done = 1;
+    endfunction
+
+    function bit [7:0] collar_status(int collar);
+      return collars[collar].status_word(repair.collar_field(group, collar));
     endfunction
 
     function bit [31:0] seq_status();

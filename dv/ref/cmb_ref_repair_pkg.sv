@@ -522,6 +522,10 @@ package cmb_ref_repair_pkg;
     bit loaded;
     bit [23:0] mask = 24'hFF_FFFF;
 
+    // repair_written pulses of each register. A count, never reset, so the
+    // diagnosis capture can tell whether a register was loaded since it looked.
+    int unsigned loads[REPAIR_INDICES];
+
     function new();
       for (int r = 0; r < REPAIR_INDICES; r++) analysers[r] = new(repair_type(r));
       power_on();
@@ -546,6 +550,21 @@ package cmb_ref_repair_pkg;
       return STATE_NONE;
     endfunction
 
+    function int collar_field(int group, int collar);
+      int r = repair_index(group, collar);
+      return r < 0 ? STATE_NONE : collar_state(r);
+    endfunction
+
+    function int unsigned collar_loads(int group, int collar);
+      int r = repair_index(group, collar);
+      return r < 0 ? 0 : loads[r];
+    endfunction
+
+    function void load(int r, bit [41:0] value);
+      registers[r] = normalize(repair_type(r), value);
+      loads[r]++;
+    endfunction
+
     function void start_pass(int r);
       analysers[r].start_pass(registers[r]);
     endfunction
@@ -556,7 +575,7 @@ package cmb_ref_repair_pkg;
 
     function void load_pending(int r);
       if (!analysers[r].pending) return;
-      registers[r] = analysers[r].result();
+      load(r, analysers[r].result());
       analysers[r].pending = 0;
     endfunction
 
@@ -565,11 +584,11 @@ package cmb_ref_repair_pkg;
     endfunction
 
     function void clear(bit [23:0] selected);
-      for (int r = 0; r < REPAIR_INDICES; r++) if (selected[r]) registers[r] = '0;
+      for (int r = 0; r < REPAIR_INDICES; r++) if (selected[r]) load(r, '0);
     endfunction
 
     function void resource_write(int r, bit [41:0] value);
-      registers[r] = normalize(repair_type(r), value);
+      load(r, value);
     endfunction
 
     // A frame that passes its checks updates every register. Returns
@@ -582,8 +601,7 @@ package cmb_ref_repair_pkg;
         loaded = 0;
         return failed;
       end
-      for (int r = 0; r < REPAIR_INDICES; r++)
-        registers[r] = normalize(repair_type(r), f[16+42*r+:42]);
+      for (int r = 0; r < REPAIR_INDICES; r++) load(r, f[16+42*r+:42]);
       loaded = 1;
       return 0;
     endfunction

@@ -87,73 +87,6 @@
     check_repair_registers("after the autoload", 24'hFF_FFFF);
   endtask
 
-  // A group's run against the scoreboard, the repair model and its
-  // registers. The collar STATUS repair field comes from the repair model.
-  task automatic field_check_group_now(run_plan plan, bit [31:0] extra);
-    int g = plan.cfg.group;
-    data_table table_ = new();
-    group_model model = models[g];
-    bit [31:0] data;
-    bit [63:0] wide;
-
-    table_.build(plan.cfg);
-    cmb_scoreboard::test_name = test_name;
-    cmb_scoreboard::seed = seed;
-    if (!cmb_scoreboard::check_run(plan, model, table_))
-      fail_case($sformatf("pin stream of group %0d", g), "predicted stream",
-                cmb_scoreboard::mismatch);
-    if (extra & RUN_ANALYSIS)
-      for (int c = 0; c < 8; c++)
-        if (repair_index(g, c) >= 0 && plan.valid_map[c]) analyse_collar(plan, table_, c);
-    if (extra & RUN_APPLY_END)
-      for (int c = 0; c < 8; c++)
-        if (repair_index(g, c) >= 0) repair.load_pending(repair_index(g, c));
-
-    read_reg(seq_reg(g, SEQ_STATUS), data);
-    check($sformatf("SEQ_STATUS group %0d", g), data & 32'hFFF0_FFFF,
-          model.seq_status() & 32'hFFF0_FFFF);
-    check_reg($sformatf("DONE_MAP group %0d", g), seq_reg(g, DONE_MAP), model.done_map);
-    check_reg($sformatf("FAIL_MAP group %0d", g), seq_reg(g, FAIL_MAP), model.fail_map);
-    check_reg($sformatf("INVALID_MAP group %0d", g), seq_reg(g, INVALID_MAP), model.invalid_map);
-    check_reg($sformatf("CYCLE_LO group %0d", g), seq_reg(g, CYCLE_LO), model.cycle_count[31:0]);
-
-    for (int c = 0; c < COLLARS; c++) begin
-      collar_model collar = model.collars[c];
-      int r = repair_index(g, c);
-      bit [7:0] status = collar.status_word();
-      if (!plan.cfg.collar_en[c]) continue;
-      if (r >= 0) status[5:4] = 2'(repair.collar_state(r));
-      ring_read(g, c, REG_STATUS, wide);
-      check($sformatf("STATUS group %0d collar %0d", g, c), wide, status);
-      ring_read(g, c, REG_EXEC, wide);
-      check($sformatf("EXEC_STATUS group %0d collar %0d", g, c), wide, collar.exec_word());
-      ring_read(g, c, REG_DIAG, wide);
-      check($sformatf("DIAGNOSIS group %0d collar %0d", g, c), wide, collar.diag_word());
-      ring_read(g, c, REG_SIGNATURE, wide);
-      check($sformatf("SIGNATURE group %0d collar %0d", g, c), wide, collar.signature);
-    end
-  endtask
-
-  run_plan field_check_plan;
-  bit [31:0] field_check_extra;
-  int unsigned field_checks_requested = 0;
-  int unsigned field_checks_served = 0;
-
-  initial begin
-    forever begin
-      wait (field_checks_requested != field_checks_served);
-      field_check_group_now(field_check_plan, field_check_extra);
-      field_checks_served++;
-    end
-  end
-
-  task automatic field_check_group(run_plan plan, bit [31:0] extra);
-    field_check_plan = plan;
-    field_check_extra = extra;
-    field_checks_requested++;
-    wait (field_checks_served == field_checks_requested);
-  endtask
-
   // March C- of all 64 SRAMs in one parallel start of the four sequencers
   task automatic field_run_now(bit [31:0] extra, bit expect_fail);
     run_config cfgs[$];
@@ -162,16 +95,18 @@
     bit [4:0] failed = '0;
     for (int g = 0; g < GROUPS; g++) begin
       run_config cfg = march_run(g, 16'hFFFF);
-      run_plan plan = new(cfg);
+      run_plan plan;
+      cfg.analysis = (extra & RUN_ANALYSIS) != 0;
+      cfg.apply_end = (extra & RUN_APPLY_END) != 0;
+      plan = new(cfg);
       cfgs.push_back(cfg);
       plans.push_back(plan);
       configure(cfg);
-      write_reg(seq_reg(g, RUN_CFG), cfg.run_cfg_word() | extra);
     end
     start_and_wait(cfgs, 0, expect_fail, 2000, status);
 
     foreach (plans[k]) begin
-      field_check_group(plans[k], extra);
+      check_group(plans[k], 0);
       if (models[plans[k].cfg.group].fail) failed[plans[k].cfg.group] = 1'b1;
     end
     check("SCHED_STATUS after the run", status & 32'hFFFF_FFCF, sched_status(5'h0F, failed));
@@ -402,10 +337,11 @@
     // All five controllers, with analysis in groups 0 and 2
     for (int g = 0; g < GROUPS; g++) begin
       run_config cfg = march_run(g, collars[g]);
-      run_plan plan = new(cfg);
+      run_plan plan;
+      cfg.analysis = g == 0 || g == 2;
+      plan = new(cfg);
       plans.push_back(plan);
       configure(cfg);
-      if (g == 0 || g == 2) write_reg(seq_reg(g, RUN_CFG), cfg.run_cfg_word() | RUN_ANALYSIS);
     end
     flash_cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0000, 16'h07FF);
     flash_cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES);
@@ -470,10 +406,7 @@
       check("SCHED_STATUS after the run across trst_n", status & 32'hFFFF_FFCF,
             sched_status(5'h1F, 5'h00));
       check("irq at the end of the run", cmb_tb_top.irq, 1);
-      foreach (plans[k]) begin
-        int g = plans[k].cfg.group;
-        field_check_group(plans[k], g == 0 || g == 2 ? RUN_ANALYSIS : 32'h0);
-      end
+      foreach (plans[k]) check_group(plans[k], 0);
       flash_model.run();
       flash_check("run across trst_n", flash_model, status);
       check_repair_registers("after the run across trst_n", 24'hFF_FFFF);
@@ -508,7 +441,7 @@
   initial begin
     forever begin
       wait (field_tests_requested != field_tests_served);
-      repair = new();
+      repair.power_on();
       case (field_test_code)
         0: test_field_flow();
         1: test_field_new_fault();

@@ -291,11 +291,13 @@ module cmb_tb_tests;
     if (drain) foreach (cfgs[k]) drain_datalog(cfgs[k].group);
   endtask
 
-  // Compares one group's run with the model
+  // Compares one group's run with the model. The analysers and apply at end
+  // are modelled here too, because the STATUS repair field shows them.
   task automatic check_group_now(run_plan plan, bit check_log);
     int g = plan.cfg.group;
     data_table table_ = new();
     group_model model = models[g];
+    bit logging = has_diagnosis(plan.program_elements);
     bit [31:0] data;
     bit [63:0] wide;
     bit [31:0] status_mask = 32'hFFFF_FFFF;
@@ -307,6 +309,15 @@ module cmb_tb_tests;
       fail_case($sformatf("pin stream of group %0d", g), "predicted stream",
                 cmb_scoreboard::mismatch);
     if (check_log && !datalog_missing) check_capture_stream(plan, table_);
+
+    if (plan.cfg.analysis && !resume_run(plan.cfg, plan.program_elements))
+      for (int c = 0; c < 8; c++)
+        if (cmb_ref_repair_pkg::repair_index(g, c) >= 0 && plan.valid_map[c])
+          analyse_collar(plan, table_, c);
+    if (plan.cfg.apply_end && !logging)
+      for (int c = 0; c < 8; c++)
+        if (cmb_ref_repair_pkg::repair_index(g, c) >= 0)
+          model.repair.load_pending(cmb_ref_repair_pkg::repair_index(g, c));
 
     // The collar and type fields are named only for sequential runs with a pass
     if (plan.passes.size() == 0) status_mask[22:16] = '0;
@@ -327,7 +338,7 @@ module cmb_tb_tests;
       collar_model collar = model.collars[c];
       if (!plan.cfg.collar_en[c]) continue;
       ring_read(g, c, REG_STATUS, wide);
-      check($sformatf("STATUS group %0d collar %0d", g, c), wide, collar.status_word());
+      check($sformatf("STATUS group %0d collar %0d", g, c), wide, model.collar_status(c));
       ring_read(g, c, REG_EXEC, wide);
       check($sformatf("EXEC_STATUS group %0d collar %0d", g, c), wide, collar.exec_word());
       ring_read(g, c, REG_DIAG, wide);
@@ -698,7 +709,7 @@ module cmb_tb_tests;
     set_program(cfg, program_elements);
     run_one(cfg, 1, plan);
     check("INVALID_MAP prediction", plan.invalid_map, 16'h0008);
-    check("collar 3 STATUS", models[3].collars[3].status_word(), 8'h09);
+    check("collar 3 STATUS", models[3].collar_status(3), 8'h09);
   endtask
 
   // Column-fast program: invalid for type C in a parallel run of group 0
@@ -1115,7 +1126,8 @@ module cmb_tb_tests;
 
   // Test selection
   initial begin
-    for (int g = 0; g < GROUPS; g++) models[g] = new(g);
+    repair = new();
+    for (int g = 0; g < GROUPS; g++) models[g] = new(g, repair);
     // The OpenOCD session drives the TAP on its own
     if ($test$plusargs("openocd")) wait (0);
     if (!$value$plusargs("test=%s", test_name)) begin
