@@ -1103,6 +1103,8 @@ Resume
 
 A resume run (RUN_CFG[5] = 1) completes a log that lost records to the drop policy, without any stall in the memory's access stream. It runs one sequential pass of the programmed test on the collar named in RESUME_CFG, whatever the collar enable mask holds, starting from test cycle 0. When RESUME_CFG[8] is 1, loggable reads whose test cycle is less than or equal to RESUME_CYCLE push no record and are not counted as drops. Their credits return as for a passing read. When RESUME_CFG[8] is 0 nothing is suppressed, which is what a pass needs when its first record was already dropped. Software sets RESUME_CYCLE to the test cycle of the last record it holds from the collar.
 
+Only a logging run can be a resume run. When the program has no diagnosis element, RUN_CFG[5] is ignored and the run is exactly the run it would be with the bit clear: it tests every collar enabled in COLLAR_EN, parallel or sequential as RUN_CFG[2] selects, feeds the analysers when RUN_CFG[7] is 1 and applies at the end when RUN_CFG[6] is 1. We chose this because a production flow can leave the bit set after a diagnosis session, and a March test that quietly ran one collar would let the others pass untested. For example, March C- with COLLAR_EN = 16'h0130 and RUN_CFG[5] set tests collars 4, 5 and 8 whatever RESUME_CFG holds.
+
 We want a replay to see the repair state that the original pass saw. The replay does not feed the redundancy analysers, and apply-at-end (RUN_CFG[6]) has no effect in any logging run, so a run cannot change the repair state on its own. If the collar's repair register has been written (by APPLY, CLEAR, LOAD or a RESOURCE write) since the start of the group's last logging run that was not a resume run, the resume run still goes ahead, and DLOG_STATUS[12] is set at its start to flag that the replay ran on a different repair state. Syndromes are gathered in a replay as in any logging run.
 
 Every start of a run of this sequencer clears the buffer, C (back to the depth), DLOG_STATUS flags, DLOG_PUSHED, DLOG_DROPPED, DLOG_STALLS, DLOG_DROP_MASK and the syndrome table. Records that software has not popped are lost at that point. A DLOG_POP that completes in the same cycle as this clear returns no error and has no further effect.
@@ -1163,7 +1165,7 @@ DLOG_STATUS  Meaning
 [9]          full
 [10]         overflow (a record was dropped in this run)
 [11]         the current or last run used bitmap mode
-[12]         the resume run found its collar's repair register changed since the original run
+[12]         the resume run found its collar's repair register changed since the original run. 0 after any other run
 ===========  ===================================================================
 
 Clearing the log
@@ -1185,6 +1187,8 @@ A resume run whose collar is invalid for the program runs no pass and ends at on
 DLOG_STATUS[11] follows RUN_CFG[4] of the current or last run, whether or not that run logs.
 
 The change tracking behind DLOG_STATUS[12] keeps one bit per collar. The bits are cleared at the start of every logging run that is not a resume run, and a repair event sets its collar's bit. A repair event in the cycle in which such a run starts counts as before the run, because the run's first operation comes later. At the start of a resume run DLOG_STATUS[12] takes the bit of the resume collar, including an event in that same cycle.
+
+The start of every other run clears DLOG_STATUS[12], whether or not the run logs. A run that does not log leaves the tracking bits as they are. For example, after an original run, a RESOURCE write to collar 4 and a March C- run, DLOG_STATUS[12] reads 0, and a resume run of collar 4 then sets it.
 
 Redundancy analysis and repair
 ------------------------------
@@ -1856,7 +1860,7 @@ Signal          Width Meaning
 run_logging     1     the program has a diagnosis element
 run_drop        1     ``RUN_CFG[3]``, the drop policy
 run_bitmap      1     ``RUN_CFG[4]``
-run_resume      1     ``RUN_CFG[5]``
+run_resume      1     ``RUN_CFG[5]`` and ``run_logging``
 run_analysis    1     ``RUN_CFG[7]`` and not a resume run
 run_apply_end   1     ``RUN_CFG[6]`` and not a logging run
 analysis_busy   1     into the sequencer: an analyser of the group is

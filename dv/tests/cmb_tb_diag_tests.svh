@@ -701,17 +701,23 @@
     check($sformatf("DLOG_STATUS[12] %s", when), data[12], changed);
   endtask
 
-  // RESOURCE write and read-back, with the model's copy of the repair register
+  // RESOURCE write and read-back against the repair model
   task automatic set_resource(int group, int collar, bit [41:0] value);
     const int resource = 5;
-    collar_model model = models[group].collars[collar];
+    group_model model = models[group];
+    int r = cmb_ref_repair_pkg::repair_index(group, collar);
     bit [63:0] data;
     ring_write(group, collar, resource, {6'b0, value, 16'b0});
-    model.repair_register = value;
-    models[group].capture.repair_written(collar);
+    model.repair.resource_write(r, value);
     ring_read(group, collar, resource, data);
     check($sformatf("RESOURCE group %0d collar %0d", group, collar), data,
-          model.resource_word(value));
+          model.collars[collar].resource_word(model.repair.registers[r]));
+  endtask
+
+  // DLOG_STATUS after a run that did not log
+  task automatic check_log_status(int g, string when);
+    check_reg($sformatf("DLOG_STATUS group %0d %s", g, when), seq_reg(g, DLOG_STATUS),
+              models[g].capture.status_word(0));
   endtask
 
   task automatic test_resume_after_repair();
@@ -733,6 +739,11 @@
     resume_once(cfg, 1, "after a RESOURCE write");
     resume_once(cfg, 1, "on a second resume");
 
+    // A March C- start clears the flag but leaves the tracking alone
+    run_one(single_collar(0, 4, 0), 1, plan);
+    check_log_status(0, "after March C-");
+    resume_once(cfg, 1, "after March C-");
+
     run_one(cfg, 1, plan);
     resume_once(cfg, 0, "after a new original run");
 
@@ -741,6 +752,45 @@
     cmb_tb_top.wait_cycles(4);
     models[0].reset();
     resume_once(cfg, 0, "after a warm reset");
+  endtask
+
+  // RUN_CFG[5] with March C-, which has no diagnosis element, is an ordinary
+  // run of every enabled collar. The resume collar 4 carries a RESOURCE write,
+  // so the resumes around it show DLOG_STATUS[12] set.
+  task automatic test_resume_without_log();
+    run_config cfg = single_collar(0, 4, 2);
+    run_config march = new(0, 0);
+    run_plan plan;
+    element_t program_elements[$];
+    program_elements.push_back(element('{OP_W0}));
+    program_elements.push_back(element('{OP_R0}));
+    program_elements[1].diagnosis = 1;
+    set_program(cfg, program_elements);
+    cfg.drop = 1;
+    cmb_tb_pkg::add_fault_text("4 saf 0 300 40 1");
+    cmb_tb_pkg::add_fault_text("5 saf 0 200 10 1");
+    cmb_tb_pkg::add_fault_text("8 saf 0 77 4 1");
+
+    run_one(cfg, 1, plan);
+    set_resource(0, 4, 42'h15);
+    resume_once(cfg, 1, "before March C-");
+
+    // Collars 4 and 5 share the type B pass and collar 8 has the type C one
+    march.collar_en = 16'h0130;
+    march.resume = 1;
+    march.resume_collar = 4;
+    march.suppress = 1;
+    march.resume_cycle = 34'h10;
+    march.analysis = 1;
+    run_one(march, 1, plan);
+    check("collars run with RUN_CFG[5] set", models[0].done_map, 16'h0130);
+    check("collars failing with RUN_CFG[5] set", models[0].fail_map, 16'h0130);
+    check_log_status(0, "after March C- with RUN_CFG[5] set");
+    check_repair_registers("after March C- with RUN_CFG[5] set", 24'h00_00FF);
+    check_collar_repair("after March C- with RUN_CFG[5] set", 0, 16'h0030);
+    check("analyser of collar 5 fed", models[0].repair.analysers[5].fed, 1);
+
+    resume_once(cfg, 1, "after March C-");
   endtask
 
 // One process per test, so that each test's expanded body is its own
@@ -757,3 +807,4 @@
 `CMB_LISTED_TEST("diag_reset_por", test_reset_in_log(1))
 `CMB_LISTED_TEST("diag_register_rules", test_register_rules())
 `CMB_LISTED_TEST("diag_resume_after_repair", test_resume_after_repair())
+`CMB_LISTED_TEST("diag_resume_without_log", test_resume_without_log())
