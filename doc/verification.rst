@@ -58,7 +58,6 @@ The pop cycles come from a monitor on the APB pins. The capture details of
 the specification put the pop two cycles before ``pready``, and the monitor
 records it there and leaves out pops that completed with an error.
 
-Redundancy analysis has its result type in the model but no prediction yet.
 Redundancy analysis and repair have a model of their own
 (``dv/ref/cmb_ref_repair_pkg.sv``). Its analyser takes the failing words of a
 collar in issue order, each as a physical row and its failing I/Os, applies
@@ -68,6 +67,17 @@ collar model gets its reads, so the analyser sees exactly what the memory
 returned. The repair model holds the 24 repair registers and follows APPLY,
 CLEAR, RESOURCE writes, apply at end and LOAD. It also builds and checks the
 1040-bit fuse frame with its header and CRC.
+
+The repair model is the only copy of the repair state. Each group model holds
+a handle to it, and the collar STATUS repair field is taken from its
+analysers and registers. It also counts the loads of every repair register
+(the ``repair_written`` pulses). The capture model notes these counts at the
+start of each original logging run and after a reset, and a resume run whose
+collar's count has moved since then predicts ``DLOG_STATUS[12]`` set. Every
+test that checks a run against the scoreboard (``check_group``) also runs the
+analysers over the pin log when the run has ``RUN_CFG[7]`` and is not a
+resume run, and applies the pending results when it has ``RUN_CFG[6]`` and
+does not log, so the in-field tests use the same check as the others.
 
 Flash reference model
 ---------------------
@@ -236,9 +246,13 @@ APB unless the test names the TAP.
      - register rules of the windows
      - passes
    * - ``diag_resume_after_repair``
-     - Resume runs on a type B collar report ``DLOG_STATUS[12]`` clear with the repair register untouched, set after a ``RESOURCE`` write through the ring (also on a second resume), and clear again after a new original run and after ``rst_n``.
+     - Resume runs on a type B collar report ``DLOG_STATUS[12]`` clear with the repair register untouched, set after a ``RESOURCE`` write through the ring (also on a second resume), and clear again after a new original run and after ``rst_n``. A March C- run between two resumes reads ``DLOG_STATUS[12]`` clear, and the resume after it still reports the write.
      - repair-change tracking
      - passes
+   * - ``diag_resume_without_log``
+     - March C- with ``RUN_CFG[5]`` and ``RUN_CFG[7]`` set, resume collar 4 and ``COLLAR_EN`` on collars 4, 5 and 8 (types B and C), each with a stuck cell. All three collars run and fail against the scoreboard, the analysers of collars 4 and 5 are fed (``RESULT``, ``ANALYSIS``, ``REPAIR_PENDING`` and the STATUS repair field equal the model), and ``DLOG_STATUS`` reads 0x100. Resume runs before and after it report the ``RESOURCE`` write made before the first one.
+     - ``RUN_CFG[5]`` without a diagnosis element, ``DLOG_STATUS[12]`` after a run that does not log
+     - fails: the design runs only the resume collar and feeds no analyser (listed in ``dv/known_failures.txt``)
    * - ``syndrome_range``
      - A bit line of a type B memory broken from row 992 fails 32 words through two diagnosis reads and one normal read each. Runs over halved ``SYN_RANGE`` pieces, under the drop policy, give every failing word its syndrome 3'b111 exactly once. Every run's table, ``SYN_OVERFLOW`` and ``SYN_OUTSIDE`` equal the model.
      - syndrome table, range and overflow
@@ -409,6 +423,10 @@ named with it.
   group of a pass (``diag_stall_pass_boundary``).
 * A record dropped in mid-pass and the dropping state after a pop, then a
   resume with suppression (``diag_drop_resume``).
+* ``RUN_CFG[5]`` set for a program without a diagnosis element, and
+  ``DLOG_STATUS[12]`` after a run that does not log, between two resumes that
+  report a repair change (``diag_resume_without_log``,
+  ``diag_resume_after_repair``).
 * A failing read on the last slot of a pass, on the deepest pipeline
   (``diag_last_address``).
 * Each reset alone in mid-run, and a transfer right after it.

@@ -243,11 +243,11 @@ delay straight into a flop, which does not occur inside cmb_top.
   property is not proven yet. The progress bound in the scheduler harness has no task. CI runs the
   datalog proof alone. The scheduler's `abort_seen_reg` can never be set,
   because no abort can arrive while it sums, and the logic behind it is dead.
-- The design treats `RUN_CFG[5]` as a resume run even when the program has
-  no diagnosis element, while the reference model's resume needs one. After
-  a non-logging run the capture model also keeps the last `DLOG_STATUS[12]`,
-  which the design clears at every run start. No test reaches either case,
-  and the specification does not yet say which is meant.
+- The design makes a resume run of every start with `RUN_CFG[5]` set, also
+  when the program has no diagnosis element, so only the resume collar runs
+  and no analyser is fed. The specification says that such a start ignores
+  the bit and tests every enabled collar. `diag_resume_without_log` fails on
+  it and is listed in `dv/known_failures.txt`.
 - The scheduler tests check each launch within 32 cycles of its event, not to
   the exact cycle, and `irq` within one cycle of `bist_done`. They do not
   cover an abort while the demand is computed, a start refused while the
