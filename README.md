@@ -276,11 +276,6 @@ delay straight into a flop, which does not occur inside cmb_top.
   property is not proven yet. The progress bound in the scheduler harness has no task. CI runs the
   datalog proof alone. The scheduler's `abort_seen_reg` can never be set,
   because no abort can arrive while it sums, and the logic behind it is dead.
-- The design treats `RUN_CFG[5]` as a resume run even when the program has
-  no diagnosis element, while the reference model's resume needs one. After
-  a non-logging run the capture model also keeps the last `DLOG_STATUS[12]`,
-  which the design clears at every run start. No test reaches either case,
-  and the specification does not yet say which is meant.
 - The specification fixes neither the scheduler's exact start latency (only
   a limit of 16 cycles from the start write to the first operation) nor the
   delay from a controller's end to the launch that it makes room for. The
