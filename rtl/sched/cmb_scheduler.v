@@ -98,7 +98,6 @@ module cmb_scheduler #(
   reg  [CONTROLLERS-1:0]   run_done_reg;
   reg  [CONTROLLERS-1:0]   run_fail_reg;
   reg  [CONTROLLERS-1:0]   run_error_reg;
-  reg                      abort_seen_reg;
 
   // Published status
   reg                      status_done_reg;
@@ -360,7 +359,6 @@ module cmb_scheduler #(
       run_done_reg          <= {CONTROLLERS{1'b0}};
       run_fail_reg          <= {CONTROLLERS{1'b0}};
       run_error_reg         <= {CONTROLLERS{1'b0}};
-      abort_seen_reg        <= 1'b0;
       status_done_reg       <= 1'b0;
       status_ctrl_done_reg  <= {CONTROLLERS{1'b0}};
       status_ctrl_fail_reg  <= {CONTROLLERS{1'b0}};
@@ -390,13 +388,11 @@ module cmb_scheduler #(
             run_done_reg          <= {CONTROLLERS{1'b0}};
             run_fail_reg          <= {CONTROLLERS{1'b0}};
             run_error_reg         <= {CONTROLLERS{1'b0}};
-            abort_seen_reg        <= 1'b0;
           end
         end
 
         STATE_SUM: begin
-          abort_seen_reg <= abort_request;
-          state_reg      <= STATE_DEMAND;
+          state_reg <= STATE_DEMAND;
         end
 
         // An abort while the demand is computed rejects every request
@@ -408,7 +404,7 @@ module cmb_scheduler #(
           running_reg  <= {CONTROLLERS{1'b0}};
           headroom_reg <= {1'b0, budget_reg};
           state_reg    <= STATE_RUN;
-          if (abort_seen_reg || abort_request) begin
+          if (abort_request) begin
             pending_reg   <= {CONTROLLERS{1'b0}};
             run_error_reg <= request_reg;
           end else begin
