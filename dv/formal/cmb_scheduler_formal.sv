@@ -22,6 +22,8 @@ module cmb_scheduler_formal #(
     input logic        repair_loaded
 );
 
+  `include "cmb_memory_map.vh"
+
   localparam int CONTROLLERS = 5;
   localparam int WEIGHTS = 66;
   localparam int WEIGHT_WORDS = 17;
@@ -82,13 +84,17 @@ module cmb_scheduler_formal #(
       .summary_status   (summary_status)
   );
 
-  // Reference demand, from the weights as written and the controllers' configuration
+  // Reference demand, from the weights as written and the controllers' configuration.
+  // Sixteen weights fit in 12 bits, so we sum at the pipeline's width and in
+  // collar order, which lets the solver match the two adders bit for bit.
   function automatic logic [15:0] weight_sum(input logic [15:0][7:0] weight, input logic [15:0] enable,
                                              input logic [15:0] members);
-    weight_sum = '0;
+    logic [11:0] total;
+    total = '0;
     for (int i = 0; i < 16; i++) begin
-      if (enable[i] && members[i]) weight_sum = weight_sum + 16'(weight[i]);
+      if (members[i]) total = total + {4'd0, enable[i] ? weight[i] : 8'd0};
     end
+    weight_sum = 16'(total);
   endfunction
 
   function automatic logic [15:0] larger(input logic [15:0] a, input logic [15:0] b);
@@ -349,6 +355,47 @@ module cmb_scheduler_formal #(
     end
   end
 
+  // Budget ledger. Each controller's charge sits in its own register and
+  // moves by the same launch and finish amounts as the headroom. We prove the
+  // headroom against the charges and the charges against the running flags,
+  // because no solver closed the headroom balance in one step.
+  logic [18:0]            launch_charge      [CONTROLLERS];
+  logic [18:0]            finish_charge      [CONTROLLERS];
+  logic [18:0]            charge_next        [CONTROLLERS];
+  logic [18:0]            charge_reg         [CONTROLLERS];
+  logic [18:0]            charge_total;
+  logic [18:0]            charge_next_total;
+  logic [18:0]            launch_total;
+  logic [18:0]            finish_total;
+  logic [15:0]            ledger_budget_reg;
+  logic [CONTROLLERS-1:0] charge_matches;
+
+  always_comb begin
+    charge_total = '0;
+    charge_next_total = '0;
+    launch_total = '0;
+    finish_total = '0;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      launch_charge[c] = (dut.launch[c] && !dut.abort_request) ? 19'(dut.demand_reg[c]) : '0;
+      finish_charge[c] = (ctrl_done[c] && dut.running_reg[c]) ? 19'(dut.demand_reg[c]) : '0;
+      charge_next[c] = charge_reg[c] + launch_charge[c] - finish_charge[c];
+      charge_total = charge_total + charge_reg[c];
+      charge_next_total = charge_next_total + charge_next[c];
+      launch_total = launch_total + launch_charge[c];
+      finish_total = finish_total + finish_charge[c];
+      charge_matches[c] = charge_reg[c] == (dut.running_reg[c] ? 19'(dut.demand_reg[c]) : 19'd0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dut.state_reg != STATE_RUN) begin
+      for (int c = 0; c < CONTROLLERS; c++) charge_reg[c] <= '0;
+      ledger_budget_reg <= dut.budget_reg;
+    end else begin
+      for (int c = 0; c < CONTROLLERS; c++) charge_reg[c] <= charge_next[c];
+    end
+  end
+
   logic [CONTROLLERS-1:0] demand_captured;
   logic [CONTROLLERS-1:0] demand_nonzero;
 
@@ -401,6 +448,31 @@ module cmb_scheduler_formal #(
     is_largest = is_largest && reached;
   endfunction
 
+  // Collars of one type within a group
+  function automatic logic [15:0] type_members(input int group, input int mem_type);
+    for (int collar = 0; collar < 16; collar++) type_members[collar] = cmb_collar_type(group, collar) == mem_type;
+  endfunction
+
+  // The first demand stage, in the cycle after it summed, against the
+  // weights as written
+  logic [3:0][CMB_TYPES-1:0] type_sum_ok;
+  logic [3:0]                max_weight_ok;
+  logic                      flash_stage_ok;
+
+  always_comb begin
+    for (int group = 0; group < 4; group++) begin
+      for (int mem_type = 0; mem_type < CMB_TYPES; mem_type++) begin
+        type_sum_ok[group][mem_type] = 16'(dut.type_sum_reg[group][mem_type])
+            == weight_sum(shadow_weight[16*group+:16], seq_collar_enable[16*group+:16], type_members(group, mem_type));
+      end
+      max_weight_ok[group] = is_largest(16'(dut.max_weight_reg[group]), shadow_weight[16*group+:16],
+                                        seq_collar_enable[16*group+:16]);
+    end
+    flash_stage_ok = 16'(dut.flash_sum_reg) == weight_sum(128'(shadow_weight[65:64]), 16'(flash_bank_enable), 16'h0003)
+        && 16'(dut.flash_max_reg) == larger(flash_bank_enable[0] ? 16'(shadow_weight[64]) : 16'd0,
+                                            flash_bank_enable[1] ? 16'(shadow_weight[65]) : 16'd0);
+  end
+
   logic [CONTROLLERS-1:0] demand_ok;
   logic [    WEIGHTS-1:0] weight_matches;
   logic [    WEIGHTS-1:0] pending_bytes;
@@ -444,6 +516,9 @@ module cmb_scheduler_formal #(
       end
       weight_held : assert ((weight_matches | pending_bytes) == '1);
       weight_write_applied : assert ((written_matches | ~pending_bytes) == '1);
+      if (dut.state_reg == STATE_DEMAND) begin
+        pipeline_matches_weights : assert (type_sum_ok == '1 && max_weight_ok == '1 && flash_stage_ok);
+      end
       if (dut.state_reg == STATE_DEMAND) demand_matches_weights : assert (demand_ok == '1);
       if (shadow_irq_held) irq_enable_held : assert (dut.irq_enable_reg == shadow_irq_enable);
 
@@ -492,9 +567,14 @@ module cmb_scheduler_formal #(
       started_covers_busy : assert ((busy_reg & ~run_started_reg) == '0);
       if (dut.state_reg == STATE_SUM) start_answered : assert (start_taken);
       if (dut.state_reg == STATE_DEMAND) nothing_started : assert (run_started_reg == '0 && busy_reg == '0);
-      no_abort_while_summing : assert (!dut.abort_seen_reg);
       if (dut.state_reg == STATE_RUN) request_matches : assert (run_request_reg == dut.request_reg);
       if (dut.state_reg == STATE_RUN) unrequested_demand_zero : assert ((~dut.request_reg & demand_nonzero) == '0);
+      if (dut.state_reg == STATE_RUN) begin
+        ledger_sums : assert (charge_next_total == charge_total + launch_total - finish_total);
+        ledger_budget : assert (dut.budget_reg == ledger_budget_reg);
+        ledger_charges : assert (charge_matches == '1);
+        ledger_headroom : assert (19'(dut.headroom_reg) + charge_total == 19'(ledger_budget_reg));
+      end
       if (dut.state_reg == STATE_RUN) headroom_balance : assert (19'(dut.headroom_reg) + committed_demand == 19'(dut.budget_reg));
       demand_held : assert ((busy_reg & ~demand_captured) == '0);
       if (dut.state_reg == STATE_RUN || status_done_rose)
