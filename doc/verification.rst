@@ -492,7 +492,9 @@ Scheduler
 traffic (one access outstanding) and replaces the five controllers with
 abstract ones that end a run whenever they like and honour an abort within
 ``ABORT_LIMIT`` cycles. With all 66 weights free, a bounded run of depth 10
-did not finish in over an hour, so we split the work into four tasks.
+did not finish in over an hour, so we split the work into nine tasks. Each
+task assumes what the tasks above it in the table prove, and no task leans on
+one that leans on it.
 
 ========== ============ =========================================================
 Task       Method       What it proves
@@ -500,29 +502,54 @@ Task       Method       What it proves
 control    abc pdr      locking, start and abort rules, register read-back, the
                         published result and the invariants that the other
                         tasks lean on
-headroom   k-induction  the headroom that the scheduler keeps plus the demand of
-                        the running controllers always equals ``BUDGET``
+ledger     k-induction  the harness keeps one charge per controller, equal to
+                        its demand while it runs and 0 otherwise, and the
+                        charges move by the scheduler's launch and finish sums
+headroom   k-induction  the headroom plus the charges always equals ``BUDGET``,
+                        and a running controller keeps the demand it started
+                        with
+balance    k-induction  the headroom plus the demand of the running controllers
+                        always equals ``BUDGET``
 budget     k-induction  the demand of the running controllers never exceeds
                         ``BUDGET``
 reject     k-induction  a controller is rejected exactly when its own demand is
                         over ``BUDGET``
 weights    k-induction  the weights hold and read back what was written
+pipeline   k-induction  in the cycle after summing, the first demand stage holds
+                        the per-type sums and the largest weight of the weights
+                        as written
 values     k-induction  the demand registered at a start is the one that the
                         weights, ``COLLAR_EN`` and the sequential flag give
 ========== ============ =========================================================
 
-Three reductions make this tractable, and each is sound for the property it
-serves. In control, headroom, budget and reject, the demand pipeline (the
-per-type sums, the largest weight and the flash sum and maximum) and the
-weight registers are cut to free values, so every controller registers an
-arbitrary demand. That covers every weight setting at once, and values then
-shows that the registered demand is the right one. Each induction task assumes
-what the tasks above it in the table prove, and no task leans on one that
-leans on it. Properties
-proven on the cut design also hold on the full one. Finally, the induction
-needs a few invariants about the scheduler's own state (for example, that the
-headroom plus the demand of the running controllers equals the budget), and
-these are asserted, and proven, alongside the properties they support.
+In the tasks from control to reject, the demand pipeline (the per-type sums,
+the largest weight and the flash sum and maximum) and the weight registers are
+cut to free values, so every controller registers an arbitrary demand. That
+covers every weight setting at once, and pipeline and values then show that
+the registered demand is the right one. Properties proven on the cut design
+also hold on the full one. The cut names the per-type sums and the largest
+weight with a wildcard (``type_sum_reg*``), because flattening splits them
+into one wire per group. Earlier runs named them without it and left them
+uncut.
+
+The headroom balance was the hard step. The scheduler keeps one headroom
+register that a launch sum and a finish sum move, while the balance adds up
+the running controllers' demands afresh in every cycle, so a solver has to
+show two different adder trees equal. With the balance as one property,
+yices, z3, bitwuzla and abc pdr were all undecided after 7 to 25 minutes. The
+harness now keeps a ledger with one charge register per controller, which
+moves by exactly the amounts that move the headroom, and the proof goes
+through it in three short steps (ledger, headroom and balance). In small
+experiments yices regrouped such sums at once but stalled on the carries of
+the 17-bit headroom, and bitwuzla did the opposite. The ledger therefore runs
+on yices and the later steps on bitwuzla, which also closes pipeline (yices
+was still open on it after 10 minutes) and values.
+
+The values task was undecided after 25 minutes while it compared the demand
+with reference sums built from scratch. Pipeline now proves the first stage's
+registers against the weights as written, with the reference summed at the
+pipeline's 12 bits and in collar order, and values takes that as given, so it
+only has to check the second stage.
 
 The harness also holds a progress bound (``SCHED_PROGRESS``: with every run
 ending within one cycle, the scheduler is idle again within ``RUN_BOUND``
@@ -561,36 +588,30 @@ because they never stall and follow the drop policy.
 Runtimes
 ~~~~~~~~
 
-The figures below come from one run of each task on a shared eight-core
-machine with a load average of 20 to 30, so the wall time is several times
-the processor time.
+The figures below come from one ``make formal`` run (``FORMAL_JOBS=2``) on a
+shared eight-core machine with a load average of 14 to 22, so the wall time is
+well above the processor time. The nine scheduler tasks share one sby call and
+overlap in time, and each figure includes the Yosys front end.
 
 ================================ ========= =========== ===========================
 Proof                            Wall time Processor   Result
 ================================ ========= =========== ===========================
-scheduler control                437 s     128 s       pass
-scheduler headroom               over 25 m about 5 m   undecided when stopped
-scheduler budget                 277 s     56 s        pass
-scheduler reject                 585 s     143 s       pass
-scheduler weights                573 s     111 s       pass
-scheduler values                 over 25 m about 3 m   undecided when stopped
-datalog buffer                   249 s     57 s        pass
+scheduler control                430 s     237 s       pass
+scheduler ledger                 328 s     186 s       pass
+scheduler headroom               597 s     314 s       pass
+scheduler balance                651 s     474 s       pass
+scheduler budget                 662 s     492 s       pass
+scheduler reject                 628 s     329 s       pass
+scheduler weights                695 s     515 s       pass
+scheduler pipeline               724 s     552 s       pass
+scheduler values                 715 s     523 s       pass
+datalog buffer                   89 s      49 s        pass
+``make formal``, both files      816 s                 pass
 ================================ ========= =========== ===========================
 
-Headroom and values are still open, so ``make formal`` as a whole does not
-pass yet. Budget and reject assume the two invariants that headroom
-proves (the headroom balance and the demand each running controller holds),
-so their pass is conditional on it until headroom closes. A second headroom
-run with z3 was also stopped undecided, after 11 minutes of processor time,
-and so were two more: abc pdr (still in frame 4 after 7 minutes) and
-k-induction with bitwuzla (the base case passes in seconds, and the
-induction step was still open after 10 minutes). We think the step is hard
-because the headroom is updated by a launch and a finish sum while the
-invariant adds the running controllers' demands in another order, and a
-bit-level solver has to prove the two adder trees equal. The values task
-cannot go to abc pdr as it stands, because its model keeps undefined bits
-that the AIGER writer refuses. CI runs the datalog proof alone (``make formal
-FORMAL_SBY=dv/formal/cmb_diag_capture.sby``).
+CI runs ``make formal`` whole. That adds about 12 minutes to a CI run that
+took 54 minutes with the datalog proof alone, so CI is likely to exceed its 60
+minutes until the scheduler's tasks are trimmed or moved out of CI.
 
 Surviving mutants
 ~~~~~~~~~~~~~~~~~

@@ -57,7 +57,7 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make test` | all unit and top-level tests of `dv/tests.txt` (the test command) |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs in `dv/formal` (CI runs the datalog proof only, see known issues) |
+| `make formal` | SymbiYosys proofs in `dv/formal`: the datalog buffer and the scheduler's power budget, about 14 minutes on the shared machine |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test, or against its equivalence proof for the rows in `dv/mutants/proofs.txt` |
 | `make ra` | the redundancy-analysis figure over 2,000 type B fault maps (`analyzer_ra_maps`) |
 | `make test-long` | the two tests of `dv/tests_long.txt` with a pause of 2^24 - 1 cycles (outside CI, about an hour each) |
@@ -66,11 +66,11 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make synth-units` | `make synth` on each unit type of `syn/units.tsv`, then a table with the instance counts (outside CI) |
 
 `.ci/run` installs the Debian packages it needs and runs lint, elab, the
-datalog proof, test and mutants. The mutants take the test run's
+proofs, test and mutants. The mutants take the test run's
 `build/sim/results.tsv` as their clean-RTL baseline (`make mutants
 MUTANT_BASELINE=build/sim/results.tsv`).
-Verilator 5.052, slang, Yosys, SymbiYosys with Yices and OpenROAD's ASAP7
-platform come with the machine image.
+Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Bitwuzla, and
+OpenROAD's ASAP7 platform come with the machine image.
 
 ## Features that work
 
@@ -142,6 +142,10 @@ platform come with the machine image.
 - **Proof.** `dv/formal/cmb_diag_capture.sby` proves by k-induction that the
   datalog buffer of group 0 drops, duplicates and reorders nothing under the
   stall policy and that the credits bound its occupancy.
+  `dv/formal/cmb_scheduler.sby` proves, unbounded and over every weight
+  setting, that the demand of the running controllers never exceeds `BUDGET`,
+  that a controller is rejected exactly when its own demand is over it, and
+  that the registered demand is the one the weights give.
 
 ## Measured results
 
@@ -159,6 +163,8 @@ platform come with the machine image.
 | Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 692,289 cells, 79,983 flops, 91,604 µm² summed over all instances. Worst setup slack +32.5 ps (clk, type A analyser, failing bits into the first stage) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
 | CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
+| Scheduler power budget proof | proven, unbounded | all nine tasks pass | `make formal FORMAL_SBY=dv/formal/cmb_scheduler.sby` |
+| `make formal` wall time, both proofs, `FORMAL_JOBS=2`, shared machine (load average about 20) | CI under 60 minutes in all | 816 s (13.6 minutes), all tasks pass, which is likely to take CI over its limit (see known issues) | `make formal` |
 | Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 6 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
 | Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m53 1 s | `make mutants MUTANTS="m23 m28 m29 m34 m53 m59"` |
 | Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 551 in parallel and 238 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
@@ -236,13 +242,12 @@ delay straight into a flop, which does not occur inside cmb_top.
   stage's shadow payload has no reset and reaches an output before its first
   load, so it differs between the copies. Their undecided runs started every
   register without a reset at zero in both copies.
-- `make formal` as a whole does not pass. The scheduler's headroom and values
-  tasks were still undecided after 25 minutes, and later headroom runs with
-  abc pdr and with bitwuzla were undecided too (see `doc/verification.rst`).
-  The budget and reject tasks assume the headroom invariants, so the budget
-  property is not proven yet. The progress bound in the scheduler harness has no task. CI runs the
-  datalog proof alone. The scheduler's `abort_seen_reg` can never be set,
-  because no abort can arrive while it sums, and the logic behind it is dead.
+- The progress bound in the scheduler harness has no task, so it is not
+  proven.
+- CI now runs `make formal` whole, which took 816 s on the shared machine
+  against 89 s for the datalog proof alone. CI took 54 minutes with only the
+  datalog proof, so it is likely to run over its 60 minutes until the
+  scheduler's tasks are trimmed or moved out of CI.
 - The design treats `RUN_CFG[5]` as a resume run even when the program has
   no diagnosis element, while the reference model's resume needs one. After
   a non-logging run the capture model also keeps the last `DLOG_STATUS[12]`,
