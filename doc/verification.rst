@@ -589,29 +589,30 @@ Runtimes
 ~~~~~~~~
 
 The figures below come from one ``make formal`` run (``FORMAL_JOBS=2``) on a
-shared eight-core machine with a load average of 14 to 22, so the wall time is
-well above the processor time. The nine scheduler tasks share one sby call and
-overlap in time, and each figure includes the Yosys front end.
+shared eight-core machine with a load average of 7 to 13. The nine scheduler
+tasks share one sby call and overlap in time, and each figure includes the
+Yosys front end. An earlier run of the same tasks at a load average of 14 to
+22 took 816 s in all.
 
 ================================ ========= =========== ===========================
 Proof                            Wall time Processor   Result
 ================================ ========= =========== ===========================
-scheduler control                430 s     237 s       pass
-scheduler ledger                 328 s     186 s       pass
-scheduler headroom               597 s     314 s       pass
-scheduler balance                651 s     474 s       pass
-scheduler budget                 662 s     492 s       pass
-scheduler reject                 628 s     329 s       pass
-scheduler weights                695 s     515 s       pass
-scheduler pipeline               724 s     552 s       pass
-scheduler values                 715 s     523 s       pass
-datalog buffer                   89 s      49 s        pass
-``make formal``, both files      816 s                 pass
+scheduler control                315 s     236 s       pass
+scheduler ledger                 218 s     181 s       pass
+scheduler headroom               356 s     304 s       pass
+scheduler balance                448 s     487 s       pass
+scheduler budget                 371 s     317 s       pass
+scheduler reject                 386 s     330 s       pass
+scheduler weights                408 s     352 s       pass
+scheduler pipeline               446 s     380 s       pass
+scheduler values                 454 s     493 s       pass
+datalog buffer                   61 s      59 s        pass
+``make formal``, both files      517 s                 pass
 ================================ ========= =========== ===========================
 
-CI runs ``make formal`` whole. That adds about 12 minutes to a CI run that
-took 54 minutes with the datalog proof alone, so CI is likely to exceed its 60
-minutes until the scheduler's tasks are trimmed or moved out of CI.
+CI runs ``make formal`` whole. That adds about 7 to 13 minutes to a CI run
+that took 54 minutes with the datalog proof alone, so CI is likely to exceed
+its 60 minutes until the scheduler's tasks are trimmed or moved out of CI.
 
 Surviving mutants
 ~~~~~~~~~~~~~~~~~

@@ -566,6 +566,7 @@ module cmb_scheduler_formal #(
         unlocked_request_idle : assert (dut.state_reg == STATE_IDLE || dut.state_reg == STATE_SUM);
       started_covers_busy : assert ((busy_reg & ~run_started_reg) == '0);
       if (dut.state_reg == STATE_SUM) start_answered : assert (start_taken);
+      if (dut.state_reg == STATE_SUM) no_abort_while_summing : assert (!dut.abort_request);
       if (dut.state_reg == STATE_DEMAND) nothing_started : assert (run_started_reg == '0 && busy_reg == '0);
       if (dut.state_reg == STATE_RUN) request_matches : assert (run_request_reg == dut.request_reg);
       if (dut.state_reg == STATE_RUN) unrequested_demand_zero : assert ((~dut.request_reg & demand_nonzero) == '0);

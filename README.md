@@ -57,7 +57,7 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make test` | all unit and top-level tests of `dv/tests.txt` (the test command) |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs in `dv/formal`: the datalog buffer and the scheduler's power budget, about 14 minutes on the shared machine |
+| `make formal` | SymbiYosys proofs in `dv/formal`: the datalog buffer and the scheduler's power budget, 9 to 14 minutes on the shared machine |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test, or against its equivalence proof for the rows in `dv/mutants/proofs.txt` |
 | `make ra` | the redundancy-analysis figure over 2,000 type B fault maps (`analyzer_ra_maps`) |
 | `make test-long` | the two tests of `dv/tests_long.txt` with a pause of 2^24 - 1 cycles (outside CI, about an hour each) |
@@ -164,7 +164,7 @@ OpenROAD's ASAP7 platform come with the machine image.
 | CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
 | Scheduler power budget proof | proven, unbounded | all nine tasks pass | `make formal FORMAL_SBY=dv/formal/cmb_scheduler.sby` |
-| `make formal` wall time, both proofs, `FORMAL_JOBS=2`, shared machine (load average about 20) | CI under 60 minutes in all | 816 s (13.6 minutes), all tasks pass, which is likely to take CI over its limit (see known issues) | `make formal` |
+| `make formal` wall time, both proofs, `FORMAL_JOBS=2`, shared machine | CI under 60 minutes in all | 517 s at a load average of 7 to 13 and 816 s at 14 to 22, all tasks passing, which is likely to take CI over its limit (see known issues) | `make formal` |
 | Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 6 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
 | Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m53 1 s | `make mutants MUTANTS="m23 m28 m29 m34 m53 m59"` |
 | Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 551 in parallel and 238 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
@@ -244,10 +244,10 @@ delay straight into a flop, which does not occur inside cmb_top.
   register without a reset at zero in both copies.
 - The progress bound in the scheduler harness has no task, so it is not
   proven.
-- CI now runs `make formal` whole, which took 816 s on the shared machine
-  against 89 s for the datalog proof alone. CI took 54 minutes with only the
-  datalog proof, so it is likely to run over its 60 minutes until the
-  scheduler's tasks are trimmed or moved out of CI.
+- CI now runs `make formal` whole, which took 517 to 816 s on the shared
+  machine against about 60 to 90 s for the datalog proof alone. CI took 54
+  minutes with only the datalog proof, so it is likely to run over its 60
+  minutes until the scheduler's tasks are trimmed or moved out of CI.
 - The design treats `RUN_CFG[5]` as a resume run even when the program has
   no diagnosis element, while the reference model's resume needs one. After
   a non-logging run the capture model also keeps the last `DLOG_STATUS[12]`,
