@@ -57,7 +57,7 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make test` | all unit and top-level tests of `dv/tests.txt` (the test command) |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs in `dv/formal` (CI runs the datalog proof only, see known issues) |
+| `make formal` | SymbiYosys proofs in `dv/formal`: the datalog buffer and the scheduler's power budget, 9 to 14 minutes on the shared machine |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test, or against its equivalence proof for the rows in `dv/mutants/proofs.txt` |
 | `make ra` | the redundancy-analysis figure over 2,000 type B fault maps (`analyzer_ra_maps`) |
 | `make test-long` | the two tests of `dv/tests_long.txt` with a pause of 2^24 - 1 cycles (outside CI, about an hour each) |
@@ -67,11 +67,11 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make synth-units` | `make synth` on each unit type of `syn/units.tsv`, then a table with the instance counts (outside CI) |
 
 `.ci/run` installs the Debian packages it needs and runs lint, elab, the
-datalog proof, test and mutants. The mutants take the test run's
+proofs, test and mutants. The mutants take the test run's
 `build/sim/results.tsv` as their clean-RTL baseline (`make mutants
 MUTANT_BASELINE=build/sim/results.tsv`).
-Verilator 5.052, slang, Yosys, SymbiYosys with Yices and OpenROAD's ASAP7
-platform come with the machine image.
+Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Bitwuzla, and
+OpenROAD's ASAP7 platform come with the machine image.
 
 ## Features that work
 
@@ -143,6 +143,10 @@ platform come with the machine image.
 - **Proof.** `dv/formal/cmb_diag_capture.sby` proves by k-induction that the
   datalog buffer of group 0 drops, duplicates and reorders nothing under the
   stall policy and that the credits bound its occupancy.
+  `dv/formal/cmb_scheduler.sby` proves, unbounded and over every weight
+  setting, that the demand of the running controllers never exceeds `BUDGET`,
+  that a controller is rejected exactly when its own demand is over it, and
+  that the registered demand is the one the weights give.
 
 ## Measured results
 
@@ -161,6 +165,8 @@ platform come with the machine image.
 | Reduced top: TAP, crossing, APB, arbiter, scheduler and RAM group 3 in one netlist, hierarchical, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 120,907 cells, 17,852 flops, 16,463.5 µm². Worst setup slack +499 ps on clk (sequencer pass state into the issue stage's next pause) and +3,866 ps on TCK (`tdo_en` to its port). Paths between units below. Yosys 8 min 45 s at 586 MB, OpenSTA 2 min 51 s at 612 MB | `make synth-group` |
 | CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
+| Scheduler power budget proof | proven, unbounded | all nine tasks pass | `make formal FORMAL_SBY=dv/formal/cmb_scheduler.sby` |
+| `make formal` wall time, both proofs, `FORMAL_JOBS=2`, shared machine | CI under 60 minutes in all | 517 s at a load average of 7 to 13 and 816 s at 14 to 22, all tasks passing, which is likely to take CI over its limit (see known issues) | `make formal` |
 | Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 9 proved equivalent, 1 waived, no known survivor | `make mutants` |
 | Mutant equivalence proofs, wall time on the shared machine (load average 17 to 30) | each under the runner's 600 s limit | m20 17 s (four groups), m23 48 s (four groups), m25 142 s (three tasks), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m42 69 s (types A, B and D), m53 1 s | `make mutants MUTANTS="m20 m23 m25 m28 m29 m34 m42 m53 m59"` |
 | Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 578 in parallel and 211 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
@@ -269,13 +275,12 @@ delay straight into a flop, which does not occur inside cmb_top.
   `dv/tests_long.txt`) simulates all 64 memory models for 16.7 M cycles and
   has not been seen to finish. The same pause is measured in CI at the unit
   level. No test holds a pulse of 2^24 - 1 cycles.
-- `make formal` as a whole does not pass. The scheduler's headroom and values
-  tasks were still undecided after 25 minutes, and later headroom runs with
-  abc pdr and with bitwuzla were undecided too (see `doc/verification.rst`).
-  The budget and reject tasks assume the headroom invariants, so the budget
-  property is not proven yet. The progress bound in the scheduler harness has no task. CI runs the
-  datalog proof alone. The scheduler's `abort_seen_reg` can never be set,
-  because no abort can arrive while it sums, and the logic behind it is dead.
+- The progress bound in the scheduler harness has no task, so it is not
+  proven.
+- CI now runs `make formal` whole, which took 517 to 816 s on the shared
+  machine against about 60 to 90 s for the datalog proof alone. CI took 54
+  minutes with only the datalog proof, so it is likely to run over its 60
+  minutes until the scheduler's tasks are trimmed or moved out of CI.
 - The specification fixes neither the scheduler's exact start latency (only
   a limit of 16 cycles from the start write to the first operation) nor the
   delay from a controller's end to the launch that it makes room for. The
