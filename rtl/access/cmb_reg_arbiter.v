@@ -3,9 +3,7 @@
 // window and sends the block a one-cycle valid. The TAP wins a tie, and an
 // APB request that waited through a TAP access goes next. A block that has
 // not answered 64 cycles after valid completes the access with error.
-module cmb_reg_arbiter #(
-    parameter [6:0] WINDOW_PRESENT = 7'b111_1111
-) (
+module cmb_reg_arbiter (
     input clk,
     input rst_n,
 
@@ -89,16 +87,15 @@ module cmb_reg_arbiter #(
 
   // Decode
   wire [3:0] window_index = select_addr[ADDR_WIDTH-1:OFFSET_WIDTH];
-  reg [BLOCK_COUNT-1:0] window_decode;
+  reg [BLOCK_COUNT-1:0] window_hit;
   integer window;
 
   always @* begin
     for (window = 0; window < BLOCK_COUNT; window = window + 1) begin
-      window_decode[window] = {28'd0, window_index} == window;
+      window_hit[window] = {28'd0, window_index} == window;
     end
   end
 
-  wire [BLOCK_COUNT-1:0] window_hit = window_decode & WINDOW_PRESENT;
   wire decode_ok = |window_hit && select_addr[1:0] == 2'b00;
 
   // Response

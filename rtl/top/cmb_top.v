@@ -95,8 +95,6 @@ module cmb_top #(
   localparam integer REPAIR_SLOTS = 8;
   localparam integer REPAIR_GROUPS = 3;
 
-  localparam [WINDOWS-1:0] WINDOW_PRESENT = 7'b111_1111;
-
   // Port widths must match the inventory
   generate
     if (ADDR_BUS_W != CMB_ADDR_BUS_W || WADDR_BUS_W != CMB_WADDR_BUS_W
@@ -242,9 +240,7 @@ module cmb_top #(
   wire [   WINDOWS-1:0] blk_error;
   wire [WINDOWS*32-1:0] blk_rdata;
 
-  cmb_reg_arbiter #(
-      .WINDOW_PRESENT(WINDOW_PRESENT)
-  ) u_arbiter (
+  cmb_reg_arbiter u_arbiter (
       .clk        (clk),
       .rst_n      (clk_rst_n),
       .s_tap_valid(tap_reg_valid),

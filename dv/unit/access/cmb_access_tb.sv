@@ -2,7 +2,6 @@
 // Unit testbench for test access: TAP, crossing, arbiter and APB slave
 module cmb_access_tb;
 
-  localparam logic [6:0] WINDOW_PRESENT = 7'b101_1111;
   localparam logic [31:0] IDCODE_VALUE = 32'h1C3B_1001;
   localparam int CLK_HALF_PS = 1111;
   localparam int BLOCK_COUNT = 7;
@@ -194,9 +193,7 @@ module cmb_access_tb;
   logic [BLOCK_COUNT-1:0] blk_error;
   logic [BLOCK_COUNT*32-1:0] blk_rdata;
 
-  cmb_reg_arbiter #(
-      .WINDOW_PRESENT(WINDOW_PRESENT)
-  ) u_arbiter (
+  cmb_reg_arbiter u_arbiter (
       .clk(clk),
       .rst_n(rst_n),
       .s_tap_valid(tap_valid),
@@ -295,7 +292,7 @@ module cmb_access_tb;
     logic [11:0] offset = address[11:0];
     error = 1'b1;
     rdata = 32'h0;
-    if (window >= BLOCK_COUNT || !WINDOW_PRESENT[window] || address[1:0] != 2'b00) return;
+    if (window >= BLOCK_COUNT || address[1:0] != 2'b00) return;
     if (offset < 12'h100) begin
       error = 1'b0;
       if (write) expected_registers[window][offset[7:2]] = wdata;
@@ -494,10 +491,9 @@ module cmb_access_tb;
     int window;
     int word;
     int kind = $urandom_range(99);
-    do window = $urandom_range(6); while (window == 5);
-    word = $urandom_range(REGISTER_COUNT / 2 - 1) * 2 + owner;
+    window = $urandom_range(BLOCK_COUNT - 1);
+    word   = $urandom_range(REGISTER_COUNT / 2 - 1) * 2 + owner;
     if (kind < 80) return {window[3:0], 4'h0, word[5:0], 2'b00};
-    if (kind < 84) return {4'h5, 12'(word * 4)};
     if (kind < 88) return {4'($urandom_range(15, 7)), 12'(word * 4)};
     if (kind < 92) return {window[3:0], 4'h0, word[5:0], 2'($urandom_range(3, 1))};
     if (kind < 96) return {window[3:0], OFFSET_ERROR};
@@ -582,8 +578,6 @@ module cmb_access_tb;
     end
 
     // Window and decode errors
-    tap_access(1'b0, 16'h5000, 32'h0, error, rdata);
-    if (!error) fail("absent flash window answered");
     tap_access(1'b1, 16'h7000, 32'h1, error, rdata);
     if (!error) fail("0x7000 answered");
     tap_access(1'b0, 16'hFFFC, 32'h0, error, rdata);
@@ -1306,7 +1300,7 @@ module cmb_access_tb;
 
     // Decode errors touch no block
     requests = total_requests();
-    apb_check(1'b1, 16'h5010, 32'h1, 4'hF);
+    apb_check(1'b1, 16'h7010, 32'h1, 4'hF);
     apb_check(1'b0, 16'h8000, 32'h0, 4'hF);
     apb_check(1'b1, 16'h0011, 32'h1, 4'hF);
     apb_check(1'b1, 16'h0010, 32'h1, 4'h3);
