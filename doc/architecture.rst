@@ -298,6 +298,14 @@ an eight-entry fault list in one cycle. We split it this way so that one
 failing word a cycle fits the 450 MHz clock. After the pass a final allocation
 tries the orders of the spares still free.
 
+The lowest four failing I/Os come from a binary tree over the failing bits.
+Each node takes the lowest four of its lower half and fills the rest from its
+upper half, so the count of failing bits in the lower half selects the merge,
+and every level adds one bit to the indices. A type A word of 144 bits needs
+eight levels. For example, when bits 3, 9 and 70 fail, the node over bits 0
+to 127 takes bits 3 and 9 from its lower half and bit 70 from its upper half.
+Only the root clears the indices beyond its count.
+
 The result is held pending and reaches the repair register only on APPLY or
 apply-at-end (which has no effect in a logging run). Loading it on its own
 would put a later resume replay on different spares from the original pass. The

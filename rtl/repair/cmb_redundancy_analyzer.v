@@ -33,7 +33,8 @@ module cmb_redundancy_analyzer (
   localparam integer PW = BANK_BITS + ROW_BITS;
   localparam integer IO_W = (DW > 128) ? 8 : 7;
 
-  localparam integer SCAN_LEVELS = IO_W;
+  localparam integer TREE_LEVELS = IO_W;
+  localparam integer LEAVES = 1 << TREE_LEVELS;
 
   localparam integer SLOTS = 8;
   localparam integer LOWEST = 4;
@@ -83,17 +84,6 @@ module cmb_redundancy_analyzer (
     begin
       sum = {1'b0, a} + {1'b0, b};
       add_saturated = (sum > {1'b0, COUNT_FULL}) ? COUNT_FULL : sum[2:0];
-    end
-  endfunction
-
-  // Positions whose index has bit b set
-  function automatic [DW-1:0] index_bit_mask;
-    input integer b;
-    integer n;
-    begin
-      for (n = 0; n < DW; n = n + 1) begin
-        index_bit_mask[n] = ((n >> b) & 1) != 0;
-      end
     end
   endfunction
 
@@ -159,50 +149,110 @@ module cmb_redundancy_analyzer (
   endfunction
   // verilog_format: on
 
+  // Tree layout. Level l has LEAVES >> l nodes, each with a count of 3 bits
+  // and LOWEST indices of l bits.
+  function automatic integer count_offset;
+    input integer level;
+    integer l;
+    begin
+      count_offset = 0;
+      for (l = 1; l < level; l = l + 1) begin
+        count_offset = count_offset + 3 * (LEAVES >> l);
+      end
+    end
+  endfunction
+
+  function automatic integer index_offset;
+    input integer level;
+    integer l;
+    begin
+      index_offset = 0;
+      for (l = 1; l < level; l = l + 1) begin
+        index_offset = index_offset + (LEAVES >> l) * LOWEST * l;
+      end
+    end
+  endfunction
+
+  localparam integer COUNT_BITS = count_offset(TREE_LEVELS + 1);
+  localparam integer INDEX_BITS = index_offset(TREE_LEVELS + 1);
+  localparam integer ROOT_COUNT = count_offset(TREE_LEVELS);
+  localparam integer ROOT_INDEX = index_offset(TREE_LEVELS);
+
   // Encode stage
 
-  // Inclusive prefix counts of failing bits, saturated at 5, one level per
-  // power of two
-  wire [3*DW*(SCAN_LEVELS+1)-1:0] scan  /* verilator split_var */;
+  // The lowest four failing bits come from a tree of merges. A node keeps the
+  // lowest four of its lower half and fills up from its upper half, so the
+  // lower half's count (saturated at 5) selects the merge. Slots past a
+  // node's count carry stale indices, and only the root clears them.
+  wire [LEAVES-1:0] leaf;
+  wire [COUNT_BITS-1:0] tree_count  /* verilator split_var */;
+  wire [INDEX_BITS-1:0] tree_index  /* verilator split_var */;
 
   genvar gl;
-  genvar gi;
+  genvar gn;
   genvar gk;
-  genvar gb;
   generate
-    for (gi = 0; gi < DW; gi = gi + 1) begin : g_scan_in
-      assign scan[3*gi+:3] = {2'd0, fail_bits[gi]};
+    // Failing bits padded to a power of two
+    for (gn = 0; gn < LEAVES; gn = gn + 1) begin : g_leaf
+      if (gn < DW) begin : g_bit
+        assign leaf[gn] = fail_bits[gn];
+      end else begin : g_pad
+        assign leaf[gn] = 1'b0;
+      end
     end
-    for (gl = 0; gl < SCAN_LEVELS; gl = gl + 1) begin : g_scan_level
-      for (gi = 0; gi < DW; gi = gi + 1) begin : g_scan_bit
-        if (gi >= (1 << gl)) begin : g_add
-          assign scan[3*DW*(gl+1)+3*gi+:3] = add_saturated(
-              scan[3*DW*gl+3*gi+:3], scan[3*DW*gl+3*(gi-(1<<gl))+:3]
-          );
-        end else begin : g_keep
-          assign scan[3*DW*(gl+1)+3*gi+:3] = scan[3*DW*gl+3*gi+:3];
+
+    // Pairs of bits
+    for (gn = 0; gn < LEAVES / 2; gn = gn + 1) begin : g_pair
+      wire lower = leaf[2*gn];
+      wire upper = leaf[2*gn+1];
+      assign tree_count[3*gn+:3] = {1'b0, lower && upper, lower ^ upper};
+      assign tree_index[LOWEST*gn+:LOWEST] = {2'b00, 1'b1, !lower};
+    end
+
+    // Merges, one level per index bit
+    for (gl = 2; gl <= TREE_LEVELS; gl = gl + 1) begin : g_level
+      localparam integer CHILD_COUNT = count_offset(gl - 1);
+      localparam integer CHILD_INDEX = index_offset(gl - 1);
+      localparam integer NODE_COUNT = count_offset(gl);
+      localparam integer NODE_INDEX = index_offset(gl);
+      localparam integer WIDTH = gl - 1;
+
+      for (gn = 0; gn < (LEAVES >> gl); gn = gn + 1) begin : g_node
+        wire [2:0] lower_count = tree_count[CHILD_COUNT+3*(2*gn)+:3];
+        wire [2:0] upper_count = tree_count[CHILD_COUNT+3*(2*gn+1)+:3];
+        wire [LOWEST*WIDTH-1:0] lower_index =
+            tree_index[CHILD_INDEX+LOWEST*WIDTH*(2*gn)+:LOWEST*WIDTH];
+        wire [LOWEST*WIDTH-1:0] upper_index =
+            tree_index[CHILD_INDEX+LOWEST*WIDTH*(2*gn+1)+:LOWEST*WIDTH];
+        reg [LOWEST*(WIDTH+1)-1:0] merged;
+
+        always @* begin : merge_block
+          integer k;
+          integer c;
+          for (k = 0; k < LOWEST; k = k + 1) begin
+            merged[k*(WIDTH+1)+:WIDTH+1] = {1'b0, lower_index[k*WIDTH+:WIDTH]};
+            for (c = 0; c <= k; c = c + 1) begin
+              if (lower_count == c[2:0]) begin
+                merged[k*(WIDTH+1)+:WIDTH+1] = {1'b1, upper_index[(k-c)*WIDTH+:WIDTH]};
+              end
+            end
+          end
         end
+
+        assign tree_count[NODE_COUNT+3*gn+:3] = add_saturated(lower_count, upper_count);
+        assign tree_index[NODE_INDEX+LOWEST*(WIDTH+1)*gn+:LOWEST*(WIDTH+1)] = merged;
       end
     end
   endgenerate
 
-  wire [3*DW-1:0] inclusive = scan[3*DW*SCAN_LEVELS+:3*DW];
-
-  // Lowest four failing I/Os: bit i is the k-th failing bit when k bits fail
-  // below it, and each index bit is an OR over the matching positions
-  wire [LOWEST*DW-1:0] kth;
+  wire [2:0] fail_count = tree_count[ROOT_COUNT+:3];
+  wire [LOWEST*IO_W-1:0] root_index = tree_index[ROOT_INDEX+:LOWEST*IO_W];
   wire [LOWEST*IO_W-1:0] lowest_io;
 
   generate
     for (gk = 0; gk < LOWEST; gk = gk + 1) begin : g_lowest
-      assign kth[gk*DW] = fail_bits[0] && gk == 0;
-      for (gi = 1; gi < DW; gi = gi + 1) begin : g_position
-        assign kth[gk*DW+gi] = fail_bits[gi] && inclusive[3*(gi-1)+:3] == gk;
-      end
-      for (gb = 0; gb < IO_W; gb = gb + 1) begin : g_index_bit
-        localparam [DW-1:0] POSITIONS = index_bit_mask(gb);
-        assign lowest_io[gk*IO_W+gb] = |(kth[gk*DW+:DW] & POSITIONS);
-      end
+      assign lowest_io[gk*IO_W+:IO_W] =
+          (fail_count > gk) ? root_index[gk*IO_W+:IO_W] : {IO_W{1'b0}};
     end
   endgenerate
 
@@ -219,7 +269,7 @@ module cmb_redundancy_analyzer (
   end
 
   always @(posedge clk) begin
-    enc_count_reg <= inclusive[3*(DW-1)+:3];
+    enc_count_reg <= fail_count;
     enc_io_reg <= lowest_io;
   end
 
