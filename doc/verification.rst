@@ -645,6 +645,12 @@ collar's pulse flop, which reaches the pins only while the test flop is set.
 Its proof was also run against a changed reset value of the test flop and
 failed with a counterexample. The undecided rows were separate sby runs.
 
+m60 makes the analyser's eight-bit count add 2 with every bit, and eight
+of those wrap the 4-bit sum back to itself. ``m60.ys`` elaborates the
+analyser for types A, B and D in turn and matches the two copies register by
+register with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. The same
+file rejected a copy whose count adds the inverted bits instead.
+
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result
 ====== ===================================== ========= ==========================
@@ -654,6 +660,7 @@ m29    ``cmb_top_netlist.ys``                46 s      proved equivalent
 m34    ``m34.sby``                           234 s     proved equivalent
 m53    ``m53.sby``                           1 s       proved equivalent
 m59    ``cmb_top_netlist.ys``                27 s      proved equivalent
+m60    ``m60.ys``, types A, B and D          190 s     proved equivalent
 m20    ``cmb_seq_issue`` miter, group 0      over 15 m undecided, known survivor
 m25    ``cmb_ram_sequencer`` miter, group 0  over 15 m undecided, known survivor
 m42    analyser miter, types A, B and D      over 10 m undecided, known survivor
