@@ -156,11 +156,11 @@ platform come with the machine image.
 | Flash pulse widths and pauses at the pins | equal to the programmed counts | program pulses of 1, 2 and 37, erase pulses of 1, 2 and 1,000, pauses of 1, 2 and 1,000 cycles, all exact | `make test` (`flash_top_pulse_widths`) |
 | Longest flash pause, FL_PAUSE = 2^24 - 1 | exact to the cycle | READ to READ 16,777,223 cycles = FL_READ_WAIT + 6 + FL_PAUSE | `make test` (`flash_pause_max`, unit level) |
 | Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command and pulse edge at the specified cycle | `make test` (`flash_top_example_program`, `flash_top_example_erase`) |
-| Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 692,289 cells, 79,983 flops, 91,604 µm² summed over all instances. Worst setup slack +32.5 ps (clk, type A analyser, failing bits into the first stage) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
+| Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 579,147 cells, 79,983 flops, 78,934 µm² summed over all instances. Worst setup slack +73.6 ps (clk, scheduler) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
 | CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
-| Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 6 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
-| Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m53 1 s | `make mutants MUTANTS="m23 m28 m29 m34 m53 m59"` |
+| Mutants | killed or proved equivalent, at most 2 waived | 54 rows (60 drawn; m11, m19, m30 and m40 removed because their lines are gone, m52 and m56 because they do not build): 43 killed, 7 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
+| Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m53 1 s, m60 190 s (three types) | `make mutants MUTANTS="m23 m28 m29 m34 m53 m59 m60"` |
 | Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 551 in parallel and 238 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
 
 ### Synthesis by unit
@@ -185,9 +185,9 @@ only drives outputs unused in cmb_top and cannot share logic between units.
 | Collar, type E (group 3) | 4 | 2,972 | 435 | 416.1 | +627 ps | |
 | Collar, type G (group 3) | 8 | 2,116 | 312 | 288.4 | +684 ps | |
 | Compare descriptor lines, all 11 | 11 | 9,250 in all | 1,174 in all | 1,260.2 in all | +761 ps | |
-| Analyser, type A | 8 | 15,176 | 358 | 1,722.6 | +32.5 ps | |
-| Analyser, type B | 8 | 7,835 | 325 | 909.5 | +320 ps | |
-| Analyser, type D | 8 | 7,816 | 338 | 908.3 | +217 ps | |
+| Analyser, type A | 8 | 6,705 | 358 | 775.6 | +264 ps | |
+| Analyser, type B | 8 | 4,896 | 325 | 581.4 | +346 ps | |
+| Analyser, type D | 8 | 5,084 | 338 | 599.7 | +297 ps | |
 | Repair register, types A, B, D | 8 each | 521, 468, 486 | 85, 81, 83 | 73.2, 68.3, 70.5 | +745 ps | |
 | Sequencer, groups 0 and 1 | 2 | 25,492 | 3,944 | 3,592.2 | +331 ps | |
 | Sequencer, group 2 | 1 | 23,269 | 3,512 | 3,272.4 | +440 ps | |
@@ -200,18 +200,21 @@ only drives outputs unused in cmb_top and cannot share logic between units.
 | Flash BIST | 1 | 18,880 | 2,687 | 2,605.3 | +325 ps | |
 | Flash collar | 2 | 507 | 151 | 85.6 | +865 ps | |
 | Scheduler | 1 | 8,599 | 874 | 1,137.0 | +73.6 ps | |
-| Register arbiter | 1 | 820 | 104 | 108.1 | +1,130 ps | |
+| Register arbiter | 1 | 814 | 104 | 107.6 | +1,145 ps | |
 | TAP | 1 | 274 | 58 | 44.3 | | +3,866 ps |
 | TAP register interface | 1 | 1,489 | 383 | 240.4 | +1,368 ps | +13,742 ps |
 | APB slave | 1 | 423 | 87 | 61.3 | +786 ps | |
-| All instances | 144 | 692,289 | 79,983 | 91,603.8 | | |
+| All instances | 144 | 579,147 | 79,983 | 78,933.7 | | |
 
-The collars take 30% of the cells and the 24 analysers 36%, most of them in
-the analysers' first stage. Before the collars of one memory type shared a
-compare descriptor line, the collars alone came to 245,144 cells and 34,748
-flops. They now come to 209,182 cells and 30,022 flops with the 11 lines, and
-the whole sum fell from 728,251 cells and 96,648 µm² to 692,289 cells and
-91,604 µm². The unit runs stay below 600 MB each.
+The collars take 36% of the cells and the 24 analysers 23%. Before the
+collars of one memory type shared a compare descriptor line, the collars alone
+came to 245,144 cells and 34,748 flops. They now come to 209,182 cells and
+30,022 flops with the 11 lines, and the whole sum fell from 728,251 cells and
+96,648 µm² to 692,289 cells and 91,604 µm². The analysers' first stage then
+went from a prefix count of every failing bit to a tree of merges, which took
+a type A analyser from 15,176 to 6,705 cells (B from 7,835 to 4,896, D from
+7,816 to 5,084) and the sum to 579,147 cells and 78,934 µm². The unit runs
+stay below 600 MB each.
 
 The worst paths above start at input ports, so they carry the pessimistic 30%
 port delay. In cmb_top the analyser's failing bits and the scheduler's collar
@@ -277,10 +280,9 @@ delay straight into a flop, which does not occur inside cmb_top.
   OR, the shared expected word to up to 8 collars) are not known, and the
   figures above come from the units synthesized one at a time. The last
   whole-block figure, 315,949 cells, predates the diagnosis capture,
-  analysers, repair and flash units. Three further reductions are open: the
-  analyser's first stage as a tree (a trial cut a type A analyser from
-  15,176 to 6,768 cells but was not finished), one ring shift register per
-  group instead of one per collar, and the flop cell that synthesis picks.
+  analysers, repair and flash units. Two further reductions are open: one
+  ring shift register per group instead of one per collar, and the flop cell
+  that synthesis picks.
 - The logging tests run on APB only, because the credit model needs the
   cycle of each pop and the TAP driver does not show it.
 - The crossing RTL waits for its synchronizers to show sampled levels after
