@@ -784,6 +784,12 @@ failed, and the runner reported the row as not proved.
 The wall times of m20, m25 and m42 come from one run of the runner over the
 three rows, two proofs at a time (load average 17 to 19).
 
+m60 makes the analyser's eight-bit count add 2 with every bit, and eight
+of those wrap the 4-bit sum back to itself. ``m60.ys`` elaborates the
+analyser for types A, B and D in turn and matches the two copies register by
+register with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. The same
+file rejected a copy whose count adds the inverted bits instead.
+
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result
 ====== ===================================== ========= ==========================
@@ -796,6 +802,7 @@ m59    ``cmb_top_netlist.ys``                27 s      proved equivalent
 m20    ``m20.sby``, groups 0 to 3            17 s      proved equivalent
 m25    ``m25.sby``, three tasks, group 0     142 s     proved equivalent
 m42    ``m42.sby``, types A, B and D         69 s      proved equivalent
+m60    ``m60.ys``, types A, B and D          190 s     proved equivalent
 ====== ===================================== ========= ==========================
 
 Redundancy analyser
