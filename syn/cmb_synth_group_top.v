@@ -2,10 +2,10 @@
 //
 // It is wired like cmb_top, but the other three RAM groups, the flash
 // controller and collars and the repair controller are left out. Their
-// controller ports at the scheduler are tied idle, their register windows are
-// marked absent at the arbiter, and their slices of the memory buses are tied
-// low. Synthesis keeps the hierarchy, so the tied inputs do not reach into
-// the scheduler's logic.
+// controller ports at the scheduler are tied idle and their slices of the
+// memory buses are tied low. Their register windows never answer, so the
+// arbiter's timeout ends an access to them with an error. Synthesis keeps
+// the hierarchy, so the tied inputs do not reach into the scheduler's logic.
 module cmb_synth_group_top #(
     parameter integer GROUP = 3,
     parameter integer ADDR_BUS_W = 700,
@@ -72,9 +72,6 @@ module cmb_synth_group_top #(
   localparam integer CONTROLLERS = 5;
   localparam integer WINDOWS = 7;
   localparam integer REPAIR_SLOTS = 8;
-
-  // Scheduler window and the group's own
-  localparam [WINDOWS-1:0] WINDOW_PRESENT = 7'd1 | (7'd1 << (GROUP + 1));
 
   localparam integer FIRST = GROUP * CMB_COLLARS;
   localparam integer LAST = FIRST + CMB_COLLARS;
@@ -225,9 +222,7 @@ module cmb_synth_group_top #(
   wire [   WINDOWS-1:0] blk_error;
   wire [WINDOWS*32-1:0] blk_rdata;
 
-  cmb_reg_arbiter #(
-      .WINDOW_PRESENT(WINDOW_PRESENT)
-  ) u_arbiter (
+  cmb_reg_arbiter u_arbiter (
       .clk        (clk),
       .rst_n      (clk_rst_n),
       .s_tap_valid(tap_reg_valid),
@@ -327,7 +322,7 @@ module cmb_synth_group_top #(
   assign repair_busy = 1'b0;
   assign repair_loaded = 1'b0;
 
-  // Absent windows are never selected, and answer nothing
+  // Absent windows never answer
   generate
     genvar window;
     for (window = 1; window < WINDOWS; window = window + 1) begin : g_window

@@ -180,9 +180,10 @@ arbiter, the scheduler and RAM group 3 (its sequencer, diagnosis capture,
 syndrome table, three compare descriptor lines and 16 collars of types F, E
 and G). It leaves out groups 0 to 2 with their analysers and repair
 registers, the repair controller, and the flash controller and collars. The
-scheduler's ports for the missing controllers are tied idle, their register
-windows are marked absent at the arbiter, and their slices of the memory
-buses are tied low. Group 3 has no repairable memory, so no analyser path is
+scheduler's ports for the missing controllers are tied idle and their
+slices of the memory buses are tied low. Their register windows never
+answer, so the arbiter's timeout ends an access to them with an error. The
+figures below were measured while the arbiter still masked absent windows. Group 3 has no repairable memory, so no analyser path is
 in this netlist. `make synth-group SYNTH_PARAMS="GROUP=0"` builds another
 group instead.
 
