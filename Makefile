@@ -137,7 +137,7 @@ model:
 # Proofs, every dv/formal/*.sby; sby exits non-zero on FAIL, UNKNOWN or ERROR.
 # sby runs from dv/formal because the paths in its files are relative to it.
 FORMAL_SBY ?= $(wildcard dv/formal/*.sby)
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(JOBS)
 formal:
 	@test -n "$(strip $(FORMAL_SBY))" || { echo "formal: no sby files"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/formal
