@@ -252,7 +252,7 @@ APB unless the test names the TAP.
    * - ``diag_resume_without_log``
      - March C- with ``RUN_CFG[5]`` and ``RUN_CFG[7]`` set, resume collar 4 and ``COLLAR_EN`` on collars 4, 5 and 8 (types B and C), each with a stuck cell. All three collars run and fail against the scoreboard, the analysers of collars 4 and 5 are fed (``RESULT``, ``ANALYSIS``, ``REPAIR_PENDING`` and the STATUS repair field equal the model), and ``DLOG_STATUS`` reads 0x100. Resume runs before and after it report the ``RESOURCE`` write made before the first one.
      - ``RUN_CFG[5]`` without a diagnosis element, ``DLOG_STATUS[12]`` after a run that does not log
-     - fails: the design runs only the resume collar and feeds no analyser (listed in ``dv/known_failures.txt``)
+     - passes
    * - ``syndrome_range``
      - A bit line of a type B memory broken from row 992 fails 32 words through two diagnosis reads and one normal read each. Runs over halved ``SYN_RANGE`` pieces, under the drop policy, give every failing word its syndrome 3'b111 exactly once. Every run's table, ``SYN_OVERFLOW`` and ``SYN_OUTSIDE`` equal the model.
      - syndrome table, range and overflow
