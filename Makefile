@@ -43,7 +43,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long ra mutants model formal synth synth-units clean
+.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-units clean
 all: lint elab test
 
 define require_filelist
@@ -86,6 +86,16 @@ $(ELAB_TARGETS): elab-%:
 test:
 	@python3 dv/run_tests.py --build-dir $(BUILD_DIR)/sim -j $(JOBS) \
 	  $(if $(SEED),--seed $(SEED)) $(TESTS)
+
+# Line and cover-point coverage of the test list, only rtl/ counted. The
+# report runs after failed tests too, so their data shows as missing.
+COVERAGE_DIR ?= $(BUILD_DIR)/cov
+coverage:
+	@status=0; \
+	python3 dv/run_tests.py --coverage --build-dir $(COVERAGE_DIR) -j $(JOBS) \
+	  $(if $(SEED),--seed $(SEED)) $(TESTS) || status=$$?; \
+	python3 dv/coverage_report.py --build-dir $(COVERAGE_DIR) $(TESTS) || status=1; \
+	exit $$status
 
 # Redundancy-analysis figure on type B. The maps are generated again and must
 # match the committed copy that the test reads.
@@ -189,4 +199,4 @@ synth-units:
 	@cat $(BUILD_DIR)/synth/units.md
 
 clean:
-	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants
+	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/cov $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants

@@ -170,12 +170,19 @@ def is_block(build):
     return any(source.endswith("cmb_top.f") for source in build.sources)
 
 
-def build_one(build, build_dir, jobs):
+# Line coverage gives a point for every branch of an if or case as well.
+# Counting slows a simulation down, so the time limits are stretched.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_TIMEOUT_SCALE = 3
+
+
+def build_one(build, build_dir, jobs, coverage=False):
     out = build_dir / build.name
     out.mkdir(parents=True, exist_ok=True)
     command = (
         ["verilator"]
         + VERILATOR_FLAGS
+        + (COVERAGE_FLAGS if coverage else [])
         + ["-j", str(jobs), "--top-module", build.top, "-Mdir", out]
         + build.sources
         + build.flags
@@ -201,7 +208,11 @@ def judge(status, output):
     return None
 
 
-def run_test(test, build, build_dir, seed_override):
+def coverage_file(build_dir, test):
+    return build_dir / "coverage" / f"{test.name}.dat"
+
+
+def run_test(test, build, build_dir, seed_override, coverage=False):
     seed = DEFAULT_SEED
     plusargs = []
     for plusarg in test.plusargs:
@@ -217,10 +228,18 @@ def run_test(test, build, build_dir, seed_override):
         "+verilator+rand+reset+2",
         f"+verilator+seed+{seed}",
     ] + plusargs
+    if coverage:
+        data = coverage_file(build_dir, test)
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
     log_dir = build_dir / "logs"
     started = time.monotonic()
-    status, output = run_logged(command, log_dir / f"{test.name}.log", test.timeout)
-    return judge(status, output), output, seed, time.monotonic() - started
+    timeout = test.timeout * (COVERAGE_TIMEOUT_SCALE if coverage else 1)
+    status, output = run_logged(command, log_dir / f"{test.name}.log", timeout)
+    reason = judge(status, output)
+    if reason is None and coverage and not data.is_file():
+        reason = f"no coverage data in {data.name}"
+    return reason, output, seed, time.monotonic() - started
 
 
 def select_tests(tests, patterns):
@@ -241,6 +260,11 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "sim")
     parser.add_argument("--tests-file", type=Path, default=TESTS_FILE, help="test list")
+    parser.add_argument(
+        "--coverage",
+        action="store_true",
+        help="build with line and user coverage and keep one data file a test",
+    )
     args = parser.parse_args()
     jobs = max(1, args.jobs)
     build_dir = args.build_dir if args.build_dir.is_absolute() else REPO / args.build_dir
@@ -272,6 +296,8 @@ def main():
     # for the whole block.
     needed = sorted({test.build for test in selected}, key=lambda name: (not is_block(builds[name]), name))
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
+    if args.coverage:
+        (build_dir / "coverage").mkdir(parents=True, exist_ok=True)
     parallel_builds = min(jobs, len(needed))
     block_builds = sum(1 for name in needed if is_block(builds[name]))
     block_jobs = max(1, jobs // max(1, block_builds))
@@ -308,7 +334,9 @@ def main():
             sys.stdout.flush()
 
     def do_test(test):
-        reason, output, seed, seconds = run_test(test, builds[test.build], build_dir, args.seed)
+        reason, output, seed, seconds = run_test(
+            test, builds[test.build], build_dir, args.seed, args.coverage
+        )
         report(test, reason, output, seed, seconds)
 
     with concurrent.futures.ThreadPoolExecutor(jobs) as test_pool:
@@ -317,7 +345,10 @@ def main():
         def do_build(name):
             started = time.monotonic()
             ok, output = build_one(
-                builds[name], build_dir, block_jobs if is_block(builds[name]) else small_jobs
+                builds[name],
+                build_dir,
+                block_jobs if is_block(builds[name]) else small_jobs,
+                args.coverage,
             )
             with print_lock:
                 if ok:
