@@ -53,6 +53,10 @@ module cmb_apb_slave_checker (
   valid_dropped_after_done :
   assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) m_reg_valid && m_reg_done |=> !m_reg_valid);
 
+  // Cover points of the test plan
+  cover_setup_after_reset :
+  cover property (@(posedge clk) disable iff (!clk_armed) !rst_n ##1 rst_n && psel && !penable);
+
 endmodule
 
 bind cmb_apb_slave cmb_apb_slave_checker u_cmb_apb_slave_checker (

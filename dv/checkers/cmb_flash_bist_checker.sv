@@ -76,6 +76,21 @@ module cmb_flash_engine_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !test_reg |-> !cmd_valid_reg && !pulse_reg)
   else $error("flash engine: command or pulse without the bank in test");
 
+  // Cover points of the test plan. The command register keeps the armed
+  // command through its pulse and the busy wait after it.
+  wire erase_armed = cmd_reg == CMD_ERASE;
+
+  // Customer corner case
+  cover_abort_in_erase_pulse :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_request && pulse_reg && erase_armed);
+
+  cover_abort_in_erase_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      abort_request && !pulse_reg && erase_armed && bank_busy);
+
+  cover_reset_in_pulse :
+  cover property (@(posedge clk) rst_n && pulse_reg ##1 !rst_n);
+
 endmodule
 
 module cmb_flash_collar_checker (

@@ -28,7 +28,19 @@ module cmb_ram_sequencer_checker #(
     input logic [33:0] test_cycle,
     input logic [ 7:0] credits,
     input logic [ 7:0] credit_take,
-    input logic [ 1:0] credit_return
+    input logic [ 1:0] credit_return,
+    input logic        sequential,
+    input logic [15:0] collar_invalid,
+    input logic        tb_write,
+    input logic        tb_masked,
+    input logic        issue,
+    input logic        in_pause,
+    input logic        has_ops,
+    input logic [ 1:0] order,
+    input logic [ 1:0] mode,
+    input logic [ 3:0] stride,
+    input logic [ 2:0] background,
+    input logic [ 3:0] repeat_last
 );
 
   initial begin
@@ -113,36 +125,118 @@ module cmb_ram_sequencer_checker #(
   credit_return_legal :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) credit_return != 2'd3);
 
+  // Cover points of the test plan
+  localparam logic [1:0] ORDER_COLUMN_FAST = 2'd1;
+  localparam logic [1:0] ORDER_BANK_FAST = 2'd2;
+  localparam logic [1:0] MODE_COMPLEMENT = 2'd1;
+  localparam logic [1:0] MODE_STRIDE = 2'd2;
+
+  // The test map leaves out the invalid collars of the run
+  wire run_with_skip = ctrl_busy && collar_invalid != 16'd0 && collar_test != 16'd0;
+
+  // Customer corner case
+  cover_one_collar_invalid_sequential :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) $rose(
+      run_with_skip && sequential && $onehot(collar_invalid)
+  ));
+
+  cover_pass_skipped_parallel :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) $rose(
+      run_with_skip && !sequential
+  ));
+
+  logic masked_write_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) masked_write_seen <= 1'b0;
+    else if (tb_valid && tb_masked && tb_write) masked_write_seen <= 1'b1;
+  end
+
+  cover_masked_read_after_masked_write :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_valid && tb_masked && !tb_write && masked_write_seen);
+
+  // Program fields, counted per issued operation
+  cover_column_fast :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) issue && order == ORDER_COLUMN_FAST);
+
+  cover_bank_fast :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) issue && order == ORDER_BANK_FAST);
+
+  cover_complement :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) issue && mode == MODE_COMPLEMENT);
+
+  cover_stride :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      issue && mode == MODE_STRIDE && stride != 4'd0);
+
+  cover_repeat :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) issue && repeat_last != 4'd0);
+
+  cover_pure_pause :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) in_pause && !has_ops);
+
+  // Backgrounds, one point each
+  cover_background_solid :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) issue && background == 3'd0);
+
+  cover_background_checkerboard :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) issue && background == 3'd1);
+
+  cover_background_row_stripe :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) issue && background == 3'd2);
+
+  cover_background_column_stripe :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) issue && background == 3'd3);
+
+  cover_background_user_a :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) issue && background == 3'd4);
+
+  cover_background_user_b :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) issue && background == 3'd5);
+
 endmodule
 
 bind cmb_ram_sequencer cmb_ram_sequencer_checker #(
     .CREDIT_DEPTH(CREDIT_DEPTH)
 ) u_cmb_ram_sequencer_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_reg_valid  (s_reg_valid),
-    .s_reg_done   (s_reg_done),
-    .s_reg_error  (s_reg_error),
-    .s_reg_write  (s_reg_write),
-    .s_reg_rdata  (s_reg_rdata),
-    .ctrl_start   (ctrl_start),
-    .ctrl_busy    (ctrl_busy),
-    .ctrl_done    (ctrl_done),
-    .run_start    (run_start),
-    .tb_valid     (tb_valid),
-    .collar_test  (collar_test),
-    .collar_active(collar_active),
-    .pass_end     (pass_end),
-    .fail_flag    (fail_flag),
-    .collar_fail  (collar_fail),
-    .fail_map     (u_pass.fail_map_reg),
-    .shadow_valid (shadow_valid),
-    .slot         (u_issue.slot),
-    .pass_setup   (u_issue.pass_setup),
-    .stall        (u_issue.stall),
-    .group_head   (u_issue.group_head),
-    .test_cycle   (u_issue.cycle_reg),
-    .credits      (u_issue.credits_reg),
-    .credit_take  (u_issue.credit_take),
-    .credit_return(credit_return)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_reg_valid   (s_reg_valid),
+    .s_reg_done    (s_reg_done),
+    .s_reg_error   (s_reg_error),
+    .s_reg_write   (s_reg_write),
+    .s_reg_rdata   (s_reg_rdata),
+    .ctrl_start    (ctrl_start),
+    .ctrl_busy     (ctrl_busy),
+    .ctrl_done     (ctrl_done),
+    .run_start     (run_start),
+    .tb_valid      (tb_valid),
+    .collar_test   (collar_test),
+    .collar_active (collar_active),
+    .pass_end      (pass_end),
+    .fail_flag     (fail_flag),
+    .collar_fail   (collar_fail),
+    .fail_map      (u_pass.fail_map_reg),
+    .shadow_valid  (shadow_valid),
+    .slot          (u_issue.slot),
+    .pass_setup    (u_issue.pass_setup),
+    .stall         (u_issue.stall),
+    .group_head    (u_issue.group_head),
+    .test_cycle    (u_issue.cycle_reg),
+    .credits       (u_issue.credits_reg),
+    .credit_take   (u_issue.credit_take),
+    .credit_return (credit_return),
+    .sequential    (seq_sequential),
+    .collar_invalid(collar_invalid),
+    .tb_write      (tb_write),
+    .tb_masked     (tb_masked),
+    .issue         (u_issue.issue),
+    .in_pause      (u_issue.in_pause),
+    .has_ops       (u_issue.cur_has_ops),
+    .order         (u_issue.cur_order),
+    .mode          (u_issue.cur_mode),
+    .stride        (u_issue.cur_stride),
+    .background    (u_issue.cur_background),
+    .repeat_last   (u_issue.cur_repeat_last)
 );

@@ -58,6 +58,19 @@ module cmb_tap_checker (
   assert property (@(posedge tck) disable iff (!tck_armed || !tck_rst_n)
                    tdo_en == (state_reg == ST_SHIFT_DR || state_reg == ST_SHIFT_IR));
 
+  // Cover points of the test plan
+  wire shifting = state_reg == ST_SHIFT_DR || state_reg == ST_SHIFT_IR;
+
+  // Customer corner case, both ways of resetting the TAP
+  cover_tms_reset_in_shift :
+  cover property (@(posedge tck) disable iff (!tck_armed || !trst_n)
+                  shifting && tms ##1 tms [* 4] ##1 state_reg == ST_TEST_LOGIC_RESET);
+
+  // The assertion of trst_n resets the state at once, so its sampled value
+  // still shows the shift state
+  cover_trst_in_shift :
+  cover property (@(negedge trst_n) tck_armed && shifting);
+
 endmodule
 
 bind cmb_tap cmb_tap_checker u_cmb_tap_checker (
