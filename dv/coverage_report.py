@@ -210,8 +210,14 @@ def main():
         for entry in (RTL / "cmb_top.f").read_text().split()
         if not entry.startswith("+")
     }
+    # Continuous assignments and instances carry no point, so only a file
+    # without an always block may be missing
+    structural = []
     for name in sorted(shipped - set(files) - set(excluded_lines)):
-        errors.append(f"{name} has no coverage point")
+        if re.search(r"\balways\b", (REPO / name).read_text()):
+            errors.append(f"{name} has no coverage point")
+        else:
+            structural.append(name)
 
     # Files and total
     print(f"RTL coverage over {len(tests)} tests, target {TARGET:.0f}% of lines and of branches")
@@ -248,6 +254,8 @@ def main():
         f" {totals[2]:>6}/{totals[3]:<6} {arm_total:>6.1f}"
     )
     print(f"{len(exclusions)} exclusions in {EXCLUSIONS_FILE.relative_to(REPO)}")
+    if structural:
+        print(f"No always block, so no point: {' '.join(name[4:] for name in structural)}")
 
     # Largest runs of missed lines, for writing tests
     listing = build_dir / "uncovered.txt"
