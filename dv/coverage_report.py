@@ -262,7 +262,9 @@ def main():
     with listing.open("w") as out:
         for size, name, first, last in sorted(uncovered, key=lambda item: (-item[0], item[1:])):
             out.write(f"{name}:{first}-{last}\t{size}\n")
-    print(f"Missed lines, largest runs first: {listing}")
+        for name, line, _, kind in sorted(branch for branch, count in branch_counts.items() if not count):
+            out.write(f"{name}:{line}\t{kind} arm\n")
+    print(f"Missed lines, largest runs first, then missed arms: {listing}")
 
     # Cover points
     print()
