@@ -109,6 +109,13 @@ def cover_labels():
     return labels
 
 
+def rtl_modules():
+    names = set()
+    for path in RTL.rglob("*.v"):
+        names.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M))
+    return names
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -155,6 +162,7 @@ def main():
 
         exclusions = read_exclusions()
         labels = cover_labels()
+        modules = rtl_modules()
         if not labels:
             raise ReportError("no cover property in dv/checkers")
 
@@ -171,6 +179,12 @@ def main():
                 cover_counts[(str(path.relative_to(REPO)), fields["o"])] += count
                 continue
             if not path.is_relative_to(RTL):
+                continue
+            # The testbench includes cmb_memory_map.vh too, and its calls must
+            # not count. The page names the module, with any parameters after
+            # a double underscore.
+            module = fields.get("page", "").partition("/")[2].partition("__")[0]
+            if module not in modules:
                 continue
             name = str(path.relative_to(REPO))
             kind = fields["o"]
