@@ -413,6 +413,173 @@ named with it.
   (``diag_last_address``).
 * Each reset alone in mid-run, and a transfer right after it.
 
+Where the design shows the event on its own signals, the point is also a
+``cover property`` in the bound checker of the unit that sees it, and ``make
+coverage`` prints its hits. Fault detection and the memory types under each
+program are judged by the tests themselves and have no cover property. The
+checkers of the TAP, the APB slave and the sequencer are bound only in their
+unit testbenches, so those points are counted over the unit tests.
+
+======================================== ========================= =========
+Cover property                           Checker                   Hits
+======================================== ========================= =========
+``cover_setup_after_reset``              cmb_apb_slave_checker     1
+``cover_drop_after_pop``                 cmb_diag_capture_checker  9
+``cover_drop_when_full``                 cmb_diag_capture_checker  783
+``cover_fail_last_address_pipelined``    cmb_diag_capture_checker  9
+``cover_fail_last_slot_of_pass``         cmb_diag_capture_checker  4
+``cover_full_stall_mid_element``         cmb_diag_capture_checker  59,863
+``cover_records_in_two_passes``          cmb_diag_capture_checker  45
+``cover_reset_in_run``                   cmb_diag_capture_checker  24
+``cover_resume_suppressed``              cmb_diag_capture_checker  18
+``cover_stall_before_first_group``       cmb_diag_capture_checker  399
+``cover_stall_outlasts_pop``             cmb_diag_capture_checker  504
+``cover_abort_in_erase_busy``            cmb_flash_bist_checker    4
+``cover_abort_in_erase_pulse``           cmb_flash_bist_checker    4
+``cover_reset_in_pulse``                 cmb_flash_bist_checker    8
+``cover_background_checkerboard``        cmb_ram_sequencer_checker 619,520
+``cover_background_column_stripe``       cmb_ram_sequencer_checker 1,434,624
+``cover_background_row_stripe``          cmb_ram_sequencer_checker 844,800
+``cover_background_solid``               cmb_ram_sequencer_checker 11,783,484
+``cover_background_user_a``              cmb_ram_sequencer_checker 571,904
+``cover_background_user_b``              cmb_ram_sequencer_checker 1,579,520
+``cover_bank_fast``                      cmb_ram_sequencer_checker 1,122,304
+``cover_column_fast``                    cmb_ram_sequencer_checker 2,610,688
+``cover_complement``                     cmb_ram_sequencer_checker 2,387,456
+``cover_masked_read_after_masked_write`` cmb_ram_sequencer_checker 270,848
+``cover_one_collar_invalid_sequential``  cmb_ram_sequencer_checker 6
+``cover_pass_skipped_parallel``          cmb_ram_sequencer_checker 15
+``cover_pure_pause``                     cmb_ram_sequencer_checker 11,754
+``cover_repeat``                         cmb_ram_sequencer_checker 624,640
+``cover_stride``                         cmb_ram_sequencer_checker 1,453,056
+``cover_tms_reset_in_shift``             cmb_tap_checker           8
+``cover_trst_in_shift``                  cmb_tap_checker           4
+======================================== ========================= =========
+
+Code coverage
+-------------
+
+``make coverage`` builds every model of ``dv/builds.txt`` again with
+Verilator's line and user coverage (in ``build/cov``), runs the test list
+with each time limit tripled, and merges the data file of each test with
+``verilator_coverage``. ``dv/coverage_report.py`` reads the merged file and
+counts only the points in ``rtl/``, so the testbench, the models and the
+checkers never add to the figure. Verilator gives a line point to each block
+of statements and to every arm of an ``if``, a ``case`` and a ``?:``. We
+count a source line as hit when any point that holds it was hit in any
+instance, and an arm (a branch) as hit when any instance took it, so the
+parameter values of the unit testbenches count as well. The target is 90% of
+the lines and 90% of the branches of the whole RTL.
+
+The report fails when:
+
+* the total of lines or of branches is under 90% (the short files are named),
+* a cover property of ``dv/checkers`` was not hit or is in no build,
+* a test of the list left no data file, or a line of the merged data cannot
+  be read,
+* an exclusion matches no point, or a test reached the point it excludes,
+* a file of ``rtl/cmb_top.f`` with an ``always`` block has no point.
+
+Files without an ``always`` block (``cmb_top.v``, ``cmb_ram_sequencer.v`` and
+``cmb_addr_scramble.v``) are named in the report but carry no point, because
+Verilator puts none on continuous assignments and instances. The report also
+writes ``build/cov/uncovered.txt`` with the runs of missed lines, largest
+first, as a list of what the next tests should reach.
+
+Each line of ``dv/coverage_exclusions.txt`` names one point, or a range of
+lines for a whole function, and gives its reason. One is the default arm of
+the flash register write case, which no offset can select, and the other 38
+are constant functions. Verilator instruments the functions that compute tables,
+widths and offsets for localparams, port widths and generate conditions, but
+it evaluates every such call while it elaborates, so no simulation can run
+them. Only ``cmb_collar_type`` is reached from the RTL in simulation, by the loops
+of the scheduler's demand sum, so it is counted. The testbench includes
+``cmb_memory_map.vh`` as well and calls its functions at run time, so the
+report keeps only the points whose module is defined in ``rtl/``.
+
+Results
+~~~~~~~
+
+One run of ``make coverage JOBS=3`` over all 198 tests took 6,519 s (109
+minutes) on the shared eight-core machine, with a load average of 20 to 30
+from other work. The block build alone took 3,300 s of that. Every test
+passed and left its data, and the report passed.
+
+==================================== =============== ====== =============== ======
+File                                 Lines           %      Branches        %
+==================================== =============== ====== =============== ======
+``access/cmb_apb_slave.v``           57 of 57        100.0  14 of 14        100.0
+``access/cmb_reg_arbiter.v``         84 of 84        100.0  23 of 23        100.0
+``access/cmb_tap.v``                 72 of 73        98.6   64 of 71        90.1
+``access/cmb_tap_regif.v``           92 of 92        100.0  33 of 33        100.0
+``access/cmb_tap_regif_clk.v``       47 of 47        100.0  23 of 23        100.0
+``collar/cmb_compare_desc.v``        12 of 12        100.0  6 of 6          100.0
+``collar/cmb_data_gen.v``            9 of 9          100.0  7 of 7          100.0
+``collar/cmb_ram_collar.v``          41 of 41        100.0  28 of 28        100.0
+``collar/cmb_ring_node.v``           200 of 200      100.0  50 of 50        100.0
+``diag/cmb_diag_capture.v``          120 of 120      100.0  61 of 61        100.0
+``diag/cmb_diag_syndrome.v``         97 of 97        100.0  43 of 43        100.0
+``flash/cmb_flash_bist.v``           44 of 44        100.0  26 of 26        100.0
+``flash/cmb_flash_collar.v``         27 of 27        100.0  14 of 14        100.0
+``flash/cmb_flash_engine.v``         273 of 285      95.8   108 of 110      98.2
+``flash/cmb_flash_regs.v``           176 of 176      100.0  82 of 84        97.6
+``include/cmb_memory_map.vh``        6 of 6          100.0  13 of 13        100.0
+``repair/cmb_redundancy_analyzer.v`` 356 of 356      100.0  103 of 103      100.0
+``repair/cmb_repair_ctrl.v``         229 of 229      100.0  73 of 73        100.0
+``repair/cmb_repair_register.v``     30 of 30        100.0  13 of 13        100.0
+``sched/cmb_scheduler.v``            188 of 191      98.4   76 of 77        98.7
+``seq/cmb_addr_gen.v``               49 of 49        100.0  16 of 16        100.0
+``seq/cmb_ring_master.v``            99 of 99        100.0  27 of 27        100.0
+``seq/cmb_seq_issue.v``              197 of 197      100.0  52 of 52        100.0
+``seq/cmb_seq_pass.v``               170 of 170      100.0  48 of 48        100.0
+``seq/cmb_seq_program.v``            176 of 176      100.0  65 of 65        100.0
+``seq/cmb_seq_regs.v``               132 of 132      100.0  62 of 63        98.4
+``top/cmb_ram_group.v``              7 of 7          100.0  6 of 6          100.0
+``wrappers/cmb_reset_sync.v``        7 of 7          100.0  2 of 2          100.0
+``wrappers/cmb_rf_1r1w.v``           6 of 6          100.0  4 of 4          100.0
+``wrappers/cmb_sync_2ff.v``          7 of 7          100.0  2 of 2          100.0
+Total                                3,010 of 3,026  99.5   1,144 of 1,157  98.9
+==================================== =============== ====== =============== ======
+
+Only these lines and arms were missed, so they are what the next tests
+should reach:
+
+* ``cmb_flash_engine.v`` lines 340 to 347, erase verify moving on to the next
+  sector. The erase-verify tests cover one sector.
+* ``cmb_flash_engine.v`` lines 262 to 265, an ERASE step without verify that
+  moves on to the next sector.
+* ``cmb_scheduler.v`` lines 411 to 413, an abort while the demand is summed,
+  which the known issues of the README describe as dead logic.
+* ``cmb_tap.v`` lines 73 to 84, Capture-DR or Capture-IR straight to Exit1
+  (a scan of no bits), and Pause-IR with Exit2-IR. No test pauses an
+  instruction scan.
+* ``cmb_flash_regs.v`` lines 320 and 365, the saturation of two 32-bit
+  counters, which takes 2^32 events.
+* ``cmb_seq_regs.v`` line 352, a ``RING_CTRL`` write without the start bit.
+
+Coverage costs a fifth to two fifths more processor time in simulation and
+needs more memory. We measured it on the same loaded machine:
+
+==================================== ================== ==================
+Step                                 ``make test``      ``make coverage``
+==================================== ================== ==================
+Build ``top``, wall time             3,009 s at 2 jobs  3,300 s at 3 jobs
+``fault_free_marchc``, wall time     399 s              474 s
+``fault_free_marchc``, processor     219 s              265 s
+``fault_free_marchc``, memory        92 MB              168 MB
+``field_flow``, wall time            634 s              612 s
+``field_flow``, processor            424 s              602 s
+``field_flow``, memory               334 MB             411 MB
+==================================== ================== ==================
+
+The coverage build of ``top`` has 358 C++ files against 204, but Verilator
+groups them into 62 compiler runs, while the plain build compiles its 204
+files one by one, so the two builds took about as long. The wall times of
+the tests depend on the load more than on coverage, so the processor times
+are the better guide. ``make test`` already takes 28 of the 60 minutes of CI
+at 8 jobs, so coverage needs a job of its own rather than a place in
+``.ci/run``.
+
 Fault coverage of the default programs
 --------------------------------------
 

@@ -59,6 +59,7 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs in `dv/formal` (CI runs the datalog proof only, see known issues) |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test, or against its equivalence proof for the rows in `dv/mutants/proofs.txt` |
+| `make coverage` | the test list built again with line and cover-point coverage, then the lines and branches of each RTL file and the hits of every cover property, with the exclusions of `dv/coverage_exclusions.txt`. It fails under 90% or on a cover point that no test hits (outside CI) |
 | `make ra` | the redundancy-analysis figure over 2,000 type B fault maps (`analyzer_ra_maps`) |
 | `make test-long` | the two tests of `dv/tests_long.txt` with a pause of 2^24 - 1 cycles (outside CI, about an hour each) |
 | `make model` | the Murphi models with rumur (outside CI; needs Debian's `rumur`) |
@@ -159,6 +160,8 @@ platform come with the machine image.
 | Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 692,289 cells, 79,983 flops, 91,604 µm² summed over all instances. Worst setup slack +32.5 ps (clk, type A analyser, failing bits into the first stage) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
 | CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
+| RTL lines and branches over the test list, only `rtl/` counted, 39 exclusions with their reasons | at least 90% of each, and every cover point of the test plan hit | 99.5% of lines (3,010 of 3,026) and 98.9% of branches (1,144 of 1,157), every file at least 90.1%, all 31 cover points hit. All 198 tests passed in 6,519 s at 3 jobs on the loaded machine, 3,300 s of it the block build | `make coverage` |
+| Coverage overhead on the loaded machine | none (it decides how coverage can join CI) | build `top` 3,300 s at 3 jobs against 3,009 s at 2 jobs without coverage. `fault_free_marchc` 265 s of processor time against 219 s, and `field_flow` 602 s against 424 s | `make coverage`, `make test` |
 | Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 6 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
 | Mutant equivalence proofs, wall time on the shared machine (load average 20 to 30) | each under the runner's 600 s limit | m23 48 s (four groups), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m53 1 s | `make mutants MUTANTS="m23 m28 m29 m34 m53 m59"` |
 | Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 551 in parallel and 238 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
@@ -286,7 +289,7 @@ delay straight into a flop, which does not occur inside cmb_top.
 - The crossing RTL waits for its synchronizers to show sampled levels after
   `por_n` before it arms. The Murphi model starts with the synchronizers
   already settled, so it does not check that part.
-- `make coverage` and `make pnr` do not exist yet. The synthesis figures are
+- `make pnr` does not exist yet. The synthesis figures are
   before placement with ideal clocks, so they are not the sign-off timing the
   requirements ask for.
 - The memory models' checks for unknown pin values cannot fire in Verilator,
