@@ -59,6 +59,7 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs in `dv/formal`: the datalog buffer and the scheduler's power budget, 9 to 14 minutes on the shared machine |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test, or against its equivalence proof for the rows in `dv/mutants/proofs.txt` |
+| `make coverage` | the test list built again with line and cover-point coverage, then the lines and branches of each RTL file and the hits of every cover property, with the exclusions of `dv/coverage_exclusions.txt`. It fails under 90% or on a cover point that no test hits (outside CI) |
 | `make ra` | the redundancy-analysis figure over 2,000 type B fault maps (`analyzer_ra_maps`) |
 | `make test-long` | the two tests of `dv/tests_long.txt` with a pause of 2^24 - 1 cycles (outside CI, about an hour each) |
 | `make model` | the Murphi models with rumur (outside CI; needs Debian's `rumur`) |
@@ -167,6 +168,8 @@ OpenROAD's ASAP7 platform come with the machine image.
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
 | Scheduler power budget proof | proven, unbounded | all nine tasks pass | `make formal FORMAL_SBY=dv/formal/cmb_scheduler.sby` |
 | `make formal` wall time, both proofs, `FORMAL_JOBS=2`, shared machine | CI under 60 minutes in all | 517 s at a load average of 7 to 13 and 816 s at 14 to 22, all tasks passing, which is likely to take CI over its limit (see known issues) | `make formal` |
+| RTL lines and branches over the test list, only `rtl/` counted, 39 exclusions with their reasons | at least 90% of each, and every cover point of the test plan hit | 99.5% of lines (3,010 of 3,026) and 98.9% of branches (1,144 of 1,157), every file at least 90.1%, all 31 cover points hit. All 198 tests passed in 6,519 s at 3 jobs on the loaded machine, 3,300 s of it the block build. Measured on the RTL before the analyser's first stage became a tree and before the resume rule changed | `make coverage` |
+| Coverage overhead on the loaded machine | none (it decides how coverage can join CI) | build `top` 3,300 s at 3 jobs against 3,009 s at 2 jobs without coverage. `fault_free_marchc` 265 s of processor time against 219 s, and `field_flow` 602 s against 424 s | `make coverage`, `make test` |
 | Mutants | killed or proved equivalent, at most 2 waived | 54 rows (60 drawn; m11, m19, m30 and m40 removed because their lines are gone, m52 and m56 because they do not build): 43 killed, 10 proved equivalent, 1 waived, no known survivor | `make mutants` |
 | Mutant equivalence proofs, wall time on the shared machine (load average 17 to 30) | each under the runner's 600 s limit | m20 17 s (four groups), m23 48 s (four groups), m25 142 s (three tasks), m28, m29 and m59 23 to 46 s (one netlist proof each), m34 234 s, m42 69 s (types A, B and D), m53 1 s, m60 190 s (three types) | `make mutants MUTANTS="m20 m23 m25 m28 m29 m34 m42 m53 m59 m60"` |
 | Largest summed weight of the memories in test, full March C- of all five controllers | never above the budget | 578 in parallel and 211 in series under 65,535; 12 of 12 and 9 of 9 in the three-wave run; 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
@@ -325,7 +328,7 @@ delay straight into a flop, which does not occur inside cmb_top.
 - The crossing RTL waits for its synchronizers to show sampled levels after
   `por_n` before it arms. The Murphi model starts with the synchronizers
   already settled, so it does not check that part.
-- `make coverage` and `make pnr` do not exist yet. The synthesis figures are
+- `make pnr` does not exist yet. The synthesis figures are
   before placement with ideal clocks, so they are not the sign-off timing the
   requirements ask for.
 - The memory models' checks for unknown pin values cannot fire in Verilator,
