@@ -43,7 +43,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long ra mutants model formal synth synth-units clean
+.PHONY: all lint elab test test-long ra mutants model formal synth synth-units pnr gate clean
 all: lint elab test
 
 define require_filelist
@@ -188,5 +188,101 @@ synth-units:
 	@python3 syn/unit_table.py $(SYNTH_UNITS) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/units.md
 	@cat $(BUILD_DIR)/synth/units.md
 
+# Place and route of units through the OpenROAD flow, outside CI. Each unit of
+# syn/pnr/units.tsv runs alone, or PNR_UNIT names one row of syn/units.tsv.
+# Every run is limited in address space and time. PNR_KEEP=1 resumes the
+# flow from the steps already done.
+PNR_UNIT ?=
+PNR_UNITS ?= syn/pnr/units.tsv
+PNR_UTILIZATION ?= 40
+PNR_CORES ?= 2
+PNR_TIMEOUT ?= 7200
+PNR_MEMORY ?= 10000000000
+PNR_KEEP ?=
+PNR_DIR = $(abspath $(BUILD_DIR)/pnr)
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -f $(PNR_UNITS) || { echo "pnr: $(PNR_UNITS) not found"; exit 1; }
+	@if [ -n "$(PNR_UNIT)" ]; then \
+	  units="$(PNR_UNIT)"; \
+	else \
+	  units=$$(grep -v '^#' $(PNR_UNITS) | cut -f 1); \
+	fi; \
+	failed=; \
+	for unit in $$units; do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_ONE=$$unit < /dev/null || failed="$$failed $$unit"; \
+	done; \
+	python3 syn/pnr/pnr_table.py $(SYNTH_UNITS) $(PNR_DIR) $$units > $(PNR_DIR)/units.md; \
+	cat $(PNR_DIR)/units.md; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+pnr-unit:
+	@row=$$(grep -v '^#' $(SYNTH_UNITS) | awk -F '\t' '$$1 == "$(PNR_ONE)"'); \
+	test -n "$$row" || { echo "pnr: $(PNR_ONE) is not a unit of $(SYNTH_UNITS)"; exit 1; }; \
+	top=$$(cut -f 2 <<< "$$row"); \
+	params=$$(cut -f 3 <<< "$$row"); \
+	if [ "$$params" = - ]; then params=; fi; \
+	utilization=$$(grep -v '^#' $(PNR_UNITS) | awk -F '\t' '$$1 == "$(PNR_ONE)" {print $$2}'); \
+	utilization=$${utilization:-$(PNR_UTILIZATION)}; \
+	out=$(PNR_DIR)/$(PNR_ONE); \
+	if [ -z "$(PNR_KEEP)" ]; then rm -rf $$out; fi; \
+	mkdir -p $$out; \
+	echo "pnr $(PNR_ONE): $$top $$params, utilization $$utilization%"; \
+	status=0; \
+	/usr/bin/time -a -f '%e %M' -o $$out/time.txt \
+	  timeout $(PNR_TIMEOUT) prlimit --as=$(PNR_MEMORY) \
+	  $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	    DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	    WORK_HOME=$$out FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
+	    PNR_REPO=$(CURDIR) PNR_UNIT=$(PNR_ONE) PNR_TOP=$$top \
+	    PNR_PARAMS="$$params" PNR_UTILIZATION=$$utilization \
+	    > $$out/flow.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ]; then \
+	  echo "pnr $(PNR_ONE): flow stopped with status $$status, last lines of $$out/flow.log:"; \
+	  tail -n 30 $$out/flow.log; \
+	  exit 1; \
+	fi; \
+	python3 syn/pnr/pnr_table.py --check $(SYNTH_UNITS) $(PNR_DIR) $(PNR_ONE)
+
+# Gate-level check of a routed unit in Icarus with the ASAP7 cell models. The
+# netlist starts from X and dv/gate/tb_gate_<unit>.v checks that reset makes
+# every output known. A unit test of dv/unit/ that runs in Icarus is then run
+# on the same netlist.
+GATE_UNIT ?= $(or $(PNR_UNIT),scheduler)
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_NETLIST = $(PNR_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/6_final.v
+GATE_OUT = $(BUILD_DIR)/gate/$(GATE_UNIT)
+GATE_TIMEOUT ?= 1800
+GATE_UNIT_TEST_scheduler = dv/unit/sched/tb_scheduler.sv
+
+gate:
+	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate: no routed netlist of $(GATE_UNIT), run make pnr PNR_UNIT=$(GATE_UNIT)"; exit 1; }
+	@test -f dv/gate/tb_gate_$(GATE_UNIT).v || { echo "gate: dv/gate/tb_gate_$(GATE_UNIT).v not found"; exit 1; }
+	@mkdir -p $(GATE_OUT)
+	@echo '+timescale+1ns/1ps' > $(GATE_OUT)/timescale.f
+	@# The cell models use specify features that Icarus reports as unsupported and skips
+	@iverilog -g2012 -c $(GATE_OUT)/timescale.f -o $(GATE_OUT)/reset.vvp dv/gate/tb_gate_$(GATE_UNIT).v \
+	  $(GATE_NETLIST) $(GATE_CELL_DIR)/*RVT*.v $(GATE_CELL_DIR)/empty.v > $(GATE_OUT)/reset_build.log 2>&1 || { \
+	    echo "gate: build failed, see $(GATE_OUT)/reset_build.log"; exit 1; }
+	@timeout $(GATE_TIMEOUT) vvp -n $(GATE_OUT)/reset.vvp > $(GATE_OUT)/reset.log 2>&1 || true
+	@grep -E '^(PASS|FAIL)' $(GATE_OUT)/reset.log || true
+	@grep -q '^PASS gate_' $(GATE_OUT)/reset.log || { echo "gate $(GATE_UNIT): reset check failed, see $(GATE_OUT)/reset.log"; exit 1; }
+	@if [ -z "$(GATE_UNIT_TEST_$(GATE_UNIT))" ]; then \
+	  echo "gate $(GATE_UNIT): no unit test runs on the netlist"; \
+	  exit 0; \
+	fi; \
+	iverilog -g2012 -c $(GATE_OUT)/timescale.f -o $(GATE_OUT)/unit.vvp $(GATE_UNIT_TEST_$(GATE_UNIT)) \
+	  $(GATE_NETLIST) $(GATE_CELL_DIR)/*RVT*.v $(GATE_CELL_DIR)/empty.v > $(GATE_OUT)/unit_build.log 2>&1 || { \
+	    echo "gate: unit test build failed, see $(GATE_OUT)/unit_build.log"; exit 1; }; \
+	timeout $(GATE_TIMEOUT) vvp -n $(GATE_OUT)/unit.vvp > $(GATE_OUT)/unit.log 2>&1 || true; \
+	tail -n 3 $(GATE_OUT)/unit.log; \
+	if grep -q 'TEST FAILED' $(GATE_OUT)/unit.log || ! grep -q '^TEST PASSED' $(GATE_OUT)/unit.log; then \
+	  echo "gate $(GATE_UNIT): unit test failed, see $(GATE_OUT)/unit.log"; exit 1; \
+	fi; \
+	echo "gate $(GATE_UNIT): unit test $(GATE_UNIT_TEST_$(GATE_UNIT)) passed on the netlist"
+
 clean:
-	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants
+	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants \
+	  $(BUILD_DIR)/pnr $(BUILD_DIR)/gate

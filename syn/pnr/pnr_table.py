@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Table of make pnr results, or the pass or fail of one unit with --check."""
+
+import argparse
+import pathlib
+import sys
+
+CHECKS = ("setup_WC", "hold_WC", "setup_BC", "hold_BC")
+
+
+def read_summary(pnr_dir, unit):
+    """Figures of one unit, or None without a summary."""
+    summary = pnr_dir / unit / "reports" / "asap7" / unit / "base" / "pnr_summary.txt"
+    if not summary.exists():
+        return None
+    figures = {}
+    for line in summary.read_text().splitlines():
+        if line.startswith(" "):
+            continue
+        key, _, value = line.partition(" ")
+        figures[key] = value
+    timing = pnr_dir / unit / "time.txt"
+    if timing.exists():
+        # One line per flow run, as a kept flow resumes
+        runs = [line.split() for line in timing.read_text().splitlines() if len(line.split()) == 2]
+        if runs:
+            figures["wall"] = sum(float(run[0]) for run in runs)
+            figures["memory"] = max(int(run[1]) for run in runs)
+    return figures
+
+
+def slack(figures, key):
+    """Slack in ps, or None when the report has no path."""
+    value = figures.get(key, "none").split(" ")[0]
+    if value == "none":
+        return None
+    return float(value)
+
+
+def failures(figures):
+    """Names of the checks that the unit does not meet."""
+    if figures is None:
+        return ["no summary"]
+    failed = []
+    for key in ("unrouted_nets", "drc", "ports_without_delay"):
+        value = figures.get(key, "missing")
+        if not value.isdigit():
+            failed.append(f"{key} {value}")
+        elif int(value) != 0:
+            failed.append(f"{key} {value}")
+    for key in CHECKS:
+        value = slack(figures, key)
+        if value is None:
+            failed.append(f"{key} no path")
+        elif value < 0:
+            failed.append(f"{key} {value:.1f} ps")
+    return failed
+
+
+def unit_names(units_file):
+    """Unit name to its top module and parameters."""
+    names = {}
+    for line in pathlib.Path(units_file).read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        names[fields[0]] = (fields[1], fields[2])
+    return names
+
+
+def format_slack(figures, key):
+    value = slack(figures, key)
+    return "none" if value is None else f"{value:+,.1f}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--check", action="store_true")
+    parser.add_argument("units_file")
+    parser.add_argument("pnr_dir", type=pathlib.Path)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    known = unit_names(args.units_file)
+
+    if args.check:
+        unit = args.units[0]
+        figures = read_summary(args.pnr_dir, unit)
+        failed = failures(figures)
+        if failed:
+            print(f"pnr {unit}: FAIL ({', '.join(failed)})")
+            return 1
+        print(f"pnr {unit}: pass, {figures['cells']} cells, setup WC {format_slack(figures, 'setup_WC')} ps, "
+              f"hold BC {format_slack(figures, 'hold_BC')} ps")
+        return 0
+
+    print("| Unit | Top | Cells | Utilization | Unrouted | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Wall | Peak memory | Result |")
+    print("| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |")
+    for unit in args.units:
+        top = known.get(unit, ("?", "-"))[0]
+        figures = read_summary(args.pnr_dir, unit)
+        failed = failures(figures)
+        if figures is None:
+            print(f"| {unit} | {top} | | | | | | | | | | | no result |")
+            continue
+        wall = f"{figures['wall'] / 60:.0f} min" if "wall" in figures else ""
+        memory = f"{figures['memory'] / 1e6:.1f} GB" if "memory" in figures else ""
+        result = "pass" if not failed else "fail: " + ", ".join(failed)
+        print(f"| {unit} | {top} | {int(figures.get('cells', 0)):,} | {figures.get('utilization', '')}% "
+              f"| {figures.get('unrouted_nets', '')} | {figures.get('drc', '')} "
+              f"| {format_slack(figures, 'setup_WC')} | {format_slack(figures, 'hold_WC')} "
+              f"| {format_slack(figures, 'setup_BC')} | {format_slack(figures, 'hold_BC')} "
+              f"| {wall} | {memory} | {result} |")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
