@@ -251,10 +251,12 @@ pnr-unit:
 # on the same netlist.
 GATE_UNIT ?= $(or $(PNR_UNIT),scheduler)
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_NETLIST = $(PNR_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/6_final.v
+GATE_NETLIST ?= $(PNR_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/6_final.v
 GATE_OUT = $(BUILD_DIR)/gate/$(GATE_UNIT)
 GATE_TIMEOUT ?= 1800
 GATE_UNIT_TEST_scheduler = dv/unit/sched/tb_scheduler.sv
+# Plusargs of each run of the unit test, a dash for none
+GATE_UNIT_PLUSARGS_scheduler = - +abort_early
 
 gate:
 	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set"; exit 1; }
@@ -276,12 +278,16 @@ gate:
 	iverilog -g2012 -c $(GATE_OUT)/timescale.f -o $(GATE_OUT)/unit.vvp $(GATE_UNIT_TEST_$(GATE_UNIT)) \
 	  $(GATE_NETLIST) $(GATE_CELL_DIR)/*RVT*.v $(GATE_CELL_DIR)/empty.v > $(GATE_OUT)/unit_build.log 2>&1 || { \
 	    echo "gate: unit test build failed, see $(GATE_OUT)/unit_build.log"; exit 1; }; \
-	timeout $(GATE_TIMEOUT) vvp -n $(GATE_OUT)/unit.vvp > $(GATE_OUT)/unit.log 2>&1 || true; \
-	tail -n 3 $(GATE_OUT)/unit.log; \
-	if grep -q 'TEST FAILED' $(GATE_OUT)/unit.log || ! grep -q '^TEST PASSED' $(GATE_OUT)/unit.log; then \
-	  echo "gate $(GATE_UNIT): unit test failed, see $(GATE_OUT)/unit.log"; exit 1; \
-	fi; \
-	echo "gate $(GATE_UNIT): unit test $(GATE_UNIT_TEST_$(GATE_UNIT)) passed on the netlist"
+	for plusarg in $(GATE_UNIT_PLUSARGS_$(GATE_UNIT)); do \
+	  name=$${plusarg#+}; \
+	  log=$(GATE_OUT)/unit_$${name/#-/default}.log; \
+	  timeout $(GATE_TIMEOUT) vvp -n $(GATE_OUT)/unit.vvp $${plusarg/#-/} > $$log 2>&1 || true; \
+	  if grep -q 'TEST FAILED' $$log || ! grep -q '^TEST PASSED' $$log; then \
+	    tail -n 3 $$log; \
+	    echo "gate $(GATE_UNIT): unit test $$plusarg failed, see $$log"; exit 1; \
+	  fi; \
+	  echo "gate $(GATE_UNIT): unit test $(GATE_UNIT_TEST_$(GATE_UNIT)) $$plusarg passed on the netlist"; \
+	done
 
 clean:
 	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants \
