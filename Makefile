@@ -245,13 +245,15 @@ pnr-unit:
 	fi; \
 	python3 syn/pnr/pnr_table.py --check $(SYNTH_UNITS) $(PNR_DIR) $(PNR_ONE)
 
-# Gate-level check of a routed unit in Icarus with the ASAP7 cell models. The
+# Gate-level check of a unit netlist from make pnr in Icarus with the ASAP7 cell models. The
 # netlist starts from X and dv/gate/tb_gate_<unit>.v checks that reset makes
 # every output known. A unit test of dv/unit/ that runs in Icarus is then run
 # on the same netlist.
 GATE_UNIT ?= $(or $(PNR_UNIT),scheduler)
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_NETLIST ?= $(PNR_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/6_final.v
+# The routed netlist, or GATE_STAGE=1_2_yosys for the synthesized one
+GATE_STAGE ?= 6_final
+GATE_NETLIST = $(PNR_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/$(GATE_STAGE).v
 GATE_OUT = $(BUILD_DIR)/gate/$(GATE_UNIT)
 GATE_TIMEOUT ?= 1800
 GATE_UNIT_TEST_scheduler = dv/unit/sched/tb_scheduler.sv
@@ -260,7 +262,7 @@ GATE_UNIT_PLUSARGS_scheduler = - +abort_early
 
 gate:
 	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set"; exit 1; }
-	@test -f $(GATE_NETLIST) || { echo "gate: no routed netlist of $(GATE_UNIT), run make pnr PNR_UNIT=$(GATE_UNIT)"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) not found, run make pnr PNR_UNIT=$(GATE_UNIT)"; exit 1; }
 	@test -f dv/gate/tb_gate_$(GATE_UNIT).v || { echo "gate: dv/gate/tb_gate_$(GATE_UNIT).v not found"; exit 1; }
 	@mkdir -p $(GATE_OUT)
 	@echo '+timescale+1ns/1ps' > $(GATE_OUT)/timescale.f

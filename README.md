@@ -64,6 +64,8 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make model` | the Murphi models with rumur (outside CI; needs Debian's `rumur`) |
 | `make synth` | Yosys and OpenSTA at the ASAP7 slow corner (outside CI) |
 | `make synth-units` | `make synth` on each unit type of `syn/units.tsv`, then a table with the instance counts (outside CI) |
+| `make pnr PNR_UNIT=<unit>` | one unit of `syn/units.tsv` through the OpenROAD flow to a routed layout, with timing at the slow and fast corners (outside CI). Without `PNR_UNIT` it runs every unit of `syn/pnr/units.tsv` |
+| `make gate GATE_UNIT=scheduler` | the routed scheduler netlist in Icarus with the ASAP7 cell models, from X through reset, then its unit test (outside CI) |
 
 `.ci/run` installs the Debian packages it needs and runs lint, elab, the
 datalog proof, test and mutants. The mutants take the test run's
@@ -218,6 +220,31 @@ port delay. In cmb_top the analyser's failing bits and the scheduler's collar
 enables come from flops. The analysers and the TAP register interface show
 -17.4 ps of hold slack at unit level, from an input port with zero minimum
 delay straight into a flop, which does not occur inside cmb_top.
+
+### Place and route by unit
+
+`make pnr PNR_UNIT=<unit>` takes one row of `syn/units.tsv` through the stock
+OpenROAD flow for ASAP7, from synthesis with the slang front end to a routed
+layout. Every unit shares `syn/pnr/config.mk`, which gets the top module,
+parameters and core utilization from the Makefile, and the constraints in
+`syn/pnr/cmb_pnr.sdc`. The clocks are clk at 2.222 ns and TCK at 20 ns, and
+every port except the clocks has a maximum delay of 30% of its clock's period
+and a minimum delay of 0. The reset inputs drive a flop in every corner of
+the unit, so we time them only from CTS on, once placement has buffered
+them (`syn/pnr/reset_delays.tcl`). Timing is optimized at the slow corner
+(SS) and checked at both the slow and the fast (FF) corner with the
+parasitics extracted from the routed layout. A unit passes when every net is
+routed, the router leaves no DRC violation, every port carries both delays
+and no setup or hold slack is negative at either corner. Each flow run is
+limited to 10 GB of address space and two hours, and the results go to
+`build/pnr/<unit>`.
+
+PNR_TABLE
+
+Cells count every placed cell except fillers, taps and end caps, so they
+include the clock tree, the hold buffers and the tie cells. Utilization is
+that cell area over the core area. Wall time and peak memory were measured on
+the shared machine at a load average of 16 to 32, with two threads.
 
 ## Known issues
 
