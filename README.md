@@ -47,8 +47,9 @@ repair is held in soft repair registers that a fuse chain stores and loads.
 
 `rtl/` holds the RTL with one `.f` file list per shipped build, `dv/` the
 bound checkers, unit testbenches, the top-level testbench, the reference
-models, the proofs and the tests, `model/` the Murphi protocol models, `syn/`
-the Yosys and OpenSTA scripts, and `sw/` the register header.
+models, the proofs, the tests and the gate-level testbenches (`dv/gate/`),
+`model/` the Murphi protocol models, `syn/` the Yosys and OpenSTA scripts with
+the OpenROAD flow configuration in `syn/pnr/`, and `sw/` the register header.
 
 ## Running
 
@@ -65,7 +66,7 @@ the Yosys and OpenSTA scripts, and `sw/` the register header.
 | `make synth` | Yosys and OpenSTA at the ASAP7 slow corner (outside CI) |
 | `make synth-units` | `make synth` on each unit type of `syn/units.tsv`, then a table with the instance counts (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | one unit of `syn/units.tsv` through the OpenROAD flow to a routed layout, with timing at the slow and fast corners (outside CI). Without `PNR_UNIT` it runs every unit of `syn/pnr/units.tsv` |
-| `make gate GATE_UNIT=scheduler` | the routed scheduler netlist in Icarus with the ASAP7 cell models, from X through reset, then its unit test (outside CI) |
+| `make gate GATE_UNIT=scheduler` | a unit netlist of `make pnr` (routed, or synthesized with `GATE_STAGE=1_2_yosys`) in Icarus with the ASAP7 cell models, from X through reset, then its unit test if it has one (outside CI) |
 
 `.ci/run` installs the Debian packages it needs and runs lint, elab, the
 datalog proof, test and mutants. The mutants take the test run's
@@ -159,6 +160,8 @@ platform come with the machine image.
 | Longest flash pause, FL_PAUSE = 2^24 - 1 | exact to the cycle | READ to READ 16,777,223 cycles = FL_READ_WAIT + 6 + FL_PAUSE | `make test` (`flash_pause_max`, unit level) |
 | Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command and pulse edge at the specified cycle | `make test` (`flash_top_example_program`, `flash_top_example_erase`) |
 | Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 692,289 cells, 79,983 flops, 91,604 µm² summed over all instances. Worst setup slack +32.5 ps (clk, type A analyser, failing bits into the first stage) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
+| Units placed and routed, ASAP7, extracted parasitics, ports at 30% of their clock's period (max) and 0 (min) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, clk 2.222 ns and TCK 20 ns | TAP passes (setup +3,741 ps at WC, hold +5.4 ps at BC). The scheduler had not finished routing, and no other unit was run. Table below | `make pnr PNR_UNIT=tap` |
+| Unit netlist started from X in Icarus with the ASAP7 cell models | every control output known after the reset cycles of the specification | scheduler, synthesized netlist of 12,615 cells: every output bit known after 2 reset cycles and idle for 8 cycles after the release, and the unit test (`sched_unit`, `sched_abort_early`) passes on the netlist | `make gate GATE_STAGE=1_2_yosys` |
 | CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
 | Mutants | killed or proved equivalent, at most 2 waived | 54 rows (59 drawn; m11, m19 and m30 removed because their lines are gone, m52 and m56 because they do not build): 44 killed, 6 proved equivalent, 1 waived, 3 known survivors | `make mutants` |
@@ -239,9 +242,16 @@ and no setup or hold slack is negative at either corner. Each flow run is
 limited to 10 GB of address space and two hours, and the results go to
 `build/pnr/<unit>`.
 
-PNR_TABLE
+| Unit | Cells | Utilization | Unrouted nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Wall time | Peak memory | Result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| TAP (`tap`) | 325 | 42.9% | 0 | 0 | +3,741 ps | +6.2 ps | +3,882 ps | +5.4 ps | 21 min | 1.2 GB | pass |
+| Scheduler (`scheduler`) | | | | | | | | | | | routing not finished, see known issues |
 
-Cells count every placed cell except fillers, taps and end caps, so they
+The TAP has no clk port, so its figures are those of TCK. Its smallest hold
+slack is the removal check of `trst_n` at the state register, which resets
+asynchronously.
+
+Cells count every cell of the routed unit except fillers, taps and end caps, so they
 include the clock tree, the hold buffers and the tie cells. Utilization is
 that cell area over the core area. Wall time and peak memory were measured on
 the shared machine at a load average of 16 to 32, with two threads.
@@ -313,8 +323,24 @@ the shared machine at a load average of 16 to 32, with two threads.
 - The crossing RTL waits for its synchronizers to show sampled levels after
   `por_n` before it arms. The Murphi model starts with the synchronizers
   already settled, so it does not check that part.
-- `make coverage` and `make pnr` do not exist yet. The synthesis figures are
-  before placement with ideal clocks, so they are not the sign-off timing the
-  requirements ask for.
+- `make coverage` does not exist yet.
+- `make pnr` has laid out only the TAP. The scheduler run had not finished
+  detailed routing by the time of these figures (about 70 minutes in, with two
+  threads on the loaded machine), and the other units of
+  `syn/pnr/units.tsv` were not run. So for every unit but the TAP the
+  synthesis figures above, before placement with ideal clocks, are the only
+  timing, and they are not the sign-off the requirements ask for. cmb_top is
+  far past what the machine can lay out whole, and no reduced-size top was
+  run.
+- The flow synthesizes with `-noabc`, which gives more cells than `make
+  synth` (12,615 against 8,599 for the scheduler).
+- The fast-corner SIMPLE library of the platform has XOR, XNOR and half-adder
+  arcs that the slow-corner library lacks, and OpenSTA warns that it ignores
+  them (STA-1111). The BC figures of paths through those cells may therefore
+  not use the fast library's own arcs.
+- No top-level test has run on a synthesized netlist, because there is no
+  whole-block netlist (see `make synth` below). The gate-level check covers
+  the scheduler alone, and on its synthesized netlist, since the routed one
+  was not ready.
 - The memory models' checks for unknown pin values cannot fire in Verilator,
   which has no X.
