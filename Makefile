@@ -210,6 +210,7 @@ pnr:
 	  units=$$(grep -v '^#' $(PNR_UNITS) | cut -f 1); \
 	fi; \
 	failed=; \
+	mkdir -p $(PNR_DIR); \
 	for unit in $$units; do \
 	  $(MAKE) --no-print-directory pnr-unit PNR_ONE=$$unit < /dev/null || failed="$$failed $$unit"; \
 	done; \
