@@ -43,7 +43,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long ra mutants model formal synth synth-units pnr gate clean
+.PHONY: all lint elab test test-long ra mutants model formal synth synth-units pnr pnr-unit gate clean
 all: lint elab test
 
 define require_filelist
