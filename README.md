@@ -324,10 +324,13 @@ the shared machine at a load average of 16 to 32, with two threads.
   `por_n` before it arms. The Murphi model starts with the synchronizers
   already settled, so it does not check that part.
 - `make coverage` does not exist yet.
-- `make pnr` has laid out only the TAP. The scheduler run had not finished
-  detailed routing by the time of these figures (about 70 minutes in, with two
-  threads on the loaded machine), and the other units of
-  `syn/pnr/units.tsv` were not run. So for every unit but the TAP the
+- `make pnr` has laid out only the TAP. The scheduler run (12,615 cells after
+  synthesis, 749 hold buffers added at CTS) had not finished detailed routing
+  when these figures were taken, 95 minutes in with two threads on the loaded
+  machine. Its first routing pass left 3,390 DRC violations for the router's
+  repair passes, and its setup slack at the slow corner, estimated from
+  global routing, was +19.5 ps. The other units of `syn/pnr/units.tsv` were
+  not run. So for every unit but the TAP the
   synthesis figures above, before placement with ideal clocks, are the only
   timing, and they are not the sign-off the requirements ask for. cmb_top is
   far past what the machine can lay out whole, and no reduced-size top was
