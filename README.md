@@ -232,9 +232,9 @@ layout. Every unit shares `syn/pnr/config.mk`, which gets the top module,
 parameters and core utilization from the Makefile, and the constraints in
 `syn/pnr/cmb_pnr.sdc`. The clocks are clk at 2.222 ns and TCK at 20 ns, and
 every port except the clocks has a maximum delay of 30% of its clock's period
-and a minimum delay of 0. The reset inputs drive a flop in every corner of
-the unit, so we time them only from CTS on, once placement has buffered
-them (`syn/pnr/reset_delays.tcl`). Timing is optimized at the slow corner
+and a minimum delay of 0. The reset inputs fan out to every flop, so we time
+them only from CTS on, once placement has buffered them
+(`syn/pnr/reset_delays.tcl`). Timing is optimized at the slow corner
 (SS) and checked at both the slow and the fast (FF) corner with the
 parasitics extracted from the routed layout. A unit passes when every net is
 routed, the router leaves no DRC violation, every port carries both delays
@@ -251,8 +251,8 @@ The TAP has no clk port, so its figures are those of TCK. Its smallest hold
 slack is the removal check of `trst_n` at the state register, which resets
 asynchronously.
 
-Cells count every cell of the routed unit except fillers, taps and end caps, so they
-include the clock tree, the hold buffers and the tie cells. Utilization is
+Cells count every cell of the routed unit except fillers, taps and end caps,
+so they include the clock tree, the hold buffers and the tie cells. Utilization is
 that cell area over the core area. Wall time and peak memory were measured on
 the shared machine at a load average of 16 to 32, with two threads.
 
@@ -330,9 +330,9 @@ the shared machine at a load average of 16 to 32, with two threads.
   machine. Its first routing pass left 3,390 DRC violations for the router's
   repair passes, and its setup slack at the slow corner, estimated from
   global routing, was +19.5 ps. The other units of `syn/pnr/units.tsv` were
-  not run. So for every unit but the TAP the
-  synthesis figures above, before placement with ideal clocks, are the only
-  timing, and they are not the sign-off the requirements ask for. cmb_top is
+  not run. So for every unit but the TAP the synthesis figures, before
+  placement with ideal clocks, are the only timing, and they are not the
+  sign-off the requirements ask for. cmb_top is
   far past what the machine can lay out whole, and no reduced-size top was
   run.
 - The flow synthesizes with `-noabc`, which gives more cells than `make
@@ -342,7 +342,7 @@ the shared machine at a load average of 16 to 32, with two threads.
   them (STA-1111). The BC figures of paths through those cells may therefore
   not use the fast library's own arcs.
 - No top-level test has run on a synthesized netlist, because there is no
-  whole-block netlist (see `make synth` below). The gate-level check covers
+  whole-block netlist (see the `make synth` issue above). The gate-level check covers
   the scheduler alone, and on its synthesized netlist, since the routed one
   was not ready.
 - The memory models' checks for unknown pin values cannot fire in Verilator,
