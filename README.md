@@ -326,9 +326,9 @@ the shared machine at a load average of 16 to 32, with two threads.
 - `make coverage` does not exist yet.
 - `make pnr` has laid out only the TAP. The scheduler run (12,615 cells after
   synthesis, 749 hold buffers added at CTS) had not finished detailed routing
-  when these figures were taken, 95 minutes in with two threads on the loaded
-  machine. Its first routing pass left 3,390 DRC violations for the router's
-  repair passes, and its setup slack at the slow corner, estimated from
+  when these figures were taken, 100 minutes in with two threads on the loaded
+  machine. Its first routing pass left 3,390 DRC violations and the first
+  repair pass 471, and its setup slack at the slow corner, estimated from
   global routing, was +19.5 ps. The other units of `syn/pnr/units.tsv` were
   not run. So for every unit but the TAP the synthesis figures, before
   placement with ideal clocks, are the only timing, and they are not the
