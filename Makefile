@@ -25,6 +25,7 @@ SYNTH_PARAMS ?=
 SYNTH_NAME ?= $(SYNTH_TOP)
 SYNTH_UNITS ?= syn/units.tsv
 SYNTH_FLATTEN ?= 0
+SYNTH_BLACKBOX ?=
 # Address-space limit for Yosys and OpenSTA in bytes, so an overrun fails
 # instead of pushing the machine into swap
 SYNTH_MEMORY ?= 14000000000
@@ -173,7 +174,7 @@ synth:
 	@echo "synth $(SYNTH_TOP): yosys"
 	@# abc can hang with a long TMPDIR when TERM is unset or dumb
 	@TMPDIR=/tmp SYNTH_TOP=$(SYNTH_TOP) SYNTH_F=$(SYNTH_F) SYNTH_OUT=$(SYNTH_OUT) \
-	  SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_FLATTEN=$(SYNTH_FLATTEN) \
+	  SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_FLATTEN=$(SYNTH_FLATTEN) SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
 	  SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
 	  /usr/bin/time -v -o $(SYNTH_OUT)/synth.time prlimit --as=$(SYNTH_MEMORY) \
 	  yosys -q -l $(SYNTH_OUT)/synth.log -c syn/synth.tcl > /dev/null || { \
@@ -191,11 +192,13 @@ synth:
 	  }
 	@cat $(SYNTH_OUT)/summary.txt
 
-# The reduced top of syn/cmb_synth_group_top.v: test access, scheduler and
-# one RAM group, group 3 unless SYNTH_PARAMS says GROUP=n
+# cmb_top with one RAM group (SYNTH_GROUP) and the test access and scheduler.
+# The other groups, the flash controller and collars and the repair
+# controller stay in the netlist as empty boxes.
+SYNTH_GROUP ?= 3
 synth-group:
-	@$(MAKE) --no-print-directory synth SYNTH_TOP=cmb_synth_group_top \
-	  SYNTH_F=syn/cmb_synth_group_top.f SYNTH_PARAMS="$(SYNTH_PARAMS)"
+	@$(MAKE) --no-print-directory synth SYNTH_NAME=cmb_top_group$(SYNTH_GROUP) \
+	  SYNTH_BLACKBOX="cmb_ram_group*g_group?[$(shell echo 0123 | tr -d '$(SYNTH_GROUP)')]?.u_group cmb_flash_bist* cmb_flash_collar* cmb_repair_ctrl*"
 
 # Each unit type of syn/units.tsv synthesized alone, then one table with the
 # instance counts. A unit that fails stops the run. A dash stands for no

@@ -8,6 +8,9 @@ foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
 read_verilog $out/netlist.v
+if {[file exists $out/boxes.v]} {
+  read_verilog $out/boxes.v
+}
 link_design -no_black_boxes $top
 read_sdc [file join [file dirname [info script]] cmb.sdc]
 

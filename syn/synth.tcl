@@ -47,6 +47,17 @@ foreach lib $libs {
 yosys read_slang -F $filelist --top $top {*}$read_args {*}$param_args
 yosys hierarchy -check -top $top
 
+# Modules left out of a reduced run (Yosys patterns) become empty boxes
+file delete -force $out/boxes.v
+set boxes {}
+if {[info exists ::env(SYNTH_BLACKBOX)]} {
+  set boxes $::env(SYNTH_BLACKBOX)
+}
+if {[llength $boxes] > 0} {
+  yosys blackbox {*}$boxes
+  yosys hierarchy -top $top
+}
+
 # Generic synthesis
 yosys synth -top $top {*}$synth_args
 
@@ -76,3 +87,6 @@ yosys select -assert-none t:\$*
 # Reports and netlist
 yosys tee -q -o $out/area.rpt stat -top $top {*}$lib_args
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
+if {[llength $boxes] > 0} {
+  yosys write_verilog -noattr -blackboxes $out/boxes.v
+}

@@ -1,2 +1,0 @@
--F ../rtl/cmb_top.f
-cmb_synth_group_top.v

@@ -65,7 +65,7 @@ the OpenROAD flow configuration in `syn/pnr/`, and `sw/` the register header.
 | `make test-long` | the two tests of `dv/tests_long.txt` with a pause of 2^24 - 1 cycles (outside CI, about an hour each) |
 | `make model` | the Murphi models with rumur (outside CI; needs Debian's `rumur`) |
 | `make synth` | Yosys and OpenSTA at the ASAP7 slow corner, hierarchical (outside CI) |
-| `make synth-group` | `make synth` on the reduced top of `syn/cmb_synth_group_top.v`: TAP, crossing, APB, arbiter, scheduler and RAM group 3 (outside CI) |
+| `make synth-group` | `make synth` on cmb_top with the test access, the scheduler and one RAM group (`SYNTH_GROUP`, 3 unless given), and the other groups, the flash controller and collars and the repair controller left as empty boxes (outside CI) |
 | `make synth-units` | `make synth` on each unit type of `syn/units.tsv`, then a table with the instance counts (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | one unit of `syn/units.tsv` through the OpenROAD flow to a routed layout, with timing at the slow and fast corners (outside CI). Without `PNR_UNIT` it runs every unit of `syn/pnr/units.tsv` |
 | `make gate GATE_UNIT=scheduler` | a unit netlist of `make pnr` (routed, or synthesized with `GATE_STAGE=1_2_yosys`) in Icarus with the ASAP7 cell models, from X through reset, then its unit test if it has one (outside CI) |
@@ -166,7 +166,7 @@ OpenROAD's ASAP7 platform come with the machine image.
 | Longest flash pause, FL_PAUSE = 2^24 - 1 | exact to the cycle | READ to READ 16,777,223 cycles = FL_READ_WAIT + 6 + FL_PAUSE | `make test` (`flash_pause_max`, unit level) |
 | Flash program-verify and erase-verify examples of the specification | cycle by cycle | every command and pulse edge at the specified cycle | `make test` (`flash_top_example_program`, `flash_top_example_erase`) |
 | Every unit of cmb_top synthesized alone, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 579,147 cells, 79,983 flops, 78,934 µm² summed over all instances. Worst setup slack +73.6 ps (clk, scheduler) and +3,866 ps (TCK, TAP). Table below | `make synth-units` |
-| Reduced top: TAP, crossing, APB, arbiter, scheduler and RAM group 3 in one netlist, hierarchical, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 120,907 cells, 17,852 flops, 16,463.5 µm². Worst setup slack +499 ps on clk (sequencer pass state into the issue stage's next pause) and +3,866 ps on TCK (`tdo_en` to its port). Paths between units below. Yosys 8 min 45 s at 586 MB, OpenSTA 2 min 51 s at 612 MB | `make synth-group` |
+| Reduced run of cmb_top: TAP, crossing, APB, arbiter, scheduler and RAM group 3, the rest as empty boxes, hierarchical, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 114,752 cells, 17,859 flops, 16,029.1 µm². Worst setup slack +481.0 ps on clk (reset synchronizer to `pready`, then +526.3 ps from the sequencer's pass state into the issue stage's next pause) and +3,866 ps on TCK (`tdo_en` to its port). Paths between units below. Yosys 6 min 17 s at 828 MB, OpenSTA 2 min 33 s at 632 MB | `make synth-group` |
 | Units placed and routed, ASAP7, extracted parasitics, ports at 30% of their clock's period (max) and 0 (min) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, clk 2.222 ns and TCK 20 ns | TAP passes (setup +3,741 ps at WC, hold +5.4 ps at BC). The scheduler had not finished routing, and no other unit was run. Table below | `make pnr PNR_UNIT=tap` |
 | Unit netlist started from X in Icarus with the ASAP7 cell models | every control output known after the reset cycles of the specification | scheduler, synthesized netlist of 12,615 cells: every output bit known after 2 reset cycles and idle for 8 cycles after the release, and the unit test (`sched_unit`, `sched_abort_early`) passes on the netlist | `make gate GATE_STAGE=1_2_yosys` |
 | CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
@@ -182,43 +182,40 @@ OpenROAD's ASAP7 platform come with the machine image.
 ### Synthesis of the reduced top
 
 The whole cmb_top has not finished synthesis yet (see known issues), so the
-paths between units are taken from a reduced top, `syn/cmb_synth_group_top.v`.
-It is wired like cmb_top with the TAP, the crossing, the APB slave, the
+paths between units are taken from a reduced run, `make synth-group`. It
+synthesizes cmb_top itself with the TAP, the crossing, the APB slave, the
 arbiter, the scheduler and RAM group 3 (its sequencer, diagnosis capture,
 syndrome table, three compare descriptor lines and 16 collars of types F, E
-and G). It leaves out groups 0 to 2 with their analysers and repair
-registers, the repair controller, and the flash controller and collars. The
-scheduler's ports for the missing controllers are tied idle and their
-slices of the memory buses are tied low. Their register windows never
-answer, so the arbiter's timeout ends an access to them with an error. The
-figures below were measured while the arbiter still masked absent windows. Group 3 has no repairable memory, so no analyser path is
-in this netlist. `make synth-group SYNTH_PARAMS="GROUP=0"` builds another
-group instead.
+and G). Groups 0 to 2 with their analysers and repair registers, the repair
+controller, and the flash controller and collars stay in the netlist as
+empty boxes, so their outputs into the scheduler and the arbiter carry no
+timing. Group 3 has no repairable memory, so no analyser path is in this
+netlist. `make synth-group SYNTH_GROUP=0` keeps another group instead.
 
 Yosys keeps the hierarchy (slang's `--keep-hierarchy`, then `synth` without
 `-flatten`), so every module is optimized and mapped alone and OpenSTA links
 the hierarchical netlist. slang writes one module for every instance, 100 in
-this netlist. The cell count is about 10% above the sum of the same units
+this netlist. The cell count is about 5% above the sum of the same units
 synthesized alone, because constants and unused outputs no longer cross the
 module boundaries. The figures are at the ASAP7 slow corner with ideal
 clocks, before placement.
 
 | Path between units | Setup slack | Worst path |
 | --- | ---: | --- |
-| Fail return OR, collar compare register to the sequencer | +1,886 ps | collar 7 failing bits to the issue stage's fail bits, 6 cells |
-| Expected word of a compare descriptor line to its collars | +1,265 ps | type F line's column into collar 0's diagnosis register, 21 cells |
+| Fail return OR, collar compare register to the sequencer | +1,886 ps | collar 13 failing bits to the issue stage's fail bits, 6 cells |
+| Expected word of a compare descriptor line to its collars | +1,243 ps | type F line's column into collar 1's diagnosis register, 21 cells |
 | Test bus, sequencer issue register to the collars | +1,545 ps | issue payload into collar 4's write data, 10 cells |
-| Ring, master out to a collar | +1,492 ps | ring register into collar 1's shift register, 11 cells |
-| Ring, master through the collars and back | +1,679 ps | ring register to the master's receive register, 8 cells |
-| Sequencer state into the scheduler | +842 ps | pass state to the scheduler's headroom, 31 cells |
-| Collar enables into the scheduler | +537 ps | sequencer's RUN_CFG to the scheduler's largest weight, 40 cells |
-| Scheduler start and abort to the controllers | +1,022 ps | abort into the issue stage's test cycle, 21 cells |
+| Ring, master out to a collar | +1,495 ps | ring register into collar 0's shift register, 11 cells |
+| Ring, master through the collars and back | +1,587 ps | ring register to the master's receive register, 10 cells |
+| Sequencer state into the scheduler | +805 ps | pass state to the scheduler's headroom, 30 cells |
+| Collar enables into the scheduler | +532 ps | sequencer's RUN_CFG to the scheduler's largest weight, 42 cells |
+| Scheduler start and abort to the controllers | +990 ps | abort into the issue stage's test cycle, 22 cells |
 | TCK, TAP to the crossing | +19,550 ps | instruction register to the pending address, 9 cells |
 
 No clk path is negative, so no RTL was changed. The worst path between units
 ends in the scheduler, which is synthesized whole here, but its inputs from
-groups 0 to 2 and the flash controller are tied, so their own arrival times
-are not measured. It is the first path to check once the whole block
+groups 0 to 2 and the flash controller come from empty boxes, so their own
+arrival times are not measured. It is the first path to check once the whole block
 finishes.
 
 ### Synthesis by unit
@@ -353,10 +350,10 @@ the shared machine at a load average of 16 to 32, with two threads.
   come, followed by the cell mapping and timing, which would have run past
   the time available. The whole-block cell count and the timing of the
   analysers' inputs and of the repair controller are therefore still not
-  known. The reduced top of `make synth-group` finished in under 9 minutes
-  and gives the paths between the units of one group (see above). That run
-  predates the analyser's first stage as a tree, which cut a type A
-  analyser from 15,176 to 6,705 cells (`make synth-units`). Three changes
+  known. The reduced run of `make synth-group` finished in under 9 minutes
+  and gives the paths between the units of one group (see above). The
+  stopped whole run predates the analyser's first stage as a tree, which cut
+  a type A analyser from 15,176 to 6,705 cells (`make synth-units`). Three changes
   are open that would shorten the whole run or shrink the block: merging the
   modules of equal parameters before synthesis, one ring shift register per
   group instead of one per collar, and the flop cell that synthesis picks.
@@ -365,6 +362,12 @@ the shared machine at a load average of 16 to 32, with two threads.
 - The crossing RTL waits for its synchronizers to show sampled levels after
   `por_n` before it arms. The Murphi model starts with the synchronizers
   already settled, so it does not check that part.
+- `make coverage` is not part of `.ci/run`. A coverage build and run of the
+  whole test list costs about 1.2 to 1.4 times the processor time of `make
+  test`, and CI would then take well over its 60 minutes, so coverage runs
+  on its own (`make coverage`). The TAP, APB slave and sequencer checkers
+  are bound only in their unit testbenches, so their cover points count the
+  unit tests alone.
 - `make pnr` has laid out only the TAP. The scheduler run (12,615 cells after
   synthesis, 749 hold buffers added at CTS) had not finished detailed routing
   when these figures were taken, 100 minutes in with two threads on the loaded
