@@ -837,9 +837,10 @@ datalog buffer                   61 s      59 s        pass
 ``make formal``, both files      517 s                 pass
 ================================ ========= =========== ===========================
 
-CI runs ``make formal`` whole. That adds about 7 to 13 minutes to a CI run
-that took 54 minutes with the datalog proof alone, so CI is likely to exceed
-its 60 minutes until the scheduler's tasks are trimmed or moved out of CI.
+CI runs ``make formal`` whole, with as many sby jobs as cores. In a CI run
+on an otherwise idle eight-core machine the nine scheduler tasks took 130 s
+together and the whole formal stage about 3 minutes, within a CI run of 47
+minutes.
 
 Surviving mutants
 ~~~~~~~~~~~~~~~~~

@@ -58,7 +58,7 @@ the OpenROAD flow configuration in `syn/pnr/`, and `sw/` the register header.
 | `make test` | all unit and top-level tests of `dv/tests.txt` (the test command) |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs in `dv/formal`: the datalog buffer and the scheduler's power budget, 9 to 14 minutes on the shared machine |
+| `make formal` | SymbiYosys proofs in `dv/formal`: the datalog buffer and the scheduler's power budget, about 3 minutes at eight jobs |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test, or against its equivalence proof for the rows in `dv/mutants/proofs.txt` |
 | `make coverage` | the test list built again with line and cover-point coverage, then the lines and branches of each RTL file and the hits of every cover property, with the exclusions of `dv/coverage_exclusions.txt`. It fails under 90% or on a cover point that no test hits (outside CI) |
 | `make ra` | the redundancy-analysis figure over 2,000 type B fault maps (`analyzer_ra_maps`) |
@@ -169,10 +169,10 @@ OpenROAD's ASAP7 platform come with the machine image.
 | Reduced run of cmb_top: TAP, crossing, APB, arbiter, scheduler and RAM group 3, the rest as empty boxes, hierarchical, ASAP7 slow corner, ideal clocks, ports at 30% of their clock's period, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack | 114,752 cells, 17,859 flops, 16,029.1 µm². Worst setup slack +481.0 ps on clk (reset synchronizer to `pready`, then +526.3 ps from the sequencer's pass state into the issue stage's next pause) and +3,866 ps on TCK (`tdo_en` to its port). Paths between units below. Yosys 6 min 17 s at 828 MB, OpenSTA 2 min 33 s at 632 MB | `make synth-group` |
 | Units placed and routed, ASAP7, extracted parasitics, ports at 30% of their clock's period (max) and 0 (min) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, clk 2.222 ns and TCK 20 ns | TAP passes (setup +3,741 ps at WC, hold +5.4 ps at BC). The scheduler had not finished routing, and no other unit was run. Table below | `make pnr PNR_UNIT=tap` |
 | Unit netlist started from X in Icarus with the ASAP7 cell models | every control output known after the reset cycles of the specification | scheduler, synthesized netlist of 12,615 cells: every output bit known after 2 reset cycles and idle for 8 cycles after the release, and the unit test (`sched_unit`, `sched_abort_early`) passes on the netlist | `make gate GATE_STAGE=1_2_yosys` |
-| CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | under 60 minutes | 54 minutes: 28 in `make test` (whole-block build 763 s, `flash_pause_max` 507 s) and 24 in `make mutants` (longest rows are the collar builds), with a synthesis run sharing the machine | `.ci/run` |
+| CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | aims at 30 minutes with formal, mutants and coverage in it; under 60 minutes on eight cores | 47 minutes on an otherwise idle machine: lint and elab about 2, `make formal` about 3 (the scheduler's nine tasks 130 s at eight jobs), `make test` 20 (205 tests), `make mutants` 22 (54 rows). Coverage is not in it | `.ci/run` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal FORMAL_SBY=dv/formal/cmb_diag_capture.sby` |
 | Scheduler power budget proof | proven, unbounded | all nine tasks pass | `make formal FORMAL_SBY=dv/formal/cmb_scheduler.sby` |
-| `make formal` wall time, both proofs, `FORMAL_JOBS=2`, shared machine | CI under 60 minutes in all | 517 s at a load average of 7 to 13 and 816 s at 14 to 22, all tasks passing, which is likely to take CI over its limit (see known issues) | `make formal` |
+| `make formal` wall time, both proofs, eight jobs, in CI | part of the CI time above | about 3 minutes, of which the scheduler's nine tasks took 130 s after the datalog proof. On the shared machine at two jobs it took 517 s (load average 7 to 13) and 816 s (14 to 22) | `make formal` |
 | RTL lines and branches over the test list, only `rtl/` counted, 39 exclusions with their reasons | at least 90% of each, and every cover point of the test plan hit | 99.5% of lines (3,010 of 3,026) and 98.9% of branches (1,144 of 1,157), every file at least 90.1%, all 31 cover points hit. All 198 tests passed in 6,519 s at 3 jobs on the loaded machine, 3,300 s of it the block build. Measured on the RTL before the analyser's first stage became a tree and before the resume rule changed | `make coverage` |
 | Coverage overhead on the loaded machine | none (it decides how coverage can join CI) | build `top` 3,300 s at 3 jobs against 3,009 s at 2 jobs without coverage. `fault_free_marchc` 265 s of processor time against 219 s, and `field_flow` 602 s against 424 s | `make coverage`, `make test` |
 | Mutants | killed or proved equivalent, at most 2 waived | 54 rows (60 drawn; m11, m19, m30 and m40 removed because their lines are gone, m52 and m56 because they do not build): 43 killed, 10 proved equivalent, 1 waived, no known survivor | `make mutants` |
@@ -318,10 +318,11 @@ the shared machine at a load average of 16 to 32, with two threads.
   level. No test holds a pulse of 2^24 - 1 cycles.
 - The progress bound in the scheduler harness has no task, so it is not
   proven.
-- CI now runs `make formal` whole, which took 517 to 816 s on the shared
-  machine against about 60 to 90 s for the datalog proof alone. CI took 54
-  minutes with only the datalog proof, so it is likely to run over its 60
-  minutes until the scheduler's tasks are trimmed or moved out of CI.
+- CI takes 47 minutes on eight idle cores, against the requirements' aim of
+  half an hour for lint, elab, test, coverage, formal and mutants (and of ten
+  minutes on two cores for the first three). Coverage is not in it (see
+  below). The block build and the longest tests set the test stage, and the
+  collar builds set the mutant stage.
 - The specification fixes neither the scheduler's exact start latency (only
   a limit of 16 cycles from the start write to the first operation) nor the
   delay from a controller's end to the launch that it makes room for. The
