@@ -1,6 +1,7 @@
 // Bound checker for cmb_ram_sequencer
 module cmb_ram_sequencer_checker #(
-    parameter int CREDIT_DEPTH = 18
+    parameter int CREDIT_DEPTH = 18,
+    parameter int COLLARS = 16
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -14,12 +15,12 @@ module cmb_ram_sequencer_checker #(
     input logic        ctrl_done,
     input logic        run_start,
     input logic        tb_valid,
-    input logic [15:0] collar_test,
-    input logic [15:0] collar_active,
+    input logic [COLLARS-1:0] collar_test,
+    input logic [COLLARS-1:0] collar_active,
     input logic        pass_end,
     input logic        fail_flag,
-    input logic [15:0] collar_fail,
-    input logic [15:0] fail_map,
+    input logic [COLLARS-1:0] collar_fail,
+    input logic [COLLARS-1:0] fail_map,
     input logic        shadow_valid,
     input logic        slot,
     input logic        pass_setup,
@@ -30,7 +31,7 @@ module cmb_ram_sequencer_checker #(
     input logic [ 7:0] credit_take,
     input logic [ 1:0] credit_return,
     input logic        sequential,
-    input logic [15:0] collar_invalid,
+    input logic [COLLARS-1:0] collar_invalid,
     input logic        tb_write,
     input logic        tb_masked,
     input logic        issue,
@@ -69,7 +70,7 @@ module cmb_ram_sequencer_checker #(
   // Test bus only inside a pass, to collars under test
   issue_in_pass :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
-      tb_valid |-> ctrl_busy && collar_active != 16'd0 && (collar_active & ~collar_test) == 16'd0);
+      tb_valid |-> ctrl_busy && collar_active != '0 && (collar_active & ~collar_test) == '0);
 
   shadow_in_run :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) shadow_valid |-> ctrl_busy);
@@ -80,7 +81,7 @@ module cmb_ram_sequencer_checker #(
 
   fail_map_under_test :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
-      ctrl_busy |-> (fail_map & ~collar_test) == 16'd0);
+      ctrl_busy |-> (fail_map & ~collar_test) == '0);
 
   // Run framing
   run_start_follows_start :
@@ -94,7 +95,7 @@ module cmb_ram_sequencer_checker #(
 
   pass_end_in_run :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
-      pass_end |-> collar_active != 16'd0 && (ctrl_busy || ctrl_done));
+      pass_end |-> collar_active != '0 && (ctrl_busy || ctrl_done));
 
   no_pass_end_after_done :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) ctrl_done |=> !pass_end);
@@ -132,7 +133,7 @@ module cmb_ram_sequencer_checker #(
   localparam logic [1:0] MODE_STRIDE = 2'd2;
 
   // The test map leaves out the invalid collars of the run
-  wire run_with_skip = ctrl_busy && collar_invalid != 16'd0 && collar_test != 16'd0;
+  wire run_with_skip = ctrl_busy && collar_invalid != '0 && collar_test != '0;
 
   // Customer corner case
   cover_one_collar_invalid_sequential :
@@ -198,7 +199,8 @@ module cmb_ram_sequencer_checker #(
 endmodule
 
 bind cmb_ram_sequencer cmb_ram_sequencer_checker #(
-    .CREDIT_DEPTH(CREDIT_DEPTH)
+    .CREDIT_DEPTH(CREDIT_DEPTH),
+    .COLLARS     (COLLARS)
 ) u_cmb_ram_sequencer_checker (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -4,8 +4,11 @@
 // collar (for FAIL_MAP). Its parts are the register block, the microcode
 // store, the run and pass control, the issue stage and the collar ring
 // master. LOG_DEPTH 0 takes the group's datalog depth from the memory map.
+// A group of fewer than 16 collars holds the first COLLARS of its row of the
+// inventory, and one collar is the dedicated case.
 module cmb_ram_sequencer #(
     parameter integer GROUP = 0,
+    parameter integer COLLARS = 16,
     parameter integer LOG_DEPTH = 0
 ) (
     input clk,
@@ -44,9 +47,9 @@ module cmb_ram_sequencer #(
     output [2:0] tb_operation,
     output [3:0] tb_repeat,
     output run_start,
-    output [15:0] collar_test,
-    output [15:0] collar_invalid,
-    output [15:0] collar_active,
+    output [COLLARS-1:0] collar_test,
+    output [COLLARS-1:0] collar_invalid,
+    output [COLLARS-1:0] collar_active,
     output pass_end,
     output run_logging,
     output run_drop,
@@ -61,7 +64,7 @@ module cmb_ram_sequencer #(
 
     input fail_flag,
     input [cmb_group_width(GROUP)-1:0] fail_bits,
-    input [15:0] collar_fail,
+    input [COLLARS-1:0] collar_fail,
 
     input [1:0] credit_return,
     output credit_stall,
@@ -98,7 +101,7 @@ module cmb_ram_sequencer #(
   wire [1:0] program_select;
   wire sequential_mode;
   wire [4:0] run_options;
-  wire [15:0] collar_enable;
+  wire [COLLARS-1:0] collar_enable;
   wire [5:0] user_length;
   wire [23:0] pause0;
   wire [23:0] pause1;
@@ -108,14 +111,14 @@ module cmb_ram_sequencer #(
   wire status_aborted;
   wire status_invalid;
   wire status_stalled;
-  wire [15:0] done_map;
-  wire [15:0] fail_map;
-  wire [15:0] collar_invalid_map;
+  wire [COLLARS-1:0] done_map;
+  wire [COLLARS-1:0] fail_map;
+  wire [COLLARS-1:0] collar_invalid_map;
   wire [33:0] test_cycle;
   wire [15:0] summary;
   wire truncated;
   wire diagnosis;
-  wire [15:0] collar_valid;
+  wire [COLLARS-1:0] collar_valid;
   wire [31:0] slot_map;
 
   // Store access
@@ -155,7 +158,8 @@ module cmb_ram_sequencer #(
   wire [63:0] ring_rdata;
 
   cmb_seq_regs #(
-      .GROUP(GROUP)
+      .GROUP  (GROUP),
+      .COLLARS(COLLARS)
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -213,7 +217,8 @@ module cmb_ram_sequencer #(
   );
 
   cmb_seq_program #(
-      .GROUP(GROUP)
+      .GROUP  (GROUP),
+      .COLLARS(COLLARS)
   ) u_program (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -241,7 +246,8 @@ module cmb_ram_sequencer #(
   );
 
   cmb_seq_pass #(
-      .GROUP(GROUP)
+      .GROUP  (GROUP),
+      .COLLARS(COLLARS)
   ) u_pass (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -353,7 +359,9 @@ module cmb_ram_sequencer #(
       .shadow_fail      (shadow_fail)
   );
 
-  cmb_ring_master u_ring_master (
+  cmb_ring_master #(
+      .COLLARS(COLLARS)
+  ) u_ring_master (
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (ring_start),

@@ -1,10 +1,12 @@
-// Collar ring master. One access makes two scans: the first shifts 32 bits
-// through the 16 select and bypass stages so that only the addressed
+// Collar ring master. One access makes two scans: the first shifts two bits
+// a collar through the select and bypass stages so that only the addressed
 // collar's SELECT is set, and the second captures the addressed register,
 // shifts it past the master and, for a write, updates it. The chain position
 // of the addressed collar's data follows from its index alone, because every
 // other collar inserts one bypass bit.
-module cmb_ring_master (
+module cmb_ring_master #(
+    parameter integer COLLARS = 16
+) (
     input clk,
     input rst_n,
 
@@ -25,8 +27,9 @@ module cmb_ring_master (
 
   localparam integer DATA_W = 64;
   localparam integer COUNT_W = 7;
-  localparam [COUNT_W-1:0] SELECT_LENGTH = 7'd32;
-  localparam [COUNT_W-1:0] OTHER_STAGES = 7'd31;
+  localparam integer SELECT_BITS = 2 * COLLARS;
+  localparam [COUNT_W-1:0] SELECT_LENGTH = SELECT_BITS[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] OTHER_STAGES = SELECT_LENGTH - 1'b1;
 
   localparam [1:0] CMD_IDLE = 2'd0;
   localparam [1:0] CMD_CAPTURE = 2'd1;
@@ -80,7 +83,7 @@ module cmb_ring_master (
   end
 
   // Shift k (from 1) of the first scan sets the select stage of collar
-  // 16 - k / 2, and shift k of the second scan moves data bit k - window.
+  // COLLARS - k / 2, and shift k of the second scan moves data bit k - window.
   wire [COUNT_W-1:0] select_shift = SELECT_LENGTH - {2'd0, collar_reg, 1'b0};
   wire [COUNT_W-1:0] window_first = OTHER_STAGES - {2'd0, collar_reg, 1'b0};
   wire [COUNT_W-1:0] window_end = window_first + length;

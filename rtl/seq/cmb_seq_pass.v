@@ -5,7 +5,8 @@
 // fail return register before the next pass begins or the run ends. An
 // abort stops issue at once and ends the run after the deepest latency.
 module cmb_seq_pass #(
-    parameter integer GROUP = 0
+    parameter integer GROUP = 0,
+    parameter integer COLLARS = 16
 ) (
     input clk,
     input rst_n,
@@ -19,8 +20,8 @@ module cmb_seq_pass #(
     output seq_sequential,
     output [15:0] seq_collar_enable,
 
-    input [15:0] collar_enable,
-    input [15:0] collar_valid,
+    input [COLLARS-1:0] collar_enable,
+    input [COLLARS-1:0] collar_valid,
     input sequential_mode,
     input [4:0] run_options,
     input [3:0] resume_collar,
@@ -29,7 +30,7 @@ module cmb_seq_pass #(
 
     input slots_done,
     input fail_flag,
-    input [15:0] collar_fail,
+    input [COLLARS-1:0] collar_fail,
     output pass_prime,
     output pass_setup,
     output issue_stop,
@@ -41,9 +42,9 @@ module cmb_seq_pass #(
     output [1:0] pass_col_bits,
 
     output run_start,
-    output [15:0] collar_test,
-    output [15:0] collar_invalid,
-    output [15:0] collar_active,
+    output [COLLARS-1:0] collar_test,
+    output [COLLARS-1:0] collar_invalid,
+    output [COLLARS-1:0] collar_active,
     output pass_end,
     output run_logging,
     output run_drop,
@@ -56,15 +57,15 @@ module cmb_seq_pass #(
     output status_fail,
     output status_aborted,
     output status_invalid,
-    output [15:0] done_map,
-    output [15:0] fail_map,
-    output [15:0] invalid_map
+    output [COLLARS-1:0] done_map,
+    output [COLLARS-1:0] fail_map,
+    output [COLLARS-1:0] invalid_map
 );
 
   `include "cmb_memory_map.vh"
 
   localparam integer TYPES = CMB_TYPES;
-  localparam integer COLLARS = CMB_COLLARS;
+  localparam integer ENABLE_W = 16;
   localparam integer COUNT_W = 4;
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -116,7 +117,8 @@ module cmb_seq_pass #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam [COLLARS*3-1:0] COLLAR_TYPES = cmb_collar_type_table(GROUP);
+  localparam [CMB_COLLARS*3-1:0] GROUP_TYPES = cmb_collar_type_table(GROUP);
+  localparam [COLLARS*3-1:0] COLLAR_TYPES = GROUP_TYPES[COLLARS*3-1:0];
   localparam [TYPES*COLLARS-1:0] TYPE_COLLARS = type_collar_table(GROUP);
   localparam [TYPES*4-1:0] TYPE_BANK_BITS = type_shape_table(0);
   localparam [TYPES*4-1:0] TYPE_ROW_BITS = type_shape_table(1);
@@ -419,7 +421,7 @@ module cmb_seq_pass #(
   assign ctrl_fail = fail_reg;
   assign ctrl_error = aborted_reg;
   assign seq_sequential = seq_sequential_reg;
-  assign seq_collar_enable = run_collars;
+  assign seq_collar_enable = {{ENABLE_W - COLLARS{1'b0}}, run_collars};
 
   assign pass_prime = state_reg == ST_SELECT;
   assign pass_setup = state_reg == ST_SETUP && !abort_run;

@@ -4,7 +4,8 @@
 // registered as elements are written, so the per-collar validity and the
 // list of elements that own issue slots are a few gates each at run start.
 module cmb_seq_program #(
-    parameter integer GROUP = 0
+    parameter integer GROUP = 0,
+    parameter integer COLLARS = 16
 ) (
     input clk,
     input rst_n,
@@ -26,7 +27,7 @@ module cmb_seq_program #(
     output [15:0] summary,
     output truncated,
     output diagnosis,
-    output [15:0] collar_valid,
+    output [COLLARS-1:0] collar_valid,
     output [31:0] slot_map,
 
     input  [ 4:0] fetch_index,
@@ -124,15 +125,15 @@ module cmb_seq_program #(
   // Shapes of the group's collars. The map returns integers, and the
   // tables keep their low bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [CMB_COLLARS*4-1:0] collar_shape_table;
+  function [COLLARS*4-1:0] collar_shape_table;
     input integer group;
     input integer field;
     integer slot;
     integer mem_type;
     integer value;
     begin
-      collar_shape_table = {CMB_COLLARS * 4{1'b0}};
-      for (slot = 0; slot < CMB_COLLARS; slot = slot + 1) begin
+      collar_shape_table = {COLLARS * 4{1'b0}};
+      for (slot = 0; slot < COLLARS; slot = slot + 1) begin
         mem_type = cmb_collar_type(group, slot);
         case (field)
           0: value = cmb_type_row_bits(mem_type);
@@ -146,10 +147,10 @@ module cmb_seq_program #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam [CMB_COLLARS*4-1:0] COLLAR_ROW_BITS = collar_shape_table(GROUP, 0);
-  localparam [CMB_COLLARS*4-1:0] COLLAR_COL_BITS = collar_shape_table(GROUP, 1);
-  localparam [CMB_COLLARS*4-1:0] COLLAR_BANK_BITS = collar_shape_table(GROUP, 2);
-  localparam [CMB_COLLARS*4-1:0] COLLAR_BIT_MASK = collar_shape_table(GROUP, 3);
+  localparam [COLLARS*4-1:0] COLLAR_ROW_BITS = collar_shape_table(GROUP, 0);
+  localparam [COLLARS*4-1:0] COLLAR_COL_BITS = collar_shape_table(GROUP, 1);
+  localparam [COLLARS*4-1:0] COLLAR_BANK_BITS = collar_shape_table(GROUP, 2);
+  localparam [COLLARS*4-1:0] COLLAR_BIT_MASK = collar_shape_table(GROUP, 3);
 
   // User store
   reg [ELEMENTS*CFG_W-1:0] user_cfg_reg;
@@ -394,14 +395,14 @@ module cmb_seq_program #(
   assign slot_map = slot_map_reg;
 
   // Validity rules per collar
-  reg [CMB_COLLARS-1:0] valid;
+  reg [COLLARS-1:0] valid;
   reg [3:0] row_bits;
   reg [3:0] col_bits;
   reg [3:0] bank_bits;
   integer collar;
 
   always @* begin
-    for (collar = 0; collar < CMB_COLLARS; collar = collar + 1) begin
+    for (collar = 0; collar < COLLARS; collar = collar + 1) begin
       row_bits = COLLAR_ROW_BITS[collar*4+:4];
       col_bits = COLLAR_COL_BITS[collar*4+:4];
       bank_bits = COLLAR_BANK_BITS[collar*4+:4];

@@ -1,8 +1,11 @@
 // Register block of the sequencer window. Every access is answered one
 // cycle after its request. A refused write changes nothing, except that a
 // ring start refused because its collar is under test sets RING_CTRL.error.
+// The collar maps keep their 16-bit fields, and the bits of collars the
+// group does not have read as 0.
 module cmb_seq_regs #(
-    parameter integer GROUP = 0
+    parameter integer GROUP = 0,
+    parameter integer COLLARS = 16
 ) (
     input clk,
     input rst_n,
@@ -24,9 +27,9 @@ module cmb_seq_regs #(
     input status_stalled,
     input [3:0] status_collar,
     input [2:0] status_type,
-    input [15:0] done_map,
-    input [15:0] fail_map,
-    input [15:0] invalid_map,
+    input [COLLARS-1:0] done_map,
+    input [COLLARS-1:0] fail_map,
+    input [COLLARS-1:0] invalid_map,
     input [33:0] test_cycle,
     input [15:0] summary,
     input truncated,
@@ -37,7 +40,7 @@ module cmb_seq_regs #(
     output [1:0] program_select,
     output sequential_mode,
     output [4:0] run_options,
-    output [15:0] collar_enable,
+    output [COLLARS-1:0] collar_enable,
     output [5:0] user_length,
     output [23:0] pause0,
     output [23:0] pause1,
@@ -70,6 +73,8 @@ module cmb_seq_regs #(
   localparam integer VECTOR_WORDS = 5;
   localparam [2:0] WORD_COUNT = 3'd5;
   localparam integer VECTOR_W = 32 * VECTOR_WORDS;
+  localparam integer MAP_W = 32;
+  localparam integer RING_COLLARS = 16;
 
   // Offsets
   localparam [11:0] SEQ_STATUS = 12'h000;
@@ -95,7 +100,10 @@ module cmb_seq_regs #(
 
   // Field values
   localparam [1:0] PROGRAM_INVALID = 2'd3;
-  localparam [15:0] COLLAR_EN_RESET = 16'hFFFF;
+  localparam [COLLARS-1:0] COLLAR_EN_RESET = {COLLARS{1'b1}};
+  localparam [RING_COLLARS-1:0] COLLAR_PRESENT = {
+    {RING_COLLARS - COLLARS{1'b0}}, {COLLARS{1'b1}}
+  };
   localparam [5:0] PROG_LENGTH_RESET = 6'd1;
   localparam [5:0] PROG_LENGTH_MAX = 6'd32;
   localparam [3:0] OP_COUNT_MAX = 4'd8;
@@ -106,7 +114,7 @@ module cmb_seq_regs #(
   localparam [2:0] REG_RESOURCE = 3'd5;
 
   reg [7:0] run_cfg_reg;
-  reg [15:0] collar_enable_reg;
+  reg [COLLARS-1:0] collar_enable_reg;
   reg [5:0] length_reg;
   reg [23:0] pause0_reg;
   reg [23:0] pause1_reg;
@@ -160,8 +168,11 @@ module cmb_seq_regs #(
   // range, so it leaves RING_CTRL.error alone
   wire ring_register_bad = ring_request_register == 3'd0 || ring_request_register > REG_RESOURCE
       || (ring_request_write && !ring_register_writable);
+  wire ring_collar_missing = !COLLAR_PRESENT[ring_request_collar];
+  wire ring_request_bad = ring_register_bad || ring_collar_missing;
+  wire [RING_COLLARS-1:0] enable_wide = {{RING_COLLARS - COLLARS{1'b0}}, collar_enable_reg};
   wire ring_refused = ring_request_write && ring_register_writable
-      && ((run_busy && collar_enable_reg[ring_request_collar])
+      && ((run_busy && enable_wide[ring_request_collar])
       || (repair_busy && ring_request_register == REG_RESOURCE));
   wire length_bad = wdata[5:0] == 6'd0 || wdata[5:0] > PROG_LENGTH_MAX;
 
@@ -222,7 +233,7 @@ module cmb_seq_regs #(
         end
         COLLAR_EN: begin
           writable   = !locked;
-          read_value = {16'd0, collar_enable_reg};
+          read_value = {{MAP_W - COLLARS{1'b0}}, collar_enable_reg};
         end
         PROG_LENGTH: begin
           writable   = !locked;
@@ -231,15 +242,15 @@ module cmb_seq_regs #(
         end
         DONE_MAP: begin
           writable   = 1'b0;
-          read_value = {16'd0, done_map};
+          read_value = {{MAP_W - COLLARS{1'b0}}, done_map};
         end
         FAIL_MAP: begin
           writable   = 1'b0;
-          read_value = {16'd0, fail_map};
+          read_value = {{MAP_W - COLLARS{1'b0}}, fail_map};
         end
         INVALID_MAP: begin
           writable   = 1'b0;
-          read_value = {16'd0, invalid_map};
+          read_value = {{MAP_W - COLLARS{1'b0}}, invalid_map};
         end
         CYCLE_LO: begin
           writable   = 1'b0;
@@ -267,7 +278,7 @@ module cmb_seq_regs #(
         end
         RING_CTRL: begin
           writable   = !ring_busy;
-          write_ok   = !(ring_request_start && (ring_register_bad || ring_refused));
+          write_ok   = !(ring_request_start && (ring_request_bad || ring_refused));
           read_value = ring_ctrl;
         end
         RING_DATA_LO: begin
@@ -289,7 +300,7 @@ module cmb_seq_regs #(
   wire write_accepted = s_reg_valid && s_reg_write && access_ok && writable && write_ok;
   wire access_error = !access_ok || (s_reg_write && !(writable && write_ok));
   wire ring_refusal = s_reg_valid && s_reg_write && access_ok && offset == RING_CTRL && writable
-      && ring_request_start && !ring_register_bad && ring_refused;
+      && ring_request_start && !ring_request_bad && ring_refused;
 
   // Word select of the user vector bits
   reg [W-1:0] word_bits;
@@ -340,7 +351,7 @@ module cmb_seq_regs #(
         end
         case (offset)
           RUN_CFG: run_cfg_reg <= wdata[7:0];
-          COLLAR_EN: collar_enable_reg <= wdata[15:0];
+          COLLAR_EN: collar_enable_reg <= wdata[COLLARS-1:0];
           PROG_LENGTH: length_reg <= wdata[5:0];
           PAUSE0: pause0_reg <= wdata[23:0];
           PAUSE1: pause1_reg <= wdata[23:0];

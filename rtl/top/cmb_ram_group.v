@@ -1,4 +1,6 @@
-// One RAM group: a sequencer and its 16 collars on a shared test bus.
+// One RAM group: a sequencer and its collars on a shared test bus. The
+// product's groups have 16 collars, and a smaller group holds the first
+// COLLARS of its row of the inventory.
 //
 // The group's slices of the top-level memory buses are contiguous, so each
 // collar's field sits at its inventory offset less the group's first offset.
@@ -12,6 +14,7 @@
 // collar 7 down to collar 0.
 module cmb_ram_group #(
     parameter integer GROUP = 0,
+    parameter integer COLLARS = 16,
     parameter integer REPAIR_SLOTS = 8,
     parameter integer REPAIR_W = 42,
     parameter integer ADDR_SPAN = 1,
@@ -47,25 +50,26 @@ module cmb_ram_group #(
     output wire        seq_sequential,
 
     // Functional side
-    input wire [ 15:0] func_me,
-    input wire [ 15:0] func_we,
+    input wire [COLLARS-1:0] func_me,
+    input wire [COLLARS-1:0] func_we,
     input wire [ADDR_SPAN-1:0] func_addr,
     // verilator lint_off UNUSEDSIGNAL
-    // Group 2 has no two-port memory and ignores its one-bit stub
+    // A group without a two-port or masked memory (group 2 has no two-port
+    // one) ignores its one-bit stub
     input wire [WADDR_SPAN_PORT-1:0] func_waddr,
+    input wire [MASK_SPAN_PORT-1:0] func_bmask,
     // verilator lint_on UNUSEDSIGNAL
     input wire [DATA_SPAN-1:0] func_wdata,
-    input wire [MASK_SPAN_PORT-1:0] func_bmask,
 
     // Memory side
-    output wire [ 15:0] mem_me,
-    output wire [ 15:0] mem_we,
+    output wire [COLLARS-1:0] mem_me,
+    output wire [COLLARS-1:0] mem_we,
     output wire [ADDR_SPAN-1:0] mem_addr,
     output wire [WADDR_SPAN_PORT-1:0] mem_waddr,
     output wire [DATA_SPAN-1:0] mem_wdata,
     output wire [MASK_SPAN_PORT-1:0] mem_bmask,
     input  wire [DATA_SPAN-1:0] mem_rdata,
-    output wire [ 15:0] mem_test,
+    output wire [COLLARS-1:0] mem_test,
 
     // Repair, slot s is collar s
     output wire [REPAIR_SLOTS*REPAIR_W-1:0] mem_repair,
@@ -89,11 +93,23 @@ module cmb_ram_group #(
   `include "cmb_memory_map.vh"
 
   localparam integer FIRST = GROUP * CMB_COLLARS;
-  localparam integer LAST = FIRST + CMB_COLLARS;
+  localparam integer LAST = FIRST + COLLARS;
   localparam integer W = cmb_group_width(GROUP);
   localparam integer WADDR_SPAN = cmb_waddr_offset(LAST) - cmb_waddr_offset(FIRST);
   localparam integer MASK_SPAN = cmb_mask_offset(LAST) - cmb_mask_offset(FIRST);
   localparam integer LOG_DEPTH = 5 + cmb_group_max_latency(GROUP) + 8 + 2;
+
+  // Types among the group's own collars
+  function integer has_type;
+    input integer mem_type;
+    integer slot;
+    begin
+      has_type = 0;
+      for (slot = 0; slot < COLLARS; slot = slot + 1) begin
+        if (cmb_collar_type(GROUP, slot) == mem_type) has_type = 1;
+      end
+    end
+  endfunction
 
   // Test bus
   wire         tb_valid;
@@ -109,17 +125,17 @@ module cmb_ram_group #(
   wire [  2:0] tb_operation;
   wire [  3:0] tb_repeat;
   wire         run_start;
-  wire [ 15:0] collar_test;
-  wire [ 15:0] collar_invalid;
-  wire [ 15:0] collar_active;
+  wire [COLLARS-1:0] collar_test;
+  wire [COLLARS-1:0] collar_invalid;
+  wire [COLLARS-1:0] collar_active;
   wire         pass_end;
   wire [W-1:0] user_bg_a;
   wire [W-1:0] user_bg_b;
   wire [W-1:0] user_mask;
 
   // Fail return and shadow
-  wire [ 15:0] collar_fail_flag;
-  wire [W-1:0] collar_fail_bits [0:CMB_COLLARS-1];
+  wire [COLLARS-1:0] collar_fail_flag;
+  wire [W-1:0] collar_fail_bits [0:COLLARS-1];
   reg          fail_flag;
   reg  [W-1:0] fail_bits;
   wire         shadow_valid;
@@ -180,13 +196,13 @@ module cmb_ram_group #(
   // Ring chain, collar c drives ring_chain[c + 1]
   wire [  1:0] ring_cmd;
   wire [  2:0] ring_reg;
-  wire [ 16:0] ring_chain;
+  wire [COLLARS:0] ring_chain;
 
   // Repair, slot s drives repair_chain[s] from repair_chain[s + 1]
   wire [REPAIR_SLOTS:0] repair_chain;
   wire [REPAIR_SLOTS-1:0] slot_busy;
   wire         analysis_busy = |slot_busy;
-  wire [ 15:0] repair_written;
+  wire [CMB_COLLARS-1:0] repair_written;
 
   // Apply-at-end skips an aborted or timed-out run
   // verilator lint_off UNUSEDSIGNAL
@@ -195,6 +211,7 @@ module cmb_ram_group #(
 
   cmb_ram_sequencer #(
       .GROUP    (GROUP),
+      .COLLARS  (COLLARS),
       .LOG_DEPTH(LOG_DEPTH)
   ) u_sequencer (
       .clk              (clk),
@@ -268,7 +285,7 @@ module cmb_ram_group #(
       .ring_cmd         (ring_cmd),
       .ring_reg         (ring_reg),
       .ring_si          (ring_chain[0]),
-      .ring_so          (ring_chain[CMB_COLLARS])
+      .ring_so          (ring_chain[COLLARS])
   );
 
   cmb_diag_capture #(
@@ -345,7 +362,7 @@ module cmb_ram_group #(
   always @(*) begin
     fail_flag = |collar_fail_flag;
     fail_bits = {W{1'b0}};
-    for (collar_index = 0; collar_index < CMB_COLLARS; collar_index = collar_index + 1) begin
+    for (collar_index = 0; collar_index < COLLARS; collar_index = collar_index + 1) begin
       fail_bits = fail_bits | collar_fail_bits[collar_index];
     end
   end
@@ -365,14 +382,14 @@ module cmb_ram_group #(
   genvar slot_index;
   generate
     for (mem_type = 0; mem_type < CMB_TYPES; mem_type = mem_type + 1) begin : g_type
-      if (cmb_group_has_type(GROUP, mem_type) != 0) begin : g_present
+      if (has_type(mem_type) != 0) begin : g_present
         localparam integer AW = cmb_type_addr_bits(mem_type);
         localparam integer DW = cmb_type_width(mem_type);
 
-        wire [CMB_COLLARS-1:0] of_type;
+        wire [COLLARS-1:0] of_type;
         wire type_test = |(of_type & collar_active & collar_test);
 
-        for (slot_index = 0; slot_index < CMB_COLLARS; slot_index = slot_index + 1) begin : g_slot
+        for (slot_index = 0; slot_index < COLLARS; slot_index = slot_index + 1) begin : g_slot
           localparam integer SLOT_TYPE = cmb_collar_type(GROUP, slot_index);
           assign of_type[slot_index] = SLOT_TYPE == mem_type;
         end
@@ -424,7 +441,7 @@ module cmb_ram_group #(
 
   genvar collar;
   generate
-    for (collar = 0; collar < CMB_COLLARS; collar = collar + 1) begin : g_collar
+    for (collar = 0; collar < COLLARS; collar = collar + 1) begin : g_collar
       localparam integer INST = FIRST + collar;
       localparam integer MEM_TYPE = cmb_inst_type(INST);
       localparam integer AW = cmb_type_addr_bits(MEM_TYPE);
@@ -592,7 +609,7 @@ module cmb_ram_group #(
   genvar slot;
   generate
     for (slot = 0; slot < REPAIR_SLOTS; slot = slot + 1) begin : g_slot
-      if (cmb_type_repairable(cmb_inst_type(FIRST + slot)) == 0) begin : g_empty
+      if (slot >= COLLARS || cmb_type_repairable(cmb_inst_type(FIRST + slot)) == 0) begin : g_empty
         assign repair_chain[slot] = repair_chain[slot+1];
         assign mem_repair[REPAIR_W*slot+:REPAIR_W] = {REPAIR_W{1'b0}};
         assign analysis_result[REPAIR_W*slot+:REPAIR_W] = {REPAIR_W{1'b0}};
@@ -602,7 +619,7 @@ module cmb_ram_group #(
         assign slot_busy[slot] = 1'b0;
       end
     end
-    for (slot = REPAIR_SLOTS; slot < CMB_COLLARS; slot = slot + 1) begin : g_beyond
+    for (slot = REPAIR_SLOTS; slot < COLLARS; slot = slot + 1) begin : g_beyond
       if (cmb_type_repairable(cmb_inst_type(FIRST + slot)) != 0) begin : g_slot_missing
         cmb_ram_group_repair_slot_missing u_slot_missing ();
       end
@@ -611,6 +628,13 @@ module cmb_ram_group #(
 
   assign repair_chain[REPAIR_SLOTS] = repair_chain_si;
   assign repair_chain_so = repair_chain[0];
+
+  // The capture's change tracking keeps a bit for each of 16 collars
+  generate
+    if (COLLARS < CMB_COLLARS) begin : g_no_collar
+      assign repair_written[CMB_COLLARS-1:COLLARS] = {CMB_COLLARS - COLLARS{1'b0}};
+    end
+  endgenerate
 
   // Groups without a second port or bit mask drive their one-bit stubs low
   generate
