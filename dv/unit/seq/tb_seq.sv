@@ -1,6 +1,7 @@
-// Sequencer unit testbench, one group a build (-GGROUP)
+// Sequencer unit testbench, one group a build (-GGROUP, -GCOLLARS)
 module tb_seq #(
-    parameter int GROUP = 0
+    parameter int GROUP = 0,
+    parameter int COLLARS = 16
 );
 
   import tb_seq_pkg::*;
@@ -16,8 +17,18 @@ module tb_seq #(
 
   tb_seq_if #(.W(W)) bus (.clk(clk));
 
+  // The bus keeps 16 collar bits, and the group's own collars are the low ones
+  logic [COLLARS-1:0] collar_test;
+  logic [COLLARS-1:0] collar_invalid;
+  logic [COLLARS-1:0] collar_active;
+
+  assign bus.collar_test = 16'(collar_test);
+  assign bus.collar_invalid = 16'(collar_invalid);
+  assign bus.collar_active = 16'(collar_active);
+
   cmb_ram_sequencer #(
-      .GROUP(GROUP)
+      .GROUP  (GROUP),
+      .COLLARS(COLLARS)
   ) u_dut (
       .clk(clk),
       .rst_n(bus.rst_n),
@@ -52,9 +63,9 @@ module tb_seq #(
       .tb_operation(bus.tb_operation),
       .tb_repeat(bus.tb_repeat),
       .run_start(bus.run_start),
-      .collar_test(bus.collar_test),
-      .collar_invalid(bus.collar_invalid),
-      .collar_active(bus.collar_active),
+      .collar_test(collar_test),
+      .collar_invalid(collar_invalid),
+      .collar_active(collar_active),
       .pass_end(bus.pass_end),
       .run_logging(bus.run_logging),
       .run_drop(bus.run_drop),
@@ -68,7 +79,7 @@ module tb_seq #(
       .user_mask(bus.user_mask),
       .fail_flag(bus.fail_flag),
       .fail_bits(bus.fail_bits),
-      .collar_fail(bus.collar_fail),
+      .collar_fail(bus.collar_fail[COLLARS-1:0]),
       .credit_return(bus.credit_return),
       .credit_stall(),
       .resume_collar(4'd0),
@@ -94,7 +105,10 @@ module tb_seq #(
   );
 
   initial begin
-    tb_seq_env #(.GROUP(GROUP)) env;
+    tb_seq_env #(
+        .GROUP  (GROUP),
+        .COLLARS(COLLARS)
+    ) env;
     string test_name;
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "march_parallel";
@@ -103,10 +117,11 @@ module tb_seq #(
     env.vif = bus;
     env.run(test_name, seed);
     if (env.errors != 0) begin
-      $display("TEST FAILED %s group %0d: %0d errors", test_name, GROUP, env.errors);
+      $display("TEST FAILED %s group %0d of %0d collars: %0d errors", test_name, GROUP, COLLARS,
+               env.errors);
     end else begin
-      $display("TEST PASSED %s group %0d (seed %0d, %0d cycles)", test_name, GROUP, seed,
-               env.cycle);
+      $display("TEST PASSED %s group %0d of %0d collars (seed %0d, %0d cycles)", test_name, GROUP,
+               COLLARS, seed, env.cycle);
     end
     $finish;
   end

@@ -1,7 +1,8 @@
 // Register driver and tests of the sequencer testbench
 class tb_seq_env #(
-    int GROUP = 0
-) extends tb_seq_model #(GROUP);
+    int GROUP = 0,
+    int COLLARS = 16
+) extends tb_seq_model #(GROUP, COLLARS);
 
   // Register port driver
   task automatic reg_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
@@ -52,7 +53,7 @@ class tb_seq_env #(
                            input int pause0 = 0, input int pause1 = 0, input int pause2 = 0);
     program_select = program_index;
     sequential = run_sequential;
-    collar_enable = enable;
+    collar_enable = enable & COLLAR_MASK;
     pause[0] = pause0;
     pause[1] = pause1;
     pause[2] = pause2;
@@ -170,7 +171,7 @@ class tb_seq_env #(
   // Enables that keep the run short, with type A only now and then
   function automatic int random_enable();
     int enable = $urandom_range(0, 16'hFFFF);
-    if (GROUP <= 1 && $urandom_range(0, 3) != 0) enable &= 16'hFFF0;
+    if (GROUP <= 1 && COLLARS > 4 && $urandom_range(0, 3) != 0) enable &= 16'hFFF0;
     if ($urandom_range(0, 7) == 0) enable = 0;
     return enable;
   endfunction
@@ -184,6 +185,17 @@ class tb_seq_env #(
     end
     write_length(length);
   endtask
+
+  // One collar late in the group, and a few short ones
+  function automatic int last_enable();
+    if (COLLARS < 16) return 1 << (COLLARS - 1);
+    return GROUP <= 1 ? 16'h0100 : 16'h8000;
+  endfunction
+
+  function automatic int short_enable();
+    if (COLLARS < 16) return COLLAR_MASK;
+    return GROUP <= 1 ? 16'h0F00 : 16'h00FF;
+  endfunction
 
   // Tests
   task automatic test_default(input int program_index, input bit run_sequential);
@@ -208,7 +220,7 @@ class tb_seq_env #(
     logic [23:0] cfg;
     for (int variant = 0; variant < 4; variant++) begin
       bit run_sequential = variant % 2;
-      int enable = GROUP <= 1 ? 16'hFFF0 : 16'hFFFF;
+      int enable = GROUP <= 1 && COLLARS > 4 ? 16'hFFF0 : 16'hFFFF;
       bit kept = 0;
       if (variant < 2) begin
         write_element(0, 24'h000002, 32'h0000_0D08);
@@ -221,7 +233,7 @@ class tb_seq_env #(
       end
       program_select = 2;
       load_program();
-      for (int c = 0; c < 16; c++) begin
+      for (int c = 0; c < COLLARS; c++) begin
         if (enable[c] && !collar_valid(c)) begin
           if (run_sequential && kept) enable[c] = 0;
           kept = 1;
@@ -230,6 +242,19 @@ class tb_seq_env #(
       configure(2, run_sequential, enable);
       run_checked();
     end
+
+    // In a small group every collar can be invalid at once: a row stride as
+    // wide as collar 0's rows leaves the run without a pass
+    if (COLLARS < 16) begin
+      cfg = 24'h000002 | (24'd2 << 7) | (24'(cmb_type_row_bits(type_of(0))) << 9);
+      write_element(0, cfg, 32'h0000_0052);
+      write_length(1);
+      for (int variant = 0; variant < 2; variant++) begin
+        configure(2, variant, COLLAR_MASK);
+        run_checked();
+        check(expected_invalid[0] && passes.size() == 0, "collar 0 not invalid");
+      end
+    end
   endtask
 
   task automatic test_pause();
@@ -237,7 +262,7 @@ class tb_seq_env #(
     write_element(1, 24'h000000 | (24'd15 << 19) | (24'd2 << 17), 32'h0000_0000);
     write_element(2, 24'h000001, 32'h0000_0005);
     write_length(3);
-    configure(2, 1, GROUP <= 1 ? 16'h0100 : 16'h8000, 0, 53, 0);
+    configure(2, 1, last_enable(), 0, 53, 0);
     run_checked();
     check(passes[0].count == 2 * rows_of(passes[0].mem_type) * cols_of(passes[0].mem_type
           ) * banks_of(passes[0].mem_type) + 16 * 53, "pause slot count");
@@ -278,7 +303,7 @@ class tb_seq_env #(
     write_element(2, 24'h800015, 32'h0007_5757);
     write_element(3, 24'h000002, 32'h0000_0075);
     write_length(4);
-    configure(2, 0, GROUP <= 1 ? 16'h0300 : 16'hC000);
+    configure(2, 0, COLLARS < 16 ? COLLAR_MASK : GROUP <= 1 ? 16'h0300 : 16'hC000);
     credit_hold  = 1;
     pool_release = 10;
     run_checked();
@@ -293,11 +318,15 @@ class tb_seq_env #(
     logic [31:0] value;
     int waited = 0;
     int commands;
+    int shifts;
+    int updates;
     if (write) begin
       reg_write(RING_DATA_LO, data[31:0]);
       reg_write(RING_DATA_HI, data[63:32]);
     end
     commands = ring_commands;
+    shifts = ring_shifts;
+    updates = ring_updates;
     reg_write(RING_CTRL, (1 << 9) | (int'(write) << 8) | (reg_index << 4) | collar, expect_refused);
     do begin
       reg_read(RING_CTRL, value);
@@ -305,7 +334,16 @@ class tb_seq_env #(
     end while (value[16] && waited < 100);
     check(!value[16], "ring access did not end");
     check(value[17] == expect_refused, "RING_CTRL.error");
-    if (expect_refused) check(ring_commands == commands, "refused ring start moved the ring");
+    if (expect_refused) begin
+      check(ring_commands == commands, "refused ring start moved the ring");
+    end else begin
+      // Select scan of two stages a collar, then every other collar's bypass
+      // around the addressed register
+      check(ring_shifts - shifts == 2 * COLLARS + 2 * COLLARS - 1 + REG_LENGTH[reg_index],
+            $sformatf("ring access of collar %0d reg %0d: %0d shifts", collar, reg_index,
+                      ring_shifts - shifts));
+      check(ring_updates - updates == 1 + int'(write), "ring updates");
+    end
   endtask
 
   // A start that writes a read-only register fails as a register write and
@@ -326,7 +364,9 @@ class tb_seq_env #(
     logic [31:0] low;
     logic [31:0] high;
     logic [63:0] data;
-    for (int c = 0; c < 16; c++) begin
+    int read_only_a = 3 % COLLARS;
+    int read_only_b = 12 % COLLARS;
+    for (int c = 0; c < COLLARS; c++) begin
       for (int r = 1; r <= 5; r++) begin
         ring_value[c][r] = {$urandom, $urandom} & (REG_LENGTH[r] == 64 ? '1
           : (64'd1 << REG_LENGTH[r]) - 1);
@@ -335,7 +375,7 @@ class tb_seq_env #(
 
     // Reads of every register of a few collars, and SELECT left on the collar
     for (int k = 0; k < 6; k++) begin
-      int c = k == 0 ? 0 : k == 1 ? 15 : $urandom_range(0, 15);
+      int c = k == 0 ? 0 : k == 1 ? COLLARS - 1 : $urandom_range(0, COLLARS - 1);
       for (int r = 1; r <= 5; r++) begin
         ring_access(c, r, 0, 0);
         reg_read(RING_DATA_LO, low);
@@ -343,7 +383,7 @@ class tb_seq_env #(
         check({high, low} == ring_value[c][r], $sformatf(
               "ring read collar %0d reg %0d: %h, expected %h", c, r, {high, low}, ring_value[c][r]
               ));
-        for (int other = 0; other < 16; other++) begin
+        for (int other = 0; other < COLLARS; other++) begin
           check(select_hold[other] == (other == c), "SELECT pattern after access");
         end
       end
@@ -351,7 +391,7 @@ class tb_seq_env #(
 
     // Writes while idle
     for (int k = 0; k < 4; k++) begin
-      int c = $urandom_range(0, 15);
+      int c = $urandom_range(0, COLLARS - 1);
       int r = k % 2 == 0 ? 4 : 5;
       data = {$urandom, $urandom};
       ring_access(c, r, 1, data);
@@ -361,14 +401,17 @@ class tb_seq_env #(
       reg_read(RING_DATA_HI, high);
       check({high, low} == ring_value[c][r], "ring read back");
     end
+    data = {$urandom, $urandom} & 64'hFF;
+    ring_access(0, 1, 1, data);
+    check(ring_value[0][1] == data, "STATUS write");
 
     // Read-only registers, then bad starts and writes while busy
-    ring_read_only_write(3, 2);
-    ring_read_only_write(12, 3);
-    reg_write(RING_CTRL, (1 << 9) | (0 << 4) | 3, 1);
-    reg_write(RING_CTRL, (1 << 9) | (6 << 4) | 3, 1);
-    reg_write(RING_CTRL, (1 << 9) | (7 << 4) | 3, 1);
-    reg_write(RING_CTRL, (1 << 9) | (2 << 4) | 3);
+    ring_read_only_write(read_only_a, 2);
+    ring_read_only_write(read_only_b, 3);
+    reg_write(RING_CTRL, (1 << 9) | (0 << 4) | read_only_a, 1);
+    reg_write(RING_CTRL, (1 << 9) | (6 << 4) | read_only_a, 1);
+    reg_write(RING_CTRL, (1 << 9) | (7 << 4) | read_only_a, 1);
+    reg_write(RING_CTRL, (1 << 9) | (2 << 4) | read_only_a);
     reg_write(RING_CTRL, (1 << 9) | (2 << 4) | 4, 1);
     reg_write(RING_DATA_LO, 0, 1);
     reg_write(RING_DATA_HI, 0, 1);
@@ -377,7 +420,34 @@ class tb_seq_env #(
       do reg_read(RING_CTRL, value); while (value[16]);
     end
 
-    // Reads during a run, and refused writes to enabled collars
+    // A collar the group does not have is refused like a bad register
+    if (COLLARS < 16) begin
+      for (int c = COLLARS; c < 16; c += 16 - COLLARS - 1 > 0 ? 16 - COLLARS - 1 : 1) begin
+        ring_missing_collar(c, 0);
+        ring_missing_collar(c, 1);
+      end
+    end
+
+    if (COLLARS == 16) test_ring_run_group();
+    else test_ring_run_small();
+  endtask
+
+  task automatic ring_missing_collar(input int collar, input bit write);
+    logic [31:0] value;
+    int commands = ring_commands;
+    reg_write(RING_CTRL, (1 << 9) | (int'(write) << 8) | (4 << 4) | collar, 1);
+    repeat (4) @(posedge vif.clk);
+    reg_read(RING_CTRL, value);
+    check(!value[16] && !value[17], $sformatf("RING_CTRL 0x%08h after a start of collar %0d", value,
+                                              collar));
+    check(ring_commands == commands, "ring start of a missing collar moved the ring");
+  endtask
+
+  // Reads during a run, and refused writes to enabled collars
+  task automatic test_ring_run_group();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [63:0] data;
     configure(0, 0, GROUP <= 1 ? 16'hFF0F : 16'h7FFF);
     fork
       run_checked();
@@ -399,6 +469,40 @@ class tb_seq_env #(
         check(ring_value[GROUP<=1?4 : 15][4] == 64'h5A5A, "ring write to a disabled collar");
         ring_read_only_write(9, 2);
         ring_access(9, 2, 0, 0);
+      end
+    join
+  endtask
+
+  // The same on a small group: collar 0 runs, and the last collar is left out
+  // when there is more than one
+  task automatic test_ring_run_small();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [63:0] data;
+    int spare = COLLARS - 1;
+    configure(0, 0, COLLARS == 1 ? 1 : COLLAR_MASK & ~(16'd1 << spare));
+    fork
+      run_checked();
+      begin
+        repeat (20) @(posedge vif.clk);
+        for (int r = 1; r <= 5; r++) begin
+          ring_access(0, r, 0, 0);
+          reg_read(RING_DATA_LO, low);
+          reg_read(RING_DATA_HI, high);
+          check({high, low} == ring_value[0][r], $sformatf("ring read of reg %0d during run", r));
+        end
+        data = ring_value[0][4];
+        ring_access(0, 4, 1, 64'h1234, 1);
+        check(ring_value[0][4] == data, "refused ring write changed the register");
+        ring_access(0, 1, 1, 64'h40, 1);
+        ring_access(0, 5, 1, 64'h40, 1);
+        if (COLLARS > 1) begin
+          ring_access(spare, 4, 1, 64'h5A5A, 0);
+          check(ring_value[spare][4] == 64'h5A5A, "ring write to a disabled collar");
+        end
+        ring_access(0, 2, 0, 0);
+        ring_read_only_write(0, 3);
+        ring_access(0, 3, 0, 0);
       end
     join
   endtask
@@ -430,7 +534,7 @@ class tb_seq_env #(
     // Reset values
     reg_expect(SEQ_STATUS, 0);
     reg_expect(RUN_CFG, 0);
-    reg_expect(COLLAR_EN, 32'hFFFF);
+    reg_expect(COLLAR_EN, {16'd0, COLLAR_MASK});
     reg_expect(PROG_LENGTH, 1);
     reg_expect(PROG_SUMMARY, 32'h500);
     foreach (unmapped[i]) begin
@@ -514,10 +618,10 @@ class tb_seq_env #(
     @(posedge vif.clk);
     reg_expect(RUN_CFG, 2);
     reg_expect(PROG_LENGTH, 32);
-    reg_expect(COLLAR_EN, 32'hFFFF);
+    reg_expect(COLLAR_EN, {16'd0, COLLAR_MASK});
 
     // Locked by the sequencer's own run
-    configure(0, 0, GROUP <= 1 ? 16'h0F00 : 16'h00FF);
+    configure(0, 0, short_enable());
     fork
       run_checked();
       begin
@@ -557,7 +661,7 @@ class tb_seq_env #(
     @(posedge vif.clk);
     vif.s_reg_valid <= 0;
     @(posedge vif.clk);
-    check(vif.s_reg_done && !vif.s_reg_error && vif.s_reg_rdata == 32'hFFFF, $sformatf(
+    check(vif.s_reg_done && !vif.s_reg_error && vif.s_reg_rdata == {16'd0, COLLAR_MASK}, $sformatf(
           "first access after reset: done %0d error %0d data %h",
           vif.s_reg_done,
           vif.s_reg_error,
@@ -566,7 +670,7 @@ class tb_seq_env #(
     reg_access(0, SEQ_STATUS, 0, error, value);
     check(!error && value == 0, "SEQ_STATUS after reset");
     model_on = 0;
-    configure(0, 0, GROUP <= 1 ? 16'h0F00 : 16'h00FF);
+    configure(0, 0, short_enable());
     run_checked();
   endtask
 
@@ -594,6 +698,9 @@ class tb_seq_env #(
       user_ops[e] = 0;
     end
     for (int c = 0; c < 16; c++) for (int r = 0; r < 8; r++) ring_value[c][r] = 0;
+    ring_commands = 0;
+    ring_shifts = 0;
+    ring_updates = 0;
     model_reset();
     void'($urandom(seed * 4 + GROUP + 1));
     fail_seed = seed * 7919 + GROUP;

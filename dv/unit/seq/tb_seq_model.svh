@@ -1,6 +1,7 @@
 // Program, schedule, collar, ring and credit models of the sequencer testbench
 class tb_seq_model #(
-    int GROUP = 0
+    int GROUP = 0,
+    int COLLARS = 16
 );
 
   localparam int W = cmb_group_width(GROUP);
@@ -8,6 +9,7 @@ class tb_seq_model #(
   localparam int LOG_DEPTH = 5 + MAX_LATENCY + 8 + 2;
   localparam int FAIL_RATE = 2048;
   localparam int REG_TIMEOUT = 4;
+  localparam logic [15:0] COLLAR_MASK = 16'((17'd1 << COLLARS) - 1);
 
   // Sequencer window offsets
   localparam logic [11:0] SEQ_STATUS = 12'h000;
@@ -326,7 +328,7 @@ class tb_seq_model #(
     run_sequential = sequential || program_has_diagnosis();
     expected_test = 0;
     expected_invalid = 0;
-    for (int c = 0; c < 16; c++) begin
+    for (int c = 0; c < COLLARS; c++) begin
       if (collar_enable[c]) begin
         if (collar_valid(c)) expected_test[c] = 1;
         else expected_invalid[c] = 1;
@@ -335,14 +337,14 @@ class tb_seq_model #(
     passes = {};
     slots  = {};
     if (run_sequential) begin
-      for (int c = 0; c < 16; c++) begin
+      for (int c = 0; c < COLLARS; c++) begin
         if (expected_test[c]) add_pass(type_of(c), c, 16'd1 << c);
       end
     end else begin
       for (int t = 0; t < 7; t++) begin
         logic [15:0] active = 0;
         int collar = -1;
-        for (int c = 15; c >= 0; c--) begin
+        for (int c = COLLARS - 1; c >= 0; c--) begin
           if (expected_test[c] && type_of(c) == t) begin
             active[c] = 1;
             collar = c;
@@ -385,7 +387,7 @@ class tb_seq_model #(
                                         output logic [W-1:0] bits);
     failing = 0;
     bits = '0;
-    for (int c = 0; c < 16; c++) begin
+    for (int c = 0; c < COLLARS; c++) begin
       if (active[c] && collar_faulty(c)) begin
         int unsigned h = op_hash(c, element, operation, repeat_index, bank, row, col);
         if (h % FAIL_RATE == 0) begin
@@ -408,6 +410,8 @@ class tb_seq_model #(
   logic [63:0] ring_value[16][8];
   bit select_hold[16];
   int ring_commands;
+  int ring_shifts;
+  int ring_updates;
   bit select_stage[16];
   logic [63:0] data_path[16];
 
@@ -425,16 +429,18 @@ class tb_seq_model #(
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
-        for (int c = 0; c < 16; c++) begin
+        for (int c = 0; c < COLLARS; c++) begin
           select_hold[c] = 0;
           select_stage[c] = 0;
           data_path[c] = 0;
         end
       end else begin
-        for (int c = 15; c >= 0; c--) begin
+        if (vif.ring_cmd != 0) ring_commands++;
+        if (vif.ring_cmd == 2) ring_shifts++;
+        if (vif.ring_cmd == 3) ring_updates++;
+        for (int c = COLLARS - 1; c >= 0; c--) begin
           int length = ring_selected(c, vif.ring_reg) ? REG_LENGTH[vif.ring_reg] : 1;
           bit si = c == 0 ? vif.ring_si : data_path[c-1][0];
-          if (c == 0 && vif.ring_cmd != 0) ring_commands++;
           case (vif.ring_cmd)
             2'd1: begin
               select_stage[c] = select_hold[c];
@@ -458,7 +464,7 @@ class tb_seq_model #(
           endcase
         end
       end
-      vif.ring_so <= data_path[15][0];
+      vif.ring_so <= data_path[COLLARS-1][0];
     end
   endtask
 
