@@ -91,6 +91,7 @@ Module                      Count Job
 ``cmb_data_gen``            75    background, mask and expected data
 ``cmb_ring_node``           64    SELECT, BYPASS and the collar registers
 ``cmb_redundancy_analyzer`` 24    must-repair, fault list, final allocation
+``cmb_analyzer_encode``     24    count and lowest four of the failing bits
 ``cmb_repair_register``     24    soft repair on ``mem_repair``, chain stage
 ``cmb_repair_ctrl``         1     repair window, APPLY, CLEAR, fuse transfers
 ``cmb_flash_bist``          1     flash steps, pulses, verify, busy, log
@@ -187,6 +188,21 @@ Before a pass the sequencer checks the program against each collar's shape
 A collar that fails the check is skipped and reads invalid rather than pass or
 fail. The check works from a program summary that is updated as elements are
 written, so it is a few gates per collar and never a scan of the store.
+
+Group size
+~~~~~~~~~~
+
+The sequencer, the ring master and ``cmb_ram_group`` take the group's collar
+count as the ``COLLARS`` parameter, 16 by default. A smaller group holds the
+first collars of its row in the inventory, and one collar is a dedicated
+collar. The count sets the width of every per-collar vector, the number of
+collars in the validity check and the pass selection, and the length of the
+select scan (two bits a collar). Register fields, the record's collar field
+and ``seq_collar_enable`` keep their widths, with the bits of missing collars
+at 0. The product builds only 16-collar groups. The unit build
+``seq_dedicated`` runs a sequencer of group 0 with a single type A collar, and
+its tests in ``dv/tests.txt`` run March C-, the diagnosis program and every
+ring register on it.
 
 Clocking and resets
 -------------------
@@ -304,7 +320,8 @@ upper half, so the count of failing bits in the lower half selects the merge,
 and every level adds one bit to the indices. A type A word of 144 bits needs
 eight levels. For example, when bits 3, 9 and 70 fail, the node over bits 0
 to 127 takes bits 3 and 9 from its lower half and bit 70 from its upper half.
-Only the root clears the indices beyond its count.
+Only the root clears the indices beyond its count. The tree is its own module,
+``cmb_analyzer_encode``, which holds no state.
 
 The result is held pending and reaches the repair register only on APPLY or
 apply-at-end (which has no effect in a logging run). Loading it on its own

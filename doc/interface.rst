@@ -727,7 +727,8 @@ Bits   Field     Meaning
 A write to ``RING_CTRL``, ``RING_DATA_LO`` or ``RING_DATA_HI`` while busy
 completes with an error. A start with register 0, 6 or 7 completes with an
 error, and so does a start that writes EXEC_STATUS or DIAGNOSIS, which are
-read only. A start that would write STATUS, SIGNATURE or RESOURCE of a collar
+read only, or one that names a collar the group does not have (see `Groups of
+fewer collars`_). A start that would write STATUS, SIGNATURE or RESOURCE of a collar
 enabled in ``COLLAR_EN`` while the sequencer runs is refused: the register
 write completes with an error, ``RING_CTRL.error`` is set and nothing moves on
 the ring. Reads are allowed at any time. When the access ends, busy falls and,
@@ -1925,3 +1926,32 @@ SELECT pattern alone. One access of collar ``j`` takes two scans. The first,
 with ``ring_reg`` 0, shifts 32 bits that leave only collar ``j``'s SELECT set.
 The second, with the addressed register, captures and shifts
 ``16 + n + 15`` bits, and is followed by an update only for a write.
+
+Groups of fewer collars
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer, its ring master and the RAM group are built for a collar count
+``c`` from 1 to 16. Every group of the product has 16 collars, and a group of
+one collar is the dedicated case of the ring. A group of ``c`` collars holds
+collars 0 to ``c - 1`` of its row in the inventory, so a dedicated collar of
+group 0 is a type A memory.
+
+The ring runs from ``ring_si`` through collars 0 to ``c - 1`` and back on
+``ring_so``. The first scan of an access shifts ``2c`` bits and the second
+``c + n + c - 1``, which for a dedicated collar is 2 and ``n + 1``.
+``RING_CTRL.collar`` keeps its four bits and takes the values 0 to ``c - 1``.
+A start that names collar ``c`` or above completes with an error, leaves
+``RING_CTRL.error`` alone and moves nothing on the ring, as a start with
+register 0 does.
+
+Bits ``c`` to 15 of ``COLLAR_EN``, ``DONE_MAP``, ``FAIL_MAP``,
+``INVALID_MAP`` and ``seq_collar_enable`` read as 0 and ignore writes, and
+``COLLAR_EN`` resets with its ``c`` low bits set. ``RUN_CFG`` keeps every
+field. With one collar a parallel and a sequential run make the same single
+pass of the collar's type, ``SEQ_STATUS.collar`` and the record's collar
+field read 0, and a resume run naming another collar runs no pass. The
+per-collar signals of the test bus and the fail return (``collar_test``,
+``collar_invalid``, ``collar_active`` and the compare results) are ``c`` bits
+wide. The abort timing and the datalog depth follow the deepest type of the
+group's row, which is always the type of collar 0, so they do not depend on
+``c``.
