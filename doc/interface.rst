@@ -1944,14 +1944,14 @@ A start that names collar ``c`` or above completes with an error, leaves
 ``RING_CTRL.error`` alone and moves nothing on the ring, as a start with
 register 0 does.
 
-Bits ``c`` to 15 of ``COLLAR_EN``, ``DONE_MAP``, ``FAIL_MAP``,
-``INVALID_MAP`` and ``seq_collar_enable`` read as 0 and ignore writes, and
-``COLLAR_EN`` resets with its ``c`` low bits set. ``RUN_CFG`` keeps every
-field. With one collar a parallel and a sequential run make the same single
-pass of the collar's type, ``SEQ_STATUS.collar`` and the record's collar
-field read 0, and a resume run naming another collar runs no pass. The
-per-collar signals of the test bus and the fail return (``collar_test``,
-``collar_invalid``, ``collar_active`` and the compare results) are ``c`` bits
-wide. The abort timing and the datalog depth follow the deepest type of the
-group's row, which is always the type of collar 0, so they do not depend on
-``c``.
+Bits ``c`` to 15 of ``COLLAR_EN`` read as 0 and ignore writes, and
+``COLLAR_EN`` resets with its ``c`` low bits set. The same bits of
+``DONE_MAP``, ``FAIL_MAP``, ``INVALID_MAP`` and ``seq_collar_enable`` are 0.
+``RUN_CFG`` keeps every field, and a resume run that names collar ``c`` or
+above runs no pass. With one collar a parallel and a sequential run make the
+same single pass of the collar's type, and ``SEQ_STATUS.collar`` and the
+record's collar field read 0. The per-collar signals of the test bus and the
+fail return (``collar_test``, ``collar_invalid``, ``collar_active`` and the
+compare results) are ``c`` bits wide. The abort timing and the datalog depth
+follow the deepest type of the group's row, which is always the type of
+collar 0, so they do not depend on ``c``.
