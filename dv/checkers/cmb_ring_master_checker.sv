@@ -1,5 +1,7 @@
 // Bound checker for cmb_ring_master
-module cmb_ring_master_checker (
+module cmb_ring_master_checker #(
+    parameter int COLLARS = 16
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       start,
@@ -45,6 +47,30 @@ module cmb_ring_master_checker (
       busy
   ) |-> ring_cmd == CMD_IDLE);
 
+  // Scan lengths: two stages a collar while selecting, then every other
+  // collar's select and bypass stage around the addressed register
+  int shifts = 0;
+  logic [2:0] scan_reg = 3'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_cmd != CMD_SHIFT) shifts <= 0;
+    else shifts <= shifts + 1;
+    if (ring_cmd == CMD_SHIFT) scan_reg <= ring_reg;
+  end
+
+  function automatic int scan_length(logic [2:0] register);
+    case (register)
+      3'd0: return 2 * COLLARS;
+      3'd1: return 2 * COLLARS - 1 + 8;
+      3'd4: return 2 * COLLARS - 1 + 32;
+      default: return 2 * COLLARS - 1 + 64;
+    endcase
+  endfunction
+
+  scan_length_of_group :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      ring_cmd != CMD_SHIFT && shifts != 0 |-> shifts == scan_length(scan_reg));
+
   register_stable_in_scan :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) ring_cmd == CMD_SHIFT && $past(
       ring_cmd
@@ -54,7 +80,9 @@ module cmb_ring_master_checker (
 
 endmodule
 
-bind cmb_ring_master cmb_ring_master_checker u_cmb_ring_master_checker (
+bind cmb_ring_master cmb_ring_master_checker #(
+    .COLLARS(COLLARS)
+) u_cmb_ring_master_checker (
     .clk     (clk),
     .rst_n   (rst_n),
     .start   (start),

@@ -378,6 +378,14 @@ module cmb_ram_sequencer #(
       .ring_so (ring_so)
   );
 
+  // Register fields and records hold collars 0 to 15, so a larger group
+  // fails elaboration on a missing module
+  generate
+    if (COLLARS < 1 || COLLARS > 16) begin : g_collars_out_of_range
+      cmb_ram_sequencer_collar_count_out_of_range u_out_of_range ();
+    end
+  endgenerate
+
   assign program_long = truncated && run_logging;
   assign credit_stall = status_stalled;
 
