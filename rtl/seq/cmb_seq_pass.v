@@ -180,7 +180,10 @@ module cmb_seq_pass #(
   wire finishing = state_reg == ST_END && !analysis_busy;
   wire busy = state_reg != ST_IDLE && !finishing;
   wire start_run = ctrl_start && !busy;
-  wire abort_run = ctrl_abort && busy && state_reg != ST_ABORT && state_reg != ST_END;
+  // Outside ST_END busy is the state alone, so we decode the abort from the
+  // state and keep analysis_busy off the path into the issue stage
+  wire abort_run = ctrl_abort && state_reg != ST_IDLE && state_reg != ST_ABORT
+      && state_reg != ST_END;
 
   // A resume run tests only the resume collar, whatever COLLAR_EN holds
   wire resume_mode = run_options[OPTION_RESUME] && diagnosis;
