@@ -352,6 +352,20 @@ data is compared in the cycle it leaves the collar, and the same cycle decides
 the next command, which is what lets a verify retry follow its read by exactly
 three cycles.
 
+A blank-check read is an ordinary read with all ones as its expected word. The
+engine issues it in the cycle where it would otherwise issue the word's
+PROGRAM, and the read's compare cycle then issues the PROGRAM in the usual way,
+so the blank check costs one read and no new state besides a flag that tells
+the read which word to expect.
+
+``ctrl_done``, ``ctrl_fail`` and ``ctrl_error`` leave flops. The controller
+knows a bank's release two cycles ahead, because the release passes the
+engine's output register and the collar's, so done can be computed a cycle
+early and registered with no change in its cycle. A timeout is different. It
+is decided on the last busy sample, which only reaches the engine through the
+collar's input register, so done after a timeout rises one cycle after the
+timeout itself.
+
 ====================== =====================================================
 Module                 Job
 ====================== =====================================================

@@ -1485,7 +1485,7 @@ We count every time here in port cycles at the bank, from cycle 0, the cycle in 
 
 A bank's segment starts in cycle Sb, when ``fl_test[b]`` rises. In a parallel run both banks start at 2. In a series run bank 0 starts at 2 and bank 1 starts in the cycle in which ``fl_test[0]`` falls. The first busy sample is Sb, and E for step 0 is j + 3 with j the first cycle at or after Sb with ``fl_busy`` low, so step 0's first action is at j + 4. A released bank has ``fl_test`` low from the release cycle on. The controller raises done in the cycle in which the last enabled bank is released, or in cycle 1 when no bank is enabled. After a timeout or an abort in a series run, bank 1 is not started if it has not started yet.
 
-Every wait for ``fl_busy`` to fall is bounded by FL_BUSY_TIMEOUT (T). If the samples from the first one considered, k0, through k0 + T - 1 are all high, the bank times out. It takes no further action and keeps ``fl_test`` high, driving nothing, until it sees ``fl_busy`` low in some cycle j, and it is released at j + 3. The other bank of a parallel run is aborted at cycle k0 + T. The run ends with TIMEOUT and done rises when every bank is either released or timed out.
+Every wait for ``fl_busy`` to fall is bounded by FL_BUSY_TIMEOUT (T). If the samples from the first one considered, k0, through k0 + T - 1 are all high, the bank times out. It takes no further action and keeps ``fl_test`` high, driving nothing, until it sees ``fl_busy`` low in some cycle j, and it is released at j + 3. The other bank of a parallel run is aborted at cycle k0 + T. The run ends with TIMEOUT. A released bank counts as finished from its release cycle, and a timed-out bank from cycle k0 + T + 1, and done rises in the first cycle in which every enabled bank has finished. For example, a bank running alone that times out at k0 + T ends the run at k0 + T + 1, and so does bank 0 of a series run, because bank 1 is then not started. The extra cycle comes from ``ctrl_done`` leaving a flop, because the last busy sample of the timeout reaches the controller through the collar's input register only in cycle k0 + T.
 
 Steps and loops
 ~~~~~~~~~~~~~~~
@@ -1494,7 +1494,7 @@ Steps and loops
 Step           Actions on each bank
 =============  ================================================================================================
 ERASE          for each sector from the range's first to its last (or the reverse for down): ERASE_SECTOR at the sector's word 0, then a pulse. With verify, read words 0 to 511 of the sector in ascending order
-PROGRAM        for each word of the range in order: PROGRAM with the pattern word, then a pulse. With verify, READ the word
+PROGRAM        for each word of the range in order: with blank check, READ the word and compare it with all ones. Then PROGRAM with the pattern word and a pulse. With verify, READ the word
 READ           for each word of the range in order: READ and compare with the pattern word
 PAUSE          idle for FL_PAUSE cycles
 LOOP           jump back to the target step until the step has jumped its count times, then go on. Its jump counter then returns to 0
@@ -1502,6 +1502,8 @@ END            release the bank. Running past step 15 also ends the program
 =============  ================================================================================================
 
 Program verify compares the read with the pattern word. On a mismatch it issues PROGRAM and a pulse again, until the word matches or it has received FL_PULSE_LIMIT[7:0] pulses. A word still wrong after the last pulse is a program-verify failure, and the step moves on to the next word. Erase verify reads the sector for all ones. On the first wrong word it issues ERASE_SECTOR and a pulse again, then resumes reading at that word, until the sector has received FL_PULSE_LIMIT[15:8] pulses. After that every wrong word of the sector is an erase-verify failure, and the reads go on to the end of the sector. A READ step failure is any wrong word.
+
+Blank check makes a PROGRAM step read each word just before programming it, so the step works like the March element (r1, w, r) with verify on, or (r1, w) without it. The word is compared with all ones, the erased value, whatever the step's pattern. The order for each word is the blank-check READ, then PROGRAM and pulse, then the verify READ and any retries, and the next word's blank-check READ follows. In an up step the blank-check read of word i + 1 therefore comes after the program of word i, so a program disturbance from word i on a word that is still erased is seen there, before the program of the disturbed word hides it. A word that fails its blank check is a blank-check failure and is still programmed and verified as usual. The blank-check READ is an ordinary READ under rule 1. It is the step's first action, and each later one takes the place that the next word's PROGRAM has without blank check. Blank check adds no pulse and changes neither the pulse limit nor the endurance counter.
 
 The patterns are all ones, all zeros, checkerboard (0x5555_5555_5555_5555 at even addresses and 0xAAAA_AAAA_AAAA_AAAA at odd ones), its inverse, and the user word. The banks have no scrambling table, so the checkerboard is logical.
 
@@ -1543,6 +1545,31 @@ c+46       pulse high, c+46 to c+51. Busy high c+48 to c+54
 c+58       READ 0x0A03, which now passes, then 0x0A04 at c+63
 =========  ===============================================================
 
+Example: blank check
+~~~~~~~~~~~~~~~~~~~~
+
+FL_PROG_PULSE = 4, FL_READ_WAIT = 2, and a bank with A = 2, B = 1, Tsetup = 0, Trec = 3 and Tprog = 4. The run enables bank 0 alone, and its program is PROGRAM all zeros up with verify and blank check over FL_RANGE0 = 0x0041_0040 (words 0x0040 and 0x0041), then END. The erased bank has a word-line program disturb fault on bit 5 of word 0x0041, which shares its word line with 0x0040. Cycles are relative to the first command at c, which is cycle 6 of the run.
+
+=========  ===============================================================
+Cycle      Bank ports
+=========  ===============================================================
+c          READ 0x0040, blank check
+c+2        ``fl_rdata`` compared with all ones, match
+c+5        PROGRAM 0x0040, wdata = 0
+c+10       pulse high, c+10 to c+13. Busy high c+11 to c+17. Bit 5 of 0x0041 becomes 0 at c+14
+c+21       READ 0x0040, verify (busy first considered at c+16, first low at c+18)
+c+23       ``fl_rdata`` compared with the pattern, match
+c+26       READ 0x0041, blank check
+c+28       ``fl_rdata`` compared with all ones, mismatch in bit 5
+c+31       PROGRAM 0x0041, wdata = 0
+c+36       pulse high, c+36 to c+39. Busy high c+37 to c+43
+c+47       READ 0x0041, verify
+c+49       ``fl_rdata`` compared with the pattern, match
+c+53       END releases the bank, and done rises
+=========  ===============================================================
+
+The run ends with FAIL at cycle 59, FL_FAIL_COUNT = 1 and FL_PROG_PULSES[0] = 2. Log entry 0 holds cycle 34 (c+28), step 0, bank 0, kind 3, address 0x0041, failing bits 0x0000_0000_0000_0020 and read data 0xFFFF_FFFF_FFFF_FFDF. Without blank check, and with a READ all ones step before the PROGRAM step, the same bank passes, because every word is still erased when the READ step reads it and the program of 0x0041 writes the disturbed bit to 0 anyway.
+
 Abort
 ~~~~~
 
@@ -1557,7 +1584,7 @@ The first four failures of a run, in order of the cycle in which their data was 
 Log word   Contents
 =========  ========================================================================================
 0          cycle of the compared ``fl_rdata``, bits 31:0
-1          [15:0] cycle bits 47:32, [19:16] step, [20] bank, [22:21] kind: 0 READ, 1 program verify, 2 erase verify
+1          [15:0] cycle bits 47:32, [19:16] step, [20] bank, [22:21] kind: 0 READ, 1 program verify, 2 erase verify, 3 blank check
 2          [15:0] word address
 3, 4       failing bits 31:0 and 63:32 (read XOR expected)
 5, 6       read data 31:0 and 63:32
@@ -1575,7 +1602,8 @@ Bits       Field       Meaning
 [6]        range       0 FL_RANGE0, 1 FL_RANGE1
 [7]        direction   0 up, 1 down
 [8]        verify      program or erase verify on
-[11:9]     (zero)
+[9]        blank       blank check before each program, PROGRAM steps only
+[11:10]    (zero)
 [15:12]    target      LOOP target step, lower than the LOOP step's own index
 [31:16]    count       LOOP jumps
 =========  ==========  ===================================================================================
@@ -1625,7 +1653,7 @@ Result code   Name          Meaning
 6             CONFIG_ERROR  the run was rejected at start with no port activity
 ============  ============  ===================================================================
 
-A start finds CONFIG_ERROR when FL_PROG_PULSE, FL_ERASE_PULSE, FL_READ_WAIT, FL_BUSY_TIMEOUT or either pulse limit is 0, or when a step reached before the first END has a reserved op or pattern, a LOOP target not below its own index, or a range whose first word is above its last.
+A start finds CONFIG_ERROR when FL_PROG_PULSE, FL_ERASE_PULSE, FL_READ_WAIT, FL_BUSY_TIMEOUT or either pulse limit is 0, or when one of the steps up to and including the first END (all 16 if there is no END) has a reserved op or pattern, a LOOP target not below its own index, a range whose first word is above its last, or blank check set with an op other than PROGRAM.
 
 Run details
 ~~~~~~~~~~~
@@ -1641,6 +1669,8 @@ Running past step 15 releases the bank at E + 1, as an END step would. A series 
 A read is compared only if its data cycle c + RW is before the abort cycle a. A read still waiting for its data is dropped and cannot add to the log.
 
 When a bank times out in a parallel run, the other bank is aborted as if the scheduler had aborted it, and its FL_BANK_STATUS aborted flag is set, but the result stays TIMEOUT. A bank still held after a timeout when the next run starts stays held until it sees busy low. If the new run enables it, its segment starts with ``fl_test`` already high and the first busy sample is taken in cycle 2 as usual.
+
+``ctrl_done``, ``ctrl_fail`` and ``ctrl_error`` leave flops. An abort seen in a cycle before the one in which done rises makes the result ABORTED, and an abort seen in the done cycle or later has no effect on the run.
 
 The registers report these values.
 

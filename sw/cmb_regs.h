@@ -501,6 +501,7 @@
 #define CMB_FL_STEP_RANGE1              (1u << 6)
 #define CMB_FL_STEP_DOWN                (1u << 7)
 #define CMB_FL_STEP_VERIFY              (1u << 8)
+#define CMB_FL_STEP_BLANK_CHECK         (1u << 9)
 #define CMB_FL_STEP_TARGET_SHIFT        12
 #define CMB_FL_STEP_TARGET_MASK         0x0000F000u
 #define CMB_FL_STEP_COUNT_SHIFT         16
@@ -559,6 +560,7 @@
 #define CMB_FL_KIND_READ                0u
 #define CMB_FL_KIND_PROGRAM_VERIFY      1u
 #define CMB_FL_KIND_ERASE_VERIFY        2u
+#define CMB_FL_KIND_BLANK_CHECK         3u
 
 /*
  * Repair window, offsets from CMB_REPAIR_BASE
