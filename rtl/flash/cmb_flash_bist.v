@@ -2,7 +2,9 @@
 // once (CONFIG_ERROR or no bank enabled) or starts the bank engines, both
 // together in a parallel run or bank 1 on the release of bank 0 in a series
 // run. The run is done when every enabled bank is released or timed out,
-// counted at the bank port, which is two cycles behind the engines.
+// counted at the bank port, which is two cycles behind the engines. Done,
+// fail and error leave flops, so a release is seen one cycle ahead through the
+// release delay and a timeout counts from the cycle after it.
 module cmb_flash_bist (
     input wire clk,
     input wire rst_n,
@@ -87,8 +89,10 @@ module cmb_flash_bist (
   reg          aborted_reg;
   reg          timed_out_reg;
   reg          failed_reg;
-  reg          fail_held_reg;
-  reg          error_held_reg;
+  reg          done_reg;
+  reg          fail_reg;
+  reg          error_reg;
+  reg  [  3:0] result_reg;
 
   // Start
   wire         start_ok = ctrl_start && !config_error;
@@ -102,23 +106,28 @@ module cmb_flash_bist (
   assign engine_abort[0] = run_reg && (ctrl_abort || timeout_event[1]);
   assign engine_abort[1] = run_reg && (ctrl_abort || timeout_event[0]);
 
-  // End of run
+  // End of run, one cycle ahead of the done flop. A bank counts as finished
+  // from its port release or from the cycle after its timeout.
   wire       bank1_cancel = bank1_pending_reg && (ctrl_abort || timeout_event[0]);
-  wire [1:0] finished_now = finished_reg | released_reg | timeout_event | {bank1_cancel, 1'b0};
-  wire       done_now = run_reg && (&finished_now);
-  wire       timed_out_now = timed_out_reg || (|timeout_event);
-  wire       failed_now = failed_reg || (|fail_valid);
+  wire [1:0] finished_next = finished_reg | release_delay_reg | timeout_event
+      | {bank1_cancel, 1'b0};
+  wire [1:0] finished_start = start_ok ? ~bank_enable : 2'b11;
+  wire       done_next = ctrl_start ? (&finished_start) : run_reg && !done_reg && (&finished_next);
+  wire       aborted_next = aborted_reg || ctrl_abort;
+  wire       timed_out_next = timed_out_reg || (|timeout_event);
+  wire       failed_next = failed_reg || (|fail_valid);
 
-  reg  [3:0] result;
+  reg  [3:0] result_next;
   always @(*) begin
-    if (config_run_reg) result = RESULT_CONFIG_ERROR;
-    else if (aborted_reg) result = RESULT_ABORTED;
-    else if (timed_out_now) result = RESULT_TIMEOUT;
-    else if (failed_now) result = RESULT_FAIL;
-    else result = RESULT_PASS;
+    if (ctrl_start) result_next = config_error ? RESULT_CONFIG_ERROR : RESULT_PASS;
+    else if (config_run_reg) result_next = RESULT_CONFIG_ERROR;
+    else if (aborted_next) result_next = RESULT_ABORTED;
+    else if (timed_out_next) result_next = RESULT_TIMEOUT;
+    else if (failed_next) result_next = RESULT_FAIL;
+    else result_next = RESULT_PASS;
   end
 
-  wire result_error = result == RESULT_TIMEOUT || result == RESULT_ABORTED;
+  wire error_next = result_next == RESULT_TIMEOUT || result_next == RESULT_ABORTED;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -131,8 +140,10 @@ module cmb_flash_bist (
       aborted_reg       <= 1'b0;
       timed_out_reg     <= 1'b0;
       failed_reg        <= 1'b0;
-      fail_held_reg     <= 1'b0;
-      error_held_reg    <= 1'b0;
+      done_reg          <= 1'b0;
+      fail_reg          <= 1'b0;
+      error_reg         <= 1'b0;
+      result_reg        <= RESULT_PASS;
     end else begin
       // A held bank that lets go just before a start must not end the new run
       release_delay_reg <= ctrl_start ? 2'b00 : release_event;
@@ -146,27 +157,32 @@ module cmb_flash_bist (
         aborted_reg       <= 1'b0;
         timed_out_reg     <= 1'b0;
         failed_reg        <= 1'b0;
-        fail_held_reg     <= 1'b0;
-        error_held_reg    <= 1'b0;
       end else if (run_reg) begin
-        finished_reg  <= finished_now;
-        timed_out_reg <= timed_out_now;
-        failed_reg    <= failed_now;
+        finished_reg  <= finished_next;
+        timed_out_reg <= timed_out_next;
+        failed_reg    <= failed_next;
+        aborted_reg   <= aborted_next;
         if (bank1_cancel || series_bank1) bank1_pending_reg <= 1'b0;
-        if (ctrl_abort && !done_now) aborted_reg <= 1'b1;
-        if (done_now) begin
-          run_reg        <= 1'b0;
-          fail_held_reg  <= result != RESULT_PASS;
-          error_held_reg <= result_error;
-        end
+        if (done_reg) run_reg <= 1'b0;
+      end
+
+      // Fail and error hold from done to the next start
+      done_reg <= done_next;
+      if (done_next) begin
+        result_reg <= result_next;
+        fail_reg   <= result_next != RESULT_PASS;
+        error_reg  <= error_next;
+      end else if (ctrl_start) begin
+        fail_reg  <= 1'b0;
+        error_reg <= 1'b0;
       end
     end
   end
 
   assign ctrl_busy         = run_reg;
-  assign ctrl_done         = done_now;
-  assign ctrl_fail         = done_now ? result != RESULT_PASS : fail_held_reg;
-  assign ctrl_error        = done_now ? result_error : error_held_reg;
+  assign ctrl_done         = done_reg;
+  assign ctrl_fail         = fail_reg;
+  assign ctrl_error        = error_reg;
   assign flash_bank_enable = bank_enable;
   assign flash_parallel    = !series;
 
@@ -197,8 +213,8 @@ module cmb_flash_bist (
       .steps            (steps),
       .config_error     (config_error),
       .run_start        (ctrl_start),
-      .run_done         (done_now),
-      .run_result       (result),
+      .run_done         (done_reg),
+      .run_result       (result_reg),
       .fail_valid       (fail_valid),
       .fail_kind        (fail_kind),
       .fail_addr        (fail_addr),

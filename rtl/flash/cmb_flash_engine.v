@@ -2,7 +2,8 @@
 // pointer, loop counters and timers, and decides in each cycle what its bank
 // port does two cycles later (one stage here, one in the collar). Busy is
 // ignored for four cycles after a command or a pulse edge, because it reaches
-// us late, and every later busy wait is bounded by the busy timeout.
+// us late, and every later busy wait is bounded by the busy timeout. A PROGRAM
+// step with blank check reads each word against all ones before its PROGRAM.
 module cmb_flash_engine (
     input wire clk,
     input wire rst_n,
@@ -87,6 +88,7 @@ module cmb_flash_engine (
   localparam [1:0] KIND_READ = 2'd0;
   localparam [1:0] KIND_PROGRAM = 2'd1;
   localparam [1:0] KIND_ERASE = 2'd2;
+  localparam [1:0] KIND_BLANK = 2'd3;
 
   // Timer loads. A load of L at a decision cycle D reaches zero at D + 1 + L.
   localparam integer TIMER_W = 25;
@@ -105,6 +107,7 @@ module cmb_flash_engine (
   reg  [        7:0] pulses_reg;
   reg                aborting_reg;
   reg                erased_reg;
+  reg                blank_reg;
   reg  [       15:0] jumps_reg        [0:15];
 
   reg  [        2:0] state_next;
@@ -116,6 +119,7 @@ module cmb_flash_engine (
   reg  [        7:0] pulses_next;
   reg                aborting_next;
   reg                erased_next;
+  reg                blank_next;
   reg                test_next;
   reg                cmd_valid_next;
   reg  [        2:0] cmd_next;
@@ -128,7 +132,7 @@ module cmb_flash_engine (
 
   // Current step
   wire [        3:0] step_index = step_reg[3:0];
-  wire [        8:0] step_low = steps[32*step_index+:9];
+  wire [        9:0] step_low = steps[32*step_index+:10];
   wire [       19:0] step_high = steps[32*step_index+12+:20];
   wire               past_end = step_reg[4];
   wire [        2:0] op = past_end ? OP_END : step_low[2:0];
@@ -136,6 +140,7 @@ module cmb_flash_engine (
   wire [       31:0] step_range = step_low[6] ? range1 : range0;
   wire               down = step_low[7];
   wire               verify = step_low[8];
+  wire               blank_check = step_low[9];
   wire [        3:0] target = step_high[3:0];
   wire [       15:0] loop_count = step_high[19:4];
 
@@ -176,7 +181,7 @@ module cmb_flash_engine (
   wire [63:0] start_pattern = pattern_word(pattern, start_word[0], user_word);
 
   // Compare
-  wire [63:0] expected = erase_step ? ONES : word_pattern;
+  wire [63:0] expected = (erase_step || blank_reg) ? ONES : word_pattern;
   wire [63:0] difference = bank_rdata ^ expected;
   wire        mismatch = |difference;
   wire        read_limit = erase_step ? pulses_reg >= erase_limit : pulses_reg >= prog_limit;
@@ -201,6 +206,7 @@ module cmb_flash_engine (
     pulses_next       = pulses_reg;
     aborting_next     = aborting_reg || (abort_request && running);
     erased_next       = erased_reg;
+    blank_next        = blank_reg;
     test_next         = test_reg;
     cmd_valid_next    = 1'b0;
     cmd_next          = cmd_reg;
@@ -263,6 +269,13 @@ module cmb_flash_engine (
                   cmd_next  = CMD_ERASE;
                   addr_next = {next_sector, 9'd0};
                   word_next = {next_sector, 9'd0};
+                end else if (blank_check) begin
+                  state_next = STATE_READ;
+                  timer_next = read_load;
+                  blank_next = 1'b1;
+                  cmd_next   = CMD_READ;
+                  addr_next  = next_word;
+                  word_next  = next_word;
                 end else begin
                   cmd_next   = CMD_PROGRAM;
                   addr_next  = next_word;
@@ -296,8 +309,13 @@ module cmb_flash_engine (
 
       // A read still waiting for its data is dropped on an abort
       STATE_READ: begin
+        if (timer_zero || stop) blank_next = 1'b0;
+
         if (timer_zero) begin
-          if (op == OP_READ) begin
+          if (blank_reg) begin
+            fail_valid = mismatch;
+            fail_kind  = KIND_BLANK;
+          end else if (op == OP_READ) begin
             fail_valid = mismatch;
             fail_kind  = KIND_READ;
           end else if (!mismatch || read_limit) begin
@@ -314,7 +332,14 @@ module cmb_flash_engine (
           state_next     = STATE_READ;
           timer_next     = read_load;
           cmd_valid_next = 1'b1;
-          if (op == OP_READ) begin
+          if (blank_reg) begin
+            state_next = STATE_BLIND;
+            after_next = AFTER_COMMAND;
+            timer_next = BLIND_EDGE;
+            cmd_next   = CMD_PROGRAM;
+            addr_next  = word_reg;
+            wdata_next = word_pattern;
+          end else if (op == OP_READ) begin
             cmd_next = CMD_READ;
             if (more) begin
               addr_next = next_word;
@@ -346,6 +371,13 @@ module cmb_flash_engine (
               word_next   = {next_sector, 9'd0};
               pulses_next = 8'd0;
             end
+          end else if (more && blank_check) begin
+            timer_next  = read_load;
+            blank_next  = 1'b1;
+            cmd_next    = CMD_READ;
+            addr_next   = next_word;
+            word_next   = next_word;
+            pulses_next = 8'd0;
           end else if (more) begin
             state_next  = STATE_BLIND;
             after_next  = AFTER_COMMAND;
@@ -358,7 +390,7 @@ module cmb_flash_engine (
           end
 
           // Step done
-          if (!more && (op == OP_READ || !mismatch || read_limit)
+          if (!blank_reg && !more && (op == OP_READ || !mismatch || read_limit)
               && (!erase_step || last_in_sector)) begin
             state_next     = STATE_ENTER;
             step_next      = step_reg + 5'd1;
@@ -395,6 +427,12 @@ module cmb_flash_engine (
               wdata_next     = start_pattern;
               word_next      = start_word;
               pulses_next    = 8'd0;
+              if (blank_check) begin
+                state_next = STATE_READ;
+                timer_next = read_load;
+                blank_next = 1'b1;
+                cmd_next   = CMD_READ;
+              end
             end
             OP_READ: begin
               state_next     = STATE_READ;
@@ -492,6 +530,7 @@ module cmb_flash_engine (
       pulses_reg    <= 8'd0;
       aborting_reg  <= 1'b0;
       erased_reg    <= 1'b0;
+      blank_reg     <= 1'b0;
       test_reg      <= 1'b0;
       cmd_valid_reg <= 1'b0;
       cmd_reg       <= CMD_READ;
@@ -511,6 +550,7 @@ module cmb_flash_engine (
       pulses_reg    <= pulses_next;
       aborting_reg  <= aborting_next;
       erased_reg    <= erased_next;
+      blank_reg     <= blank_next;
       test_reg      <= test_next;
       cmd_valid_reg <= cmd_valid_next;
       cmd_reg       <= cmd_next;

@@ -76,7 +76,7 @@ module cmb_flash_regs (
   localparam [2:0] OP_LOOP = 3'd5;
   localparam [2:0] OP_FIRST_RESERVED = 3'd6;
   localparam [2:0] PATTERN_FIRST_RESERVED = 3'd5;
-  localparam [31:0] STEP_MASK = 32'hFFFF_F1FF;
+  localparam [31:0] STEP_MASK = 32'hFFFF_F3FF;
 
   // Result codes
   localparam [3:0] RESULT_IDLE = 4'd0;
@@ -162,7 +162,8 @@ module cmb_flash_regs (
               && step_reg[check_index][5:3] >= PATTERN_FIRST_RESERVED)
           || ((check_op == OP_ERASE || check_op == OP_PROGRAM || check_op == OP_READ)
               && check_range[15:0] > check_range[31:16])
-          || (check_op == OP_LOOP && {28'd0, step_reg[check_index][15:12]} >= check_index);
+          || (check_op == OP_LOOP && {28'd0, step_reg[check_index][15:12]} >= check_index)
+          || (check_op != OP_PROGRAM && step_reg[check_index][9]);
       check_bad = check_bad || (check_reached && step_bad);
       if (check_op == OP_END) check_reached = 1'b0;
     end

@@ -40,6 +40,8 @@ module tb_flash;
   localparam logic [2:0] USER = 3'd4;
   localparam bit DOWN = 1'b1;
   localparam bit VERIFY = 1'b1;
+  localparam bit BLANK = 1'b1;
+  localparam int KIND_BLANK = 3;
 
   // Results
   localparam int PASS = 2;
@@ -306,8 +308,8 @@ module tb_flash;
   function automatic logic [31:0] step(input logic [2:0] op, input logic [2:0] pattern = 3'd0,
                                        input bit range = 1'b0, input bit down = 1'b0,
                                        input bit verify = 1'b0, input logic [3:0] target = 4'd0,
-                                       input logic [15:0] count = 16'd0);
-    return {count, target, 3'b000, verify, down, range, pattern, op};
+                                       input logic [15:0] count = 16'd0, input bit blank = 1'b0);
+    return {count, target, 2'b00, blank, verify, down, range, pattern, op};
   endfunction
 
   task automatic program_steps(input logic [31:0] steps[$]);
@@ -464,6 +466,172 @@ module tb_flash;
     expect_reg(FL_ERASE_PULSES, 32'd2, "FL_ERASE_PULSES");
   endtask
 
+  task automatic test_blank_example();
+    longint c;
+    logic [31:0] value;
+    defaults();
+    bank_timing(0, 2, 1, 0, 3, 4, 6);
+    g_bank[0].u_bank.word_line_disturb[16'h0041] = 64'h20;
+    set_range(0, 16'h0040, 16'h0041);
+    program_steps('{step(OP_PROGRAM, ZEROS, 0, 0, VERIFY, 0, 0, BLANK), step(OP_END)});
+    start_run();
+    wait_done();
+    show_trace(0);
+    c = find(0, "READ");
+    check("first command", c, 6);
+    check("first blank check address", find_addr(0, "READ"), 16'h0040);
+    check("first program", find(0, "PROGRAM") - c, 5);
+    check("first pulse", find(0, "PULSE") - c, 10);
+    check("first pulse end", find(0, "PULSE_LOW") - c, 14);
+    check("first busy rise", find(0, "BUSY") - c, 11);
+    check("first busy fall", find(0, "BUSY_LOW") - c, 18);
+    check("first verify", find(0, "READ", 1) - c, 21);
+    check("second blank check", find(0, "READ", 2) - c, 26);
+    check("second blank check address", find_addr(0, "READ", 2), 16'h0041);
+    check("second program", find(0, "PROGRAM", 1) - c, 31);
+    check("second program address", find_addr(0, "PROGRAM", 1), 16'h0041);
+    check("second pulse", find(0, "PULSE", 1) - c, 36);
+    check("second pulse end", find(0, "PULSE_LOW", 1) - c, 40);
+    check("second busy rise", find(0, "BUSY", 1) - c, 37);
+    check("second busy fall", find(0, "BUSY_LOW", 1) - c, 44);
+    check("second verify", find(0, "READ", 3) - c, 47);
+    check("reads", count(0, "READ"), 4);
+    check("release", find(0, "RELEASE") - c, 53);
+    check("done", done_cycle, 59);
+    expect_result(FAIL, "blank check example");
+    expect_reg(FL_FAIL_COUNT, 32'd1, "FL_FAIL_COUNT");
+    expect_reg(FL_PROG_PULSES, 32'd2, "FL_PROG_PULSES");
+    expect_reg(FL_CYCLE_LOW, 32'd59, "FL_CYCLE_LOW");
+    expect_reg(FL_LOG, 32'd34, "log cycle");
+    read_reg(FL_LOG + 12'h004, value);
+    check("log kind", value[22:21], KIND_BLANK);
+    check("log step", value[19:16], 0);
+    check("log bank", value[20], 0);
+    check("log cycle high", value[15:0], 0);
+    expect_reg(FL_LOG + 12'h008, 32'h0000_0041, "log address");
+    expect_reg(FL_LOG + 12'h00C, 32'h0000_0020, "log failing bits low");
+    expect_reg(FL_LOG + 12'h010, 32'h0000_0000, "log failing bits high");
+    expect_reg(FL_LOG + 12'h014, 32'hFFFF_FFDF, "log read data low");
+    expect_reg(FL_LOG + 12'h018, 32'hFFFF_FFFF, "log read data high");
+    expect_reg(FL_LOG + 12'h020, 32'd0, "log entry 1");
+    expect_reg(FL_BANK_STATUS, 32'h0000_0019, "FL_BANK_STATUS");
+    if (!ctrl_fail || ctrl_error) fail("blank-check failure does not hold fail alone");
+
+    // Without verify the next blank check takes the place of the next PROGRAM
+    g_bank[0].u_bank.memory.delete();
+    program_steps('{step(OP_PROGRAM, ZEROS, 0, 0, 0, 0, 0, BLANK), step(OP_END)});
+    start_run();
+    wait_done();
+    c = find(0, "READ");
+    check("no verify: first command", c, 6);
+    check("no verify: program", find(0, "PROGRAM") - c, 5);
+    check("no verify: pulse", find(0, "PULSE") - c, 10);
+    check("no verify: second blank check", find(0, "READ", 1) - c, 21);
+    check("no verify: second program", find(0, "PROGRAM", 1) - c, 26);
+    check("no verify: release", find(0, "RELEASE") - c, 43);
+    check("no verify: reads", count(0, "READ"), 2);
+    expect_result(FAIL, "blank check without verify");
+    expect_reg(FL_LOG, 32'd6 + 32'd23, "no verify: log cycle");
+  endtask
+
+  // A word that fails its blank check is still programmed and verified
+  task automatic test_blank_log();
+    logic [31:0] value;
+    defaults();
+    write_reg(FL_CTRL, 32'h3);
+    set_range(0, 16'h0100, 16'h0103);
+    set_range(1, 16'h0200, 16'h0203);
+    write_reg(FL_USER_LOW, 32'h0F0F_0000);
+    write_reg(FL_USER_HIGH, 32'h0000_00FF);
+    g_bank[0].u_bank.memory[16'h0102] = 64'hFFFF_FFFF_FFFF_FF00;
+    g_bank[1].u_bank.memory[16'h0201] = 64'h7FFF_FFFF_FFFF_FFFF;
+    program_steps('{step(OP_PROGRAM, ZEROS, 0, 0, VERIFY, 0, 0, BLANK),
+                    step(OP_PROGRAM, USER, 1, DOWN, VERIFY, 0, 0, BLANK), step(OP_END)});
+    start_run();
+    wait_done();
+    show_trace(1);
+    expect_result(FAIL, "blank-check log");
+    expect_reg(FL_FAIL_COUNT, 32'd2, "FL_FAIL_COUNT");
+    check("bank 0 programs", count(0, "PROGRAM"), 8);
+    check("bank 0 reads", count(0, "READ"), 16);
+    check("bank 0 word 0x0102 programmed", g_bank[0].u_bank.word(16'h0102) == 64'd0, 1);
+    check("bank 1 word 0x0201 programmed",
+          g_bank[1].u_bank.word(16'h0201) == 64'h0000_00FF_0F0F_0000, 1);
+
+    // Both banks run both steps. Bank 0 fails at 0x0102 in step 0, and bank 1
+    // at 0x0201 in step 1, its third word on the way down.
+    read_reg(FL_LOG + 12'h004, value);
+    check("log 0 kind", value[22:21], KIND_BLANK);
+    check("log 0 bank", value[20], 0);
+    expect_reg(FL_LOG + 12'h008, 32'h0000_0102, "log 0 address");
+    expect_reg(FL_LOG + 12'h00C, 32'h0000_00FF, "log 0 failing bits low");
+    expect_reg(FL_LOG + 12'h014, 32'hFFFF_FF00, "log 0 read data low");
+    read_reg(FL_LOG + 12'h024, value);
+    check("log 1 kind", value[22:21], KIND_BLANK);
+    check("log 1 bank", value[20], 1);
+    check("log 1 step", value[19:16], 1);
+    expect_reg(FL_LOG + 12'h028, 32'h0000_0201, "log 1 address");
+    expect_reg(FL_LOG + 12'h030, 32'h8000_0000, "log 1 failing bits high");
+    expect_reg(FL_LOG + 12'h034, 32'hFFFF_FFFF, "log 1 read data low");
+    expect_reg(FL_LOG + 12'h038, 32'h7FFF_FFFF, "log 1 read data high");
+    read_reg(FL_LOG, value);
+    check("log 0 cycle", value, find(0, "READ", 4) + 2);
+    read_reg(FL_LOG + 12'h020, value);
+    check("log 1 cycle", value, find(1, "READ", 12) + 2);
+  endtask
+
+  // A word-line program disturbance that a READ sweep before the PROGRAM
+  // step misses and a blank check catches
+  task automatic test_blank_disturb();
+    logic [31:0] value;
+    defaults();
+    set_range(0, 16'h0040, 16'h0047);
+    g_bank[0].u_bank.word_line_disturb[16'h0045] = 64'h0000_0100_0000_0000;
+    program_steps('{step(OP_READ, ONES), step(OP_PROGRAM, ZEROS, 0, 0, VERIFY),
+                    step(OP_READ, ZEROS), step(OP_END)});
+    start_run();
+    wait_done();
+    expect_result(PASS, "READ sweep, then PROGRAM with verify");
+    expect_reg(FL_FAIL_COUNT, 32'd0, "FL_FAIL_COUNT without blank check");
+
+    g_bank[0].u_bank.memory.delete();
+    program_steps('{step(OP_PROGRAM, ZEROS, 0, 0, VERIFY, 0, 0, BLANK), step(OP_READ, ZEROS),
+                    step(OP_END)});
+    start_run();
+    wait_done();
+    expect_result(FAIL, "PROGRAM with blank check");
+    expect_reg(FL_FAIL_COUNT, 32'd1, "FL_FAIL_COUNT with blank check");
+    read_reg(FL_LOG + 12'h004, value);
+    check("disturb log kind", value[22:21], KIND_BLANK);
+    expect_reg(FL_LOG + 12'h008, 32'h0000_0045, "disturb log address");
+    expect_reg(FL_LOG + 12'h010, 32'h0000_0100, "disturb log failing bits high");
+
+    // In a down step the words above the victim disturb it first
+    g_bank[0].u_bank.memory.delete();
+    g_bank[0].u_bank.word_line_disturb.delete();
+    g_bank[0].u_bank.word_line_disturb[16'h0042] = 64'h1;
+    program_steps('{step(OP_PROGRAM, ZEROS, 0, DOWN, VERIFY, 0, 0, BLANK), step(OP_END)});
+    start_run();
+    wait_done();
+    expect_result(FAIL, "down step");
+    expect_reg(FL_LOG + 12'h008, 32'h0000_0042, "down step log address");
+  endtask
+
+  task automatic test_blank_abort();
+    defaults();
+    set_range(0, 16'h0040, 16'h0047);
+    program_steps('{step(OP_PROGRAM, ZEROS, 0, 0, VERIFY, 0, 0, BLANK), step(OP_END)});
+    // The first blank-check READ is at 6 and its data at 8, so an abort at 8 drops it
+    g_bank[0].u_bank.memory[16'h0040] = 64'd0;
+    start_run();
+    abort_at(8);
+    wait_done();
+    check("release in a blank check", find(0, "RELEASE"), 10);
+    check("no program after the abort", count(0, "PROGRAM"), 0);
+    expect_result(ABORTED, "abort in a blank check");
+    expect_reg(FL_FAIL_COUNT, 32'd0, "blank check dropped by the abort");
+  endtask
+
   task automatic test_pulse_width();
     defaults();
     write_reg(FL_PROG_PULSE, 32'd1);
@@ -567,6 +735,16 @@ module tb_flash;
     config_case("reserved pattern", FL_PAUSE, 0, '{step(OP_PROGRAM, 3'd5), step(OP_END)});
     config_case("loop target", FL_PAUSE, 0, '{step(OP_READ), step(OP_LOOP, 0, 0, 0, 0, 4'd1)});
     config_case("range", FL_RANGE1, {16'd4, 16'd5}, '{step(OP_READ), step(OP_READ, 0, 1)});
+    config_case("blank check on ERASE", FL_PAUSE, 0,
+                '{step(OP_ERASE, ONES, 0, 0, 0, 0, 0, BLANK), step(OP_END)});
+    config_case("blank check on READ", FL_PAUSE, 0,
+                '{step(OP_READ, ONES, 0, 0, 0, 0, 0, BLANK), step(OP_END)});
+    config_case("blank check on PAUSE", FL_PAUSE, 0,
+                '{step(OP_PAUSE, ONES, 0, 0, 0, 0, 0, BLANK), step(OP_END)});
+    config_case("blank check on LOOP", FL_PAUSE, 0,
+                '{step(OP_READ), step(OP_LOOP, 0, 0, 0, 0, 4'd0, 16'd1, BLANK), step(OP_END)});
+    config_case("blank check on END", FL_PAUSE, 0,
+                '{step(OP_READ), step(OP_END, 0, 0, 0, 0, 0, 0, BLANK)});
     config_case("reserved op with no end", FL_PAUSE, 0,
                 '{step(OP_READ), step(OP_READ), step(OP_READ), step(OP_READ), step(OP_READ),
                   step(OP_READ), step(OP_READ), step(OP_READ), step(OP_READ), step(OP_READ),
@@ -574,7 +752,8 @@ module tb_flash;
                   step(3'd7)});
 
     // Nothing past the first END is checked
-    program_steps('{step(OP_READ, ONES), step(OP_END), step(3'd7), step(OP_LOOP, 0, 0, 0, 0, 4'd9)});
+    program_steps('{step(OP_READ, ONES), step(OP_END), step(3'd7), step(OP_LOOP, 0, 0, 0, 0, 4'd9),
+                    step(OP_READ, ONES, 0, 0, 0, 0, 0, BLANK)});
     start_run();
     wait_done();
     expect_result(PASS, "reserved step after END");
@@ -624,11 +803,45 @@ module tb_flash;
     g_bank[0].u_bank.stuck_busy = 1'b1;
     start_run();
     while (cycle - start_cycle < 40) @(posedge clk);
-    check("done at the timeout", done_cycle, 22);
+    check("done the cycle after the timeout", done_cycle, 23);
     g_bank[0].u_bank.stuck_busy = 1'b0;
     wait_done();
-    expect_reg(FL_CYCLE_LOW, 32'd22, "FL_CYCLE_LOW after a timeout");
+    expect_reg(FL_CYCLE_LOW, 32'd23, "FL_CYCLE_LOW after a timeout");
     expect_result(TIMEOUT, "timeout alone");
+    if (!ctrl_fail || !ctrl_error) fail("timeout alone does not hold fail and error");
+
+    // Bank 0 of a series run times out, so bank 1 never starts
+    write_reg(FL_CTRL, 32'h7);
+    g_bank[0].u_bank.stuck_busy = 1'b1;
+    start_run();
+    while (cycle - start_cycle < 40) @(posedge clk);
+    check("series timeout done", done_cycle, 23);
+    check("series timeout leaves bank 1 alone", count(1, "TEST"), 0);
+    g_bank[0].u_bank.stuck_busy = 1'b0;
+    wait_done();
+    expect_result(TIMEOUT, "series timeout");
+
+    // An abort in the timeout cycle comes before done, so the run is aborted
+    write_reg(FL_CTRL, 32'h1);
+    g_bank[0].u_bank.stuck_busy = 1'b1;
+    start_run();
+    abort_at(22);
+    while (cycle - start_cycle < 40) @(posedge clk);
+    check("done after a timeout and an abort", done_cycle, 23);
+    g_bank[0].u_bank.stuck_busy = 1'b0;
+    wait_done();
+    expect_result(ABORTED, "abort in the timeout cycle");
+    read_reg(FL_BANK_STATUS, value);
+    check("bank 0 timed out", value[1], 1);
+
+    // An abort in the done cycle itself has no effect
+    g_bank[0].u_bank.stuck_busy = 1'b1;
+    start_run();
+    abort_at(23);
+    while (cycle - start_cycle < 40) @(posedge clk);
+    g_bank[0].u_bank.stuck_busy = 1'b0;
+    wait_done();
+    expect_result(TIMEOUT, "abort in the done cycle");
   endtask
 
   task automatic test_abort_pulse();
@@ -785,7 +998,7 @@ module tb_flash;
     expect_reg(FL_RANGE1, 32'hFFFF_0000, "FL_RANGE1");
     expect_reg(FL_STATUS, 32'd0, "FL_STATUS");
     write_reg(FL_STEP + 12'h3C, 32'hFFFF_FFFF);
-    expect_reg(FL_STEP + 12'h3C, 32'hFFFF_F1FF, "FL_STEP[15] with its zero bits");
+    expect_reg(FL_STEP + 12'h3C, 32'hFFFF_F3FF, "FL_STEP[15] with its zero bits");
     write_reg(FL_PROG_PULSE, 32'hFFFF_FFFF);
     expect_reg(FL_PROG_PULSE, 32'h00FF_FFFF, "FL_PROG_PULSE upper bits");
     write_reg(FL_STATUS, 32'd1, 1'b1);
@@ -871,11 +1084,13 @@ module tb_flash;
         g_bank[0].u_bank.memory.delete();
         g_bank[0].u_bank.slow_program.delete();
         g_bank[0].u_bank.erase_resist.delete();
+        g_bank[0].u_bank.word_line_disturb.delete();
         g_bank[0].u_bank.stuck_busy = 1'b0;
       end else begin
         g_bank[1].u_bank.memory.delete();
         g_bank[1].u_bank.slow_program.delete();
         g_bank[1].u_bank.erase_resist.delete();
+        g_bank[1].u_bank.word_line_disturb.delete();
         g_bank[1].u_bank.stuck_busy = 1'b0;
       end
     end
@@ -899,6 +1114,10 @@ module tb_flash;
       "reset": test_reset();
       "functional": test_functional();
       "pause_max": test_pause_max();
+      "blank_example": test_blank_example();
+      "blank_log": test_blank_log();
+      "blank_disturb": test_blank_disturb();
+      "blank_abort": test_blank_abort();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -906,7 +1125,8 @@ module tb_flash;
   string test_name;
   string all_tests[] = '{"registers", "functional", "program_example", "erase_example",
                          "pulse_width", "pause", "config_error", "timeout", "abort", "loops",
-                         "log", "series", "reset"};
+                         "log", "series", "reset", "blank_example", "blank_log", "blank_disturb",
+                         "blank_abort"};
 
   initial begin
     string run_list[$];

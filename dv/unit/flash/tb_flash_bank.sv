@@ -32,6 +32,7 @@ module tb_flash_bank #(
   logic [63:0] memory[int];
   int slow_program[int];
   int erase_resist[int];
+  logic [63:0] word_line_disturb[int];
 
   // Port trace, cycles counted by the testbench
   longint cycle = 0;
@@ -67,6 +68,11 @@ module tb_flash_bank #(
     for (longint k = first; k <= last; k++) busy_mark[k] = 1'b1;
   endfunction
 
+  // Words share a word line when they differ only in bits [2:0] and bit 9
+  function automatic bit same_word_line(input int first, input int second);
+    return (first & 16'hFDF8) == (second & 16'hFDF8);
+  endfunction
+
   function automatic void finish_pulse(input longint length);
     if (!armed) return;
     if (armed_erase && length >= erase_time) begin
@@ -80,6 +86,11 @@ module tb_flash_bank #(
         slow_program[armed_addr]--;
       end else begin
         memory[armed_addr] = word(armed_addr) & armed_data;
+      end
+      foreach (word_line_disturb[victim]) begin
+        if (victim != armed_addr && same_word_line(victim, armed_addr)) begin
+          memory[victim] = word(victim) & ~word_line_disturb[victim];
+        end
       end
     end
     armed = 1'b0;
