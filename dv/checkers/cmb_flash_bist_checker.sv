@@ -10,11 +10,14 @@ module cmb_flash_engine_checker (
     input logic        cmd_valid_reg,
     input logic [ 2:0] cmd_reg,
     input logic        pulse_reg,
-    input logic        bank_busy
+    input logic        bank_busy,
+    input logic        fail_valid,
+    input logic [ 1:0] fail_kind
 );
 
   localparam logic [2:0] CMD_READ = 3'd0;
   localparam logic [2:0] CMD_ERASE = 3'd2;
+  localparam logic [1:0] KIND_BLANK = 2'd3;
 
   // Busy as the engine may know it. After a PROGRAM or ERASE_SECTOR command
   // or a pulse edge leaves the engine, the bank can be busy until a busy
@@ -88,6 +91,9 @@ module cmb_flash_engine_checker (
   cover property (@(posedge clk) disable iff (!rst_n)
       abort_request && !pulse_reg && erase_armed && bank_busy);
 
+  cover_blank_check_failure :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_valid && fail_kind == KIND_BLANK);
+
   cover_reset_in_pulse :
   cover property (@(posedge clk) rst_n && pulse_reg ##1 !rst_n);
 
@@ -132,7 +138,9 @@ bind cmb_flash_engine cmb_flash_engine_checker u_cmb_flash_engine_checker (
     .cmd_valid_reg(cmd_valid_reg),
     .cmd_reg      (cmd_reg),
     .pulse_reg    (pulse_reg),
-    .bank_busy    (bank_busy)
+    .bank_busy    (bank_busy),
+    .fail_valid   (fail_valid),
+    .fail_kind    (fail_kind)
 );
 
 bind cmb_flash_collar cmb_flash_collar_checker u_cmb_flash_collar_checker (
