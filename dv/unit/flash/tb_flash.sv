@@ -833,6 +833,7 @@ module tb_flash;
     expect_result(ABORTED, "abort in the timeout cycle");
     read_reg(FL_BANK_STATUS, value);
     check("bank 0 timed out", value[1], 1);
+    check("bank 0 not aborted after its timeout", value[2], 0);
 
     // An abort in the done cycle itself has no effect
     g_bank[0].u_bank.stuck_busy = 1'b1;
@@ -886,6 +887,23 @@ module tb_flash;
     wait_done();
     check("release while reading", find(0, "RELEASE"), 42);
     expect_result(ABORTED, "abort while reading");
+
+    // One READ and END release the bank at 12. An abort at 11 finds it no
+    // longer running, and an abort at 10 still reaches it.
+    set_range(0, 5, 5);
+    start_run();
+    abort_at(11);
+    wait_done();
+    check("release after END with an abort at 11", find(0, "RELEASE"), 12);
+    check("done after END with an abort at 11", done_cycle, 12);
+    expect_result(ABORTED, "abort at 11");
+    expect_reg(FL_BANK_STATUS, 32'h0000_0018, "FL_BANK_STATUS after an abort at 11");
+    start_run();
+    abort_at(10);
+    wait_done();
+    check("release with an abort at 10", find(0, "RELEASE"), 12);
+    expect_result(ABORTED, "abort at 10");
+    expect_reg(FL_BANK_STATUS, 32'h0000_001C, "FL_BANK_STATUS after an abort at 10");
   endtask
 
   task automatic test_loops();
