@@ -45,7 +45,8 @@ package cmb_tb_flash_pkg;
     FAULT_WORD_LINE_ERASE,
     FAULT_BIT_LINE_ERASE,
     FAULT_OVER_ERASE,
-    FAULT_OVER_PROGRAM
+    FAULT_OVER_PROGRAM,
+    FAULT_SOURCE_LINE_PROGRAM
   } flash_fault_e;
 
   typedef struct {
@@ -83,6 +84,11 @@ package cmb_tb_flash_pkg;
     return sector_of(a) == sector_of(b) && (a & 7) == (b & 7);
   endfunction
 
+  // Word lines 2r and 2r + 1 of a sector share a source line
+  function automatic bit same_source_line(int a, int b);
+    return sector_of(a) == sector_of(b) && (a >> 4) == (b >> 4);
+  endfunction
+
   function automatic string fault_name(flash_fault_e kind);
     case (kind)
       FAULT_STUCK_AT_0: return "stuck-at-0";
@@ -93,6 +99,7 @@ package cmb_tb_flash_pkg;
       FAULT_WORD_LINE_ERASE: return "word-line erase disturb";
       FAULT_BIT_LINE_ERASE: return "bit-line erase disturb";
       FAULT_OVER_ERASE: return "over-erase";
+      FAULT_SOURCE_LINE_PROGRAM: return "source-line program disturb";
       default: return "over-program";
     endcase
   endfunction
@@ -186,6 +193,9 @@ package cmb_tb_flash_pkg;
         if (faults[k].kind == FAULT_BIT_LINE_PROGRAM && same_local_bit_line(
                 victim, word
             ) && !data[i])
+          cells[victim][i] = 1'b0;
+        if (faults[k].kind == FAULT_SOURCE_LINE_PROGRAM && same_source_line(victim, word)
+            && !data[i] && cells[victim] == '1)
           cells[victim][i] = 1'b0;
       end
     endfunction

@@ -5,6 +5,7 @@
   localparam bit [15:0] WEIGHT_FLASH = 16'h0140;
   localparam int FLASH_CONTROLLER = 4;
   localparam int PAUSE_MAX = 24'hFF_FFFF;
+  localparam int FLASH_FAULT_CASES = 11;
 
   typedef cmb_tb_flash_pkg::flash_timing_t flash_timing_t;
   typedef cmb_tb_flash_pkg::flash_event_t flash_event_t;
@@ -474,6 +475,18 @@
         kind = cmb_ref_flash_pkg::KIND_ERASE_VERIFY;
         addr = 16'h0600;
       end
+      10: begin
+        // Word 0x0012 programs bit 1 while 0x0013 is still erased, and the
+        // checkerboard leaves that bit at 1 in 0x0013
+        name = "source-line program disturb";
+        cells.add_fault(cmb_tb_flash_pkg::FAULT_SOURCE_LINE_PROGRAM, 16'h0013, 1);
+        cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0010, 16'h001F);
+        cfg.steps[0] = erase;
+        cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_CHECKER);
+        cfg.steps[2] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_CHECKER);
+        kind = cmb_ref_flash_pkg::KIND_READ;
+        addr = 16'h0013;
+      end
       default: begin
         // Five stuck bits over both banks, two of them compared in the same cycle
         name = "log overflow";
@@ -498,7 +511,7 @@
                                              int kind, int addr, int count);
     check($sformatf("model %s failure count", name), model.failures.size(), count);
     check($sformatf("model %s result", name), model.result, cmb_ref_flash_pkg::RESULT_FAIL);
-    flash_expect_failure(name, model, 0, index < 9 ? index % 2 : 0, kind, addr);
+    flash_expect_failure(name, model, 0, index != 9 ? index % 2 : 0, kind, addr);
     if (index == 9) begin
       flash_expect_failure(name, model, 1, 1, kind, 16'h0101);
       flash_expect_failure(name, model, 2, 1, kind, 16'h0102);
@@ -508,7 +521,7 @@
 
   task automatic test_flash_faults();
     flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
-    for (int index = 0; index < 10; index++) begin
+    for (int index = 0; index < FLASH_FAULT_CASES; index++) begin
       flash_config cfg;
       flash_run_model model;
       string name;
@@ -928,7 +941,7 @@
     // Each fault caught by its program
     cmb_tb_flash_pkg::set_timing(0, flash_timing(3, 2, 2, 4, 4, 10));
     cmb_tb_flash_pkg::set_timing(1, flash_timing(3, 2, 2, 4, 4, 10));
-    for (int index = 0; index < 10; index++) begin
+    for (int index = 0; index < FLASH_FAULT_CASES; index++) begin
       string name;
       int kind;
       int addr;
@@ -942,7 +955,62 @@
                model.failures.size(), model.failures.size() ? model.failures[0].addr : -1,
                model.done_cycle);
     end
+
+    // Source-line disturb on the cells, and missed by a plain program
+    flash_source_line_check();
+    cfg   = flash_source_line_missed();
+    model = new(cfg);
+    model.run();
+    check("model source-line disturb under a plain program, result", model.result,
+          cmb_ref_flash_pkg::RESULT_PASS);
+    check("model source-line disturb under a plain program, failures", model.failures.size(), 0);
   endtask
+
+  // Source-line program disturb on the cells alone
+  function automatic void flash_source_line_check();
+    cmb_tb_flash_pkg::flash_cells cells = new();
+    logic [63:0] ones = '1;
+    logic [63:0] bit1 = ~64'h2;
+    cells.add_fault(cmb_tb_flash_pkg::FAULT_SOURCE_LINE_PROGRAM, 16'h0013, 1);
+    cells.program_word(16'h0012, ones);
+    check("source line: aggressor programs nothing", cells.read(16'h0013), ones);
+    cells.program_word(16'h0012, ~64'h1);
+    check("source line: aggressor programs another bit", cells.read(16'h0013), ones);
+    cells.program_word(16'h0020, '0);
+    check("source line: next source line", cells.read(16'h0013), ones);
+    cells.program_word(16'h0212, '0);
+    check("source line: sector beside it", cells.read(16'h0013), ones);
+    cells.program_word(16'h001C, bit1);
+    check("source line: second word line of the pair", cells.read(16'h0013), bit1);
+    check("source line: aggressor itself", cells.read(16'h001C), bit1);
+    cells.erase_sector(0);
+    check("source line: erase restores the victim", cells.read(16'h0013), ones);
+
+    // A victim with any bit programmed is no longer disturbed
+    cells.program_word(16'h0013, ~64'h20);
+    cells.program_word(16'h0014, '0);
+    check("source line: programmed victim", cells.read(16'h0013), ~64'h20);
+    cells.erase_sector(0);
+    cells.program_word(16'h0014, '0);
+    check("source line: erased victim", cells.read(16'h0013), bit1);
+    cells.program_word(16'h0013, '0);
+    check("source line: victim programmed over the disturb", cells.read(16'h0013), 64'h0);
+  endfunction
+
+  // READ all ones, then PROGRAM all zeros with verify and READ: the disturb
+  // hides under the program of its own word
+  function automatic flash_config flash_source_line_missed();
+    flash_config cfg = flash_short_config(3'b001);
+    flash_fresh_banks();
+    cmb_tb_flash_pkg::banks[0].add_fault(cmb_tb_flash_pkg::FAULT_SOURCE_LINE_PROGRAM, 16'h0013, 1);
+    cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0010, 16'h001F);
+    cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_ERASE);
+    cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES);
+    cfg.steps[2] =
+        flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS, 0, 0, 1);
+    cfg.steps[3] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ZEROS);
+    return cfg;
+  endfunction
 
   task automatic flash_check_model();
     check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
