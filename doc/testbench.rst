@@ -384,23 +384,39 @@ programmed word behind the bus with ``poke(word, data)``, which also arms an
 over-program fault on the zero bits. ``read(word)`` returns what the bank
 would put on ``fl_rdata``.
 
-=========================== ============================================================
-Kind                        Victim (word, bit)
-=========================== ============================================================
-``FAULT_STUCK_AT_0``        always reads 0
-``FAULT_STUCK_AT_1``        always reads 1
-``FAULT_SLOW_PROGRAM``      programmed by the ``n``-th effective pulse that programs it,
-                            and an erase of its sector restarts the count
-``FAULT_WORD_LINE_PROGRAM`` goes to 0 on an effective program pulse of another word of
-                            its word line
-``FAULT_BIT_LINE_PROGRAM``  goes to 0 when another word of its local bit line has the
-                            bit programmed
-``FAULT_WORD_LINE_ERASE``   goes to 1 when the sector beside it on the word line is erased
-``FAULT_BIT_LINE_ERASE``    goes to 1 when another sector on its global bit lines is erased
-``FAULT_OVER_ERASE``        after an erase of its sector, the bit reads 1 in every word of
-                            its local bit line until the victim is programmed
-``FAULT_OVER_PROGRAM``      once programmed, stays 0 through ``n - 1`` erases of its sector
-=========================== ============================================================
+=============================== ============================================================
+Kind                            Victim (word, bit)
+=============================== ============================================================
+``FAULT_STUCK_AT_0``            always reads 0
+``FAULT_STUCK_AT_1``            always reads 1
+``FAULT_SLOW_PROGRAM``          programmed by the ``n``-th effective pulse that programs it,
+                                and an erase of its sector restarts the count
+``FAULT_WORD_LINE_PROGRAM``     goes to 0 on an effective program pulse of another word of
+                                its word line
+``FAULT_BIT_LINE_PROGRAM``      goes to 0 when another word of its local bit line has the
+                                bit programmed
+``FAULT_WORD_LINE_ERASE``       goes to 1 when the sector beside it on the word line is erased
+``FAULT_BIT_LINE_ERASE``        goes to 1 when another sector on its global bit lines is erased
+``FAULT_OVER_ERASE``            after an erase of its sector, the bit reads 1 in every word of
+                                its local bit line until the victim is programmed
+``FAULT_OVER_PROGRAM``          once programmed, stays 0 through ``n - 1`` erases of its sector
+``FAULT_SOURCE_LINE_PROGRAM``   goes to 0 when another word of its source line has the bit
+                                programmed while the victim word is still erased
+=============================== ============================================================
+
+The source-line program disturb is the source-line program disturbance of
+the list of flash-specific faults in "An Efficient Fault Detection and
+Diagnosis Methodology for Volatile and Non-Volatile Memories" (section 2.2,
+Testing Non-Volatile Memories). In the model, word lines 2r and 2r + 1 of a
+sector share a source line, so two words of one sector share it when their
+addresses differ only in bits [3:0]. The disturb acts only on a victim word
+that reads all ones, so a victim that has been programmed is left alone. In an
+ascending program of all zeros, word 0x0012 disturbs 0x0013, and the program
+of 0x0013 then writes the same 0 over the disturbed bit. A READ sweep before
+the programs finds nothing and a READ after them finds nothing either, so
+with a solid pattern only a step that reads each word just before it programs
+it catches the fault. A checkerboard, which leaves the disturbed bit at 1 in
+the victim, catches it with a plain PROGRAM and READ.
 
 Pin events
 ~~~~~~~~~~
