@@ -102,7 +102,11 @@ bank's busy span is handed to the model after the run, in model cycles.
 
 The model follows the run details of the interface specification, including
 the step costs of PAUSE and LOOP, the aborted flag of the other bank after a
-timeout, and reads dropped at an abort.
+timeout, and reads dropped at an abort. A timed-out bank counts as finished
+one cycle after its timeout, and an abort seen before the done cycle makes
+the result ABORTED. A PROGRAM step with blank check reads each word for all
+ones before its PROGRAM command, as an ordinary READ under rule 1, and logs a
+mismatch as kind 3.
 
 Scoreboard
 ----------
@@ -298,7 +302,7 @@ APB unless the test names the TAP.
      - apply at end
      - passes
    * - ``flash_top_model_check``
-     - The flash model alone reproduces both timing examples of the specification, the abort example (release at 158, and at 107 for a pulse that rises at ``a + 1``) and the hand-written failure of every fault case.
+     - The flash model alone reproduces the three timing examples of the specification (program verify, erase verify and blank check), the abort example (release at 158, and at 107 for a pulse that rises at ``a + 1``) and the hand-written failure of every fault case and of the blank-check disturb runs. The source-line program disturb is also checked on the cells alone: no effect from an aggressor that programs nothing or another bit, from the next source line or from the sector beside it, none on a victim that has been programmed, and a full effect from both word lines of the pair.
      - model independence
      - passes
    * - ``flash_top_pulse_widths``
@@ -318,7 +322,7 @@ APB unless the test names the TAP.
      - loops, endurance counter
      - passes
    * - ``flash_top_faults``
-     - Each fault of the bank model under the program that targets it, alternating banks, and five stuck bits over both banks for the log overflow, two of them compared in the same cycle.
+     - Each fault of the bank model under the program that targets it, alternating banks, and five stuck bits over both banks for the log overflow, two of them compared in the same cycle. The source-line program disturb is caught here by a checkerboard PROGRAM and READ.
      - fault coverage, log order
      - passes
    * - ``flash_top_abort``
@@ -341,6 +345,18 @@ APB unless the test names the TAP.
      - Reset values, field widths, unlisted and misaligned offsets, read-only registers and locked writes while a run is in progress.
      - register rules
      - passes
+   * - ``flash_top_example_blank``
+     - The blank-check example of the specification, cycle by cycle at the pins, with FAIL at cycle 59, one program pulse a word and log entry 0 as the specification lists it (cycle 34, kind 3, address 0x0041, failing bit 5). The same bank with a READ all ones step before a plain PROGRAM passes.
+     - blank-check timing and log
+     - not yet run
+   * - ``flash_top_blank_disturb``
+     - A source-line program disturb on word 0x0013 of each bank (bit 1 and bit 40). ERASE and then PROGRAM all zeros with verify and blank check, which is (r1, w0, r0), finds both in the same cycle, bank 0 first, as blank-check failures of step 1. The same program with a READ all ones sweep before a plain PROGRAM passes with nothing logged. The down direction on bank 0 finds the same word.
+     - blank check against a disturb that a later program hides
+     - not yet run
+   * - ``flash_top_blank_config_error``
+     - Blank check on ERASE, READ, PAUSE, LOOP and the first END, on step 15 of a program with no END, and on a READ with no bank enabled each give CONFIG_ERROR with done at cycle 1 and no port activity. Blank check on a step after the first END and on a down PROGRAM without verify run and pass.
+     - blank-check CONFIG_ERROR
+     - not yet run
    * - ``field_flow``
      - The power-on flow of a safety processor, over APB only. ``por_n`` with the autoload strap at 1 loads a fused image that repairs five stuck cells (spare rows on types A, B and D and a spare column on type B). A start in the first cycle after ``por_n`` is refused during the autoload. March C- of all 64 SRAMs with analysis and apply at end passes, a read of both flash banks passes, and the rerun passes with the repair registers unchanged.
      - in-field flow, autoload

@@ -39,6 +39,7 @@ package cmb_ref_flash_pkg;
   localparam int KIND_READ = 0;
   localparam int KIND_PROGRAM_VERIFY = 1;
   localparam int KIND_ERASE_VERIFY = 2;
+  localparam int KIND_BLANK_CHECK = 3;
 
   // Registers
   localparam bit [15:0] FL_CTRL = 16'h5000;
@@ -64,8 +65,9 @@ package cmb_ref_flash_pkg;
   localparam bit [15:0] FL_LOG0 = 16'h5100;
 
   function automatic bit [31:0] step_word(int op, int pattern = 0, int range = 0, bit down = 0,
-                                          bit verify = 0, int target = 0, int count = 0);
-    return {16'(count), 4'(target), 3'b000, verify, down, 1'(range), 3'(pattern), 3'(op)};
+                                          bit verify = 0, int target = 0, int count = 0,
+                                          bit blank = 0);
+    return {16'(count), 4'(target), 2'b00, blank, verify, down, 1'(range), 3'(pattern), 3'(op)};
   endfunction
 
   function automatic bit [31:0] range_word(int first, int last);
@@ -122,6 +124,7 @@ package cmb_ref_flash_pkg;
       for (int i = 0; i < STEPS; i++) begin
         bit [31:0] s = steps[i];
         int op = s[2:0];
+        if (s[9] && op != OP_PROGRAM) return 1;
         if (op == OP_END) break;
         if (op > OP_LOOP) return 1;
         if ((op == OP_PROGRAM || op == OP_READ) && s[5:3] > PATTERN_USER) return 1;
@@ -195,8 +198,9 @@ package cmb_ref_flash_pkg;
       abort_at = abort_cycle;
     endfunction
 
+    // A timed-out bank counts as finished one cycle after its timeout
     function longint finish();
-      return timed_out ? timeout_at : release_cycle;
+      return timed_out ? timeout_at + 1 : release_cycle;
     endfunction
 
     function void add_event(longint cycle, flash_event_e kind, int command = 0, int addr = 0,
@@ -362,6 +366,14 @@ package cmb_ref_flash_pkg;
         int word = s[7] ? last - n : first + n;
         logic [63:0] pattern = cfg.pattern_word(s[5:3], word);
         int pulses = 0;
+        if (s[9]) begin
+          logic [63:0] data;
+          bit mismatch;
+          longint t = e;
+          e = read(t, word, '1, data, mismatch);
+          if (stopped) break;
+          if (mismatch) failure(t + cfg.read_wait, KIND_BLANK_CHECK, word, data, '1);
+        end
         while (!stopped) begin
           logic [63:0] data;
           bit mismatch;
@@ -540,8 +552,11 @@ package cmb_ref_flash_pkg;
       foreach (engines[b].failures[k]) failures.push_back(engines[b].failures[k]);
       failures.sort() with (item.cycle * 2 + item.bank);
 
+      // An abort seen before the done cycle decides the result even when no
+      // bank had an action left to cut
       if (abort_at >= 0 && (engines[0].aborted && engines[0].abort_at == abort_at
-                            || engines[1].aborted && engines[1].abort_at == abort_at))
+                            || engines[1].aborted && engines[1].abort_at == abort_at
+                            || abort_at < done_cycle))
         result = RESULT_ABORTED;
       else if (engines[0].timed_out || engines[1].timed_out) result = RESULT_TIMEOUT;
       else if (failures.size() != 0) result = RESULT_FAIL;

@@ -56,8 +56,9 @@
   endfunction
 
   function automatic bit [31:0] flash_step(int op, int pattern = 0, int range = 0, bit down = 0,
-                                           bit verify = 0, int target = 0, int count = 0);
-    return cmb_ref_flash_pkg::step_word(op, pattern, range, down, verify, target, count);
+                                           bit verify = 0, int target = 0, int count = 0,
+                                           bit blank = 0);
+    return cmb_ref_flash_pkg::step_word(op, pattern, range, down, verify, target, count, blank);
   endfunction
 
   // Register traffic
@@ -956,6 +957,27 @@
                model.done_cycle);
     end
 
+    // Blank-check example and the source-line disturb under blank check
+    begin
+      cfg   = flash_blank_example(1, table_cycles, table_events);
+      model = new(cfg);
+      model.run();
+      flash_table_check("model blank", model.engines[0].events, table_cycles, table_events);
+      flash_blank_example_expect("model alone", model);
+      cfg   = flash_blank_example(0, table_cycles, table_events);
+      model = new(cfg);
+      model.run();
+      check("model blank example with a READ sweep", model.result, cmb_ref_flash_pkg::RESULT_PASS);
+      cmb_tb_flash_pkg::set_timing(0, flash_timing(3, 2, 2, 4, 4, 10));
+      cmb_tb_flash_pkg::set_timing(1, flash_timing(3, 2, 2, 4, 4, 10));
+      for (int run = 0; run < 3; run++) begin
+        cfg   = flash_blank_disturb(run);
+        model = new(cfg);
+        model.run();
+        flash_blank_disturb_expect("model alone", run, model);
+      end
+    end
+
     // Source-line disturb on the cells, and missed by a plain program
     flash_source_line_check();
     cfg   = flash_source_line_missed();
@@ -964,6 +986,258 @@
     check("model source-line disturb under a plain program, result", model.result,
           cmb_ref_flash_pkg::RESULT_PASS);
     check("model source-line disturb under a plain program, failures", model.failures.size(), 0);
+  endtask
+
+  // Blank check: the example of the specification, or the same bank with a
+  // READ sweep in place of the blank check
+  function automatic flash_config flash_blank_example(bit blank, ref longint table_cycles[$],
+                                                      ref string table_events[$]);
+    flash_config cfg = flash_short_config(3'b001);
+    flash_fresh_banks();
+    cmb_tb_flash_pkg::set_timing(0, flash_timing(2, 1, 0, 3, 4, 6));
+    cmb_tb_flash_pkg::set_timing(1, cmb_tb_flash_pkg::default_timing());
+    cmb_tb_flash_pkg::banks[0].add_fault(cmb_tb_flash_pkg::FAULT_WORD_LINE_PROGRAM, 16'h0041, 5);
+    cfg.prog_pulse = 4;
+    cfg.read_wait = 2;
+    cfg.pulse_limit = 16'h1008;
+    cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0040, 16'h0041);
+    if (blank) begin
+      cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS, 0,
+                                0, 1, 0, 0, 1);
+      table_cycles = '{0, 5, 10, 14, 21, 26, 31, 36, 40, 47, 53};
+      table_events = '{
+          "READ 0x0040",
+          "PROGRAM 0x0040",
+          "pulse rise",
+          "pulse fall",
+          "READ 0x0040",
+          "READ 0x0041",
+          "PROGRAM 0x0041",
+          "pulse rise",
+          "pulse fall",
+          "READ 0x0041",
+          "fl_test fall"
+      };
+    end else begin
+      cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES);
+      cfg.steps[1] =
+          flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS, 0, 0, 1);
+      table_cycles.delete();
+      table_events.delete();
+    end
+    return cfg;
+  endfunction
+
+  // The figures the specification gives for the blank-check example
+  function automatic void flash_blank_example_expect(string source, flash_run_model model);
+    check({source, " blank example result"}, model.result, cmb_ref_flash_pkg::RESULT_FAIL);
+    check({source, " blank example done cycle"}, model.done_cycle, 59);
+    check({source, " blank example program pulses"}, model.engines[0].prog_pulses, 2);
+    check({source, " blank example first command"}, model.engines[0].events[1].cycle, 6);
+    check({source, " blank example failures"}, model.failures.size(), 1);
+    if (model.failures.size() == 0) return;
+    check({source, " blank example log cycle"}, model.failures[0].cycle, 34);
+    check({source, " blank example log step"}, model.failures[0].step, 0);
+    check({source, " blank example log read data"}, model.failures[0].read_data,
+          64'hFFFF_FFFF_FFFF_FFDF);
+    flash_expect_failure({source, " blank example"}, model, 0, 0,
+                         cmb_ref_flash_pkg::KIND_BLANK_CHECK, 16'h0041);
+  endfunction
+
+  // The example at the pins, its registers as the specification lists them,
+  // then the same bank with a READ sweep instead, which passes
+  task automatic test_flash_example_blank();
+    flash_config cfg;
+    flash_run_model model;
+    longint table_cycles[$];
+    string table_events[$];
+    bit [31:0] log_words[8] = '{
+        32'd34,
+        32'h0060_0000,
+        32'h0000_0041,
+        32'h0000_0020,
+        32'h0,
+        32'hFFFF_FFDF,
+        32'hFFFF_FFFF,
+        32'h0
+    };
+    longint rise;
+    longint first;
+
+    cfg = flash_blank_example(1, table_cycles, table_events);
+    flash_run("blank check example", cfg, model);
+    flash_table_check("model blank", model.engines[0].events, table_cycles, table_events);
+    flash_table_check("pins blank", cmb_tb_flash_pkg::pin_events[0], table_cycles, table_events);
+    flash_blank_example_expect("model", model);
+    rise  = flash_event_cycle(0, cmb_tb_flash_pkg::EVENT_TEST_RISE, 0);
+    first = -1;
+    foreach (cmb_tb_flash_pkg::pin_events[0][k])
+    if (first < 0 && cmb_tb_flash_pkg::pin_events[0][k].kind == cmb_tb_flash_pkg::EVENT_COMMAND)
+      first = cmb_tb_flash_pkg::pin_events[0][k].cycle;
+    check("blank example first command after the fl_test rise", first - rise, 4);
+    check_reg("blank example FL_STATUS", cmb_ref_flash_pkg::FL_STATUS, 32'h23);
+    check_reg("blank example FL_FAIL_COUNT", cmb_ref_flash_pkg::FL_FAIL_COUNT, 1);
+    check_reg("blank example FL_CYCLE_LOW", cmb_ref_flash_pkg::FL_CYCLE_LOW, 59);
+    check_reg("blank example FL_PROG_PULSES[0]", cmb_ref_flash_pkg::FL_PROG_PULSES0, 2);
+    check_reg("blank example FL_ENDURANCE[0]", cmb_ref_flash_pkg::FL_ENDURANCE0, 0);
+    foreach (log_words[k])
+    check_reg($sformatf("blank example log word %0d", k), cmb_ref_flash_pkg::FL_LOG0 + 16'(4 * k),
+              log_words[k]);
+
+    cfg = flash_blank_example(0, table_cycles, table_events);
+    flash_run("blank example with a READ sweep instead", cfg, model);
+    check("READ sweep model result", model.result, cmb_ref_flash_pkg::RESULT_PASS);
+    check_reg("READ sweep FL_STATUS", cmb_ref_flash_pkg::FL_STATUS, 32'h22);
+    check_reg("READ sweep FL_FAIL_COUNT", cmb_ref_flash_pkg::FL_FAIL_COUNT, 0);
+    check("READ sweep left 0x0041 programmed", cmb_tb_flash_pkg::banks[0].read(16'h0041), 64'h0);
+  endtask
+
+  // Source-line disturb on bit 1 of word 0x0013 (bank 0) and bit 40 (bank 1)
+  // under (r1, w0, r0), then the same program with a READ sweep before a plain PROGRAM
+  function automatic flash_config flash_blank_disturb(int run);
+    flash_config cfg = flash_short_config(run == 2 ? 3'b001 : 3'b011);
+    bit [31:0] program_zeros = flash_step(
+        cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_ZEROS, 0, run == 2, 1, 0, 0, run != 1
+    );
+    flash_fresh_banks();
+    cmb_tb_flash_pkg::banks[0].add_fault(cmb_tb_flash_pkg::FAULT_SOURCE_LINE_PROGRAM, 16'h0013, 1);
+    cmb_tb_flash_pkg::banks[1].add_fault(cmb_tb_flash_pkg::FAULT_SOURCE_LINE_PROGRAM, 16'h0013,
+                                         40);
+    cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0010, 16'h001F);
+    cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_ERASE);
+    if (run == 1) begin
+      cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES);
+      cfg.steps[2] = program_zeros;
+      cfg.steps[3] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ZEROS);
+    end else begin
+      cfg.steps[1] = program_zeros;
+      cfg.steps[2] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ZEROS);
+    end
+    return cfg;
+  endfunction
+
+  function automatic void flash_blank_disturb_expect(string source, int run,
+                                                     flash_run_model model);
+    string what = $sformatf("%s blank disturb run %0d", source, run);
+    if (run == 1) begin
+      check({what, " result"}, model.result, cmb_ref_flash_pkg::RESULT_PASS);
+      check({what, " failures"}, model.failures.size(), 0);
+      return;
+    end
+    check({what, " result"}, model.result, cmb_ref_flash_pkg::RESULT_FAIL);
+    check({what, " failures"}, model.failures.size(), run == 0 ? 2 : 1);
+    flash_expect_failure(what, model, 0, 0, cmb_ref_flash_pkg::KIND_BLANK_CHECK, 16'h0013);
+    if (model.failures.size() > 0)
+      check({what, " failing bits"}, model.failures[0].read_data ^ model.failures[0].expected,
+            64'h2);
+    if (run != 0) return;
+    flash_expect_failure(what, model, 1, 1, cmb_ref_flash_pkg::KIND_BLANK_CHECK, 16'h0013);
+    if (model.failures.size() > 1) begin
+      check({what, " same compare cycle"}, model.failures[1].cycle, model.failures[0].cycle);
+      check({what, " failing bits, bank 1"},
+            model.failures[1].read_data ^ model.failures[1].expected, 64'h100_0000_0000);
+    end
+  endfunction
+
+  task automatic test_flash_blank_disturb();
+    flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
+    for (int run = 0; run < 3; run++) begin
+      flash_config cfg = flash_blank_disturb(run);
+      flash_run_model model;
+      string name = run == 0 ? "(r1, w0, r0) up on both banks" :
+          run == 1 ? "READ sweep, then PROGRAM" : "(r1, w0, r0) down on bank 0";
+      flash_run(name, cfg, model);
+      flash_blank_disturb_expect("model", run, model);
+      check_reg($sformatf("blank disturb run %0d FL_FAIL_COUNT", run),
+                cmb_ref_flash_pkg::FL_FAIL_COUNT, run == 0 ? 2 : run == 1 ? 0 : 1);
+      check_reg($sformatf("blank disturb run %0d log entry 0 address", run),
+                cmb_ref_flash_pkg::FL_LOG0 + 16'd8, run == 1 ? 0 : 32'h13);
+      // Kind 3, step 1, bank 0 and then bank 1
+      check_reg($sformatf("blank disturb run %0d log entry 0 word 1", run),
+                cmb_ref_flash_pkg::FL_LOG0 + 16'd4, run == 1 ? 0 : 32'h0061_0000);
+      if (run == 0) begin
+        check_reg("blank disturb run 0 log entry 1 word 1", cmb_ref_flash_pkg::FL_LOG0 + 16'd36,
+                  32'h0071_0000);
+        check_reg("blank disturb run 0 log entry 1 address", cmb_ref_flash_pkg::FL_LOG0 + 16'd40,
+                  32'h13);
+        check_reg("blank disturb run 0 log entry 1 failing bits 63:32",
+                  cmb_ref_flash_pkg::FL_LOG0 + 16'd48, 32'h100);
+      end
+      $display("RESULT flash blank disturb run %0d (%s): result %0d, %0d failures, done at %0d",
+               run, name, model.result, model.failures.size(), model.done_cycle);
+    end
+  endtask
+
+  // Blank check on any op other than PROGRAM, up to and including the first END
+  task automatic test_flash_blank_config_error();
+    bit [31:0] blank_read = flash_step(
+        cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES, 0, 0, 0, 0, 0, 1
+    );
+    flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
+    for (int run = 0; run < 9; run++) begin
+      flash_config cfg = flash_short_config(run == 6 ? 3'b000 : 3'b011);
+      flash_run_model model;
+      string name;
+      int expected = cmb_ref_flash_pkg::RESULT_CONFIG_ERROR;
+      flash_fresh_banks();
+      cfg.range[0] = cmb_ref_flash_pkg::range_word(16'h0000, 16'h0001);
+      case (run)
+        0: begin
+          name = "blank on ERASE";
+          cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_ERASE, 0, 0, 0, 1, 0, 0, 1);
+        end
+        1: begin
+          name = "blank on READ";
+          cfg.steps[0] = blank_read;
+        end
+        2: begin
+          name = "blank on PAUSE";
+          cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_PAUSE, 0, 0, 0, 0, 0, 0, 1);
+        end
+        3: begin
+          name = "blank on LOOP";
+          cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES);
+          cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_LOOP, 0, 0, 0, 0, 0, 1, 1);
+        end
+        4: begin
+          name = "blank on the first END";
+          cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES);
+          cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_END, 0, 0, 0, 0, 0, 0, 1);
+        end
+        5: begin
+          name = "blank on step 15 with no END";
+          for (int i = 0; i < 15; i++) cfg.steps[i] = flash_step(cmb_ref_flash_pkg::OP_PAUSE);
+          cfg.steps[15] = blank_read;
+        end
+        6: begin
+          name = "blank on READ with no bank enabled";
+          cfg.steps[0] = blank_read;
+        end
+        7: begin
+          name = "blank on READ after the first END";
+          expected = cmb_ref_flash_pkg::RESULT_PASS;
+          cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES);
+          cfg.steps[2] = blank_read;
+        end
+        default: begin
+          name = "blank on PROGRAM down with no verify";
+          expected = cmb_ref_flash_pkg::RESULT_PASS;
+          cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_PROGRAM, cmb_ref_flash_pkg::PATTERN_CHECKER,
+                                    0, 1, 0, 0, 0, 1);
+          cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_CHECKER);
+        end
+      endcase
+      flash_run(name, cfg, model);
+      check({"model ", name}, model.result, expected);
+      if (expected == cmb_ref_flash_pkg::RESULT_CONFIG_ERROR) begin
+        check_reg({name, ": FL_STATUS"}, cmb_ref_flash_pkg::FL_STATUS, 32'h26);
+        check_reg({name, ": FL_CYCLE_LOW"}, cmb_ref_flash_pkg::FL_CYCLE_LOW, 1);
+        check({name, ": port activity"},
+              cmb_tb_flash_pkg::pin_events[0].size() + cmb_tb_flash_pkg::pin_events[1].size(), 0);
+      end else begin
+        check_reg({name, ": FL_STATUS"}, cmb_ref_flash_pkg::FL_STATUS, 32'h22);
+      end
+    end
   endtask
 
   // Source-line program disturb on the cells alone
@@ -1030,4 +1304,7 @@
   `CMB_LISTED_TEST("flash_reset_rst", begin flash_show_timing(); test_flash_reset(0); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_reset_por", begin flash_show_timing(); test_flash_reset(1); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_registers", begin flash_show_timing(); test_flash_registers(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_example_blank", begin flash_show_timing(); test_flash_example_blank(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_blank_disturb", begin flash_show_timing(); test_flash_blank_disturb(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_blank_config_error", begin flash_show_timing(); test_flash_blank_config_error(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_model_check", begin flash_show_timing(); test_flash_model_check(); flash_check_model(); end)
