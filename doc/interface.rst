@@ -602,8 +602,9 @@ Offset Register      Access Reset        Fields
 
 ``SCHED_CTRL`` while the scheduler is busy accepts only a write with
 ``abort = 1`` and ``start = 0``, which aborts every running controller,
-rejects every pending one and ignores the other bits. An abort while the
-demand is being computed rejects every requested controller. Any other write while busy completes with an error. A write with
+rejects every pending one and ignores the other bits. An abort before the
+first launch decision rejects every requested controller (see `Launch
+timing`_). Any other write while busy completes with an error. A write with
 ``start = 1`` while idle clears the previous result and starts the requested
 controllers (see `Scheduler`_). Start and abort both set in one write is an
 error. A start is also refused while the repair controller is busy.
@@ -982,9 +983,143 @@ of collars 0 and 8 demands the larger of the two weights, and the two collars
 are exercised in different passes although both have ``mem_test`` high
 throughout.
 
-The time from the start write to a controller's first operation is not
-specified beyond 16 cycles, and a model aligns on the first operation seen at
-the pins.
+Launch timing
+~~~~~~~~~~~~~
+
+The cycles below are counted at the scheduler's register port and controller
+port. Cycle W is the cycle in which the register port carries the accepted
+start write (``s_reg_valid``). Through APB, with the arbiter idle and no TAP
+request, W is two cycles after the APB setup phase P, and ``pready`` of the
+start write is high in W + 3. ``bist_busy`` rises in W + 1 whichever master
+wrote the start, so a model can take W from the pins as the cycle before
+``bist_busy`` rises.
+
+============ =================================================================
+Cycle        Step
+============ =================================================================
+W            start write at the register port
+W + 1        ``bist_busy`` high. The per-type weight sums and the largest
+             weights are formed from ``COLLAR_EN``, the sequential flags, the
+             bank enables and the weights
+W + 2        every requested controller's demand is registered
+             (``DEMAND0-4``). A controller whose demand is over ``BUDGET``
+             is rejected in this cycle
+W + 3        first launch decision
+W + 4        ``ctrl_start`` of the first controller launched
+============ =================================================================
+
+Launches follow these rules.
+
+1. From W + 3 on the scheduler makes one launch decision a cycle and
+   launches at most one controller in it. A controller launched by the
+   decision in cycle t sees ``ctrl_start`` in cycle S = t + 1.
+2. A launched controller holds its demand from its launch decision up to
+   cycle D + 1, where D is the cycle of its ``ctrl_done``. Its demand is free
+   for the decision in D + 2, so a launch that its end makes room for has
+   S = D + 3 at the earliest.
+3. In parallel mode each decision launches the lowest-index pending
+   controller whose demand fits into ``BUDGET`` less the demand held in that
+   cycle. A controller that does not fit stays pending, and the ones behind
+   it are still considered.
+4. In series mode a decision launches the lowest-index pending controller
+   when no controller holds demand. Each controller after the first
+   therefore starts in D + 3 of the one before it.
+5. Rejected controllers leave the pending set in W + 2. They take no
+   decision cycle in either mode, and the other controllers launch as if
+   the rejected ones had not been requested.
+6. The run ends when no controller is pending and none holds demand.
+   ``SCHED_STATUS.done``, ``bist_done`` and ``IRQ_STATUS.done`` rise and
+   ``bist_busy`` falls in cycle D + 2 of the last controller to end, or in
+   W + 4 when every requested controller was rejected.
+
+A launched controller shows its start at the pins as follows.
+
+* A sequencer's first pass has slot 0 at the memory pins in S + 5 (issued in
+  S + 4, see `Pass timing`_). That is its first operation unless the program
+  begins with pause slots. A sequencer launched by the first decision
+  therefore shows slot 0 in W + 9.
+* The flash controller's cycle S is cycle 0 of the flash `Timing rules`_, so
+  ``fl_test`` of a bank that starts at once rises in S + 2.
+
+A controller's end D follows from its pins.
+
+* A sequencer whose run ends normally raises ``ctrl_done`` in its last
+  ``pass_end`` cycle, D = L + 4 + I + O. L is the cycle in which the last slot
+  of the last pass is at the memory pins (a trailing pause slot counts as if
+  an operation were there), and I and O are the stages of that pass's memory
+  type. In a run with analysis (``RUN_CFG[7]``) ``ctrl_done`` also waits until
+  no analyser of the group is busy (see `Analyser timing and corner cases`_).
+* An aborted sequencer has D = a + 5 + I + O, where a is the cycle in which
+  it sees ``ctrl_abort`` and I + O is the largest of its group, as the
+  sequencer's abort rule under `Test pipeline and issue schedule`_ gives.
+  A sequencer with no pass to run has D = S + 2.
+* The flash controller's D is the release cycle of the last enabled bank, the
+  first cycle in which that bank's ``fl_test`` is low again. With no bank
+  enabled, or on a CONFIG_ERROR, D = S + 1.
+
+An abort is accepted in cycle A, the cycle in which the register port carries
+the abort write. The register port puts A at W + 2 at the earliest. Through
+APB an abort whose setup phase directly follows the start write's access
+phase (P + 6) arrives at A = W + 6, and one set up n cycles later at
+A = W + 6 + n.
+
+* With A = W + 2 every requested controller is rejected and nothing starts.
+  The demands are still registered.
+* With A at W + 3 or later, no launch decision is made in A or after it.
+  Every controller with S at or before A and D after A sees ``ctrl_abort`` in
+  A + 1, so a controller launched by the decision in A - 1 sees its start and
+  its abort in consecutive cycles. A controller with D at or before A ended
+  on its own and is not aborted. Every controller still pending in A is
+  rejected.
+* The run ends in cycle max(A, D) + 2, with D the last ``ctrl_done`` of a
+  started controller (A + 2 when none was started).
+
+Example in parallel mode, with ``BUDGET`` 16 and demands of 8, 6, 20, 4 and
+2 for controllers 0 to 4. The start write reaches the register port in cycle
+100, and controller 1 ends in cycle 300.
+
+======= ======================================================================
+Cycle   Event
+======= ======================================================================
+100     start write (W)
+101     ``bist_busy`` rises
+102     demands registered. Controller 2 (20) is over the budget and rejected
+103     decision: controller 0 (8 held of 16)
+104     ``ctrl_start`` 0. Decision: controller 1 (14 held)
+105     ``ctrl_start`` 1. Decision: controller 3 (18) does not fit,
+        controller 4 (16) does
+106     ``ctrl_start`` 4. Controller 3 stays pending
+108     flash ``fl_test`` rises (S + 2)
+109     sequencer 0 slot 0 at the pins (S + 5)
+110     sequencer 1 slot 0 at the pins
+300     ``ctrl_done`` of controller 1 (D), its demand held through 301
+302     decision: controller 3 (14 held)
+303     ``ctrl_start`` 3
+308     sequencer 3 slot 0 at the pins
+======= ======================================================================
+
+If controllers 4, 0 and 3 then end in cycles 400, 500 and 600, ``bist_done``
+rises in 602 with ``ctrl_error`` set for controller 2 only. In series mode
+the same run starts controller 0 in 104, controller 1 in D + 3 of controller
+0, then controller 3 in D + 3 of controller 1, because controller 2 was
+rejected in 102, and controller 4 in D + 3 of controller 3.
+
+An abort written through APB behind a start in parallel mode, with every
+controller fitting, so that the starts fall in W + 4 to W + 8:
+
+============================ ======= ============== =========== ==========
+Abort setup phase            A       Started        Aborted     Rejected
+============================ ======= ============== =========== ==========
+P + 6 (back to back)         W + 6   0, 1, 2        0, 1, 2     3, 4
+P + 7                        W + 7   0 to 3         0 to 3      4
+P + 8                        W + 8   0 to 4         0 to 4      none
+P + 9, P + 10                W + 9,  0 to 4         0 to 4      none
+                             W + 10
+============================ ======= ============== =========== ==========
+
+The aborted controllers see ``ctrl_abort`` in A + 1. In series mode each of
+these aborts stops controller 0, started in W + 4, and rejects controllers 1
+to 4. An abort on the register port in W + 2 rejects all five.
 
 Resets
 ------
@@ -1779,7 +1914,19 @@ ctrl_fail         controller 1     a memory failed; valid with ``done`` and
 ctrl_error        controller 1     aborted or timed out; as ``ctrl_fail``
 seq_collar_enable sequencer  16    ``COLLAR_EN``, for the demand
 seq_sequential    sequencer  1     the run will be sequential
+flash_bank_enable flash      2     enabled banks, for the demand
+flash_parallel    flash      1     the banks run in parallel
 ================= ========== ===== ============================================
+
+``ctrl_start`` and ``ctrl_abort`` leave flops in the scheduler. The scheduler
+registers ``ctrl_done``, ``ctrl_fail`` and ``ctrl_error`` once on entry and
+acts on an end one cycle after ``ctrl_done``, so ``ctrl_fail`` and
+``ctrl_error`` must be valid in the ``ctrl_done`` cycle. It also registers
+``seq_collar_enable``, ``seq_sequential``, ``flash_bank_enable`` and
+``flash_parallel`` every cycle and sums the weights in W + 1 from the values
+of W. These inputs change only through register writes of the controllers'
+windows, and the register port carries no other access in the cycle of the
+start write, so they are stable from W on.
 
 Test bus
 ~~~~~~~~
