@@ -32,7 +32,6 @@ module cmb_scheduler_checker #(
   localparam int CONTROLLERS = 5;
   localparam int WEIGHTS = 66;
   localparam int WEIGHT_WORDS = 17;
-  localparam int IDLE_LIMIT = 2 + CONTROLLERS;
 
   localparam logic [11:0] REG_SCHED_CTRL = 12'h004;
   localparam logic [11:0] REG_BUDGET = 12'h00C;
@@ -181,7 +180,6 @@ module cmb_scheduler_checker #(
   logic [CONTROLLERS-1:0] run_fail_reg;
   logic [CONTROLLERS-1:0] run_error_reg;
   logic                   run_aborted_reg;
-  logic [ 7:0]            idle_cycles_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -191,7 +189,6 @@ module cmb_scheduler_checker #(
       run_fail_reg    <= '0;
       run_error_reg   <= '0;
       run_aborted_reg <= 1'b0;
-      idle_cycles_reg <= '0;
     end else if (start_taken) begin
       run_request_reg <= pending_wdata_reg[12:8];
       run_started_reg <= '0;
@@ -199,20 +196,92 @@ module cmb_scheduler_checker #(
       run_fail_reg    <= '0;
       run_error_reg   <= '0;
       run_aborted_reg <= 1'b0;
-      idle_cycles_reg <= 8'd1;
     end else begin
       run_started_reg <= run_started_reg | ctrl_start;
       run_done_reg    <= run_done_reg | (ctrl_done & running_reg);
       run_fail_reg    <= run_fail_reg | (ctrl_done & running_reg & ctrl_fail);
       run_error_reg   <= run_error_reg | (ctrl_done & running_reg & ctrl_error);
       if (abort_taken) run_aborted_reg <= 1'b1;
-      if (cfg_locked && running_reg == 0 && ctrl_start == 0 && idle_cycles_reg != 8'hFF)
-        idle_cycles_reg <= idle_cycles_reg + 8'd1;
     end
   end
 
-  wire [CONTROLLERS-1:0] rejected = run_request_reg & ~run_started_reg;
   wire [CONTROLLERS-1:0] over_budget;
+
+  // Launch timing as specified. The start write is taken in cycle W at the
+  // register port, decisions run from W + 3, a controller holds its demand
+  // from the cycle before its start pulse to the cycle after its done, and
+  // an abort stops decisions from its own cycle on.
+  wire start_write = s_reg_valid && s_reg_write && s_reg_addr == REG_SCHED_CTRL && !cfg_locked
+      && s_reg_wdata[0] && !s_reg_wdata[1] && !repair_busy;
+  wire abort_write = s_reg_valid && s_reg_write && s_reg_addr == REG_SCHED_CTRL && cfg_locked
+      && s_reg_wdata[1] && !s_reg_wdata[0];
+
+  logic [ 1:0]            setup_reg;
+  logic                   abort_seen_reg;
+  logic                   parallel_reg;
+  logic [CONTROLLERS-1:0] done_past_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_reg      <= '0;
+      abort_seen_reg <= 1'b0;
+      parallel_reg   <= 1'b0;
+      done_past_reg  <= '0;
+    end else begin
+      if (start_write) begin
+        setup_reg      <= 2'd1;
+        abort_seen_reg <= 1'b0;
+        parallel_reg   <= s_reg_wdata[2];
+      end else begin
+        if (setup_reg != 2'd0 && setup_reg != 2'd3) setup_reg <= setup_reg + 2'd1;
+        if (!cfg_locked) setup_reg <= 2'd0;
+        if (abort_write) abort_seen_reg <= 1'b1;
+      end
+      done_past_reg <= ctrl_done & running_reg;
+    end
+  end
+
+  wire                   deciding = cfg_locked && setup_reg == 2'd3 && !abort_write && !abort_seen_reg;
+  wire [CONTROLLERS-1:0] holding = running_reg | ctrl_start | done_past_reg;
+  wire [CONTROLLERS-1:0] pending = run_request_reg & ~run_started_reg & ~ctrl_start & ~over_budget
+      & {CONTROLLERS{deciding}};
+
+  logic [           18:0] held_demand;
+  logic [CONTROLLERS-1:0] launchable;
+  logic [CONTROLLERS-1:0] expected_launch;
+
+  always_comb begin
+    held_demand = '0;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (holding[c]) held_demand = held_demand + 19'(demand_now[c]);
+    end
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      launchable[c] = pending[c] && (parallel_reg
+          ? 19'(demand_now[c]) + held_demand <= 19'(shadow_budget) : holding == '0);
+    end
+    expected_launch = launchable & ~(launchable - 1'b1);
+  end
+
+  // Decision cycles in which a controller could have been launched and was
+  // passed over for a lower one
+  logic [2:0] passed_over_reg[CONTROLLERS];
+  logic [CONTROLLERS-1:0] launchable_past_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) launchable_past_reg <= '0;
+    else launchable_past_reg <= launchable;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (!rst_n || start_write) passed_over_reg[c] <= '0;
+      else if (launchable_past_reg[c] && !ctrl_start[c] && passed_over_reg[c] != 3'd7)
+        passed_over_reg[c] <= passed_over_reg[c] + 3'd1;
+    end
+  end
+
+  // The run is over once nothing is pending or holding demand
+  wire run_quiet = cfg_locked && setup_reg == 2'd3 && !abort_write && pending == '0
+      && (running_reg | ctrl_start) == '0;
+
+  wire [CONTROLLERS-1:0] rejected = run_request_reg & ~run_started_reg;
 
   for (genvar c = 0; c < CONTROLLERS; c++) begin : g_controller
     assign over_budget[c] = demand_now[c] > shadow_budget;
@@ -295,10 +364,19 @@ module cmb_scheduler_checker #(
   assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
                    $rose(summary_status[1]) |-> irq == shadow_irq_enable);
 
-  // Progress: a run spends at most its two setup cycles and one cycle per
-  // controller with nothing running.
-  scheduler_never_stalls :
-  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) idle_cycles_reg <= 8'(IDLE_LIMIT));
+  // Progress
+  launch_as_specified :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   cfg_locked |=> ctrl_start == $past(expected_launch));
+
+  run_ends_after_last_done :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   run_quiet |=> !cfg_locked && bist_done);
+
+  for (genvar c = 0; c < CONTROLLERS; c++) begin : g_wait
+    launch_wait_bound :
+    assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) passed_over_reg[c] <= 3'(c));
+  end
 
 endmodule
 

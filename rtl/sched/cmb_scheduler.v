@@ -1,11 +1,12 @@
 // Scheduler and global register window.
 //
-// A start registers every requested controller's power demand over two
-// cycles, then launches at most one controller a cycle: in series mode the
-// lowest pending one once nothing runs, in parallel mode the lowest pending
-// one that fits in the headroom left by the running ones. Results are
-// gathered privately and published to SCHED_STATUS in one cycle when the last
-// controller ends, so software never sees done without its fail.
+// A start samples the controllers' configuration, sums the weights in the
+// next cycle and registers every requested controller's demand in the one
+// after, rejecting those over the budget there. From then on it launches at
+// most one controller a cycle: in series mode the lowest pending one once
+// nothing holds demand, in parallel mode the lowest pending one that fits in
+// the headroom. Ends are taken from a register on ctrl_done, and results are
+// published to SCHED_STATUS in one cycle when the last controller ends.
 module cmb_scheduler #(
     parameter integer CONTROLLERS = 5
 ) (
@@ -53,6 +54,7 @@ module cmb_scheduler #(
 
   localparam integer FLASH = 4;
   localparam integer WEIGHTS = CMB_INSTANCES + CMB_FLASH_BANKS;
+  localparam integer WEIGHT_WORDS = (WEIGHTS + 3) / 4;
   localparam integer DEMAND_W = 16;
   localparam integer SUM_W = 12;
 
@@ -99,11 +101,22 @@ module cmb_scheduler #(
   reg  [CONTROLLERS-1:0]   run_fail_reg;
   reg  [CONTROLLERS-1:0]   run_error_reg;
 
+  // Controller ends, one cycle late
+  reg  [CONTROLLERS-1:0]   done_reg;
+  reg  [CONTROLLERS-1:0]   fail_reg;
+  reg  [CONTROLLERS-1:0]   error_reg;
+
   // Published status
   reg                      status_done_reg;
   reg  [CONTROLLERS-1:0]   status_ctrl_done_reg;
   reg  [CONTROLLERS-1:0]   status_ctrl_fail_reg;
   reg  [CONTROLLERS-1:0]   status_ctrl_error_reg;
+
+  // Controller configuration, sampled every cycle
+  reg  [             63:0] collar_enable_reg;
+  reg  [              3:0] sequential_reg;
+  reg  [              1:0] bank_enable_reg;
+  reg                      flash_parallel_reg;
 
   // Demand pipeline: per-type sums and the largest single weight
   reg  [        SUM_W-1:0] type_sum_reg         [0:3][0:CMB_TYPES-1];
@@ -113,6 +126,16 @@ module cmb_scheduler #(
 
   wire                     busy = (state_reg != STATE_IDLE);
   assign cfg_locked = busy;
+
+  // The configuration inputs come from other units' registers, so we take
+  // them through a flop before the weight sums. They only change through
+  // register writes, never in the cycle of the start write.
+  always @(posedge clk) begin
+    collar_enable_reg  <= seq_collar_enable;
+    sequential_reg     <= seq_sequential;
+    bank_enable_reg    <= flash_bank_enable;
+    flash_parallel_reg <= flash_parallel;
+  end
 
   // Demand stage 1
   integer group_index;
@@ -134,7 +157,7 @@ module cmb_scheduler #(
         type_sum_next[group_index][type_index] = {SUM_W{1'b0}};
       end
       for (collar_index = 0; collar_index < CMB_COLLARS; collar_index = collar_index + 1) begin
-        collar_weight = seq_collar_enable[group_index*CMB_COLLARS+collar_index]
+        collar_weight = collar_enable_reg[group_index*CMB_COLLARS+collar_index]
             ? weight_reg[group_index*CMB_COLLARS+collar_index] : 8'd0;
         for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
           if (cmb_collar_type(group_index, collar_index) == type_index) begin
@@ -154,8 +177,8 @@ module cmb_scheduler #(
     end
   end
 
-  wire [7:0] flash_weight_0 = flash_bank_enable[0] ? weight_reg[CMB_INSTANCES] : 8'd0;
-  wire [7:0] flash_weight_1 = flash_bank_enable[1] ? weight_reg[CMB_INSTANCES+1] : 8'd0;
+  wire [7:0] flash_weight_0 = bank_enable_reg[0] ? weight_reg[CMB_INSTANCES] : 8'd0;
+  wire [7:0] flash_weight_1 = bank_enable_reg[1] ? weight_reg[CMB_INSTANCES+1] : 8'd0;
 
   always @(posedge clk) begin
     for (group_store = 0; group_store < 4; group_store = group_store + 1) begin
@@ -170,10 +193,11 @@ module cmb_scheduler #(
 
   // Demand stage 2
   reg [DEMAND_W-1:0] demand_next[0:CONTROLLERS-1];
+  reg [CONTROLLERS-1:0] over_budget;
   always @(*) begin
     for (group_demand = 0; group_demand < 4; group_demand = group_demand + 1) begin
       demand_next[group_demand] = {DEMAND_W{1'b0}};
-      if (seq_sequential[group_demand]) begin
+      if (sequential_reg[group_demand]) begin
         demand_next[group_demand] = {8'd0, max_weight_reg[group_demand]};
       end else begin
         for (type_demand = 0; type_demand < CMB_TYPES; type_demand = type_demand + 1) begin
@@ -183,36 +207,34 @@ module cmb_scheduler #(
         end
       end
     end
-    demand_next[FLASH] = flash_parallel ? {4'd0, flash_sum_reg} : {8'd0, flash_max_reg};
+    demand_next[FLASH] = flash_parallel_reg ? {4'd0, flash_sum_reg} : {8'd0, flash_max_reg};
+    for (group_demand = 0; group_demand < CONTROLLERS; group_demand = group_demand + 1) begin
+      over_budget[group_demand] = demand_next[group_demand] > budget_reg;
+    end
   end
 
-  // Launch choice
+  // Launch choice. Over-budget controllers never become pending, so only
+  // the headroom is compared here.
   integer controller;
   integer controller_run;
   reg [CONTROLLERS-1:0] fits;
-  reg [CONTROLLERS-1:0] over_budget;
   reg [CONTROLLERS-1:0] launch;
-  reg [CONTROLLERS-1:0] reject;
   reg [DEMAND_W:0] launch_demand;
   reg [DEMAND_W:0] finish_demand;
+  wire [CONTROLLERS-1:0] finish = done_reg & running_reg;
 
   always @(*) begin
     for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
-      over_budget[controller] = pending_reg[controller]
-          && (demand_reg[controller] > budget_reg);
-      fits[controller] = pending_reg[controller] && !over_budget[controller]
+      fits[controller] = pending_reg[controller]
           && ({1'b0, demand_reg[controller]} <= headroom_reg);
     end
 
     launch = {CONTROLLERS{1'b0}};
-    reject = {CONTROLLERS{1'b0}};
     if (state_reg == STATE_RUN) begin
       if (parallel_reg) begin
         launch = fits & ~(fits - 1'b1);
-        reject = over_budget & ~(over_budget - 1'b1);
       end else if (running_reg == {CONTROLLERS{1'b0}}) begin
-        launch = pending_reg & ~(pending_reg - 1'b1) & ~over_budget;
-        reject = pending_reg & ~(pending_reg - 1'b1) & over_budget;
+        launch = pending_reg & ~(pending_reg - 1'b1);
       end
     end
 
@@ -220,9 +242,7 @@ module cmb_scheduler #(
     finish_demand = {(DEMAND_W + 1) {1'b0}};
     for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
       if (launch[controller]) launch_demand = launch_demand | {1'b0, demand_reg[controller]};
-      if (ctrl_done[controller] && running_reg[controller]) begin
-        finish_demand = finish_demand + {1'b0, demand_reg[controller]};
-      end
+      if (finish[controller]) finish_demand = finish_demand + {1'b0, demand_reg[controller]};
     end
   end
 
@@ -230,7 +250,7 @@ module cmb_scheduler #(
   wire        access = s_reg_valid;
   wire        is_weight = (s_reg_addr >= REG_WEIGHT_FIRST) && (s_reg_addr < REG_WEIGHT_END);
   wire        is_demand = (s_reg_addr >= REG_DEMAND_FIRST) && (s_reg_addr < REG_DEMAND_END);
-  wire [ 6:0] weight_base = {s_reg_addr[6:2], 2'b00};
+  wire [ 4:0] weight_word = s_reg_addr[6:2];
   wire [ 2:0] demand_index = s_reg_addr[4:2];
   wire        ctrl_write = access && s_reg_write && (s_reg_addr == REG_SCHED_CTRL);
   wire        start_bit = s_reg_wdata[CTRL_START];
@@ -257,10 +277,28 @@ module cmb_scheduler #(
   };
   assign summary_status = status_word;
 
+  // Weight words, read by word index so that each byte lane is a 17-way
+  // mux rather than an indexed read with an adder in front of it
+  reg  [31:0] weight_word_value [0:WEIGHT_WORDS-1];
+  integer     word_index;
+  integer     read_word;
+  integer     byte_index;
+  integer     byte_write;
+
+  always @(*) begin
+    for (word_index = 0; word_index < WEIGHT_WORDS; word_index = word_index + 1) begin
+      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
+        if (4 * word_index + byte_index < WEIGHTS) begin
+          weight_word_value[word_index][8*byte_index+:8] = weight_reg[4*word_index+byte_index];
+        end else begin
+          weight_word_value[word_index][8*byte_index+:8] = 8'd0;
+        end
+      end
+    end
+  end
+
   reg        access_error;
   reg [31:0] access_rdata;
-  integer    byte_index;
-  integer    byte_write;
 
   always @(*) begin
     access_error = 1'b0;
@@ -268,10 +306,8 @@ module cmb_scheduler #(
     if (s_reg_addr[1:0] != 2'b00) begin
       access_error = 1'b1;
     end else if (is_weight) begin
-      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-        if ({25'd0, weight_base} + byte_index < WEIGHTS) begin
-          access_rdata[8*byte_index+:8] = weight_reg[{25'd0, weight_base}+byte_index];
-        end
+      for (read_word = 0; read_word < WEIGHT_WORDS; read_word = read_word + 1) begin
+        if ({27'd0, weight_word} == read_word) access_rdata = weight_word_value[read_word];
       end
       access_error = s_reg_write && busy;
     end else if (is_demand) begin
@@ -335,20 +371,33 @@ module cmb_scheduler #(
       if (s_reg_addr == REG_BUDGET) budget_reg <= s_reg_wdata[15:0];
       if (s_reg_addr == REG_IRQ_ENABLE) irq_enable_reg <= s_reg_wdata[0];
       if (is_weight) begin
-        for (byte_write = 0; byte_write < 4; byte_write = byte_write + 1) begin
-          if ({25'd0, weight_base} + byte_write < WEIGHTS) begin
-            weight_reg[{25'd0, weight_base}+byte_write] <= s_reg_wdata[8*byte_write+:8];
+        for (byte_write = 0; byte_write < WEIGHTS; byte_write = byte_write + 1) begin
+          if ({27'd0, weight_word} == byte_write / 4) begin
+            weight_reg[byte_write] <= s_reg_wdata[8*(byte_write%4)+:8];
           end
         end
       end
     end
   end
 
+  // Controller ends. A controller's demand stays held through the cycle
+  // after its done, which keeps the done input off the headroom adder.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_reg  <= {CONTROLLERS{1'b0}};
+      fail_reg  <= {CONTROLLERS{1'b0}};
+      error_reg <= {CONTROLLERS{1'b0}};
+    end else begin
+      done_reg  <= ctrl_done;
+      fail_reg  <= ctrl_fail;
+      error_reg <= ctrl_error;
+    end
+  end
+
   // Run control
   wire run_over = (state_reg == STATE_RUN)
-      && ((pending_reg & ~launch & ~reject) == {CONTROLLERS{1'b0}})
-      && ((running_reg & ~ctrl_done) == {CONTROLLERS{1'b0}})
-      && (launch == {CONTROLLERS{1'b0}});
+      && (pending_reg == {CONTROLLERS{1'b0}})
+      && ((running_reg & ~done_reg) == {CONTROLLERS{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -395,7 +444,8 @@ module cmb_scheduler #(
           state_reg <= STATE_DEMAND;
         end
 
-        // An abort while the demand is computed rejects every request
+        // Demands are registered and over-budget requests rejected. An
+        // abort here rejects every request.
         STATE_DEMAND: begin
           for (controller_run = 0; controller_run < CONTROLLERS; controller_run = controller_run + 1) begin
             demand_reg[controller_run] <= request_reg[controller_run]
@@ -408,38 +458,38 @@ module cmb_scheduler #(
             pending_reg   <= {CONTROLLERS{1'b0}};
             run_error_reg <= request_reg;
           end else begin
-            pending_reg <= request_reg;
+            pending_reg   <= request_reg & ~over_budget;
+            run_error_reg <= request_reg & over_budget;
           end
         end
 
         default: begin
-          run_done_reg <= run_done_reg | (ctrl_done & running_reg);
-          run_fail_reg <= run_fail_reg | (ctrl_done & running_reg & ctrl_fail);
+          run_done_reg <= run_done_reg | finish;
+          run_fail_reg <= run_fail_reg | (finish & fail_reg);
+          running_reg  <= (running_reg | launch) & ~finish;
 
-          // An abort launches nothing in its cycle, so no start meets it
+          // An abort launches nothing in its cycle, so no start meets it.
+          // A controller whose done is in or just before this cycle has
+          // ended and is left alone.
           if (abort_request) begin
-            ctrl_abort    <= running_reg & ~ctrl_done;
+            ctrl_abort    <= running_reg & ~done_reg & ~ctrl_done;
             pending_reg   <= {CONTROLLERS{1'b0}};
-            running_reg   <= running_reg & ~ctrl_done;
+            running_reg   <= running_reg & ~finish;
             headroom_reg  <= headroom_reg + finish_demand;
-            run_error_reg <= run_error_reg | pending_reg
-                | (ctrl_done & running_reg & ctrl_error);
+            run_error_reg <= run_error_reg | pending_reg | (finish & error_reg);
           end else begin
             ctrl_start    <= launch;
-            pending_reg   <= pending_reg & ~launch & ~reject;
-            running_reg   <= (running_reg | launch) & ~ctrl_done;
+            pending_reg   <= pending_reg & ~launch;
             headroom_reg  <= headroom_reg - launch_demand + finish_demand;
-            run_error_reg <= run_error_reg | reject
-                | (ctrl_done & running_reg & ctrl_error);
+            run_error_reg <= run_error_reg | (finish & error_reg);
           end
 
           if (run_over && !abort_request) begin
             state_reg             <= STATE_IDLE;
             status_done_reg       <= 1'b1;
-            status_ctrl_done_reg  <= run_done_reg | (ctrl_done & running_reg);
-            status_ctrl_fail_reg  <= run_fail_reg | (ctrl_done & running_reg & ctrl_fail);
-            status_ctrl_error_reg <= run_error_reg | reject
-                | (ctrl_done & running_reg & ctrl_error);
+            status_ctrl_done_reg  <= run_done_reg | finish;
+            status_ctrl_fail_reg  <= run_fail_reg | (finish & fail_reg);
+            status_ctrl_error_reg <= run_error_reg | (finish & error_reg);
             irq_status_reg        <= 1'b1;
           end
         end

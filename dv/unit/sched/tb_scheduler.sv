@@ -91,6 +91,7 @@ module tb_scheduler;
   int unsigned      remaining       [CONTROLLERS];
   logic             abort_seen      [CONTROLLERS];
   int unsigned      start_count     [CONTROLLERS];
+  int unsigned      abort_count     [CONTROLLERS];
   longint unsigned  start_cycle     [CONTROLLERS];
   int unsigned      most_running;
 
@@ -128,6 +129,29 @@ module tb_scheduler;
       if (ctrl_busy[c] && rst_n) running_now++;
     end
     if (running_now > most_running) most_running = running_now;
+  end
+
+  // Cycles of the last start write (W), abort write (A), each controller's
+  // done and the rise of bist_done, as seen at the ports
+  longint unsigned  write_cycle;
+  longint unsigned  abort_cycle;
+  longint unsigned  done_cycle      [CONTROLLERS];
+  longint unsigned  end_cycle;
+  logic             done_past = 1'b0;
+
+  always @(posedge clk) begin
+    if (s_reg_valid && s_reg_write && s_reg_addr == REG_SCHED_CTRL && !bist_busy
+        && s_reg_wdata[0] && !s_reg_wdata[1] && !repair_busy)
+      write_cycle = cycle;
+    if (s_reg_valid && s_reg_write && s_reg_addr == REG_SCHED_CTRL && bist_busy
+        && s_reg_wdata[1] && !s_reg_wdata[0])
+      abort_cycle = cycle;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (ctrl_done[c]) done_cycle[c] = cycle;
+      if (ctrl_abort[c]) abort_count[c]++;
+    end
+    if (bist_done && !done_past) end_cycle = cycle;
+    done_past <= bist_done;
   end
 
   // Register port
@@ -183,8 +207,36 @@ module tb_scheduler;
       run_fails[c]   = 1'b0;
       start_count[c] = 0;
       start_cycle[c] = 0;
+      done_cycle[c]  = 0;
+      abort_count[c] = 0;
     end
     most_running = 0;
+  endtask
+
+  task automatic expect_cycle(input string what, input longint unsigned seen, input longint unsigned expected);
+    if (seen != expected) fail($sformatf("%s in cycle %0d, expected %0d", what, seen, expected));
+  endtask
+
+  function automatic longint unsigned last_done();
+    last_done = 0;
+    for (int c = 0; c < CONTROLLERS; c++) if (start_count[c] != 0 && done_cycle[c] > last_done) last_done = done_cycle[c];
+  endfunction
+
+  // Start on the register port, then an abort a given number of cycles
+  // after the start's request cycle, with no answer waited for in between
+  task automatic start_then_abort(input logic [31:0] start_value, input int gap);
+    @(posedge clk);
+    s_reg_valid <= 1'b1;
+    s_reg_write <= 1'b1;
+    s_reg_addr  <= REG_SCHED_CTRL;
+    s_reg_wdata <= start_value;
+    @(posedge clk);
+    s_reg_valid <= 1'b0;
+    repeat (gap - 1) @(posedge clk);
+    s_reg_valid <= 1'b1;
+    s_reg_wdata <= CTRL_ABORT;
+    @(posedge clk);
+    s_reg_valid <= 1'b0;
   endtask
 
   function automatic logic [31:0] status_word(input logic [4:0] done_bits, input logic [4:0] fail_bits,
@@ -211,14 +263,54 @@ module tb_scheduler;
     expect_read(REG_BUDGET, 32'h0000_FFFF);
 
     if ($test$plusargs("abort_early")) begin
-      // Abort written in the first cycles of a run rejects everything
-      write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
-      write_ok(REG_SCHED_CTRL, CTRL_ABORT);
-      wait_run_end();
-      for (int c = 0; c < CONTROLLERS; c++) begin
-        if (start_count[c] != 0) fail($sformatf("controller %0d started after the abort", c));
+      // An abort A cycles after the start. In W + 2 it rejects everything,
+      // from W + 3 on the controllers started by A are aborted in A + 1 and
+      // the others rejected. Every demand fits, so the starts fall in
+      // W + 4 to W + 8 in parallel mode.
+      for (int gap = 2; gap <= 10; gap++) begin
+        for (int parallel = 0; parallel < 2; parallel++) begin
+          logic [4:0] started;
+          reset_controllers();
+          for (int c = 0; c < CONTROLLERS; c++) run_length[c] = 40;
+          start_then_abort((parallel != 0 ? CTRL_PARALLEL : 32'd0) | CTRL_START | 32'h1F00, gap);
+          wait_run_end();
+          expect_cycle("abort write", abort_cycle, write_cycle + longint'(gap));
+          started = '0;
+          for (int c = 0; c < CONTROLLERS; c++) begin
+            logic expect_start;
+            expect_start = (parallel != 0) ? (write_cycle + 4 + longint'(c) <= abort_cycle)
+                                           : (c == 0 && write_cycle + 4 <= abort_cycle);
+            if (start_count[c] != (expect_start ? 1 : 0))
+              fail($sformatf("gap %0d parallel %0d: controller %0d started %0d times", gap, parallel, c,
+                             start_count[c]));
+            if (expect_start) begin
+              started[c] = 1'b1;
+              expect_cycle($sformatf("controller %0d start", c), start_cycle[c],
+                           write_cycle + 4 + ((parallel != 0) ? longint'(c) : 0));
+            end
+          end
+          if (started == '0) expect_cycle("run end", end_cycle, abort_cycle + 2);
+          else expect_cycle("run end", end_cycle, last_done() + 2);
+          expect_read(REG_SCHED_STATUS, status_word(started, 5'h00, 5'h1F));
+        end
       end
-      expect_read(REG_SCHED_STATUS, status_word(5'h00, 5'h00, 5'h1F));
+
+      // An abort from two cycles before a controller's done to two cycles
+      // after it reaches the controller only while its done is still ahead
+      for (int offset = -1; offset <= 3; offset++) begin
+        reset_controllers();
+        run_length[0] = 12;
+        for (int c = 1; c < CONTROLLERS; c++) run_length[c] = 60;
+        start_then_abort(CTRL_START | CTRL_PARALLEL | 32'h1F00, 4 + 12 + offset);
+        wait_run_end();
+        if (abort_count[0] != ((abort_cycle < done_cycle[0]) ? 1 : 0))
+          fail($sformatf("controller 0 got %0d aborts (abort %0d, done %0d)", abort_count[0], abort_cycle,
+                         done_cycle[0]));
+        for (int c = 1; c < CONTROLLERS; c++) begin
+          if (abort_count[c] != 1) fail($sformatf("controller %0d got %0d aborts", c, abort_count[c]));
+        end
+        expect_cycle("run end", end_cycle, last_done() + 2);
+      end
       $display("TEST PASSED");
       $finish;
     end
@@ -251,6 +343,15 @@ module tb_scheduler;
     if (!irq) fail("no irq at the end of the run");
     if (most_running != 3) fail($sformatf("%0d controllers ran at once, expected 3", most_running));
     if (start_cycle[4] > start_cycle[2]) fail("flash waited behind sequencer 2");
+
+    // Controllers 0, 1 and 4 on the first three decisions, then 2 and 3 as
+    // 0 and 1 end and free their demand
+    expect_cycle("controller 0 start", start_cycle[0], write_cycle + 4);
+    expect_cycle("controller 1 start", start_cycle[1], write_cycle + 5);
+    expect_cycle("controller 4 start", start_cycle[4], write_cycle + 6);
+    expect_cycle("controller 2 start", start_cycle[2], done_cycle[0] + 3);
+    expect_cycle("controller 3 start", start_cycle[3], done_cycle[1] + 3);
+    expect_cycle("run end", end_cycle, last_done() + 2);
     write_ok(REG_IRQ_STATUS, 32'd1);
     @(posedge clk);
     if (irq) fail("irq still high after clearing");
@@ -264,6 +365,7 @@ module tb_scheduler;
       if (start_count[c] != 0) fail($sformatf("sequencer %0d started over budget", c));
     end
     if (start_count[4] != 1) fail("flash not started");
+    expect_cycle("flash start after rejections", start_cycle[4], write_cycle + 4);
     expect_read(REG_SCHED_STATUS, status_word(5'h10, 5'h00, 5'h0F));
     if (!bist_fail) fail("bist_fail low with rejected controllers");
 
@@ -289,6 +391,10 @@ module tb_scheduler;
     write_ok(REG_SCHED_CTRL, CTRL_START | 32'h1F00);
     wait_run_end();
     if (most_running != 1) fail("series mode overlapped controllers");
+    expect_cycle("controller 0 start", start_cycle[0], write_cycle + 4);
+    for (int c = 1; c < CONTROLLERS; c++)
+      expect_cycle($sformatf("controller %0d start", c), start_cycle[c], done_cycle[c-1] + 3);
+    expect_cycle("run end", end_cycle, done_cycle[4] + 2);
     for (int c = 1; c < CONTROLLERS; c++) begin
       if (start_cycle[c] <= start_cycle[c-1]) fail("series mode out of order");
     end
@@ -317,6 +423,7 @@ module tb_scheduler;
       if (start_count[c] != 0) fail($sformatf("sequencer %0d started over budget in series mode", c));
     end
     if (start_count[4] != 1) fail("flash not started in series mode");
+    expect_cycle("flash start after rejections in series mode", start_cycle[4], write_cycle + 4);
     expect_read(REG_SCHED_STATUS, status_word(5'h10, 5'h00, 5'h0F));
     write_ok(REG_BUDGET, 32'hFFFF);
 
