@@ -1050,12 +1050,17 @@ A controller's end D follows from its pins.
   type. In a run with analysis (``RUN_CFG[7]``) ``ctrl_done`` also waits until
   no analyser of the group is busy (see `Analyser timing and corner cases`_).
 * An aborted sequencer has D = a + 5 + I + O, where a is the cycle in which
-  it sees ``ctrl_abort`` and I + O is the largest of its group, as the
-  sequencer's abort rule under `Test pipeline and issue schedule`_ gives.
-  A sequencer with no pass to run has D = S + 2.
-* The flash controller's D is the release cycle of the last enabled bank, the
-  first cycle in which that bank's ``fl_test`` is low again. With no bank
-  enabled, or on a CONFIG_ERROR, D = S + 1.
+  it sees ``ctrl_abort``, as the sequencer's abort rule under `Test pipeline
+  and issue schedule`_ gives. I + O is the largest over every memory type of
+  the group, whichever collars are enabled: 3 for groups 0 and 1, 1 for
+  group 2 and 5 for group 3. A sequencer with no pass to run has D = S + 2.
+* The flash controller's D is the cycle in which its last enabled bank ends.
+  A bank that is released ends in its release cycle, the first cycle in which
+  its ``fl_test`` is low again. A bank that times out ends in cycle
+  k0 + T + 1 of the flash `Timing rules`_ (k0 the first busy sample of the
+  wait that timed out, T = ``FL_BUSY_TIMEOUT``), although its ``fl_test``
+  stays high after that. With no bank enabled, or on a CONFIG_ERROR,
+  D = S + 1.
 
 An abort is accepted in cycle A, the cycle in which the register port carries
 the abort write. The register port puts A at W + 2 at the earliest. Through
@@ -1071,6 +1076,11 @@ A = W + 6 + n.
   its abort in consecutive cycles. A controller with D at or before A ended
   on its own and is not aborted. Every controller still pending in A is
   rejected.
+* A controller that sees its abort in S + 1 follows its own abort rules from
+  there. For the flash controller that is cycle 1 of its run. Each bank it
+  starts still has ``fl_test`` rise in S + 2, issues no action, and is
+  released after its first busy wait, at j + 3 with j the first cycle at or
+  after S + 2 with ``fl_busy`` low.
 * The run ends in cycle max(A, D) + 2, with D the last ``ctrl_done`` of a
   started controller (A + 2 when none was started).
 
