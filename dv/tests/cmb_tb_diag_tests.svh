@@ -37,6 +37,16 @@
   // Stall cycles before the first group of a pass other than the first
   longint unsigned boundary_stalls;
 
+  // A log drained through the TAP has no pop cycles at the ports, so its
+  // stalls are taken from the pins instead of predicted from the pops
+  bit log_untimed = 0;
+
+  // APB setup phases, so a TAP-only test can show that APB stayed idle
+  int unsigned apb_setups = 0;
+
+  always @(posedge cmb_tb_top.clk)
+    if (cmb_tb_top.psel === 1'b1 && cmb_tb_top.penable !== 1'b1) apb_setups++;
+
   // Issue schedule with credit stalls
   // Walks the plan against the pin log of a logging run like the scoreboard,
   // but predicts every stall from the credit rule and the pops the test made,
@@ -53,7 +63,7 @@
     string where = $sformatf("logging stream of group %0d", g);
 
     if (!has_diagnosis(plan.program_elements)) return;
-    if (!use_apb) begin
+    if (!use_apb && !log_untimed) begin
       fail_case(where, "pops made through APB", "register access through the TAP");
       return;
     end
@@ -103,7 +113,13 @@
           end
           if (n > 0) begin
             longint unsigned nominal = longint'(issue) + offset;
-            longint unsigned granted = cap.group_issue(nominal, n);
+            longint unsigned granted;
+            if (log_untimed) begin
+              granted = op.cycle > nominal + 1 ? op.cycle - 1 : nominal;
+              cap.stalls += granted - nominal;
+            end else begin
+              granted = cap.group_issue(nominal, n);
+            end
             if (granted == 0) begin
               fail_case(where, "no pop can end the stall", $sformatf("stall from cycle %0d", nominal));
               return;
@@ -137,7 +153,8 @@
       if (last_slot > pass_end) pass_end = last_slot;
       issue = pass_end + 4;
     end
-    if (cap.model_error) fail_case(where, "a consistent model", cap.model_error_text);
+    // Without pops the credit model sees a full buffer, which is no error here
+    if (cap.model_error && !log_untimed) fail_case(where, "a consistent model", cap.model_error_text);
     $display("logging stream of group %0d: %0d records predicted, %0d kept, %0d dropped, %0d stall cycles, %0d pops",
              g, cap.all.size(), cap.kept.size(), cap.dropped, cap.stalls, cap.pops.size());
   endfunction
@@ -145,7 +162,7 @@
   // Datalog counts after a run, with every popped record taken off the buffer
   task automatic check_log_counts(int g);
     capture_model cap = models[g].capture;
-    int held = cap.kept.size() - cap.pops.size();
+    int held = cap.kept.size() - (log_untimed ? logged[g].size() : cap.pops.size());
     check_reg($sformatf("DLOG_STATUS group %0d", g), seq_reg(g, DLOG_STATUS), cap.status_word(held));
     check_reg($sformatf("DLOG_PUSHED group %0d", g), seq_reg(g, DLOG_PUSHED), cap.kept.size());
     check_reg($sformatf("DLOG_DROPPED group %0d", g), seq_reg(g, DLOG_DROPPED),
@@ -517,6 +534,37 @@
     end
   endtask
 
+  // The diagnosis sequence on two type C collars with four faulty cells,
+  // and every register access through the TAP. The TAP drains the buffer
+  // far slower than the cells fail, so the run stalls on the credits that
+  // its pops return. The records, their order and the counts come from the
+  // model, the stalls from the pins.
+  task automatic test_tap_drain();
+    run_config cfg = new(0, 1);
+    run_plan plan;
+    capture_model cap;
+    int unsigned apb_before;
+    int g = 0;
+    cfg.collar_en = 16'h0300;
+    cfg.pause[0] = 64;
+    cmb_tb_pkg::load_fault_file("dv/tests/cases/tap_drain.flt");
+    use_apb = 0;
+    log_untimed = 1;
+    apb_before = apb_setups;
+    start_logging(cfg, plan);
+    finish_logging(plan);
+    check("APB setup phases during the run and drain", apb_setups - apb_before, 0);
+    cap = models[g].capture;
+    check_true("at least five records predicted", cap.kept.size() >= 5);
+    check_true("more records than the buffer holds", cap.kept.size() > datalog_depth(g));
+    check_true("the run stalled at the pins", cap.stalls > 0);
+    check("records drained through the TAP", logged[g].size(), cap.kept.size());
+    $display("RESULT TAP drain: %0d records read through the TAP, %0d stall cycles at the pins",
+             logged[g].size(), cap.stalls);
+    log_untimed = 0;
+    use_apb = 1;
+  endtask
+
   // Fault-free logging run with 8-read elements on the deepest type of each group
   task automatic test_no_stall();
     run_config cfgs[$];
@@ -808,3 +856,4 @@
 `CMB_LISTED_TEST("diag_register_rules", test_register_rules())
 `CMB_LISTED_TEST("diag_resume_after_repair", test_resume_after_repair())
 `CMB_LISTED_TEST("diag_resume_without_log", test_resume_without_log())
+`CMB_LISTED_TEST("diag_tap_drain", test_tap_drain())
