@@ -1,4 +1,4 @@
-// Scheduler model: demand, launch order, rejection, abort and the run summary
+// Scheduler model: demand, launch cycles, rejection, abort and the run summary
 // Model arithmetic runs on int and narrows into register fields on purpose
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
@@ -12,9 +12,16 @@ package cmb_ref_sched_pkg;
   localparam int WEIGHT_WORDS = 17;
   localparam int TYPES = 7;
 
-  // Cycles from the start write to the first operation of a controller
-  // launched by it, at most
-  localparam int START_LIMIT = 16;
+  // Launch timing, counted from the start write W at the register port
+  localparam int FIRST_DECISION = 3;
+  localparam int REJECT_CYCLE = 2;
+  localparam int END_AFTER_DONE = 2;
+  localparam int FREE_AFTER_DONE = 2;
+  localparam int SEQ_FIRST_SLOT = 5;
+  localparam int FLASH_TEST_RISE = 2;
+  // A flash bank with nothing to wait for is released at a + 2
+  localparam int FLASH_ABORT_RELEASE = 2;
+  localparam longint UNKNOWN = -1;
 
   typedef bit [7:0] weight_table_t[MEMORIES];
 
@@ -51,11 +58,64 @@ package cmb_ref_sched_pkg;
     return value;
   endfunction
 
+  // Largest I + O over the memory types of a group, which sets the end of
+  // an aborted sequencer
+  function automatic int group_latency(int group);
+    int largest = 0;
+    for (int c = 0; c < COLLARS; c++)
+      if (latency(collar_type(group, c)) > largest) largest = latency(collar_type(group, c));
+    return largest;
+  endfunction
+
+  // Sequencer timing from its start S, taken from a run plan: first and last
+  // operation at the pins, ctrl_done, and the last operation issued by a
+  // given cycle. An empty plan ends in S + 2.
+  class sequencer_timing;
+    run_plan plan;
+    longint first_op;
+    longint last_op;
+    longint done;
+
+    function new(run_plan plan);
+      this.plan = plan;
+      first_op = UNKNOWN;
+      last_op = UNKNOWN;
+      foreach (plan.passes[p]) begin
+        longint issue = plan.passes[p].begin_cycle + 3;
+        foreach (plan.passes[p].slots[s]) begin
+          if (!plan.passes[p].slots[s].pause) begin
+            if (first_op < 0) first_op = issue + 1;
+            last_op = issue + 1;
+          end
+          issue += plan.passes[p].slots[s].count;
+        end
+      end
+      done = plan.done_cycle;
+    endfunction
+
+    // Pin cycle, from S, of the last operation issued at or before the
+    // issue cycle limit, or UNKNOWN when none was
+    function longint last_op_by(longint limit);
+      longint found = UNKNOWN;
+      foreach (plan.passes[p]) begin
+        longint issue = plan.passes[p].begin_cycle + 3;
+        if (issue > limit) break;
+        foreach (plan.passes[p].slots[s]) begin
+          if (issue > limit) return found;
+          if (!plan.passes[p].slots[s].pause) found = issue + 1;
+          issue += plan.passes[p].slots[s].count;
+        end
+      end
+      return found;
+    endfunction
+  endclass
+
   // One run of the scheduler. The test fills in the request, the demands,
-  // what each controller reports when it ends on its own and, when the run
-  // is aborted, the abort cycle. plan() takes the cycle of the start and the
-  // cycle in which each launched controller was seen to finish, and works
-  // out which controller launches on which event.
+  // what each controller reports when it ends on its own, the start write W
+  // and the abort write A at the register port, and for each controller
+  // either its run length from S to ctrl_done (sequencers, and a flash run
+  // that times out) or the ctrl_done seen at the pins (the flash release).
+  // plan() then gives every launch decision, start, end and the run's end.
   class sched_model;
     int budget = 16'hFFFF;
     bit parallel;
@@ -64,13 +124,22 @@ package cmb_ref_sched_pkg;
     bit end_fail[CONTROLLERS];
     bit end_error[CONTROLLERS];
     bit abort_fail[CONTROLLERS];
-    longint abort_cycle = -1;
     bit irq_enable;
+
+    longint start_write = UNKNOWN;
+    longint abort_write = UNKNOWN;
+    longint run_length[CONTROLLERS];
+    longint pin_done[CONTROLLERS];
+    longint abort_length[CONTROLLERS];
 
     bit [4:0] rejected;
     bit [4:0] launched;
     bit [4:0] aborted;
-    longint launch_at[CONTROLLERS];
+    bit [4:0] end_unknown;
+    longint decision[CONTROLLERS];
+    longint start_at[CONTROLLERS];
+    longint done_at[CONTROLLERS];
+    longint run_end;
     int launch_cause[CONTROLLERS];
     int order[$];
 
@@ -80,107 +149,120 @@ package cmb_ref_sched_pkg;
         end_fail[n] = 0;
         end_error[n] = 0;
         abort_fail[n] = 0;
+        run_length[n] = UNKNOWN;
+        pin_done[n] = UNKNOWN;
+        abort_length[n] = UNKNOWN;
       end
     endfunction
 
-    function bit fits(int running_sum, int n);
-      return running_sum + demand[n] <= budget;
+    function longint normal_done(int n);
+      if (run_length[n] >= 0) return start_at[n] + run_length[n];
+      return pin_done[n];
     endfunction
 
-    function void plan(longint start, longint finish[CONTROLLERS]);
+    // Demand held in decision cycle t
+    function int held(longint t, output bit [4:0] holders);
+      int sum = 0;
+      holders = '0;
+      for (int n = 0; n < CONTROLLERS; n++) begin
+        if (!launched[n] || decision[n] >= t) continue;
+        if (done_at[n] >= 0 && t > done_at[n] + 1) continue;
+        holders[n] = 1'b1;
+        sum += demand[n];
+      end
+      return sum;
+    endfunction
+
+    function void plan();
       bit [4:0] pending = '0;
-      bit [4:0] running = '0;
-      int running_sum = 0;
-      longint now = start;
-      int cause = -1;
+      longint t = start_write + FIRST_DECISION;
+      longint last_done = UNKNOWN;
+      bit abort_in_run = abort_write >= 0;
       rejected = '0;
       launched = '0;
       aborted = '0;
+      end_unknown = '0;
       order.delete();
-      foreach (launch_at[n]) begin
-        launch_at[n] = -1;
+      foreach (decision[n]) begin
+        decision[n] = UNKNOWN;
+        start_at[n] = UNKNOWN;
+        done_at[n] = UNKNOWN;
         launch_cause[n] = -1;
       end
 
-      // A demand over the whole budget can never run
+      // Over the whole budget, rejected in W + 2
       for (int n = 0; n < CONTROLLERS; n++) begin
         if (!request[n]) continue;
         if (demand[n] > budget) rejected[n] = 1'b1;
         else pending[n] = 1'b1;
       end
 
-      forever begin
-        int next = -1;
-        if (abort_cycle >= 0 && now > abort_cycle) break;
+      // An abort at W + 2 comes before the first decision
+      if (abort_in_run && abort_write < start_write + FIRST_DECISION) begin
+        rejected |= pending;
+        run_end = abort_write + END_AFTER_DONE;
+        return;
+      end
 
-        // Launches on this event, lowest index first
-        for (int n = 0; n < CONTROLLERS; n++) begin
+      // One decision a cycle until nothing is pending or the abort arrives
+      while (pending != 0 && !(abort_in_run && t >= abort_write)) begin
+        bit [4:0] holders;
+        int sum = held(t, holders);
+        int chosen = -1;
+        longint next = UNKNOWN;
+        for (int n = 0; n < CONTROLLERS && chosen < 0; n++) begin
           if (!pending[n]) continue;
-          if (!parallel && running != 0) break;
-          if (!fits(running_sum, n)) begin
-            if (parallel) continue;
-            break;
-          end
-          pending[n] = 1'b0;
-          running[n] = 1'b1;
-          launched[n] = 1'b1;
-          running_sum += demand[n];
-          launch_at[n] = now;
-          launch_cause[n] = cause;
-          order.push_back(n);
+          if (parallel ? sum + demand[n] <= budget : holders == 0) chosen = n;
           if (!parallel) break;
         end
+        if (chosen >= 0) begin
+          pending[chosen] = 1'b0;
+          launched[chosen] = 1'b1;
+          decision[chosen] = t;
+          start_at[chosen] = t + 1;
+          done_at[chosen] = normal_done(chosen);
+          if (done_at[chosen] < 0) end_unknown[chosen] = 1'b1;
+          order.push_back(chosen);
+          for (int m = 0; m < CONTROLLERS; m++)
+            if (launched[m] && m != chosen && done_at[m] >= 0 && done_at[m] + FREE_AFTER_DONE == t
+                && launch_cause[chosen] < 0 && t > start_write + FIRST_DECISION)
+              launch_cause[chosen] = m;
+          t++;
+          continue;
+        end
 
-        // Next event: the earliest finish among the running controllers
+        // Nothing fits: the next decision that can differ follows an end
         for (int n = 0; n < CONTROLLERS; n++) begin
-          if (!running[n]) continue;
-          if (next < 0 || finish[n] < finish[next]) next = n;
+          longint free_at;
+          if (!holders[n] || done_at[n] < 0) continue;
+          free_at = done_at[n] + FREE_AFTER_DONE;
+          if (free_at > t && (next < 0 || free_at < next)) next = free_at;
         end
         if (next < 0) break;
-        if (finish[next] < 0) break;
-        if (abort_cycle >= 0 && finish[next] > abort_cycle) break;
-        running[next] = 1'b0;
-        running_sum -= demand[next];
-        now = finish[next];
-        cause = next;
+        t = next;
       end
 
-      // An abort stops the running controllers and rejects the pending ones
-      if (abort_cycle >= 0) begin
-        aborted = running;
-        rejected |= pending;
-      end else begin
-        rejected |= pending;
+      // The abort stops every started controller that has not ended and
+      // rejects the pending ones
+      if (abort_in_run) begin
+        for (int n = 0; n < CONTROLLERS; n++) begin
+          if (!launched[n]) continue;
+          if (done_at[n] >= 0 && done_at[n] <= abort_write) continue;
+          aborted[n] = 1'b1;
+          end_unknown[n] = 1'b0;
+          if (abort_length[n] >= 0) done_at[n] = abort_write + abort_length[n];
+          else done_at[n] = pin_done[n];
+          if (done_at[n] < 0) end_unknown[n] = 1'b1;
+        end
       end
-    endfunction
+      rejected |= pending;
 
-    // An abort that lands while the start's launches are still going out,
-    // or before them, leaves only a prefix of the launch order started. The
-    // others are rejected. Returns 0 when started is no such prefix.
-    function bit cut_launches(bit [4:0] started);
-      bit [4:0] prefix = '0;
-      bit found = started == '0;
-      foreach (order[k]) begin
-        prefix[order[k]] = 1'b1;
-        if (prefix == started) found = 1;
-      end
-      if (!found) return 0;
-      for (int n = 0; n < CONTROLLERS; n++) begin
-        if (!launched[n] || started[n]) continue;
-        launched[n] = 1'b0;
-        aborted[n] = 1'b0;
-        rejected[n] = 1'b1;
-        launch_at[n] = -1;
-      end
-      while (order.size() > 0 && !started[order[$]]) void'(order.pop_back());
-      return 1;
-    endfunction
-
-    // Two controllers launched on one event go out one a cycle, lowest
-    // index first
-    function bit same_event(int first, int second);
-      return launched[first] && launched[second] && launch_at[first] == launch_at[second]
-          && launch_cause[first] == launch_cause[second];
+      // End of the run
+      for (int n = 0; n < CONTROLLERS; n++)
+        if (launched[n] && done_at[n] > last_done) last_done = done_at[n];
+      if (abort_in_run && abort_write > last_done) last_done = abort_write;
+      if (launched == 0 && !abort_in_run) last_done = start_write + FIRST_DECISION - 1;
+      run_end = end_unknown != 0 ? UNKNOWN : last_done + END_AFTER_DONE;
     endfunction
 
     // Summary bits at the end of the run
@@ -219,17 +301,23 @@ package cmb_ref_sched_pkg;
     endfunction
 
     function string text();
-      string s = $sformatf("%s budget %0d request 'h%02h:", parallel ? "parallel" : "series",
-                           budget, request);
+      string s = $sformatf("%s budget %0d request 'h%02h, W %0d:", parallel ? "parallel" : "series",
+                           budget, request, start_write);
+      if (abort_write >= 0) s = {s, $sformatf(" abort at W + %0d,", abort_write - start_write)};
       for (int n = 0; n < CONTROLLERS; n++) begin
         if (!request[n]) continue;
         s = {s, $sformatf(" c%0d demand %0d", n, demand[n])};
         if (rejected[n]) s = {s, " rejected"};
-        else if (launched[n])
-          s = {s, launch_cause[n] < 0 ? " at start" : $sformatf(" after c%0d", launch_cause[n])};
+        else if (launched[n]) begin
+          s = {s, $sformatf(" S = W + %0d", start_at[n] - start_write)};
+          if (launch_cause[n] >= 0)
+            s = {s, $sformatf(" (D + 3 of c%0d)", launch_cause[n])};
+          if (done_at[n] >= 0) s = {s, $sformatf(" D = S + %0d", done_at[n] - start_at[n])};
+        end
         if (aborted[n]) s = {s, " aborted"};
         s = {s, ","};
       end
+      if (run_end >= 0) s = {s, $sformatf(" end %0d", run_end)};
       return s;
     endfunction
   endclass

@@ -61,10 +61,8 @@ module cmb_apb_bfm (
     penable <= 1'b0;
   endtask
 
-  // Setup phase in the cycle after the next rising edge
-  task automatic transfer(input bit write_op, input logic [15:0] addr, input logic [31:0] data,
-                          input logic [3:0] strobe, output logic [31:0] rdata, output bit error);
-    @(posedge clk);
+  task automatic setup_phase(input bit write_op, input logic [15:0] addr, input logic [31:0] data,
+                             input logic [3:0] strobe);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write_op;
@@ -72,8 +70,33 @@ module cmb_apb_bfm (
     pwdata <= write_op ? data : 32'($urandom);
     pstrb <= write_op ? strobe : 4'd0;
     pprot <= 3'($urandom);
+  endtask
+
+  // Setup phase in the cycle after the next rising edge
+  task automatic transfer(input bit write_op, input logic [15:0] addr, input logic [31:0] data,
+                          input logic [3:0] strobe, output logic [31:0] rdata, output bit error);
+    @(posedge clk);
+    setup_phase(write_op, addr, data, strobe);
     @(posedge clk);
     access_phase(addr, rdata, error);
+  endtask
+
+  // Two writes, the second set up gap cycles after the first one's access
+  // phase ends. With gap 0 its setup phase takes the next cycle, which the
+  // ordinary requests never do because each waits for a rising edge of its
+  // own.
+  task automatic transfer_pair(input logic [15:0] addr, input logic [31:0] data,
+                               input logic [15:0] second_addr, input logic [31:0] second_data,
+                               input int gap, output bit error, output bit second_error);
+    logic [31:0] unused;
+    @(posedge clk);
+    setup_phase(1'b1, addr, data, 4'hF);
+    @(posedge clk);
+    access_phase(addr, unused, error);
+    repeat (gap) @(posedge clk);
+    setup_phase(1'b1, second_addr, second_data, 4'hF);
+    @(posedge clk);
+    access_phase(second_addr, unused, second_error);
   endtask
 
   // Requests. Verilator inlines a task at every call site, so the public
@@ -84,6 +107,10 @@ module cmb_apb_bfm (
     logic [15:0] addr;
     logic [31:0] data;
     logic [3:0]  strobe;
+    bit          pair;
+    logic [15:0] second_addr;
+    logic [31:0] second_data;
+    int          gap;
   } request_t;
 
   request_t requests[$];
@@ -91,6 +118,7 @@ module cmb_apb_bfm (
   int unsigned served = 0;
   logic [31:0] result_data;
   bit result_error;
+  bit result_second_error;
 
   task automatic post(input request_t request, output logic [31:0] rdata, output bit err);
     int unsigned ticket;
@@ -106,7 +134,10 @@ module cmb_apb_bfm (
     request_t request;
     wait (posted != served);
     request = requests.pop_front();
-    if (request.setup)
+    if (request.pair)
+      transfer_pair(request.addr, request.data, request.second_addr, request.second_data,
+                    request.gap, result_error, result_second_error);
+    else if (request.setup)
       transfer(request.write_op, request.addr, request.data, request.strobe, result_data,
                result_error);
     else
@@ -116,23 +147,31 @@ module cmb_apb_bfm (
 
   task automatic write(input logic [15:0] addr, input logic [31:0] data, output bit err);
     logic [31:0] unused;
-    post('{1'b1, 1'b1, addr, data, 4'hF}, unused, err);
+    post('{1'b1, 1'b1, addr, data, 4'hF, 1'b0, 16'd0, 32'd0, 0}, unused, err);
   endtask
 
   task automatic write_strobe(input logic [15:0] addr, input logic [31:0] data,
                              input logic [3:0] strobe, output bit err);
     logic [31:0] unused;
-    post('{1'b1, 1'b1, addr, data, strobe}, unused, err);
+    post('{1'b1, 1'b1, addr, data, strobe, 1'b0, 16'd0, 32'd0, 0}, unused, err);
   endtask
 
   task automatic read(input logic [15:0] addr, output logic [31:0] data, output bit err);
-    post('{1'b1, 1'b0, addr, 32'd0, 4'd0}, data, err);
+    post('{1'b1, 1'b0, addr, 32'd0, 4'd0, 1'b0, 16'd0, 32'd0, 0}, data, err);
+  endtask
+
+  task automatic write_pair(input logic [15:0] addr, input logic [31:0] data,
+                            input logic [15:0] second_addr, input logic [31:0] second_data,
+                            input int gap, output bit err, output bit second_err);
+    logic [31:0] unused;
+    post('{1'b1, 1'b1, addr, data, 4'hF, 1'b1, second_addr, second_data, gap}, unused, err);
+    second_err = result_second_error;
   endtask
 
   // Access phase with no setup phase before it
   task automatic access_only(input bit write_op, input logic [15:0] addr,
                              input logic [31:0] data, output logic [31:0] rdata, output bit err);
-    post('{1'b0, write_op, addr, data, 4'hF}, rdata, err);
+    post('{1'b0, write_op, addr, data, 4'hF, 1'b0, 16'd0, 32'd0, 0}, rdata, err);
   endtask
 
   task automatic do_access_only(input bit write_op, input logic [15:0] addr,

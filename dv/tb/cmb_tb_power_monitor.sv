@@ -39,6 +39,7 @@ module cmb_tb_power_monitor (
 
   // Summary outputs
   longint busy_rise;
+  longint busy_fall;
   longint done_rise;
   longint irq_rise;
   bit fail_at_done;
@@ -83,6 +84,7 @@ module cmb_tb_power_monitor (
       operation_last[n] = -1;
     end
     busy_rise = -1;
+    busy_fall = -1;
     done_rise = -1;
     irq_rise = -1;
     fail_at_done = 0;
@@ -166,6 +168,7 @@ module cmb_tb_power_monitor (
       if (in_test > in_test_max) in_test_max = in_test;
 
       if (cmb_tb_top.bist_busy && !busy_before && busy_rise < 0) busy_rise = now;
+      if (!cmb_tb_top.bist_busy && busy_before && busy_rise >= 0 && busy_fall < 0) busy_fall = now;
 
       // done and fail change together, and fail holds while done is high
       if (bist_done && !done_before) begin

@@ -9,16 +9,22 @@
   localparam int SCHED_CONTROLLERS = cmb_ref_sched_pkg::CONTROLLERS;
   localparam int SCHED_MEMORIES = cmb_ref_sched_pkg::MEMORIES;
 
-  // The delay from a controller's end to the launch it makes room for is
-  // not specified, and the end reaches the scheduler a few cycles after the
-  // last pin change, so such a launch is looked for within this many cycles
-  localparam int LAUNCH_SLACK = 32;
-  localparam int START_LIMIT = cmb_ref_sched_pkg::START_LIMIT;
-  // Last pin activity of an aborted controller after the abort write returns
-  localparam int ABORT_SLACK = 24;
+  localparam longint UNKNOWN = cmb_ref_sched_pkg::UNKNOWN;
+  localparam bit [31:0] ABORT_WORD = 32'h0000_1F06;
 
-  // Controllers that an early abort let start, from the last run
+  // Controllers started and SCHED_STATUS of the last run
   bit [4:0] sched_started;
+  bit [31:0] sched_last_status;
+
+  // SCHED_CTRL writes at the APB pins: setup phases and pready cycles
+  longint sched_ctrl_setups[$];
+  longint sched_ctrl_readies[$];
+
+  always @(posedge cmb_tb_top.clk)
+    if (cmb_tb_top.psel === 1'b1 && cmb_tb_top.pwrite === 1'b1 && cmb_tb_top.paddr == SCHED_CTRL) begin
+      if (cmb_tb_top.penable !== 1'b1) sched_ctrl_setups.push_back(longint'(cmb_tb_pkg::cycle));
+      else if (cmb_tb_top.pready === 1'b1) sched_ctrl_readies.push_back(longint'(cmb_tb_pkg::cycle));
+    end
 
   // One scheduler run as a test sets it up
   class sched_case;
@@ -34,7 +40,6 @@
     bit flash_stuck;
     bit seq_abort_fail[GROUPS];
     int abort_after = -1;
-    bit abort_early;
     bit probe_locks;
 
     function new(string case_name);
@@ -42,7 +47,6 @@
       foreach (weight[i]) weight[i] = 8'd1;
       foreach (seq_fail[g]) seq_fail[g] = 0;
       foreach (seq_abort_fail[g]) seq_abort_fail[g] = 0;
-      abort_early = 0;
       flash_fail = 0;
       flash_stuck = 0;
       probe_locks = 0;
@@ -120,19 +124,25 @@
     check("WEIGHT0 after refused write", data, cmb_ref_sched_pkg::weight_word(c.weight, 0));
   endtask
 
-  // Configures, starts, waits for and checks one run against the model
+  // Configures, starts, waits for and checks one run against the model.
+  // The start write, and the abort write when there is one, go out on APB
+  // with the arbiter idle, so each reaches the register port two cycles
+  // after its setup phase. Every launch, first and last operation, flash
+  // test rise and the end of the run are checked to the cycle.
   task automatic sched_execute_now(sched_case c);
     sched_model model = new();
+    cmb_ref_sched_pkg::sequencer_timing timing[GROUPS];
     bit [4:0] request = '0;
+    bit [31:0] start_word;
     bit [31:0] status;
     bit [31:0] data;
     bit error;
-    longint start;
-    longint abort_at = -1;
-    longint finish[SCHED_CONTROLLERS];
-    int waited = 0;
+    bit abort_error;
+    bit flash_banks = 0;
+    longint start_write;
+    longint abort_write = UNKNOWN;
     longint busy_rise;
-    string lags = "";
+    int waited = 0;
     string starts = "";
 
     // Weights, budget and interrupt
@@ -147,9 +157,11 @@
     model.parallel = c.parallel;
     model.irq_enable = c.irq_enable;
 
-    // Controllers
+    // Controllers. A sequencer's timing from its start comes from its run
+    // plan, the flash controller's end from its pins.
     for (int g = 0; g < GROUPS; g++) begin
       element_t program_elements[$];
+      run_plan plan;
       if (c.seq_cfg[g] == null) continue;
       request[g] = 1'b1;
       configure(c.seq_cfg[g]);
@@ -159,16 +171,29 @@
           c.weight);
       model.end_fail[g] = c.seq_fail[g];
       model.abort_fail[g] = c.seq_abort_fail[g];
+      plan = new(c.seq_cfg[g]);
+      timing[g] = new(plan);
+      model.run_length[g] = timing[g].done;
+      model.abort_length[g] = 1 + 5 + cmb_ref_sched_pkg::group_latency(g);
     end
     if (c.flash_cfg != null) begin
       request[FLASH_CONTROLLER] = 1'b1;
       flash_fresh_banks();
       flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
       flash_write_config(c.flash_cfg);
+      flash_banks = c.flash_cfg.ctrl[1:0] != 0;
       model.demand[FLASH_CONTROLLER] = cmb_ref_sched_pkg::flash_demand(c.flash_cfg.ctrl, c.weight);
       model.end_fail[FLASH_CONTROLLER] = c.flash_fail || c.flash_stuck;
       model.end_error[FLASH_CONTROLLER] = c.flash_stuck;
       model.abort_fail[FLASH_CONTROLLER] = 1;
+      // Every aborted flash run here is pausing or starting, with nothing to
+      // wait for. A stuck bank 0 times out T cycles after its first busy
+      // sample, and its fl_test stays high after the end.
+      model.abort_length[FLASH_CONTROLLER] = 1 + cmb_ref_sched_pkg::FLASH_ABORT_RELEASE;
+      if (c.flash_stuck)
+        model.run_length[FLASH_CONTROLLER] = cmb_ref_sched_pkg::FLASH_TEST_RISE
+                                             + c.flash_cfg.busy_timeout;
+      else if (!flash_banks) model.run_length[FLASH_CONTROLLER] = 1;
     end
     model.request = request;
 
@@ -176,20 +201,20 @@
     cmb_tb_pkg::clear_pin_log();
     cmb_tb_flash_pkg::clear_pin_events();
     cmb_tb_top.u_power.open(c.name, c.weight, c.budget);
-    start = longint'(cmb_tb_pkg::cycle);
+    sched_ctrl_setups.delete();
+    sched_ctrl_readies.delete();
     // Busy held until the run is over, wherever the flash falls in it
     if (c.flash_stuck) cmb_tb_flash_pkg::stuck_until[0] = 64'sh1000_0000_0000;
-    write_reg(SCHED_CTRL, {19'b0, request, 5'b0, c.parallel, 2'b01});
-    if (c.probe_locks) sched_probe_locks(c);
+    start_word = {19'b0, request, 5'b0, c.parallel, 2'b01};
     if (c.abort_after >= 0) begin
-      cmb_tb_top.wait_cycles(c.abort_after);
-      // The write is performed a few cycles after this, and a bank that is
-      // pausing lets go two cycles after it, before the task returns. The
-      // other bits of an abort write are ignored.
-      abort_at = longint'(cmb_tb_pkg::cycle);
-      access(1, SCHED_CTRL, 32'h0000_1F06, data, error);
-      check("abort write, error", error, 0);
-      model.abort_cycle = abort_at;
+      // The other bits of an abort write are ignored
+      cmb_tb_top.u_apb.write_pair(SCHED_CTRL, start_word, SCHED_CTRL, ABORT_WORD, c.abort_after,
+                                  error, abort_error);
+      check($sformatf("%s: start write, error", c.name), error, 0);
+      check($sformatf("%s: abort write, error", c.name), abort_error, 0);
+    end else begin
+      write_reg(SCHED_CTRL, start_word);
+      if (c.probe_locks) sched_probe_locks(c);
     end
 
     // End of the run, then quiet pins
@@ -213,17 +238,33 @@
                 $sformatf("%0d at cycle %0d", cmb_tb_top.u_power.over_sum,
                           cmb_tb_top.u_power.over_cycle));
 
-    // Model. The controllers that an early abort let start are read from
-    // ctrl_done, and they must be the first ones of the launch order.
-    foreach (finish[n]) finish[n] = cmb_tb_top.u_power.controller_last[n];
-    model.plan(start, finish);
-    read_reg(SCHED_STATUS, status);
-    if (c.abort_early) begin
-      sched_started = status[12:8];
-      if (!model.cut_launches(status[12:8]))
-        fail_case($sformatf("%s: controllers started before the abort", c.name),
-                  "a prefix of the launch order", $sformatf("'b%05b", status[12:8]));
+    // Register-port cycles of the start and the abort
+    if (sched_ctrl_setups.size() != (c.abort_after >= 0 ? 2 : 1)) begin
+      fail_case($sformatf("%s: SCHED_CTRL setup phases at the APB pins", c.name),
+                c.abort_after >= 0 ? "2" : "1", $sformatf("%0d", sched_ctrl_setups.size()));
+      return;
     end
+    start_write = sched_ctrl_setups[0] + 2;
+    busy_rise = cmb_tb_top.u_power.busy_rise;
+    check($sformatf("%s: bist_busy rise, cycles after the start write W", c.name),
+          busy_rise - start_write, 1);
+    if (sched_ctrl_readies.size() != 0)
+      check($sformatf("%s: pready of the start write, cycles after W", c.name),
+            sched_ctrl_readies[0] - start_write, 3);
+    if (c.abort_after >= 0) begin
+      check($sformatf("%s: abort setup phase, cycles after the start's", c.name),
+            sched_ctrl_setups[1] - sched_ctrl_setups[0], 6 + c.abort_after);
+      abort_write = sched_ctrl_setups[1] + 2;
+    end
+    model.start_write = start_write;
+    model.abort_write = abort_write;
+    if (c.flash_cfg != null && !c.flash_stuck && cmb_tb_top.u_power.controller_rise[FLASH_CONTROLLER] >= 0)
+      model.pin_done[FLASH_CONTROLLER] = cmb_tb_top.u_power.controller_last[FLASH_CONTROLLER] + 1;
+    model.plan();
+
+    read_reg(SCHED_STATUS, status);
+    sched_last_status = status;
+    sched_started = status[12:8];
     $display("scheduler %s: %s", c.name, model.text());
 
     // Summary
@@ -235,6 +276,12 @@
           cmb_tb_top.u_power.fail_at_done, model.fail());
     check($sformatf("%s: bist_fail moved while bist_done was high", c.name),
           cmb_tb_top.u_power.fail_moved, 0);
+    if (model.run_end >= 0) begin
+      check($sformatf("%s: bist_done rise, cycles after W", c.name),
+            cmb_tb_top.u_power.done_rise - start_write, model.run_end - start_write);
+      check($sformatf("%s: bist_busy fall, cycles after W", c.name),
+            cmb_tb_top.u_power.busy_fall - start_write, model.run_end - start_write);
+    end
     if (model.irq_enable) begin
       check($sformatf("%s: irq rise, cycle of the bist_done rise %0d", c.name,
                       cmb_tb_top.u_power.done_rise), cmb_tb_top.u_power.irq_rise,
@@ -249,52 +296,49 @@
       check($sformatf("%s: DEMAND%0d", c.name, n), data, model.demand[n]);
     end
 
-    // Launches at the pins. A sequencer's first operation, or the flash
-    // controller's first fl_test, of a launch on the start is timed from
-    // the bist_busy rise, which follows the start write. An abort may stop a
-    // controller before its first operation.
-    busy_rise = cmb_tb_top.u_power.busy_rise;
-    check_true($sformatf("%s: bist_busy rose", c.name), busy_rise >= 0);
+    // Launches at the pins, in cycles after W
     for (int n = 0; n < SCHED_CONTROLLERS; n++) begin
-      longint rise = cmb_tb_top.u_power.controller_rise[n];
-      longint first = n == FLASH_CONTROLLER ? rise : cmb_tb_top.u_power.operation_first[n];
+      longint start;
       if (!request[n]) continue;
       if (!model.launched[n]) begin
-        check($sformatf("%s: controller %0d not started, first pin change", c.name, n), rise, -1);
+        check($sformatf("%s: controller %0d not started, first pin change", c.name, n),
+              cmb_tb_top.u_power.controller_rise[n], -1);
         continue;
       end
-      if (rise < 0 || first < 0) begin
-        if (!model.aborted[n])
-          fail_case($sformatf("%s: controller %0d launch", c.name, n), "pin activity", "none");
-        continue;
+      start = model.start_at[n];
+      starts = {starts, $sformatf(" c%0d %0d", n, start - start_write)};
+      if (n != FLASH_CONTROLLER) begin
+        longint first = timing[n].first_op < 0 ? UNKNOWN : start + timing[n].first_op;
+        longint last = timing[n].last_op < 0 ? UNKNOWN : start + timing[n].last_op;
+        // Issue stops from the cycle after the sequencer sees the abort in A + 1
+        if (model.aborted[n]) begin
+          longint last_by = timing[n].last_op_by(abort_write + 1 - start);
+          last = last_by < 0 ? UNKNOWN : start + last_by;
+          if (last_by < 0) first = UNKNOWN;
+        end
+        check($sformatf("%s: controller %0d first operation at the pins, cycles after W (-1 none)",
+                        c.name, n),
+              cmb_tb_top.u_power.operation_first[n] < 0 ? -1 :
+              cmb_tb_top.u_power.operation_first[n] - start_write,
+              first < 0 ? -1 : first - start_write);
+        check($sformatf("%s: controller %0d last operation at the pins, cycles after W (-1 none)",
+                        c.name, n),
+              cmb_tb_top.u_power.operation_last[n] < 0 ? -1 :
+              cmb_tb_top.u_power.operation_last[n] - start_write,
+              last < 0 ? -1 : last - start_write);
+      end else begin
+        longint rise = cmb_tb_top.u_power.controller_rise[n];
+        longint expected = flash_banks ? start + cmb_ref_sched_pkg::FLASH_TEST_RISE : UNKNOWN;
+        // An abort seen before the banks start leaves the rise open
+        bit before_rise = model.aborted[n] && abort_write + 1 < expected;
+        if (!(before_rise && rise < 0))
+          check($sformatf("%s: flash fl_test rise, cycles after W (-1 none)", c.name, n),
+                rise < 0 ? -1 : rise - start_write, expected < 0 ? -1 : expected - start_write);
+        if (model.aborted[n] && rise >= 0)
+          check($sformatf("%s: flash release after the abort, cycles after A", c.name),
+                cmb_tb_top.u_power.controller_last[n] + 1 - abort_write,
+                1 + cmb_ref_sched_pkg::FLASH_ABORT_RELEASE);
       end
-      if (model.launch_cause[n] < 0) begin
-        starts = {starts, $sformatf(" c%0d %0d", n, first - busy_rise)};
-        if (first > busy_rise + START_LIMIT)
-          fail_case($sformatf("%s: controller %0d first operation", c.name, n),
-                    $sformatf("by cycle %0d", busy_rise + START_LIMIT), $sformatf("cycle %0d", first));
-      end
-      for (int m = 0; m < n && n != FLASH_CONTROLLER; m++) begin
-        longint earlier = cmb_tb_top.u_power.operation_first[m];
-        if (!model.same_event(m, n) || earlier < 0) continue;
-        if (first <= earlier)
-          fail_case($sformatf("%s: controller %0d first operation", c.name, n),
-                    $sformatf("after controller %0d's at %0d, one launch a cycle", m, earlier),
-                    $sformatf("cycle %0d", first));
-      end
-      lags = {lags, $sformatf(" c%0d %0d", n, rise - model.launch_at[n])};
-      if (model.launch_cause[n] >= 0 && rise <= finish[model.launch_cause[n]])
-        fail_case($sformatf("%s: controller %0d launch", c.name, n),
-                  $sformatf("after controller %0d ends at %0d", model.launch_cause[n],
-                            finish[model.launch_cause[n]]), $sformatf("cycle %0d", rise));
-      if (rise > model.launch_at[n] + LAUNCH_SLACK)
-        fail_case($sformatf("%s: controller %0d launch", c.name, n),
-                  $sformatf("by cycle %0d", model.launch_at[n] + LAUNCH_SLACK),
-                  $sformatf("cycle %0d", rise));
-      if (model.aborted[n] && finish[n] > abort_at + ABORT_SLACK)
-        fail_case($sformatf("%s: controller %0d after the abort", c.name, n),
-                  $sformatf("quiet by cycle %0d", abort_at + ABORT_SLACK),
-                  $sformatf("busy until %0d", finish[n]));
     end
 
     // irq follows IRQ_STATUS, which only a write of 1 clears
@@ -305,9 +349,9 @@
     check($sformatf("%s: irq after clear", c.name), cmb_tb_top.irq, 0);
     check_reg($sformatf("%s: IRQ_STATUS after clear", c.name), IRQ_STATUS, 0);
 
-    $display("RESULT scheduler %s: largest summed weight %0d (budget %0d, %0d counting every memory in test), launch lag%s, first operation after bist_busy%s",
+    $display("RESULT scheduler %s: largest summed weight %0d (budget %0d, %0d counting every memory in test), ctrl_start after W%s, bist_done %0d after W",
              c.name, cmb_tb_top.u_power.span_max, c.budget, cmb_tb_top.u_power.in_test_max,
-             lags, starts);
+             starts, cmb_tb_top.u_power.done_rise - start_write);
   endtask
 
   sched_case sched_request;
@@ -850,25 +894,32 @@
               seq_reg(group, DONE_MAP), 0);
   endtask
 
-  // An abort right behind the start write, at every delay from the first
-  // cycle the register port can take it to well after the last launch. The
-  // controllers started before it are a prefix of the launch order and the
-  // others are rejected. If the abort lands while the demands are summed,
-  // none starts. The started set may only grow with the delay.
+  // Five controllers that all fit, each with a long pause, so an abort
+  // behind the start meets them starting or pausing
+  function automatic sched_case sched_abort_case(string name, bit parallel, int gap);
+    sched_case c = new(name);
+    c.parallel = parallel;
+    c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 2000);
+    c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 2000);
+    c.seq_cfg[2] = sched_group(2, 16'h0100, 0, 2000);
+    c.seq_cfg[3] = sched_group(3, 16'h0300, 0, 2000);
+    c.flash_cfg = sched_flash(3'b011, 0, 3000);
+    c.abort_after = gap;
+    return c;
+  endfunction
+
+  // An abort right behind the start write, from back to back (the register
+  // port takes it in W + 6) to 16 cycles later, in parallel mode. The model
+  // gives the controllers started, stopped and rejected at each delay, and
+  // the started set may only grow with the delay.
   task automatic test_sched_abort_at_start();
     bit [4:0] started_before = '0;
     string seen = "";
-    for (int delay = 0; delay <= 16; delay++) begin
-      sched_case c = new($sformatf("abort %0d cycles after the start write", delay));
-      c.seq_cfg[0] = sched_group(0, 16'h0300, 0, 2000);
-      c.seq_cfg[1] = sched_group(1, 16'h0300, 0, 2000);
-      c.seq_cfg[2] = sched_group(2, 16'h0100, 0, 2000);
-      c.seq_cfg[3] = sched_group(3, 16'h0300, 0, 2000);
-      c.flash_cfg = sched_flash(3'b011, 0, 3000);
-      c.abort_after = delay;
-      c.abort_early = 1;
+    for (int gap = 0; gap <= 16; gap++) begin
+      sched_case c = sched_abort_case($sformatf("abort set up %0d cycles after the start", gap), 1,
+                                      gap);
       sched_execute(c);
-      seen = {seen, $sformatf(" %0d:'b%05b", delay, sched_started)};
+      seen = {seen, $sformatf(" %0d:'b%05b", gap, sched_started)};
       if ((started_before & ~sched_started) != 0)
         fail_case($sformatf("%s: controllers started", c.name),
                   $sformatf("at least 'b%05b as at a shorter delay", started_before),
@@ -876,7 +927,38 @@
       started_before = sched_started;
     end
     check("controllers started at the longest delay", started_before, 5'h1F);
-    $display("RESULT abort after the start: delay and controllers started%s", seen);
+    $display("RESULT abort after the start: gap and controllers started%s", seen);
+    sched_report();
+  endtask
+
+  // The specification's table of an APB abort behind a start. In parallel
+  // mode the starts fall in W + 4 to W + 8 and the abort reaches the
+  // register port in W + 6 + gap, so back to back stops 0 to 2 and rejects
+  // 3 and 4, one cycle later stops 0 to 3, and from two cycles on stops all
+  // five. In series mode every gap stops controller 0 and rejects the rest.
+  // Every started controller is stopped, so each ends with ctrl_done and
+  // ctrl_error, and only the flash controller with ctrl_fail.
+  task automatic test_sched_abort_behind_start();
+    bit [4:0] parallel_started[5] = '{5'b00111, 5'b01111, 5'b11111, 5'b11111, 5'b11111};
+    bit [15:0] collars[GROUPS] = '{16'h0300, 16'h0300, 16'h0100, 16'h0300};
+    for (int series = 0; series < 2; series++) begin
+      for (int gap = 0; gap <= 4; gap++) begin
+        sched_case c = sched_abort_case($sformatf("%s, abort %0d cycles behind the start",
+                                                  series ? "series" : "parallel", gap),
+                                        !series, gap);
+        bit [4:0] started = series ? 5'b00001 : parallel_started[gap];
+        bit [31:0] expected = '0;
+        expected[3:1] = 3'b111;
+        expected[12:8] = started;
+        expected[20:16] = started & 5'b10000;
+        expected[28:24] = 5'b11111;
+        sched_execute(c);
+        check($sformatf("%s: SCHED_STATUS as in the specification's table", c.name),
+              sched_last_status & 32'hFFFF_FFCF, expected);
+        for (int g = 0; g < GROUPS; g++)
+          if (started[g]) sched_check_aborted_group(c.name, g, collars[g], 0);
+      end
+    end
     sched_report();
   endtask
 

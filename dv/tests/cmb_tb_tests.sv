@@ -1124,6 +1124,7 @@ module cmb_tb_tests;
   `CMB_LISTED_TEST("sched_reset_por", test_sched_reset(1))
   `CMB_LISTED_TEST("sched_reset_trst", test_sched_reset(2))
   `CMB_LISTED_TEST("sched_abort_at_start", test_sched_abort_at_start())
+  `CMB_LISTED_TEST("sched_abort_behind_start", test_sched_abort_behind_start())
   `CMB_LISTED_TEST("sched_repair_busy", test_sched_repair_busy())
   `CMB_LISTED_TEST("sched_diagnosis_demand", test_sched_diagnosis_demand())
   `CMB_LISTED_TEST("sched_abort_after_fail", test_sched_abort_after_fail())
