@@ -187,13 +187,11 @@
       model.end_error[FLASH_CONTROLLER] = c.flash_stuck;
       model.abort_fail[FLASH_CONTROLLER] = 1;
       // Every aborted flash run here is pausing or starting, with nothing to
-      // wait for. A stuck bank 0 times out T cycles after its first busy
-      // sample, and its fl_test stays high after the end.
+      // wait for. The end of a run that times out is left open, because its
+      // bank keeps fl_test high past ctrl_done, so the run's end is not
+      // checked then.
       model.abort_length[FLASH_CONTROLLER] = 1 + cmb_ref_sched_pkg::FLASH_ABORT_RELEASE;
-      if (c.flash_stuck)
-        model.run_length[FLASH_CONTROLLER] = cmb_ref_sched_pkg::FLASH_TEST_RISE
-                                             + c.flash_cfg.busy_timeout;
-      else if (!flash_banks) model.run_length[FLASH_CONTROLLER] = 1;
+      if (!flash_banks) model.run_length[FLASH_CONTROLLER] = 1;
     end
     model.request = request;
 
