@@ -45,6 +45,7 @@ VERILATOR_FLAGS = [
     "1000",
     "--output-groups",
     "32",
+    str(REPO / "dv" / "sim.vlt"),
 ]
 
 
@@ -179,8 +180,10 @@ COVERAGE_TIMEOUT_SCALE = 3
 def build_one(build, build_dir, jobs, coverage=False):
     out = build_dir / build.name
     out.mkdir(parents=True, exist_ok=True)
+    # Unit builds give way to the block build, which sets the length of the run
     command = (
-        ["verilator"]
+        ([] if is_block(build) else ["nice", "-n", "10"])
+        + ["verilator"]
         + VERILATOR_FLAGS
         + (COVERAGE_FLAGS if coverage else [])
         + ["-j", str(jobs), "--top-module", build.top, "-Mdir", out]
@@ -361,8 +364,10 @@ def main():
                         if test.build == name:
                             counts["failed"] += 1
                             print(f"FAIL {test.name}: build {name} failed", flush=True)
+            # Longest time limit first, so the longest tests do not start last
             if ok:
-                test_runs.extend(test_pool.submit(do_test, test) for test in selected if test.build == name)
+                ready = sorted((test for test in selected if test.build == name), key=lambda test: -test.timeout)
+                test_runs.extend(test_pool.submit(do_test, test) for test in ready)
 
         with concurrent.futures.ThreadPoolExecutor(parallel_builds) as build_pool:
             list(build_pool.map(do_build, needed))
