@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the per-test coverage data and report RTL lines, branches and cover points."""
+"""Merge the coverage data of a test run and report the RTL lines, branches and cover points."""
 
 import argparse
 import os
@@ -13,306 +13,159 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 REPO = run_tests.REPO
-RTL = REPO / "rtl"
-CHECKERS = REPO / "dv" / "checkers"
 EXCLUSIONS_FILE = REPO / "dv" / "coverage_exclusions.txt"
 TARGET = 90.0
-
-POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*(?:\n\s*)?cover\s+property\b", re.M)
-LINE_RANGE = re.compile(r"^(\d+)(?:-(\d+))?$")
-
-# Every point but a plain block is one arm of an if, else if, case or ?:
-BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
-KINDS = BRANCH_KINDS | {"block"}
+ReportError = run_tests.ListError
 
 
-class ReportError(Exception):
-    pass
+def coverage_tool(*arguments):
+    result = subprocess.run(["verilator_coverage", *map(str, arguments)], capture_output=True, text=True)
+    if result.returncode != 0:
+        raise ReportError(f"verilator_coverage {arguments[0]} failed:\n{result.stdout}{result.stderr}")
 
 
-def parse_lines(spec, where):
-    lines = set()
-    for part in spec.split(","):
-        match = LINE_RANGE.match(part)
-        if not match:
-            raise ReportError(f"{where}: line list {spec!r} not understood")
-        first = int(match.group(1))
-        last = int(match.group(2) or first)
-        lines.update(range(first, last + 1))
-    return lines
-
-
-def read_points(path):
-    """Yield (fields, count) for each point of a verilator_coverage data file."""
-    text = path.read_text(errors="replace").splitlines()
-    if not text or not text[0].startswith("# SystemC::Coverage"):
-        raise ReportError(f"{path}: not a coverage data file")
-    for number, line in enumerate(text[1:], 2):
-        match = POINT_LINE.match(line)
-        if not match:
-            raise ReportError(f"{path}:{number}: unparsed line {line[:80]!r}")
-        fields = {}
-        for item in match.group(1).split("\x01")[1:]:
-            key, separator, value = item.partition("\x02")
-            if not separator:
-                raise ReportError(f"{path}:{number}: unparsed field {item[:40]!r}")
-            fields[key] = value
-        for key in ("f", "l", "t", "o"):
-            if key not in fields:
-                raise ReportError(f"{path}:{number}: point without field {key}")
-        yield fields, int(match.group(2))
+def repo_path(name):
+    return os.path.relpath(os.path.normpath(REPO / name), REPO)
 
 
 def read_exclusions():
-    """Return {(file, first line, last line, kind): reason} from the exclusion file."""
+    """Return {(file, first line, last line, kind): reason}."""
     exclusions = {}
-    for number, raw in enumerate(EXCLUSIONS_FILE.read_text().splitlines(), 1):
-        line = raw.split("#", 1)[0].strip()
-        if not line:
-            continue
-        where = f"{EXCLUSIONS_FILE.relative_to(REPO)}:{number}"
-        fields = line.split(None, 2)
-        if len(fields) < 3:
-            raise ReportError(f"{where}: expected file:line, kind and a reason")
-        location, kind, reason = fields
-        file_name, _, lines = location.rpartition(":")
-        match = LINE_RANGE.match(lines)
-        if not match or not (REPO / file_name).is_file():
-            raise ReportError(f"{where}: {location} is not a file and line")
-        first = int(match.group(1))
-        last = int(match.group(2) or first)
-        if (kind == "all") != (last != first):
-            raise ReportError(f"{where}: a range takes kind all, a single line any other kind")
-        if kind not in KINDS | {"all"}:
-            raise ReportError(f"{where}: kind {kind} is none of {', '.join(sorted(KINDS))} or all")
-        key = (file_name, first, last, kind)
-        if key in exclusions:
-            raise ReportError(f"{where}: {location} {kind} listed twice")
-        exclusions[key] = reason
+    for number, fields in run_tests.list_lines(EXCLUSIONS_FILE):
+        match = re.match(r"^(rtl/.+):(\d+)(?:-(\d+))?$", fields[0])
+        if len(fields) < 3 or not match or not (REPO / match.group(1)).is_file():
+            raise ReportError(f"coverage_exclusions.txt:{number}: expected an RTL file:line, a kind and a reason")
+        first, last = int(match.group(2)), int(match.group(3) or match.group(2))
+        if (fields[1] == "all") != (last != first):
+            raise ReportError(f"coverage_exclusions.txt:{number}: a range takes kind all, a line any other kind")
+        exclusions[(match.group(1), first, last, fields[1])] = " ".join(fields[2:])
     return exclusions
 
 
-def find_exclusion(exclusions, name, line, kind):
-    for key in exclusions:
-        if key[0] == name and key[1] <= line <= key[2] and key[3] in (kind, "all"):
-            return key
-    return None
+def split_points(merged, kept, exclusions):
+    """Copy the unexcluded RTL points to kept, and return the hits of cover properties and of exclusions."""
+    # The testbench includes cmb_memory_map.vh too, so only RTL modules count
+    modules = {name for path in REPO.glob("rtl/**/*.v")
+               for name in re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M)}
+    covers, excluded, lines = defaultdict(int), defaultdict(int), merged.read_text(errors="replace").splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        raise ReportError(f"{merged}: not a coverage data file")
+    with kept.open("w") as out:
+        out.write(lines[0] + "\n")
+        for text in lines[1:]:
+            match = re.match(r"^C '\x01(.*)' (\d+)$", text)
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")) if match else {}
+            if not all(key in fields for key in "flto"):
+                raise ReportError(f"{merged.name}: unparsed line {text[:80]!r}")
+            name, line, count = repo_path(fields["f"]), int(fields["l"]), int(match.group(2))
+            module = fields.get("page", "").partition("/")[2].partition("__")[0]
+            if fields["t"] == "user":
+                covers[(name, fields["o"])] += count
+            elif name.startswith("rtl/") and module in modules:
+                key = next((key for key in exclusions if key[0] == name and key[1] <= line <= key[2]
+                            and key[3] in (fields["o"], "all")), None)
+                if key:
+                    excluded[key] += count
+                else:
+                    out.write(text + "\n")
+    return covers, excluded
 
 
-def cover_labels():
-    """Return {(checker file, label)} of every cover property in the checkers."""
-    labels = set()
-    for path in sorted(CHECKERS.glob("*.sv")):
-        for match in COVER_LABEL.finditer(path.read_text()):
-            labels.add((str(path.relative_to(REPO)), match.group(1)))
-    return labels
-
-
-def rtl_modules():
-    names = set()
-    for path in RTL.rglob("*.v"):
-        names.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M))
-    return names
+def read_info(info):
+    """Return {file: [lines, lines hit, branches, branches hit]} from an lcov file, as sets."""
+    files = defaultdict(lambda: [set(), set(), set(), set()])
+    for text in info.read_text().splitlines():
+        match = re.match(r"^(DA|BRDA):(\d+(?:,\d+,\w+)?),(\d+)$", text)
+        if text.startswith("SF:"):
+            counts = files[repo_path(text[3:])]
+        elif match:
+            index = 0 if match.group(1) == "DA" else 2
+            counts[index].add(match.group(2))
+            if int(match.group(3)):
+                counts[index + 1].add(match.group(2))
+        elif not re.match(r"^(TN:|BRF:|BRH:|LF:|LH:|end_of_record$)", text):
+            raise ReportError(f"{info.name}: unparsed line {text[:80]!r}")
+    return files
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def blocks(lines):
-    """Group sorted line numbers into (first, last) runs."""
-    runs = []
-    for line in sorted(lines):
-        if runs and line == runs[-1][1] + 1:
-            runs[-1][1] = line
-        else:
-            runs.append([line, line])
-    return runs
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("patterns", nargs="*", metavar="TEST", help="test names or shell patterns")
-    parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "cov")
+    parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "sim")
     parser.add_argument("--tests-file", type=Path, default=run_tests.TESTS_FILE)
     args = parser.parse_args()
-    build_dir = args.build_dir if args.build_dir.is_absolute() else REPO / args.build_dir
-    tests_file = args.tests_file if args.tests_file.is_absolute() else REPO / args.tests_file
+    build_dir = REPO / args.build_dir
+    labels = {(repo_path(path), label) for path in REPO.glob("dv/checkers/*.sv")
+              for label in COVER_LABEL.findall(path.read_text())}
 
     try:
         builds = run_tests.read_builds()
-        tests = run_tests.select_tests(run_tests.read_tests(builds, tests_file), args.patterns)
-        if not tests:
-            raise ReportError("no test selected")
+        tests = run_tests.select_tests(run_tests.read_tests(builds, REPO / args.tests_file), args.patterns)
         data = [run_tests.coverage_file(build_dir, test) for test in tests]
-        missing = [path.name for path in data if not path.is_file()]
-        if missing:
-            raise ReportError(f"no coverage data for {len(missing)} tests: {' '.join(missing)}")
-
-        merged = build_dir / "merged.dat"
-        merged.unlink(missing_ok=True)
-        merge = subprocess.run(
-            ["verilator_coverage", "--write", str(merged)] + [str(path) for path in data],
-            capture_output=True,
-            text=True,
-        )
-        if merge.returncode != 0 or not merged.is_file():
-            raise ReportError(f"verilator_coverage failed:\n{merge.stdout}{merge.stderr}")
-
-        exclusions = read_exclusions()
-        labels = cover_labels()
-        modules = rtl_modules()
+        missing = [path.stem for path in data if not path.is_file()]
         if not labels:
             raise ReportError("no cover property in dv/checkers")
-
-        # RTL points merged over instances and parameter values
-        branch_counts = defaultdict(int)
-        line_counts = defaultdict(dict)
-        excluded_lines = defaultdict(set)
-        excluded_seen = defaultdict(int)
-        cover_counts = defaultdict(int)
-        for fields, count in read_points(merged):
-            # Unit file lists reach the sources through dv/unit/<unit>/../..
-            path = Path(os.path.normpath(fields["f"]))
-            if path.is_relative_to(CHECKERS) and fields["t"] == "user":
-                cover_counts[(str(path.relative_to(REPO)), fields["o"])] += count
-                continue
-            if not path.is_relative_to(RTL):
-                continue
-            # The testbench includes cmb_memory_map.vh too, and its calls must
-            # not count. The page names the module, with any parameters after
-            # a double underscore.
-            module = fields.get("page", "").partition("/")[2].partition("__")[0]
-            if module not in modules:
-                continue
-            name = str(path.relative_to(REPO))
-            kind = fields["o"]
-            if fields["t"] not in ("line", "branch") or kind not in KINDS:
-                raise ReportError(f"{name}:{fields['l']}: unknown point {fields['t']} {kind}")
-            where = f"{name}:{fields['l']}"
-            lines = parse_lines(fields["S"], where) if fields.get("S") else set()
-            key = find_exclusion(exclusions, name, int(fields["l"]), kind)
-            if key:
-                excluded_seen[key] += count
-                excluded_lines[name] |= lines
-                continue
-            if kind in BRANCH_KINDS:
-                branch = (name, int(fields["l"]), int(fields.get("n", 0)), kind)
-                branch_counts[branch] += count
-            for line in lines:
-                line_counts[name][line] = line_counts[name].get(line, 0) + count
-    except (ReportError, run_tests.ListError, OSError) as error:
+        if not tests or missing:
+            raise ReportError(f"no coverage data for: {' '.join(missing)}" if tests else "no test selected")
+        merged, kept, info = build_dir / "merged.dat", build_dir / "rtl.dat", build_dir / "rtl.info"
+        coverage_tool("--write", merged, *data)
+        covers, excluded = split_points(merged, kept, exclusions := read_exclusions())
+        coverage_tool("--write-info", info, kept)
+        coverage_tool("--annotate", build_dir / "annotated", kept)
+        files = read_info(info)
+    except (ReportError, OSError, ValueError) as error:
         print(f"coverage error: {error}")
         return 2
 
     errors = []
     for key, reason in exclusions.items():
         location = f"{key[0]}:{key[1]}" + (f"-{key[2]}" if key[2] != key[1] else "")
-        if key not in excluded_seen:
+        if key not in excluded:
             errors.append(f"exclusion {location} {key[3]} matches no point")
-        elif excluded_seen[key]:
-            hits = excluded_seen[key]
-            errors.append(f"exclusion {location} {key[3]} was hit {hits} times ({reason})")
-    for label in sorted(set(cover_counts) - labels):
-        errors.append(f"cover point {label[0]} {label[1]} not found in the source")
+        elif excluded[key]:
+            errors.append(f"exclusion {location} {key[3]} was hit {excluded[key]} times ({reason})")
+    errors += [f"cover point {file} {label} is not in the source" for file, label in sorted(set(covers) - labels)]
 
-    # Every file of the shipped build must have been seen
-    files = sorted(set(line_counts) | {branch[0] for branch in branch_counts})
-    shipped = {
-        f"rtl/{entry}"
-        for entry in (RTL / "cmb_top.f").read_text().split()
-        if not entry.startswith("+")
-    }
-    # Continuous assignments and instances carry no point, so only a file
-    # without an always block may be missing
-    structural = []
-    for name in sorted(shipped - set(files) - set(excluded_lines)):
-        if re.search(r"\balways\b", (REPO / name).read_text()):
-            errors.append(f"{name} has no coverage point")
-        else:
-            structural.append(name)
+    # Continuous assignments and instances carry no point
+    shipped = {f"rtl/{entry}" for entry in (REPO / "rtl" / "cmb_top.f").read_text().split() if entry[0] != "+"}
+    seen = set(files) | {key[0] for key in excluded}
+    errors += [f"{name} has no coverage point" for name in sorted(shipped - seen)
+               if re.search(r"\balways\b", (REPO / name).read_text())]
 
     # Files and total
     print(f"RTL coverage over {len(tests)} tests, target {TARGET:.0f}% of lines and of branches")
-    header = f"{'File':<36} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}"
-    print(header)
-    print("-" * len(header))
+    print(f"{'File':<36} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")
     totals = [0, 0, 0, 0]
-    short = []
-    uncovered = []
-    for name in files:
-        lines = line_counts[name]
-        line_hit = sum(1 for count in lines.values() if count)
-        arms = [count for branch, count in branch_counts.items() if branch[0] == name]
-        arm_hit = sum(1 for count in arms if count)
-        for index, value in enumerate((line_hit, len(lines), arm_hit, len(arms))):
-            totals[index] += value
-        line_percent = percent(line_hit, len(lines))
-        arm_percent = percent(arm_hit, len(arms))
-        mark = ""
-        if line_percent < TARGET or arm_percent < TARGET:
-            mark = "  short"
-            short.append(name)
-        print(
-            f"{name[4:]:<36} {line_hit:>6}/{len(lines):<6} {line_percent:>6.1f}"
-            f" {arm_hit:>6}/{len(arms):<6} {arm_percent:>6.1f}{mark}"
-        )
-        for first, last in blocks(line for line, count in lines.items() if not count):
-            uncovered.append((last - first + 1, name, first, last))
-    print("-" * len(header))
-    line_total = percent(totals[0], totals[1])
-    arm_total = percent(totals[2], totals[3])
-    print(
-        f"{'Total':<36} {totals[0]:>6}/{totals[1]:<6} {line_total:>6.1f}"
-        f" {totals[2]:>6}/{totals[3]:<6} {arm_total:>6.1f}"
-    )
-    print(f"{len(exclusions)} exclusions in {EXCLUSIONS_FILE.relative_to(REPO)}")
-    if structural:
-        print(f"No always block, so no point: {' '.join(name[4:] for name in structural)}")
-
-    # Largest runs of missed lines, for writing tests
-    listing = build_dir / "uncovered.txt"
-    with listing.open("w") as out:
-        for size, name, first, last in sorted(uncovered, key=lambda item: (-item[0], item[1:])):
-            out.write(f"{name}:{first}-{last}\t{size}\n")
-        for name, line, _, kind in sorted(branch for branch, count in branch_counts.items() if not count):
-            out.write(f"{name}:{line}\t{kind} arm\n")
-    print(f"Missed lines, largest runs first, then missed arms: {listing}")
+    for name, counts in sorted(files.items()):
+        sizes = [len(item) for item in counts]
+        totals = [total + size for total, size in zip(totals, sizes)]
+        shares = (percent(sizes[1], sizes[0]), percent(sizes[3], sizes[2]))
+        mark = "  short" if min(shares) < TARGET else ""
+        print(f"{name[4:]:<36} {sizes[1]:>6}/{sizes[0]:<6} {shares[0]:>6.1f} "
+              f"{sizes[3]:>6}/{sizes[2]:<6} {shares[1]:>6.1f}{mark}")
+    line_total, branch_total = percent(totals[1], totals[0]), percent(totals[3], totals[2])
+    print(f"{'Total':<36} {totals[1]:>6}/{totals[0]:<6} {line_total:>6.1f} "
+          f"{totals[3]:>6}/{totals[2]:<6} {branch_total:>6.1f}")
+    print(f"{len(exclusions)} exclusions. Missed points are marked in {build_dir / 'annotated'}")
 
     # Cover points
-    print()
-    print("Cover points")
-    unhit = []
-    for checker, label in sorted(labels):
-        key = (checker, label)
-        if key not in cover_counts:
-            state = "not built"
-            unhit.append(key)
-        elif cover_counts[key] == 0:
-            state = "not hit"
-            unhit.append(key)
-        else:
-            state = f"{cover_counts[key]}"
-        print(f"  {Path(checker).stem:<34} {label:<40} {state}")
+    print("\nCover points")
+    for file, label in sorted(labels):
+        hits = covers.get((file, label))
+        print(f"  {Path(file).stem:<34} {label:<40} {'not built' if hits is None else hits or 'not hit'}")
+    hit = sum(1 for key in labels if covers.get(key))
 
-    print()
-    failed = False
-    if line_total < TARGET or arm_total < TARGET:
-        failed = True
-        print(f"FAIL: total {line_total:.1f}% of lines and {arm_total:.1f}% of branches")
-        print(f"Files short of {TARGET:.0f}%: {' '.join(name[4:] for name in short)}")
-    if unhit:
-        failed = True
-        print(f"FAIL: {len(unhit)} of {len(labels)} cover points not hit")
+    failed = line_total < TARGET or branch_total < TARGET or hit < len(labels)
+    print(f"\n{'FAIL' if failed else 'PASS'}: {line_total:.1f}% of lines, {branch_total:.1f}% of branches, "
+          f"{hit} of {len(labels)} cover points hit")
     for error in errors:
         print(f"coverage error: {error}")
-    if errors:
-        return 2
-    if failed:
-        return 1
-    print(f"PASS: {line_total:.1f}% of lines, {arm_total:.1f}% of branches, every cover point hit")
-    return 0
+    return 2 if errors else 1 if failed else 0
 
 
 if __name__ == "__main__":
