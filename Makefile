@@ -87,20 +87,20 @@ $(ELAB_TARGETS): elab-%:
 	  }; \
 	done
 
-# Simulation
+# Simulation. COVERAGE=1 builds with line and cover-point coverage and
+# reports it after the run, failed tests included, so their data shows as
+# missing. Only rtl/ is counted.
+COVERAGE ?=
+SIM_DIR = $(BUILD_DIR)/sim
 test:
-	@python3 dv/run_tests.py --build-dir $(BUILD_DIR)/sim -j $(JOBS) \
-	  $(if $(SEED),--seed $(SEED)) $(TESTS)
-
-# Line and cover-point coverage of the test list, only rtl/ counted. The
-# report runs after failed tests too, so their data shows as missing.
-COVERAGE_DIR ?= $(BUILD_DIR)/cov
-coverage:
 	@status=0; \
-	python3 dv/run_tests.py --coverage --build-dir $(COVERAGE_DIR) -j $(JOBS) \
+	python3 dv/run_tests.py --build-dir $(SIM_DIR) -j $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage) \
 	  $(if $(SEED),--seed $(SEED)) $(TESTS) || status=$$?; \
-	python3 dv/coverage_report.py --build-dir $(COVERAGE_DIR) $(TESTS) || status=1; \
+	$(if $(filter 1,$(COVERAGE)),python3 dv/coverage_report.py --build-dir $(SIM_DIR) $(TESTS) || status=1;) \
 	exit $$status
+
+coverage:
+	@$(MAKE) --no-print-directory test COVERAGE=1
 
 # Redundancy-analysis figure on type B. The maps are generated again and must
 # match the committed copy that the test reads.
@@ -318,5 +318,5 @@ gate:
 	done
 
 clean:
-	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/cov $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants \
+	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants \
 	  $(BUILD_DIR)/pnr $(BUILD_DIR)/gate
