@@ -177,7 +177,12 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_TIMEOUT_SCALE = 3
 
 
-def build_one(build, build_dir, jobs, coverage=False):
+# For builds that run one short test, such as the mutants, the C++ compiles
+# in about half the time without optimization
+UNOPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
+
+
+def build_one(build, build_dir, jobs, coverage=False, optimize=True):
     out = build_dir / build.name
     out.mkdir(parents=True, exist_ok=True)
     # Unit builds give way to the block build, which sets the length of the run
@@ -186,6 +191,7 @@ def build_one(build, build_dir, jobs, coverage=False):
         + ["verilator"]
         + VERILATOR_FLAGS
         + (COVERAGE_FLAGS if coverage else [])
+        + ([] if optimize else UNOPTIMIZED_FLAGS)
         + ["-j", str(jobs), "--top-module", build.top, "-Mdir", out]
         + build.sources
         + build.flags
