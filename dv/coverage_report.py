@@ -16,6 +16,8 @@ REPO = run_tests.REPO
 EXCLUSIONS_FILE = REPO / "dv" / "coverage_exclusions.txt"
 TARGET = 90.0
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*(?:\n\s*)?cover\s+property\b", re.M)
+# Every point but a plain block is one arm of an if, else if, case or ?:
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 ReportError = run_tests.ListError
 
 
@@ -43,12 +45,15 @@ def read_exclusions():
     return exclusions
 
 
-def split_points(merged, kept, exclusions):
-    """Copy the unexcluded RTL points to kept, and return the hits of cover properties and of exclusions."""
+def split_points(merged, kept, exclusions, files):
+    """Copy the unexcluded RTL points to kept, count their arms, and return cover and exclusion hits."""
+    # Verilator's lcov output takes each point of a line that holds several as a
+    # branch, each parameter value apart, so the arms are counted here instead
     # The testbench includes cmb_memory_map.vh too, so only RTL modules count
     modules = {name for path in REPO.glob("rtl/**/*.v")
                for name in re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M)}
-    covers, excluded, lines = defaultdict(int), defaultdict(int), merged.read_text(errors="replace").splitlines()
+    covers, branches, excluded = defaultdict(int), defaultdict(int), defaultdict(int)
+    lines = merged.read_text(errors="replace").splitlines()
     if not lines or not lines[0].startswith("# SystemC::Coverage"):
         raise ReportError(f"{merged}: not a coverage data file")
     with kept.open("w") as out:
@@ -59,34 +64,34 @@ def split_points(merged, kept, exclusions):
             if not all(key in fields for key in "flto"):
                 raise ReportError(f"{merged.name}: unparsed line {text[:80]!r}")
             name, line, count = repo_path(fields["f"]), int(fields["l"]), int(match.group(2))
-            module = fields.get("page", "").partition("/")[2].partition("__")[0]
             if fields["t"] == "user":
                 covers[(name, fields["o"])] += count
-            elif name.startswith("rtl/") and module in modules:
+            elif name.startswith("rtl/") and re.sub(r"^.*/|__.*$", "", fields.get("page", "")) in modules:
                 key = next((key for key in exclusions if key[0] == name and key[1] <= line <= key[2]
                             and key[3] in (fields["o"], "all")), None)
                 if key:
                     excluded[key] += count
-                else:
-                    out.write(text + "\n")
+                    continue
+                out.write(text + "\n")
+                if fields["o"] in BRANCH_KINDS:
+                    branches[(name, line, fields.get("n"), fields["o"])] += count
+    for (name, *arm), count in branches.items():
+        files[name][2 if count else 3].add(tuple(arm))
     return covers, excluded
 
 
-def read_info(info):
-    """Return {file: [lines, lines hit, branches, branches hit]} from an lcov file, as sets."""
-    files = defaultdict(lambda: [set(), set(), set(), set()])
+def read_lines(info, files):
+    """Count the lines of each file of an lcov file in files."""
     for text in info.read_text().splitlines():
-        match = re.match(r"^(DA|BRDA):(\d+(?:,\d+,\w+)?),(\d+)$", text)
+        match = re.match(r"^DA:(\d+),(\d+)$", text)
         if text.startswith("SF:"):
             counts = files[repo_path(text[3:])]
         elif match:
-            index = 0 if match.group(1) == "DA" else 2
-            counts[index].add(match.group(2))
-            if int(match.group(3)):
-                counts[index + 1].add(match.group(2))
-        elif not re.match(r"^(TN:|BRF:|BRH:|LF:|LH:|end_of_record$)", text):
+            counts[0 if int(match.group(2)) else 1].add(match.group(1))
+        elif not re.match(r"^(TN:|BRDA:|BRF:|BRH:|LF:|LH:|end_of_record$)", text):
             raise ReportError(f"{info.name}: unparsed line {text[:80]!r}")
-    return files
+    for counts in files.values():
+        counts[1] -= counts[0]
 
 
 def percent(hit, total):
@@ -102,22 +107,21 @@ def main():
     build_dir = REPO / args.build_dir
     labels = {(repo_path(path), label) for path in REPO.glob("dv/checkers/*.sv")
               for label in COVER_LABEL.findall(path.read_text())}
-
+    # Lines hit, lines missed, arms taken, arms missed
+    files = defaultdict(lambda: [set(), set(), set(), set()])
     try:
-        builds = run_tests.read_builds()
-        tests = run_tests.select_tests(run_tests.read_tests(builds, REPO / args.tests_file), args.patterns)
+        tests = run_tests.select_tests(run_tests.read_tests(run_tests.read_builds(), REPO / args.tests_file),
+                                       args.patterns)
         data = [run_tests.coverage_file(build_dir, test) for test in tests]
         missing = [path.stem for path in data if not path.is_file()]
-        if not labels:
-            raise ReportError("no cover property in dv/checkers")
-        if not tests or missing:
-            raise ReportError(f"no coverage data for: {' '.join(missing)}" if tests else "no test selected")
+        if not labels or not tests or missing:
+            raise ReportError(f"no coverage data for: {' '.join(missing)}" if missing else "no cover point or test")
         merged, kept, info = build_dir / "merged.dat", build_dir / "rtl.dat", build_dir / "rtl.info"
         coverage_tool("--write", merged, *data)
-        covers, excluded = split_points(merged, kept, exclusions := read_exclusions())
+        covers, excluded = split_points(merged, kept, exclusions := read_exclusions(), files)
         coverage_tool("--write-info", info, kept)
         coverage_tool("--annotate", build_dir / "annotated", kept)
-        files = read_info(info)
+        read_lines(info, files)
     except (ReportError, OSError, ValueError) as error:
         print(f"coverage error: {error}")
         return 2
@@ -130,30 +134,26 @@ def main():
         elif excluded[key]:
             errors.append(f"exclusion {location} {key[3]} was hit {excluded[key]} times ({reason})")
     errors += [f"cover point {file} {label} is not in the source" for file, label in sorted(set(covers) - labels)]
-
     # Continuous assignments and instances carry no point
     shipped = {f"rtl/{entry}" for entry in (REPO / "rtl" / "cmb_top.f").read_text().split() if entry[0] != "+"}
-    seen = set(files) | {key[0] for key in excluded}
-    errors += [f"{name} has no coverage point" for name in sorted(shipped - seen)
+    unseen = sorted(shipped - set(files) - {key[0] for key in excluded})
+    errors += [f"{name} has no coverage point" for name in unseen
                if re.search(r"\balways\b", (REPO / name).read_text())]
 
-    # Files and total
     print(f"RTL coverage over {len(tests)} tests, target {TARGET:.0f}% of lines and of branches")
     print(f"{'File':<36} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")
     totals = [0, 0, 0, 0]
     for name, counts in sorted(files.items()):
-        sizes = [len(item) for item in counts]
+        sizes = [len(counts[0]), len(counts[0]) + len(counts[1]), len(counts[2]), len(counts[2]) + len(counts[3])]
         totals = [total + size for total, size in zip(totals, sizes)]
-        shares = (percent(sizes[1], sizes[0]), percent(sizes[3], sizes[2]))
-        mark = "  short" if min(shares) < TARGET else ""
-        print(f"{name[4:]:<36} {sizes[1]:>6}/{sizes[0]:<6} {shares[0]:>6.1f} "
-              f"{sizes[3]:>6}/{sizes[2]:<6} {shares[1]:>6.1f}{mark}")
-    line_total, branch_total = percent(totals[1], totals[0]), percent(totals[3], totals[2])
-    print(f"{'Total':<36} {totals[1]:>6}/{totals[0]:<6} {line_total:>6.1f} "
-          f"{totals[3]:>6}/{totals[2]:<6} {branch_total:>6.1f}")
+        shares = (percent(sizes[0], sizes[1]), percent(sizes[2], sizes[3]))
+        print(f"{name[4:]:<36} {sizes[0]:>6}/{sizes[1]:<6} {shares[0]:>6.1f} {sizes[2]:>6}/{sizes[3]:<6} "
+              f"{shares[1]:>6.1f}{'  short' if min(shares) < TARGET else ''}")
+    line_total, branch_total = percent(totals[0], totals[1]), percent(totals[2], totals[3])
+    print(f"{'Total':<36} {totals[0]:>6}/{totals[1]:<6} {line_total:>6.1f} "
+          f"{totals[2]:>6}/{totals[3]:<6} {branch_total:>6.1f}")
     print(f"{len(exclusions)} exclusions. Missed points are marked in {build_dir / 'annotated'}")
 
-    # Cover points
     print("\nCover points")
     for file, label in sorted(labels):
         hits = covers.get((file, label))
