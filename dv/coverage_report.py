@@ -47,8 +47,6 @@ def read_exclusions():
 
 def split_points(merged, kept, exclusions, files):
     """Copy the unexcluded RTL points to kept, count their arms, and return cover and exclusion hits."""
-    # Verilator's lcov output takes each point of a line that holds several as a
-    # branch, each parameter value apart, so the arms are counted here instead
     # The testbench includes cmb_memory_map.vh too, so only RTL modules count
     modules = {name for path in REPO.glob("rtl/**/*.v")
                for name in re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M)}
@@ -75,6 +73,8 @@ def split_points(merged, kept, exclusions, files):
                 out.write(text + "\n")
                 if fields["o"] in BRANCH_KINDS:
                     branches[(name, line, fields.get("n"), fields["o"])] += count
+    # Verilator's lcov output takes each point of a line that holds several as a
+    # branch, each parameter value apart, so the arms are counted here instead
     for (name, *arm), count in branches.items():
         files[name][2 if count else 3].add(tuple(arm))
     return covers, excluded
