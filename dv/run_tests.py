@@ -45,6 +45,7 @@ VERILATOR_FLAGS = [
     "1000",
     "--output-groups",
     "32",
+    str(REPO / "dv" / "sim.vlt"),
 ]
 
 
@@ -176,13 +177,21 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_TIMEOUT_SCALE = 3
 
 
-def build_one(build, build_dir, jobs, coverage=False):
+# For builds that run one short test, such as the mutants, the C++ compiles
+# in about half the time without optimization
+UNOPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
+
+
+def build_one(build, build_dir, jobs, coverage=False, optimize=True):
     out = build_dir / build.name
     out.mkdir(parents=True, exist_ok=True)
+    # Unit builds give way to the block build, which sets the length of the run
     command = (
-        ["verilator"]
+        ([] if is_block(build) else ["nice", "-n", "10"])
+        + ["verilator"]
         + VERILATOR_FLAGS
         + (COVERAGE_FLAGS if coverage else [])
+        + ([] if optimize else UNOPTIMIZED_FLAGS)
         + ["-j", str(jobs), "--top-module", build.top, "-Mdir", out]
         + build.sources
         + build.flags
@@ -361,8 +370,10 @@ def main():
                         if test.build == name:
                             counts["failed"] += 1
                             print(f"FAIL {test.name}: build {name} failed", flush=True)
+            # Longest time limit first, so the longest tests do not start last
             if ok:
-                test_runs.extend(test_pool.submit(do_test, test) for test in selected if test.build == name)
+                ready = sorted((test for test in selected if test.build == name), key=lambda test: -test.timeout)
+                test_runs.extend(test_pool.submit(do_test, test) for test in ready)
 
         with concurrent.futures.ThreadPoolExecutor(parallel_builds) as build_pool:
             list(build_pool.map(do_build, needed))
