@@ -48,7 +48,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-group synth-units pnr pnr-unit gate clean
+.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-run synth-group synth-units pnr pnr-unit gate clean
 all: lint elab test
 
 define require_filelist
@@ -161,55 +161,86 @@ formal:
 	  grep -E 'DONE' $$log; \
 	done
 
-# Synthesis and static timing at the ASAP7 slow corner, outside CI
+# Synthesis and static timing at the ASAP7 slow corner, outside CI. make synth
+# builds cmb_top bottom-up: every unit type of syn/units.tsv is synthesized
+# once on its own (SYNTH_JOBS at a time), then the glue of cmb_top and its RAM
+# groups is synthesized with the units as black boxes, each black box is bound
+# to its type's netlist, and OpenSTA times the whole hierarchical netlist.
 SYNTH_OUT = $(BUILD_DIR)/synth/$(SYNTH_NAME)
+SYNTH_JOBS ?= 3
+SYNTH_UNIT_NAMES = $(shell grep -v '^\#' $(SYNTH_UNITS) | cut -f 1)
+# Longest runs first, so the jobs end close together
+SYNTH_UNIT_FIRST = sequencer% diag_capture% flash_bist scheduler
+SYNTH_UNIT_ORDER = $(filter $(SYNTH_UNIT_FIRST),$(SYNTH_UNIT_NAMES)) \
+  $(filter-out $(SYNTH_UNIT_FIRST),$(SYNTH_UNIT_NAMES))
+SYNTH_UNIT_STA ?= 0
 
 synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	@/usr/bin/time -v -o $(BUILD_DIR)/synth/units.time \
+	  $(MAKE) --no-print-directory -j $(SYNTH_JOBS) $(addprefix synth-unit-,$(SYNTH_UNIT_ORDER))
+	@$(MAKE) --no-print-directory synth-run SYNTH_NAME=cmb_top SYNTH_TOP=cmb_top SYNTH_F=rtl/cmb_top.f \
+	  SYNTH_UNIT_DIR=$(BUILD_DIR)/synth
+	@# File list of the whole netlist with the cell models, for gate-level simulation
+	@{ echo $(abspath $(BUILD_DIR)/synth/cmb_top/netlist.v); ls $(GATE_CELL_DIR)/*RVT*.v; \
+	  echo $(GATE_CELL_DIR)/empty.v; } > $(BUILD_DIR)/synth/cmb_top/gate.f
+	@echo "synth: netlist and cell models listed in $(BUILD_DIR)/synth/cmb_top/gate.f"
+
+# One unit type of syn/units.tsv alone and flattened. A dash stands for no
+# parameters.
+synth-unit-%:
+	@row=$$(grep -v '^#' $(SYNTH_UNITS) | awk -F '\t' '$$1 == "$*"'); \
+	test -n "$$row" || { echo "synth: $* is not a unit of $(SYNTH_UNITS)"; exit 1; }; \
+	params=$$(cut -f 3 <<< "$$row"); \
+	if [ "$$params" = - ]; then params=; fi; \
+	$(MAKE) --no-print-directory synth-run SYNTH_NAME=$* SYNTH_TOP=$$(cut -f 2 <<< "$$row") \
+	  SYNTH_PARAMS="$$params" SYNTH_F=rtl/cmb_top.f SYNTH_FLATTEN=1 SYNTH_STA=$(SYNTH_UNIT_STA) < /dev/null
+
+# One Yosys run, then OpenSTA unless SYNTH_STA is 0
+SYNTH_STA ?= 1
+SYNTH_UNIT_DIR ?=
+synth-run:
 	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@$(call require_filelist,$(SYNTH_F))
 	@for lib in $(ASAP7_SS_LIBS); do \
 	  test -f $$lib || { echo "synth: $$lib not found"; exit 1; }; \
 	done
 	@mkdir -p $(SYNTH_OUT)
-	@echo "synth $(SYNTH_TOP): yosys"
+	@echo "synth $(SYNTH_NAME): yosys"
 	@# abc can hang with a long TMPDIR when TERM is unset or dumb
 	@TMPDIR=/tmp SYNTH_TOP=$(SYNTH_TOP) SYNTH_F=$(SYNTH_F) SYNTH_OUT=$(SYNTH_OUT) \
 	  SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_FLATTEN=$(SYNTH_FLATTEN) SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
-	  SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
+	  SYNTH_UNITS=$(SYNTH_UNITS) SYNTH_UNIT_DIR=$(SYNTH_UNIT_DIR) SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
 	  /usr/bin/time -v -o $(SYNTH_OUT)/synth.time prlimit --as=$(SYNTH_MEMORY) \
 	  yosys -q -l $(SYNTH_OUT)/synth.log -c syn/synth.tcl > /dev/null || { \
 	    echo "synth: yosys failed, last lines of $(SYNTH_OUT)/synth.log:"; \
 	    tail -n 40 $(SYNTH_OUT)/synth.log; \
 	    exit 1; \
 	  }
-	@echo "synth $(SYNTH_TOP): sta"
-	@TMPDIR=/tmp SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT=$(SYNTH_OUT) SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
+	@if [ "$(SYNTH_STA)" = 0 ]; then exit 0; fi; \
+	echo "synth $(SYNTH_NAME): sta"; \
+	TMPDIR=/tmp SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT=$(SYNTH_OUT) SYNTH_LIBS="$(ASAP7_SS_LIBS)" \
 	  /usr/bin/time -v -o $(SYNTH_OUT)/sta.time prlimit --as=$(SYNTH_MEMORY) \
 	  sta -no_init -no_splash -exit syn/sta.tcl < /dev/null > $(SYNTH_OUT)/sta.log 2>&1 || { \
 	    echo "synth: sta failed, last lines of $(SYNTH_OUT)/sta.log:"; \
 	    tail -n 40 $(SYNTH_OUT)/sta.log; \
 	    exit 1; \
-	  }
-	@cat $(SYNTH_OUT)/summary.txt
+	  }; \
+	cat $(SYNTH_OUT)/summary.txt
 
-# cmb_top with one RAM group (SYNTH_GROUP) and the test access and scheduler.
-# The other groups, the flash controller and collars and the repair
-# controller stay in the netlist as empty boxes.
+# cmb_top read whole with one RAM group (SYNTH_GROUP) and the test access and
+# scheduler. The other groups, the flash controller and collars and the
+# repair controller stay in the netlist as empty boxes.
 SYNTH_GROUP ?= 3
 synth-group:
-	@$(MAKE) --no-print-directory synth SYNTH_NAME=cmb_top_group$(SYNTH_GROUP) \
+	@$(MAKE) --no-print-directory synth-run SYNTH_NAME=cmb_top_group$(SYNTH_GROUP) \
 	  SYNTH_BLACKBOX="cmb_ram_group*g_group?[$(shell echo 0123 | tr -d '$(SYNTH_GROUP)')]?.u_group cmb_flash_bist* cmb_flash_collar* cmb_repair_ctrl*"
 
-# Each unit type of syn/units.tsv synthesized alone, then one table with the
-# instance counts. A unit that fails stops the run. A dash stands for no
-# parameters.
+# Each unit type of syn/units.tsv synthesized and timed alone, then one table
+# with the instance counts
 synth-units:
 	@test -f $(SYNTH_UNITS) || { echo "synth-units: $(SYNTH_UNITS) not found"; exit 1; }
-	@grep -v '^#' $(SYNTH_UNITS) | while IFS=$$'\t' read -r name top params count; do \
-	  if [ "$$params" = - ]; then params=; fi; \
-	  $(MAKE) --no-print-directory synth SYNTH_NAME=$$name SYNTH_TOP=$$top \
-	    SYNTH_PARAMS="$$params" SYNTH_F=rtl/cmb_top.f SYNTH_FLATTEN=1 < /dev/null; \
-	done
+	@$(MAKE) --no-print-directory -j $(SYNTH_JOBS) SYNTH_UNIT_STA=1 $(addprefix synth-unit-,$(SYNTH_UNIT_ORDER))
 	@python3 syn/unit_table.py $(SYNTH_UNITS) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/units.md
 	@cat $(BUILD_DIR)/synth/units.md
 

@@ -94,7 +94,7 @@ proc path_cells {path} {
 # Worst endpoints of each clock, one path each: the three worst of all, then
 # the worst path between each pair of units, where the units of a group's
 # collars count as one kind
-set pair_count 20
+set pair_count 60
 foreach clock [all_clocks] {
   set name [get_name $clock]
   set seen {}
@@ -145,7 +145,22 @@ set crossings {
   "controller state into the scheduler" {u_scheduler/ctrl_busy* u_scheduler/ctrl_done* u_scheduler/ctrl_fail* u_scheduler/ctrl_error*}
   "collar enables into the scheduler" {u_scheduler/seq_collar_enable* u_scheduler/seq_sequential* u_scheduler/flash_*}
   "scheduler to the controllers" {u_scheduler/ctrl_start* u_scheduler/ctrl_abort* u_scheduler/cfg_locked}
+  "collars into the analysers" {*u_analyzer/fail_flag *u_analyzer/fail_bits* *u_analyzer/collar_active}
+  "sequencer into the analysers" {*u_analyzer/run_start *u_analyzer/run_analysis *u_analyzer/shadow_* *u_analyzer/pass_end}
+  "analysers into the repair registers" {*u_repair/pending *u_repair/result*}
   "analysis results into the repair controller" {u_repair_ctrl/analysis_*}
+  "repair chain into the repair controller" {u_repair_ctrl/chain_si}
+  "repair controller to the repair registers" {*u_repair/chain_capture *u_repair/chain_shift *u_repair/chain_update *u_repair/clear *u_repair/apply}
+  "flash controller to its collars" {*g_flash*.u_collar/test *g_flash*.u_collar/cmd* *g_flash*.u_collar/addr* *g_flash*.u_collar/wdata* *g_flash*.u_collar/pulse}
+  "flash collars to the controller" {u_flash/bank_rdata* u_flash/bank_busy*}
+  "flash controller into the scheduler" {u_flash/ctrl_busy u_flash/ctrl_done u_flash/ctrl_fail u_flash/ctrl_error}
+}
+# Each RAM group into the scheduler
+foreach group {0 1 2 3} {
+  lappend crossings "group $group into the scheduler"
+  lappend crossings [lmap pin {ctrl_busy ctrl_done ctrl_fail ctrl_error seq_collar_enable* seq_sequential} {
+    string cat *g_group*$group*.u_group/ $pin
+  }]
 }
 foreach {label patterns} $crossings {
   set pins {}

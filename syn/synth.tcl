@@ -44,7 +44,64 @@ foreach cell $dont_use {
 foreach lib $libs {
   yosys read_liberty -lib $lib
 }
+# With SYNTH_UNIT_DIR, the unit types of SYNTH_UNITS are black boxes, each
+# bound to the netlist of its type from an earlier unit run
+set units {}
+set unit_dir {}
+if {[info exists ::env(SYNTH_UNIT_DIR)] && $::env(SYNTH_UNIT_DIR) ne ""} {
+  set unit_dir $::env(SYNTH_UNIT_DIR)
+  set table [open $::env(SYNTH_UNITS)]
+  foreach line [split [read $table] "\n"] {
+    if {$line eq "" || [string index $line 0] eq "#"} {
+      continue
+    }
+    lassign [split $line "\t"] name module params count match
+    lappend units [list $name $module $count $match]
+  }
+  close $table
+  foreach module [lsort -unique [lmap unit $units {lindex $unit 1}]] {
+    lappend read_args --blackboxed-module $module
+  }
+}
+
 yosys read_slang -F $filelist --top $top {*}$read_args {*}$param_args
+
+# Bind each black-box instance to its type: the instances that the type's
+# parameter terms select must be exactly as many as the table says, and no
+# instance may stay unbound. A port whose width differs from the unit netlist
+# stops the run.
+foreach unit $units {
+  lassign $unit name module count match
+  yosys read_verilog -lib $unit_dir/$name/netlist.v
+  yosys rename $module cmb_unit_$name
+  set terms [list t:$module]
+  if {$match ne "-"} {
+    foreach term $match {
+      lappend terms r:$term %i
+    }
+  }
+  yosys select -assert-count $count {*}$terms
+  yosys chtype -set cmb_unit_$name {*}$terms
+}
+foreach module [lsort -unique [lmap unit $units {lindex $unit 1}]] {
+  yosys select -assert-none t:$module
+}
+
+# The bound cells still carry the RTL parameters, which the unit netlists
+# no longer have
+if {[llength $units] > 0} {
+  yosys select t:cmb_unit_*
+  yosys write_rtlil -selected $out/unit_cells.il
+  yosys select -clear
+  set file [open $out/unit_cells.il]
+  set names {}
+  foreach {- name} [regexp -all -inline -line {^\s*parameter\s+\\(\S+)} [read $file]] {
+    lappend names $name
+  }
+  close $file
+  yosys setparam {*}[concat {*}[lmap name [lsort -unique $names] {list -unset $name}]] t:cmb_unit_*
+}
+yosys logger -werror {Resizing cell port}
 yosys hierarchy -check -top $top
 
 # Modules left out of a reduced run (Yosys patterns) become empty boxes
@@ -83,6 +140,17 @@ yosys autoname
 
 # Anything left unmapped
 yosys select -assert-none t:\$*
+
+# Unit netlists in place of their boxes
+foreach unit $units {
+  lassign $unit name module
+  yosys delete =cmb_unit_$name
+  yosys read_verilog $unit_dir/$name/netlist.v
+  yosys rename $module cmb_unit_$name
+}
+if {[llength $units] > 0} {
+  yosys hierarchy -check -top $top
+}
 
 # Reports and netlist
 yosys tee -q -o $out/area.rpt stat -top $top {*}$lib_args

@@ -31,7 +31,7 @@ def main():
     for line in units_file.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
-        name, _top, _params, count = line.split("\t")
+        name, _top, _params, count = line.split("\t")[:4]
         count = int(count)
         summary = synth_dir / name / "summary.txt"
         if not summary.exists():
