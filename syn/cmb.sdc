@@ -65,3 +65,27 @@ foreach {clock period inputs outputs} [list \
     set_output_delay -clock $clock -min $io_min_delay $outputs
   }
 }
+
+# The synchronized resets reach every unit of cmb_top, and placement buffers
+# them. Until then they start at the synchronizer's output at 30% of the
+# period, as the reset ports of a unit do in syn/pnr/reset_delays.tcl, in place
+# of one unbuffered gate driving the whole block. OpenSTA counts the buffers
+# right behind that point as part of the tree, at no delay.
+foreach {sync clock period} [list u_clk_reset clk $clk_period u_por_reset clk $clk_period \
+    u_tck_reset tck $tck_period u_tck_por_reset tck $tck_period] {
+  if {[llength [get_cells -quiet $sync]] == 0} {
+    continue
+  }
+  set output {}
+  foreach pin [get_pins -of_objects [get_cells $sync/*] -filter "direction==output"] {
+    if {[get_full_name [get_nets -of_objects $pin]] eq "$sync/rst_out_n"} {
+      lappend output $pin
+    }
+  }
+  if {[llength $output] != 1} {
+    error "reset synchronizer $sync: expected one driver of rst_out_n, found [llength $output]"
+  }
+  set_disable_timing [get_cells -of_objects $output]
+  set_input_delay -clock $clock -max [expr {$io_max_fraction * $period}] $output
+  set_input_delay -clock $clock -min $io_min_delay $output
+}

@@ -145,15 +145,17 @@ set crossings {
   "controller state into the scheduler" {u_scheduler/ctrl_busy* u_scheduler/ctrl_done* u_scheduler/ctrl_fail* u_scheduler/ctrl_error*}
   "collar enables into the scheduler" {u_scheduler/seq_collar_enable* u_scheduler/seq_sequential* u_scheduler/flash_*}
   "scheduler to the controllers" {u_scheduler/ctrl_start* u_scheduler/ctrl_abort* u_scheduler/cfg_locked}
-  "collars into the analysers" {*u_analyzer/fail_flag *u_analyzer/fail_bits* *u_analyzer/collar_active}
-  "sequencer into the analysers" {*u_analyzer/run_start *u_analyzer/run_analysis *u_analyzer/shadow_* *u_analyzer/pass_end}
-  "analysers into the repair registers" {*u_repair/pending *u_repair/result*}
+  "collars into the analysers" {*u_group/*u_analyzer/fail_flag *u_group/*u_analyzer/fail_bits* *u_group/*u_analyzer/collar_active}
+  "sequencer into the analysers" {*u_group/*u_analyzer/run_start *u_group/*u_analyzer/run_analysis *u_group/*u_analyzer/shadow_* *u_group/*u_analyzer/pass_end}
+  "analysers into the repair registers" {*u_group/*u_repair/pending *u_group/*u_repair/result*}
   "analysis results into the repair controller" {u_repair_ctrl/analysis_*}
   "repair chain into the repair controller" {u_repair_ctrl/chain_si}
-  "repair controller to the repair registers" {*u_repair/chain_capture *u_repair/chain_shift *u_repair/chain_update *u_repair/clear *u_repair/apply}
+  "repair controller to the repair registers" {*u_group/*u_repair/chain_capture *u_group/*u_repair/chain_shift *u_group/*u_repair/chain_update *u_group/*u_repair/clear *u_group/*u_repair/apply}
   "flash controller to its collars" {*g_flash*.u_collar/test *g_flash*.u_collar/cmd* *g_flash*.u_collar/addr* *g_flash*.u_collar/wdata* *g_flash*.u_collar/pulse}
   "flash collars to the controller" {u_flash/bank_rdata* u_flash/bank_busy*}
   "flash controller into the scheduler" {u_flash/ctrl_busy u_flash/ctrl_done u_flash/ctrl_fail u_flash/ctrl_error}
+  "warm reset into the units" {u_clk_reset/rst_out_n}
+  "power-on reset into the units" {u_por_reset/rst_out_n}
 }
 # Each RAM group into the scheduler
 foreach group {0 1 2 3} {
@@ -168,6 +170,7 @@ foreach {label patterns} $crossings {
     set pins [concat $pins [get_pins -quiet $pattern]]
   }
   if {[llength $pins] == 0} {
+    puts $summary "  $label: no such pins in this netlist"
     continue
   }
   set paths [find_timing_paths -through $pins -path_delay max -group_path_count 1]
