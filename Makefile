@@ -48,7 +48,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-group synth-units pnr pnr-unit gate clean
+.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-group synth-units pnr pnr-unit gate gate-unit clean
 all: lint elab test
 
 define require_filelist
@@ -272,10 +272,11 @@ pnr-unit:
 	python3 syn/pnr/pnr_table.py --check $(SYNTH_UNITS) $(PNR_DIR) $(PNR_ONE)
 
 # Gate-level check of a unit netlist from make pnr in Icarus with the ASAP7 cell models. The
-# netlist starts from X and dv/gate/tb_gate_<unit>.v checks that reset makes
-# every output known. A unit test of dv/unit/ that runs in Icarus is then run
-# on the same netlist.
-GATE_UNIT ?= $(or $(PNR_UNIT),scheduler)
+# netlist starts from X, and a testbench written from its port list by
+# dv/gate/gate_tb.py checks that reset makes every output known. A unit test
+# of dv/unit/ that runs in Icarus is then run on the same netlist. Without
+# GATE_UNIT every unit of syn/pnr/units.tsv with a netlist is checked.
+GATE_UNIT ?= $(PNR_UNIT)
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 # The routed netlist, or GATE_STAGE=1_2_yosys for the synthesized one
 GATE_STAGE ?= 6_final
@@ -288,12 +289,26 @@ GATE_UNIT_PLUSARGS_scheduler = - +abort_early
 
 gate:
 	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set"; exit 1; }
-	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) not found, run make pnr PNR_UNIT=$(GATE_UNIT)"; exit 1; }
-	@test -f dv/gate/tb_gate_$(GATE_UNIT).v || { echo "gate: dv/gate/tb_gate_$(GATE_UNIT).v not found"; exit 1; }
+	@if [ -n "$(GATE_UNIT)" ]; then \
+	  units="$(GATE_UNIT)"; \
+	else \
+	  units=$$(grep -v '^#' $(PNR_UNITS) | cut -f 1); \
+	fi; \
+	failed=; \
+	for unit in $$units; do \
+	  $(MAKE) --no-print-directory gate-unit GATE_UNIT=$$unit < /dev/null || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate: failed:$$failed"; exit 1; fi
+
+gate-unit:
+	@test -f $(GATE_NETLIST) || { echo "gate $(GATE_UNIT): $(GATE_NETLIST) not found, run make pnr PNR_UNIT=$(GATE_UNIT)"; exit 1; }
 	@mkdir -p $(GATE_OUT)
 	@echo '+timescale+1ns/1ps' > $(GATE_OUT)/timescale.f
+	@top=$$(grep -v '^#' $(SYNTH_UNITS) | awk -F '\t' '$$1 == "$(GATE_UNIT)" {print $$2}'); \
+	test -n "$$top" || { echo "gate: $(GATE_UNIT) is not a unit of $(SYNTH_UNITS)"; exit 1; }; \
+	python3 dv/gate/gate_tb.py $(GATE_UNIT) $$top $(GATE_NETLIST) > $(GATE_OUT)/tb_gate.v
 	@# The cell models use specify features that Icarus reports as unsupported and skips
-	@iverilog -g2012 -c $(GATE_OUT)/timescale.f -o $(GATE_OUT)/reset.vvp dv/gate/tb_gate_$(GATE_UNIT).v \
+	@iverilog -g2012 -c $(GATE_OUT)/timescale.f -o $(GATE_OUT)/reset.vvp $(GATE_OUT)/tb_gate.v \
 	  $(GATE_NETLIST) $(GATE_CELL_DIR)/*RVT*.v $(GATE_CELL_DIR)/empty.v > $(GATE_OUT)/reset_build.log 2>&1 || { \
 	    echo "gate: build failed, see $(GATE_OUT)/reset_build.log"; exit 1; }
 	@timeout $(GATE_TIMEOUT) vvp -n $(GATE_OUT)/reset.vvp > $(GATE_OUT)/reset.log 2>&1 || true
