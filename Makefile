@@ -254,7 +254,10 @@ pnr-unit:
 	out=$(PNR_DIR)/$(PNR_ONE); \
 	if [ -z "$(PNR_KEEP)" ]; then rm -rf $$out; fi; \
 	mkdir -p $$out; \
-	echo "pnr $(PNR_ONE): $$top $$params, utilization $$utilization%"; \
+	commit=$$(git rev-parse --short=12 HEAD); \
+	git diff --quiet HEAD -- rtl || commit="$$commit+rtl-changes"; \
+	echo $$commit > $$out/rtl_commit.txt; \
+	echo "pnr $(PNR_ONE): $$top $$params, utilization $$utilization%, RTL $$commit"; \
 	status=0; \
 	/usr/bin/time -a -f '%e %M' -o $$out/time.txt \
 	  timeout $(PNR_TIMEOUT) prlimit --as=$(PNR_MEMORY) \

@@ -19,6 +19,9 @@ def read_summary(pnr_dir, unit):
             continue
         key, _, value = line.partition(" ")
         figures[key] = value
+    commit = pnr_dir / unit / "rtl_commit.txt"
+    if commit.exists():
+        figures["rtl"] = commit.read_text().strip()
     timing = pnr_dir / unit / "time.txt"
     if timing.exists():
         # One line per flow run, as a kept flow resumes
@@ -93,19 +96,20 @@ def main():
               f"hold BC {format_slack(figures, 'hold_BC')} ps")
         return 0
 
-    print("| Unit | Top | Cells | Utilization | Unrouted | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Wall | Peak memory | Result |")
-    print("| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |")
+    print("| Unit | Top | RTL | Cells | Utilization | Unrouted | DRC | Setup WC | Hold WC | Setup BC | Hold BC "
+          "| Wall | Peak memory | Result |")
+    print("| --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |")
     for unit in args.units:
         top = known.get(unit, ("?", "-"))[0]
         figures = read_summary(args.pnr_dir, unit)
         failed = failures(figures)
         if figures is None:
-            print(f"| {unit} | {top} | | | | | | | | | | | no result |")
+            print(f"| {unit} | {top} | | | | | | | | | | | | no result |")
             continue
         wall = f"{figures['wall'] / 60:.0f} min" if "wall" in figures else ""
         memory = f"{figures['memory'] / 1e6:.1f} GB" if "memory" in figures else ""
         result = "pass" if not failed else "fail: " + ", ".join(failed)
-        print(f"| {unit} | {top} | {int(figures.get('cells', 0)):,} | {figures.get('utilization', '')}% "
+        print(f"| {unit} | {top} | {figures.get('rtl', '')} | {int(figures.get('cells', 0)):,} | {figures.get('utilization', '')}% "
               f"| {figures.get('unrouted_nets', '')} | {figures.get('drc', '')} "
               f"| {format_slack(figures, 'setup_WC')} | {format_slack(figures, 'hold_WC')} "
               f"| {format_slack(figures, 'setup_BC')} | {format_slack(figures, 'hold_BC')} "
