@@ -35,8 +35,10 @@ export PLACE_DENSITY_LB_ADDON = 0.2
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Reset ports get their delays once placement has buffered the reset nets
+# Reset ports get their delays once placement has buffered the reset nets.
+# Both hooks raise the hold repair's buffer limit.
 export PRE_CTS_TCL = $(PNR_REPO)/syn/pnr/reset_delays.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_REPO)/syn/pnr/repair_limits.tcl
 
 # Figures of the routed unit
 export POST_FINAL_REPORT_TCL = $(PNR_REPO)/syn/pnr/signoff.tcl

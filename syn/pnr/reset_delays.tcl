@@ -23,3 +23,5 @@ foreach port [all_inputs] {
   set_input_delay -clock $clock -min $io_min_delay $port
   puts "reset port $name: input delay on $clock"
 }
+
+source [file join [file dirname [info script]] repair_limits.tcl]
