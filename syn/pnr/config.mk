@@ -35,6 +35,10 @@ export PLACE_DENSITY_LB_ADDON = 0.2
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Hold is repaired on placement and global route parasitics. The margin keeps
+# it from going negative on the routed parasitics at the fast corner.
+export HOLD_SLACK_MARGIN = 10
+
 # Reset ports get their delays once placement has buffered the reset nets.
 # Both hooks raise the hold repair's buffer limit.
 export PRE_CTS_TCL = $(PNR_REPO)/syn/pnr/reset_delays.tcl
