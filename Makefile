@@ -254,7 +254,7 @@ pnr-unit:
 	out=$(PNR_DIR)/$(PNR_ONE); \
 	if [ -z "$(PNR_KEEP)" ]; then rm -rf $$out; fi; \
 	mkdir -p $$out; \
-	commit=$$(git rev-parse --short=12 HEAD); \
+	commit=$$(git log -1 --format=%H -- rtl | cut -c 1-12); \
 	git diff --quiet HEAD -- rtl || commit="$$commit+rtl-changes"; \
 	echo $$commit > $$out/rtl_commit.txt; \
 	echo "pnr $(PNR_ONE): $$top $$params, utilization $$utilization%, RTL $$commit"; \
