@@ -2,6 +2,7 @@
 """Reset testbench of a unit netlist, written from the netlist's own port list."""
 
 import argparse
+import pathlib
 import re
 import sys
 
@@ -9,6 +10,13 @@ import sys
 CLOCKS = {"clk": 1.111, "tck": 10.0}
 RESET_CYCLES = 2
 IDLE_CYCLES = 8
+
+
+def qualified_outputs(top):
+    """Outputs of top that only need to be known while their valid output is 1."""
+    table = pathlib.Path(__file__).with_name("unknown_outputs.tsv")
+    rows = [line.split("\t") for line in table.read_text().splitlines() if line and not line.startswith("#")]
+    return {row[1]: row[2] for row in rows if row[0] == top}
 
 
 def is_reset(name):
@@ -48,9 +56,15 @@ def testbench(unit, top, ports):
     for clock in clocks:
         lines += ["  initial begin", f"    {clock} = 1'b0;", f"    forever #{CLOCKS[clock]} {clock} = ~{clock};", "  end", ""]
 
+    qualified = qualified_outputs(top)
+    output_names = {name for _, name in outputs}
+    for name, valid in qualified.items():
+        if name not in output_names or valid not in output_names:
+            sys.exit(f"gate_tb: {name} or {valid} of unknown_outputs.tsv is not an output of {top}")
     lines += ["  task check_outputs;", "    begin"]
     for _, name in outputs:
-        lines += [f"      if (^{name} === 1'bx) begin",
+        condition = f"^{name} === 1'bx" + (f" && {qualified[name]} !== 1'b0" if name in qualified else "")
+        lines += [f"      if ({condition}) begin",
                   f'        $display("FAIL cycle %0d: {name} is %b", cycle, {name});',
                   "        errors = errors + 1;", "      end"]
     lines += ["    end", "  endtask", ""]
@@ -64,7 +78,8 @@ def testbench(unit, top, ports):
     lines += [f"    repeat ({IDLE_CYCLES}) begin", f"      @(posedge {slow});", "      cycle = cycle + 1;",
               "      #0.5;", "      check_outputs;", "    end"]
     lines += ["    if (errors == 0)",
-              f'      $display("PASS gate_{unit}: {len(outputs)} outputs known after {RESET_CYCLES} reset cycles '
+              f'      $display("PASS gate_{unit}: {len(outputs) - len(qualified)} outputs known and {len(qualified)} '
+              f'with a low valid output after {RESET_CYCLES} reset cycles '
               f'and {IDLE_CYCLES} idle cycles of {slow}");',
               "    else",
               f'      $display("FAIL gate_{unit}: %0d unknown outputs", errors);',
