@@ -348,15 +348,15 @@ APB unless the test names the TAP.
    * - ``flash_top_example_blank``
      - The blank-check example of the specification, cycle by cycle at the pins, with FAIL at cycle 59, one program pulse a word and log entry 0 as the specification lists it (cycle 34, kind 3, address 0x0041, failing bit 5). The same bank with a READ all ones step before a plain PROGRAM passes.
      - blank-check timing and log
-     - not yet run
+     - passes
    * - ``flash_top_blank_disturb``
      - A source-line program disturb on word 0x0013 of each bank (bit 1 and bit 40). ERASE and then PROGRAM all zeros with verify and blank check, which is (r1, w0, r0), finds both in the same cycle, bank 0 first, as blank-check failures of step 1. The same program with a READ all ones sweep before a plain PROGRAM passes with nothing logged. The down direction on bank 0 finds the same word.
      - blank check against a disturb that a later program hides
-     - not yet run
+     - passes (three runs)
    * - ``flash_top_blank_config_error``
      - Blank check on ERASE, READ, PAUSE, LOOP and the first END, on step 15 of a program with no END, and on a READ with no bank enabled each give CONFIG_ERROR with done at cycle 1 and no port activity. Blank check on a step after the first END and on a down PROGRAM without verify run and pass.
      - blank-check CONFIG_ERROR
-     - not yet run
+     - passes (nine runs)
    * - ``field_flow``
      - The power-on flow of a safety processor, over APB only. ``por_n`` with the autoload strap at 1 loads a fused image that repairs five stuck cells (spare rows on types A, B and D and a spare column on type B). A start in the first cycle after ``por_n`` is refused during the autoload. March C- of all 64 SRAMs with analysis and apply at end passes, a read of both flash banks passes, and the rerun passes with the repair registers unchanged.
      - in-field flow, autoload
