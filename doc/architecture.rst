@@ -253,6 +253,19 @@ controller's program and configuration, the budget and the weights can be
 written only while the scheduler is idle, so the demand registered at start
 stays true until the run ends.
 
+The scheduler is a short pipeline of its own. It samples ``COLLAR_EN``, the
+sequential flags and the flash bank enables in a flop every cycle, so the
+cycle after the start write sums the weights from flops rather than from the
+sequencers' outputs. The next cycle registers the demands and drops any
+controller over the budget, and launch decisions start in the cycle after
+that, one a cycle. The controllers' ``ctrl_done``, ``ctrl_fail`` and
+``ctrl_error`` are also taken through a flop, and a controller keeps its
+demand charged through the cycle after its done. That keeps the five-way
+finish sum off the path from another unit, at the cost of one cycle before a
+waiting controller can use the freed demand. The first controller starts four
+cycles after the start write and a waiting one three cycles after the done
+that made room for it (specification, *Launch timing*).
+
 Diagnosis
 ---------
 

@@ -719,7 +719,7 @@ Scheduler
 traffic (one access outstanding) and replaces the five controllers with
 abstract ones that end a run whenever they like and honour an abort within
 ``ABORT_LIMIT`` cycles. With all 66 weights free, a bounded run of depth 10
-did not finish in over an hour, so we split the work into nine tasks. Each
+did not finish in over an hour, so we split the work into ten tasks. Each
 task assumes what the tasks above it in the table prove, and no task leans on
 one that leans on it.
 
@@ -741,6 +741,12 @@ budget     k-induction  the demand of the running controllers never exceeds
                         ``BUDGET``
 reject     k-induction  a controller is rejected exactly when its own demand is
                         over ``BUDGET``
+progress   k-induction  every launch decision starts exactly the controller that
+                        the launch rules of the specification name, a
+                        controller that could be launched is passed over at
+                        most once for each lower-index controller, and a run
+                        with nothing pending and nothing running ends in the
+                        next cycle
 weights    k-induction  the weights hold and read back what was written
 pipeline   k-induction  in the cycle after summing, the first demand stage holds
                         the per-type sums and the largest weight of the weights
@@ -749,7 +755,7 @@ values     k-induction  the demand registered at a start is the one that the
                         weights, ``COLLAR_EN`` and the sequential flag give
 ========== ============ =========================================================
 
-In the tasks from control to reject, the demand pipeline (the per-type sums,
+In the tasks from control to progress, the demand pipeline (the per-type sums,
 the largest weight and the flash sum and maximum) and the weight registers are
 cut to free values, so every controller registers an arbitrary demand. That
 covers every weight setting at once, and pipeline and values then show that
@@ -778,11 +784,39 @@ registers against the weights as written, with the reference summed at the
 pipeline's 12 bits and in collar order, and values takes that as given, so it
 only has to check the second stage.
 
-The harness also holds a progress bound (``SCHED_PROGRESS``: with every run
-ending within one cycle, the scheduler is idle again within ``RUN_BOUND``
-cycles of a start). It has no task, because abc pdr did not converge on it
-within several minutes, so the bound is not proven. In simulation,
-``scheduler_never_stalls`` in the bound checker covers similar ground.
+The progress task follows the launch rules of the specification (section
+*Launch timing*) with its own bookkeeping and no look at the scheduler's
+pending set or headroom. It counts the setup cycles from the start write on
+the register port, takes a controller as holding its demand from its start
+pulse (the cycle after its launch decision) to the cycle after its done, and
+stops the decisions at an abort. In each decision cycle it forms the
+lowest-index pending controller that fits beside the held demand (parallel
+mode) or the lowest pending one once nothing holds demand (series mode), and
+proves that exactly that controller gets the next start pulse. Each
+controller counts the decisions in which it could have been launched and was
+not, and the count is proven to stay at or below the number of lower-index
+controllers started in the run, so no controller that fits is passed over
+more than four times. The run end is proven exactly: once nothing is pending
+and nothing runs, ``SCHED_STATUS.done`` rises and ``bist_busy`` falls in the
+next cycle, which is two cycles after the last ``ctrl_done``. The controllers
+need no run-length bound for this, because the property is stated from the
+last done. Both are unbounded. The task compares the demand with ``BUDGET``
+less the held demand, because the harness's headroom balance then gives the
+comparison almost at once. With the demand plus the held demand compared
+with ``BUDGET``, yices was still open after 14 minutes, and with the
+subtraction it was still open after 4 minutes, while bitwuzla closed the
+task in 151 s of wall time on the shared machine.
+
+The configuration inputs are sampled in a flop before the weight sums, so
+the harness assumes that they also hold in the cycle after any request on
+the global window, besides while the scheduler is busy. The other windows
+change them only through register writes, one access at a time, so this is
+what the register space guarantees.
+
+The same progress properties run in simulation as concurrent assertions
+(``launch_as_specified``, ``launch_wait_bound`` and
+``run_ends_after_last_done`` in the bound checker), with the demands taken
+from the checker's own weight shadow.
 
 A sequential group's demand is checked as a value that is at least every
 enabled weight and equal to one of them, rather than against a second
@@ -815,32 +849,34 @@ because they never stall and follow the drop policy.
 Runtimes
 ~~~~~~~~
 
-The figures below come from one ``make formal`` run (``FORMAL_JOBS=2``) on a
-shared eight-core machine with a load average of 7 to 13. The nine scheduler
-tasks share one sby call and overlap in time, and each figure includes the
-Yosys front end. An earlier run of the same tasks at a load average of 14 to
-22 took 816 s in all.
+The figures below come from one ``make formal JOBS=8`` run on a shared
+eight-core machine with a load average of 22 to 31. The ten scheduler tasks
+share one sby call and overlap in time, and each figure includes the Yosys
+front end.
 
 ================================ ========= =========== ===========================
 Proof                            Wall time Processor   Result
 ================================ ========= =========== ===========================
-scheduler control                315 s     236 s       pass
-scheduler ledger                 218 s     181 s       pass
-scheduler headroom               356 s     304 s       pass
-scheduler balance                448 s     487 s       pass
-scheduler budget                 371 s     317 s       pass
-scheduler reject                 386 s     330 s       pass
-scheduler weights                408 s     352 s       pass
-scheduler pipeline               446 s     380 s       pass
-scheduler values                 454 s     493 s       pass
-datalog buffer                   61 s      59 s        pass
-``make formal``, both files      517 s                 pass
+scheduler control                874 s     392 s       pass
+scheduler ledger                 433 s     193 s       pass
+scheduler headroom               765 s     327 s       pass
+scheduler balance                937 s     491 s       pass
+scheduler budget                 451 s     215 s       pass
+scheduler reject                 460 s     226 s       pass
+scheduler progress               448 s     203 s       pass
+scheduler weights                474 s     243 s       pass
+scheduler pipeline               683 s     280 s       pass
+scheduler values                 531 s     259 s       pass
+datalog buffer                   52 s      34 s        pass
+``make formal``, both files      992 s                 pass
 ================================ ========= =========== ===========================
 
-CI runs ``make formal`` whole, with as many sby jobs as cores. In a CI run
-on an otherwise idle eight-core machine the nine scheduler tasks took 130 s
-together and the whole formal stage about 3 minutes, within a CI run of 47
-minutes.
+CI runs ``make formal`` whole, with as many sby jobs as cores. In an earlier
+CI run on an otherwise idle eight-core machine, before the progress task
+was added, the nine scheduler tasks took 130 s together and the whole formal
+stage about 3 minutes. The ten tasks now take 2,829 s of processor time
+together in the run above, against 3,080 s for the nine in the run before
+it, but the new set has not been timed on an idle machine.
 
 Surviving mutants
 ~~~~~~~~~~~~~~~~~

@@ -1,6 +1,5 @@
 // Formal harness for cmb_scheduler: free register traffic, abstract controllers
 module cmb_scheduler_formal #(
-    parameter int RUN_LIMIT   = 4,
     parameter int ABORT_LIMIT = 4
 ) (
     input logic clk,
@@ -32,10 +31,6 @@ module cmb_scheduler_formal #(
   localparam logic [11:0] REG_BUDGET = 12'h00C;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
   localparam logic [11:0] REG_WEIGHT_FIRST = 12'h100;
-
-  // Worst case is series mode: two setup cycles, then per controller a
-  // launch cycle, the start pulse and RUN_LIMIT busy cycles.
-  localparam int RUN_BOUND = 2 + CONTROLLERS * (RUN_LIMIT + 2);
 
   // Device under proof
   wire        s_reg_done;
@@ -210,8 +205,12 @@ module cmb_scheduler_formal #(
     end
   end
 
-  // Controller configuration only changes while unlocked
+  // Controller configuration only changes while unlocked, and never in the
+  // cycle after a request on this register port, because it is written
+  // through the other windows and the register space serves one access at
+  // a time
   logic        locked_past_reg;
+  logic        valid_past_reg;
   logic [63:0] collar_enable_past_reg;
   logic [ 3:0] sequential_past_reg;
   logic [ 1:0] bank_enable_past_reg;
@@ -219,6 +218,7 @@ module cmb_scheduler_formal #(
 
   always_ff @(posedge clk) begin
     locked_past_reg         <= cfg_locked && rst_n;
+    valid_past_reg          <= s_reg_valid && rst_n;
     collar_enable_past_reg  <= seq_collar_enable;
     sequential_past_reg     <= seq_sequential;
     bank_enable_past_reg    <= flash_bank_enable;
@@ -226,7 +226,7 @@ module cmb_scheduler_formal #(
   end
 
   always_comb begin
-    if (armed && locked_past_reg) begin
+    if (armed && (locked_past_reg || valid_past_reg)) begin
       assume (seq_collar_enable == collar_enable_past_reg);
       assume (seq_sequential == sequential_past_reg);
       assume (flash_bank_enable == bank_enable_past_reg);
@@ -278,14 +278,10 @@ module cmb_scheduler_formal #(
     end
   end
 
-  // An abort is honoured within ABORT_LIMIT cycles. In the progress proof
-  // every run also ends within RUN_LIMIT cycles.
+  // An abort is honoured within ABORT_LIMIT cycles
   always_comb begin
     for (int c = 0; c < CONTROLLERS; c++) begin
       if (aborted_reg[c] && age_reg[c] >= 4'(ABORT_LIMIT - 1)) assume (ctrl_done[c] || !rst_n);
-`ifdef SCHED_PROGRESS
-      if (busy_reg[c] && !aborted_reg[c] && age_reg[c] >= 4'(RUN_LIMIT - 1)) assume (ctrl_done[c] || !rst_n);
-`endif
     end
   end
 
@@ -297,8 +293,10 @@ module cmb_scheduler_formal #(
   logic [CONTROLLERS-1:0] run_error_reg;
   logic                   run_aborted_reg;
   logic [31:0]            status_past_reg;
-  logic [ 7:0]            run_age_reg;
   logic                   reset_past_reg;
+  logic [CONTROLLERS-1:0] done_past_reg;
+  logic [CONTROLLERS-1:0] fail_past_reg;
+  logic [CONTROLLERS-1:0] error_past_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -308,7 +306,6 @@ module cmb_scheduler_formal #(
       run_fail_reg    <= '0;
       run_error_reg   <= '0;
       run_aborted_reg <= 1'b0;
-      run_age_reg     <= '0;
     end else begin
       if (start_taken) begin
         run_request_reg <= pending_wdata_reg[12:8];
@@ -324,19 +321,24 @@ module cmb_scheduler_formal #(
         run_error_reg   <= run_error_reg | ctrl_done & error_choice;
         if (abort_taken) run_aborted_reg <= 1'b1;
       end
-      run_age_reg <= (cfg_locked && run_age_reg != 8'hFF) ? run_age_reg + 8'd1 : 8'd0;
     end
     status_past_reg <= summary_status;
     reset_past_reg  <= !rst_n;
+    done_past_reg   <= rst_n ? ctrl_done : '0;
+    fail_past_reg   <= rst_n ? ctrl_fail : '0;
+    error_past_reg  <= rst_n ? ctrl_error : '0;
   end
 
-  // Demand of every running controller, the one being started included
+  // Demand of every running controller, the one being started included,
+  // and of one that ended in the cycle before. The scheduler holds that one
+  // a cycle longer, so the bound is proven over the demand it holds, which
+  // covers the running controllers' own.
   logic [18:0] running_demand;
 
   always_comb begin
     running_demand = '0;
     for (int c = 0; c < CONTROLLERS; c++) begin
-      if (ctrl_start[c]) running_demand = running_demand + 19'(dut.demand_reg[c]);
+      if (ctrl_start[c] || done_past_reg[c]) running_demand = running_demand + 19'(dut.demand_reg[c]);
       else if (busy_reg[c]) running_demand = running_demand + 19'(demand_reg[c]);
     end
   end
@@ -377,7 +379,7 @@ module cmb_scheduler_formal #(
     finish_total = '0;
     for (int c = 0; c < CONTROLLERS; c++) begin
       launch_charge[c] = (dut.launch[c] && !dut.abort_request) ? 19'(dut.demand_reg[c]) : '0;
-      finish_charge[c] = (ctrl_done[c] && dut.running_reg[c]) ? 19'(dut.demand_reg[c]) : '0;
+      finish_charge[c] = dut.finish[c] ? 19'(dut.demand_reg[c]) : '0;
       charge_next[c] = charge_reg[c] + launch_charge[c] - finish_charge[c];
       charge_total = charge_total + charge_reg[c];
       charge_next_total = charge_next_total + charge_next[c];
@@ -493,6 +495,83 @@ module cmb_scheduler_formal #(
     end
   end
 
+  // Launch timing as specified. Decisions run from W + 3, W being the cycle
+  // of the start write on this port. A controller holds its demand from the
+  // cycle before its start pulse to the cycle after its done, and an abort
+  // stops decisions from its own cycle on.
+  wire start_write = s_reg_valid && s_reg_write && s_reg_addr == REG_SCHED_CTRL && !cfg_locked
+      && s_reg_wdata[0] && !s_reg_wdata[1] && !repair_busy;
+  wire abort_write = s_reg_valid && s_reg_write && s_reg_addr == REG_SCHED_CTRL && cfg_locked
+      && s_reg_wdata[1] && !s_reg_wdata[0];
+
+  logic [ 1:0] setup_reg;
+  logic        abort_seen_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_reg      <= '0;
+      abort_seen_reg <= 1'b0;
+    end else if (start_write) begin
+      setup_reg      <= 2'd1;
+      abort_seen_reg <= 1'b0;
+    end else begin
+      if (!cfg_locked) setup_reg <= 2'd0;
+      else if (setup_reg != 2'd0 && setup_reg != 2'd3) setup_reg <= setup_reg + 2'd1;
+      if (abort_write) abort_seen_reg <= 1'b1;
+    end
+  end
+
+  wire                   deciding = cfg_locked && setup_reg == 2'd3 && !abort_write && !abort_seen_reg;
+  wire [CONTROLLERS-1:0] holding = busy_reg | ctrl_start | done_past_reg;
+  wire [CONTROLLERS-1:0] unstarted = run_request_reg & ~run_started_reg & ~ctrl_start & ~over_budget;
+  wire [CONTROLLERS-1:0] waiting = unstarted & {CONTROLLERS{deciding}};
+
+  logic [           18:0] held_demand;
+  logic [CONTROLLERS-1:0] launchable;
+  logic [CONTROLLERS-1:0] expected_launch;
+  logic [            2:0] lower_started[CONTROLLERS];
+
+  always_comb begin
+    held_demand = '0;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (holding[c]) held_demand = held_demand + 19'(dut.demand_reg[c]);
+    end
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      launchable[c] = waiting[c] && (shadow_parallel
+          ? 19'(dut.demand_reg[c]) <= 19'(shadow_budget) - held_demand : holding == '0);
+      lower_started[c] = '0;
+      for (int j = 0; j < c; j++) lower_started[c] = lower_started[c] + 3'(run_started_reg[j]);
+    end
+    expected_launch = launchable & ~(launchable - 1'b1);
+  end
+
+  // Decision cycles in which a controller could have been launched and a
+  // lower one was launched instead
+  logic [CONTROLLERS-1:0] launchable_past_reg;
+  logic                   launch_check_reg;
+  logic                   quiet_past_reg;
+  logic [            2:0] passed_over_reg[CONTROLLERS];
+
+  // Nothing pending and nothing running: the run must end in the next cycle
+  wire run_quiet = cfg_locked && setup_reg == 2'd3 && !abort_write && (abort_seen_reg || unstarted == '0)
+      && (busy_reg | ctrl_start) == '0;
+
+  always_ff @(posedge clk) begin
+    launchable_past_reg      <= rst_n ? launchable : '0;
+    launch_check_reg         <= rst_n && cfg_locked;
+    quiet_past_reg           <= rst_n && run_quiet;
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (!rst_n || start_taken) passed_over_reg[c] <= '0;
+      else if (launchable_past_reg[c] && !ctrl_start[c]) passed_over_reg[c] <= passed_over_reg[c] + 3'd1;
+    end
+  end
+
+  logic [CONTROLLERS-1:0] passed_over_ok;
+  wire  [CONTROLLERS-1:0] expected_launch_past = launchable_past_reg & ~(launchable_past_reg - 1'b1);
+
+  always_comb begin
+    for (int c = 0; c < CONTROLLERS; c++) passed_over_ok[c] = passed_over_reg[c] <= lower_started[c];
+  end
 
   always_comb begin
     if (armed && rst_n) begin
@@ -555,7 +634,13 @@ module cmb_scheduler_formal #(
 
       // Invariants that carry the budget proof
       if (dut.state_reg != STATE_RUN) idle_nothing_running : assert (dut.running_reg == '0 && dut.pending_reg == '0);
-      running_matches : assert (dut.running_reg == (busy_reg | ctrl_start));
+      running_matches : assert (dut.running_reg == (busy_reg | ctrl_start | done_past_reg));
+      ends_sampled : assert (dut.done_reg == done_past_reg && dut.fail_reg == fail_past_reg
+                             && dut.error_reg == error_past_reg);
+      if (dut.state_reg != STATE_IDLE)
+        inputs_sampled : assert (dut.collar_enable_reg == seq_collar_enable && dut.sequential_reg == seq_sequential
+                                 && dut.bank_enable_reg == flash_bank_enable
+                                 && dut.flash_parallel_reg == flash_parallel);
       pending_not_running : assert ((dut.pending_reg & dut.running_reg) == '0);
       answer_next_cycle : assert (outstanding_reg == s_reg_done);
       if (s_reg_done && pending_addr_reg[1:0] != 2'b00) unaligned_refused : assert (s_reg_error);
@@ -564,11 +649,12 @@ module cmb_scheduler_formal #(
         weight_write_accepted : assert (!s_reg_error);
       if (outstanding_reg && !pending_locked_reg)
         unlocked_request_idle : assert (dut.state_reg == STATE_IDLE || dut.state_reg == STATE_SUM);
-      started_covers_busy : assert ((busy_reg & ~run_started_reg) == '0);
+      started_covers_busy : assert (((busy_reg | done_past_reg) & ~run_started_reg) == '0);
       if (dut.state_reg == STATE_SUM) start_answered : assert (start_taken);
       if (dut.state_reg == STATE_SUM) no_abort_while_summing : assert (!dut.abort_request);
       if (dut.state_reg == STATE_DEMAND) nothing_started : assert (run_started_reg == '0 && busy_reg == '0);
-      if (dut.state_reg == STATE_RUN) request_matches : assert (run_request_reg == dut.request_reg);
+      if (dut.state_reg == STATE_RUN || dut.state_reg == STATE_DEMAND)
+        request_matches : assert (run_request_reg == dut.request_reg);
       if (dut.state_reg == STATE_RUN) unrequested_demand_zero : assert ((~dut.request_reg & demand_nonzero) == '0);
       if (dut.state_reg == STATE_RUN) begin
         ledger_sums : assert (charge_next_total == charge_total + launch_total - finish_total);
@@ -584,9 +670,19 @@ module cmb_scheduler_formal #(
         rejected_over_budget : assert ((run_request_reg & ~run_started_reg & ~dut.pending_reg & ~dut.running_reg
                                         & ~dropped_reg & ~over_budget) == '0);
 
-`ifdef SCHED_PROGRESS
-      run_ends_in_bound : assert (run_age_reg <= 8'(RUN_BOUND));
-`endif
+      if (dut.state_reg == STATE_RUN) pending_within_budget : assert ((dut.pending_reg & over_budget) == '0);
+
+      // Progress
+      setup_matches : assert ((setup_reg == 2'd1) == (dut.state_reg == STATE_SUM)
+                              && (setup_reg == 2'd2) == (dut.state_reg == STATE_DEMAND)
+                              && (setup_reg == 2'd3 && cfg_locked) == (dut.state_reg == STATE_RUN)
+                              && (!abort_seen_reg || dut.state_reg == STATE_RUN || dut.state_reg == STATE_IDLE));
+      if (dut.state_reg == STATE_RUN)
+        pending_matches : assert (dut.pending_reg == (abort_seen_reg ? '0 : unstarted));
+      if (launch_check_reg) launch_as_specified : assert (ctrl_start == expected_launch_past);
+      launch_wait_bound : assert (passed_over_ok == '1 && (launchable_past_reg & run_started_reg) == '0
+                                  && (launchable_past_reg == '0 || launch_check_reg));
+      if (quiet_past_reg) run_ends_after_last_done : assert (!cfg_locked && summary_status[1]);
     end
   end
 

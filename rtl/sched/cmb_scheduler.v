@@ -214,7 +214,8 @@ module cmb_scheduler #(
   end
 
   // Launch choice. Over-budget controllers never become pending, so only
-  // the headroom is compared here.
+  // the headroom is compared here. In series mode the headroom is the whole
+  // budget, and the fit check there only keeps the headroom proof local.
   integer controller;
   integer controller_run;
   reg [CONTROLLERS-1:0] fits;
@@ -234,7 +235,7 @@ module cmb_scheduler #(
       if (parallel_reg) begin
         launch = fits & ~(fits - 1'b1);
       end else if (running_reg == {CONTROLLERS{1'b0}}) begin
-        launch = pending_reg & ~(pending_reg - 1'b1);
+        launch = pending_reg & ~(pending_reg - 1'b1) & fits;
       end
     end
 
