@@ -875,8 +875,9 @@ CI runs ``make formal`` whole, with as many sby jobs as cores. In an earlier
 CI run on an otherwise idle eight-core machine, before the progress task
 was added, the nine scheduler tasks took 130 s together and the whole formal
 stage about 3 minutes. The ten tasks now take 2,829 s of processor time
-together in the run above, against 3,080 s for the nine in the run before
-it, but the new set has not been timed on an idle machine.
+together in the run above, against 3,080 s for the nine in an earlier run
+at two jobs and a load average of 7 to 13, but the new set has not been
+timed on an idle machine.
 
 Surviving mutants
 ~~~~~~~~~~~~~~~~~
