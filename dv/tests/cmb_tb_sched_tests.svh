@@ -236,8 +236,9 @@
                 $sformatf("%0d at cycle %0d", cmb_tb_top.u_power.over_sum,
                           cmb_tb_top.u_power.over_cycle));
 
-    // Register-port cycles of the start and the abort
-    if (sched_ctrl_setups.size() != (c.abort_after >= 0 ? 2 : 1)) begin
+    // Register-port cycles of the start and the abort. The lock probes
+    // write SCHED_CTRL after the start as well.
+    if (sched_ctrl_setups.size() < (c.abort_after >= 0 ? 2 : 1)) begin
       fail_case($sformatf("%s: SCHED_CTRL setup phases at the APB pins", c.name),
                 c.abort_after >= 0 ? "2" : "1", $sformatf("%0d", sched_ctrl_setups.size()));
       return;
@@ -330,7 +331,7 @@
         // An abort seen before the banks start leaves the rise open
         bit before_rise = model.aborted[n] && abort_write + 1 < expected;
         if (!(before_rise && rise < 0))
-          check($sformatf("%s: flash fl_test rise, cycles after W (-1 none)", c.name, n),
+          check($sformatf("%s: flash fl_test rise, cycles after W (-1 none)", c.name),
                 rise < 0 ? -1 : rise - start_write, expected < 0 ? -1 : expected - start_write);
         if (model.aborted[n] && rise >= 0)
           check($sformatf("%s: flash release after the abort, cycles after A", c.name),
