@@ -19,8 +19,10 @@ package cmb_ref_sched_pkg;
   localparam int FREE_AFTER_DONE = 2;
   localparam int SEQ_FIRST_SLOT = 5;
   localparam int FLASH_TEST_RISE = 2;
-  // A flash bank with nothing to wait for is released at a + 2
+  // A flash bank with nothing to wait for is released at a + 2, and one
+  // still in the busy wait of its first step (busy low from S + 2) at S + 5
   localparam int FLASH_ABORT_RELEASE = 2;
+  localparam int FLASH_START_RELEASE = 5;
   localparam longint UNKNOWN = -1;
 
   typedef bit [7:0] weight_table_t[MEMORIES];

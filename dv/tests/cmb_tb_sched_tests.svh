@@ -186,11 +186,9 @@
       model.end_fail[FLASH_CONTROLLER] = c.flash_fail || c.flash_stuck;
       model.end_error[FLASH_CONTROLLER] = c.flash_stuck;
       model.abort_fail[FLASH_CONTROLLER] = 1;
-      // Every aborted flash run here is pausing or starting, with nothing to
-      // wait for. The end of a run that times out is left open, because its
-      // bank keeps fl_test high past ctrl_done, so the run's end is not
-      // checked then.
-      model.abort_length[FLASH_CONTROLLER] = 1 + cmb_ref_sched_pkg::FLASH_ABORT_RELEASE;
+      // An aborted flash run ends at its release at the pins. The end of a
+      // run that times out is left open, because its bank keeps fl_test high
+      // past ctrl_done, so the run's end is not checked then.
       if (!flash_banks) model.run_length[FLASH_CONTROLLER] = 1;
     end
     model.request = request;
@@ -333,10 +331,17 @@
         if (!(before_rise && rise < 0))
           check($sformatf("%s: flash fl_test rise, cycles after W (-1 none)", c.name),
                 rise < 0 ? -1 : rise - start_write, expected < 0 ? -1 : expected - start_write);
-        if (model.aborted[n] && rise >= 0)
+        // Every aborted flash run here is starting or pausing. A pausing
+        // bank is released at a + 2 with a = A + 1. A starting bank is in
+        // the busy wait of its first step, which samples from S + 2 and sees
+        // busy low, so it is released at S + 5 at the earliest.
+        if (model.aborted[n] && rise >= 0) begin
+          longint freed = abort_write + 1 + cmb_ref_sched_pkg::FLASH_ABORT_RELEASE;
+          if (freed < start + cmb_ref_sched_pkg::FLASH_START_RELEASE)
+            freed = start + cmb_ref_sched_pkg::FLASH_START_RELEASE;
           check($sformatf("%s: flash release after the abort, cycles after A", c.name),
-                cmb_tb_top.u_power.controller_last[n] + 1 - abort_write,
-                1 + cmb_ref_sched_pkg::FLASH_ABORT_RELEASE);
+                cmb_tb_top.u_power.controller_last[n] + 1 - abort_write, freed - abort_write);
+        end
       end
     end
 
