@@ -142,6 +142,9 @@ Task                                           Action
 ``read(addr, data, err)``                      read
 ``write_strobe(addr, data, strb, err)``        write with the given ``pstrb``
 ``access_only(write, addr, data, rdata, err)`` access phase with no setup phase before it
+``write_pair(a0, d0, a1, d1, gap, e0, e1)``    two writes, the second set up ``gap`` cycles
+                                               after the first one's access phase (0 is back
+                                               to back)
 ============================================== ==============================================
 
 A transfer that sees no ``pready`` within 1,000 cycles prints ``TEST FAILED``
@@ -173,8 +176,8 @@ The monitor also gives the tests the first and last cycle in which each
 controller showed activity at the pins (any ``mem_test`` bit of the group, or
 ``fl_test``), the cycle in which ``bist_done`` rose with the value of
 ``bist_fail`` in that cycle, whether ``bist_fail`` moved while ``bist_done`` was
-high, the cycle in which ``irq`` rose, and the cycle in which ``bist_busy``
-rose. For a sequencer the first and last cycles are also kept for its
+high, the cycle in which ``irq`` rose, and the cycles in which ``bist_busy``
+rose and fell. For a sequencer the first and last cycles are also kept for its
 operations alone, so a test can tell the first memory operation from the
 first ``mem_test`` cycle.
 

@@ -56,7 +56,10 @@ so a drop-and-resume test can join two runs and compare them with one log.
 
 The pop cycles come from a monitor on the APB pins. The capture details of
 the specification put the pop two cycles before ``pready``, and the monitor
-records it there and leaves out pops that completed with an error.
+records it there and leaves out pops that completed with an error. A log
+drained through the TAP (``diag_tap_drain``) has no pop cycle at the ports,
+so there the stalls are taken from the pins and the model predicts the
+records, their order and the counts.
 
 Redundancy analysis and repair have a model of their own
 (``dv/ref/cmb_ref_repair_pkg.sv``). Its analyser takes the failing words of a
@@ -253,6 +256,10 @@ APB unless the test names the TAP.
      - March C- with ``RUN_CFG[5]`` and ``RUN_CFG[7]`` set, resume collar 4 and ``COLLAR_EN`` on collars 4, 5 and 8 (types B and C), each with a stuck cell. All three collars run and fail against the scoreboard, the analysers of collars 4 and 5 are fed (``RESULT``, ``ANALYSIS``, ``REPAIR_PENDING`` and the STATUS repair field equal the model), and ``DLOG_STATUS`` reads 0x100. Resume runs before and after it report the ``RESOURCE`` write made before the first one.
      - ``RUN_CFG[5]`` without a diagnosis element, ``DLOG_STATUS[12]`` after a run that does not log
      - passes
+   * - ``diag_tap_drain``
+     - The diagnosis sequence on collars 8 and 9 of group 0 (type C) with three stuck-at cells on neighbouring rows of collar 8 and one in collar 9, under the stall policy, with every register access of the test through the TAP and no APB transfer. The TAP drains the buffer during the run, far slower than the cells fail, so the run stalls on the credits that its pops return. Every record drained, their order and count, ``DLOG_PUSHED``, ``DLOG_DROPPED``, ``DLOG_STATUS``, the syndrome table and the pin stream equal the model. A TAP pop has no cycle at the ports, so the stalls are taken from the pins, and ``DLOG_STALLS`` must equal the stall cycles seen there.
+     - datalog read and popped through the TAP, credits returned by TAP pops
+     - passes on the design before the scheduler launch timing and after it, 28 records read through the TAP and 161,791 stall cycles at the pins, all in ``DLOG_STALLS``
    * - ``syndrome_range``
      - A bit line of a type B memory broken from row 992 fails 32 words through two diagnosis reads and one normal read each. Runs over halved ``SYN_RANGE`` pieces, under the drop policy, give every failing word its syndrome 3'b111 exactly once. Every run's table, ``SYN_OVERFLOW`` and ``SYN_OUTSIDE`` equal the model.
      - syndrome table, range and overflow
@@ -374,9 +381,9 @@ APB unless the test names the TAP.
      - weight and budget limits
      - passes, 0 of 0, 7,140 and 4,080 of 4,080
    * - ``sched_abort``
-     - An abort with all five controllers running, an abort with the flash still pending (rejected, no pin activity) after group 2 has passed and group 3 taken its place, and a clean run after them. The abort write carries other bits, which are ignored. Every pin is quiet within 24 cycles of the abort.
+     - An abort with all five controllers running, an abort with the flash still pending (rejected, no pin activity) after group 2 has passed and group 3 taken its place, and a clean run after them. The abort write carries other bits, which are ignored. Each aborted sequencer's last operation is the one it issued in A + 1, the flash controller is released in A + 3, and the run ends in D + 2 of the last controller.
      - abort
-     - passes, pins quiet after the abort, largest summed weight 9
+     - passes, largest summed weight 9. With the flash controller pending, group 3 starts in D + 3 of group 2 (W + 4114)
    * - ``sched_outcomes``
      - ``bist_done``, ``bist_fail`` and ``irq`` over nine runs: all pass with ``irq`` enabled and disabled, a flash timeout, one failing group and one rejected group each alone, and four rotations in which every sequencer takes pass, fail and rejection and the flash controller also timeout. Together with ``sched_abort`` every outcome of every controller is seen, and each cause raises ``fail`` on its own.
      - summary outputs
@@ -390,9 +397,13 @@ APB unless the test names the TAP.
      - reset rules
      - passes
    * - ``sched_abort_at_start``
-     - An abort written right behind the start of all five controllers, 0 to 16 cycles after the start write completes. The controllers that report ``ctrl_done`` must be the first ones of the launch order, the others are rejected with only ``ctrl_error`` set and no pin activity, the started set only grows with the delay, and all five have started at 16 cycles.
+     - An abort set up on APB right behind the start of all five controllers in parallel mode, from back to back (the register port takes it in W + 6) to 16 cycles later. Every start, stop and rejection, ``SCHED_STATUS`` and the end of the run follow the scheduler model, the started set only grows with the delay, and all five have started from two cycles on.
      - abort in the first cycles after a start
-     - passes. With the abort written straight after the start, the four sequencers have started and the flash controller is rejected, and from one cycle later all five have started. Through APB an abort cannot reach the scheduler while it sums the demands, so that case is covered by the unit test ``sched_abort_early``, where the abort follows the start on the register port and nothing starts
+     - passes. Back to back, controllers 0 to 2 start and are stopped and 3 and 4 are rejected, one cycle later 0 to 3 start, and from two cycles on all five. ``bist_done`` rises from W + 17 (back to back) to W + 35 (16 cycles later). An abort on the register port in W + 2, before the first decision, cannot come through APB and is covered by the unit test ``sched_abort_early``
+   * - ``sched_abort_behind_start``
+     - The specification's table of an APB abort behind a start, back to back and 1 to 4 cycles later, in parallel mode with every controller fitting and in series mode. In parallel, back to back stops controllers 0 to 2 and rejects 3 and 4, one cycle later stops 0 to 3 and rejects 4, and from two cycles on stops all five. In series every abort stops controller 0 and rejects the rest. ``SCHED_STATUS`` shows ``ctrl_done`` for the stopped ones, ``ctrl_error`` for all five and ``ctrl_fail`` for the flash controller only, and each stopped sequencer reads done and aborted in ``SEQ_STATUS`` with ``DONE_MAP`` 0. The model checks the pins and the end of each run to the cycle.
+     - abort right behind a start
+     - passes, every row of the table as specified, ``bist_done`` in W + 17, W + 20 and W + 21 to W + 23 in parallel mode and W + 17 to W + 21 in series mode
    * - ``sched_repair_busy``
      - Starts written while a STORE and then a LOAD keep the repair controller busy (``fuse_ack`` 300 cycles after ``fuse_req``). Each completes with an error, ``SCHED_STATUS`` keeps the last run's result, ``DEMAND0`` to ``DEMAND4`` and ``IRQ_STATUS`` do not change, ``bist_busy`` stays low and no pin moves. A start after the transfers runs against the model.
      - start refused while the repair controller is busy
@@ -400,7 +411,7 @@ APB unless the test names the TAP.
    * - ``sched_diagnosis_demand``
      - The diagnosis program on three type C collars of group 0 (weights 5, 7 and 6) with ``RUN_CFG.sequential`` at 0 demands 7, not 18, and a user program with one diagnosis element on two type G collars of group 3 (weights 4 and 3) demands 4, not 7. Under a budget of 11 group 3 starts when group 1 (demand 3) ends, and under a budget of 6 group 0 is rejected.
      - demand of a logging run
-     - passes, ``DEMAND0`` 7 and ``DEMAND3`` 4, group 3 launched 3 cycles after the last pin activity of group 1
+     - passes, ``DEMAND0`` 7 and ``DEMAND3`` 4, group 3 started in D + 3 of group 1 (W + 1040)
    * - ``sched_abort_after_fail``
      - An abort in a pure pause after a read element that failed on every word (groups 0 and 2, beside a passing group 1 and the flash controller), and an abort in the middle of a failing read element repeated 16 times (groups 0 and 3). A failing group ends with ``ctrl_done``, ``ctrl_fail`` and ``ctrl_error``, a passing one without ``ctrl_fail``, and the flash controller with ``ctrl_fail``. ``SEQ_STATUS`` shows done, fail and aborted, ``FAIL_MAP`` holds the failing collars and ``DONE_MAP`` stays 0 because no pass completed.
      - abort after a failing read
@@ -416,26 +427,39 @@ APB unless the test names the TAP.
 
 Every scheduler test runs with the power monitor of the testbench on, and
 each run prints its largest summed weight, its launches against the
-scheduler model and the delay of each launch after its event.
+scheduler model, and each controller's start and the end of the run in
+cycles after the start write.
 
-Launch timing is checked as tightly as the specification allows. A
-controller launched by the start must show its first operation at the pins
-(for the flash controller, its first ``fl_test`` cycle) within 16 cycles of
-the ``bist_busy`` rise, which follows the start write. Sequencers launched on
-one event must show their first operations in index order and in different
-cycles, because the scheduler launches one controller a cycle, lowest index
-first, and every sequencer issues its first operation a fixed number of
-cycles after its own start. ``irq`` must rise in the cycle in which
-``bist_done`` rises. The specification fixes neither the exact start latency
-nor the delay from a controller's end to the launch that its end makes room
-for. No user depends on either, so we did not settle them, and a launch after
-an end is checked in a window instead: after the last pin activity of the
-controller that ended and within 32 cycles of it. In the current runs a
-sequencer's first operation comes 8 cycles after the ``bist_busy`` rise plus
-one cycle for every controller launched before it on the same event, the
-flash controller's first ``fl_test`` 7 to 9 cycles after it, and a launch
-after an end 3 or 4 cycles after the last pin activity of the controller that
-ended.
+Launch timing is checked to the cycle, from the launch timing rules of the
+specification. The scheduler model (``dv/ref/cmb_ref_sched_pkg.sv``) takes the
+start write W, the abort write A when there is one, the demands and the
+budget, and makes one launch decision a cycle from W + 3. It gives every
+controller's start S, its end D and the cycle in which the run ends. A
+sequencer's first and last operation and its D come from its run plan
+counted from S, and an aborted sequencer ends in A + 6 plus the largest
+``I + O`` of its group. The flash controller's D is taken from the pins, as
+the first cycle after its last ``fl_test`` cycle. The test takes W and A from
+the APB pins as two cycles after each write's setup phase, because the
+arbiter is idle, and checks that ``bist_busy`` rises in W + 1 and the start's
+``pready`` comes in W + 3. Against the model it checks every sequencer's first
+and last operation at the pins (the last one issued by A + 1 after an abort),
+every flash ``fl_test`` rise in S + 2 and release after an abort in A + 3, or
+in S + 5 when the abort meets the busy wait of its first step, no
+pin activity for a rejected controller, and the rise of ``bist_done`` and
+``irq`` and the fall of ``bist_busy`` in D + 2 of the last controller to end
+(or A + 2). The end of a run in which the flash controller times out is left
+open, because its bank keeps ``fl_test`` high past its end. The abort writes
+go out with ``write_pair`` of the APB driver, which can place the abort's
+setup phase directly behind the start's access phase. The status of the
+scheduler tests below is that of a run on the design with this launch
+timing.
+
+Three points of the launch timing text are open, and the model reads them as
+follows. A timed-out flash bank has no release cycle, so the run's end is not
+checked there. "The largest ``I + O`` of its group" is taken over every
+memory type of the group, not only the enabled collars. A flash controller
+that sees its abort before its first step may raise ``fl_test`` or not, and
+when it does the release must be the one above.
 
 The status of the tests up to ``pause_repeat16`` is that of ``make test`` on
 the integrated design. The diagnosis tests run with ``+no_datalog``, which
