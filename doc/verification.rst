@@ -475,22 +475,24 @@ named with it.
 
 Where the design shows the event on its own signals, the point is also a
 ``cover property`` in the bound checker of the unit that sees it, and ``make
-coverage`` prints its hits. Fault detection and the memory types under each
-program are judged by the tests themselves and have no cover property. The
-checkers of the TAP, the APB slave and the sequencer are bound only in their
-unit testbenches, so those points are counted over the unit tests.
+test COVERAGE=1`` prints its hits. Fault detection and the memory types under
+each program are judged by the tests themselves and have no cover property.
+Every checker of ``dv/checkers/top.f`` is bound in the top-level testbench as
+well as in its unit testbench, so its assertions run in every top-level test
+and its points count there too. The hits below come from the run of
+"Results" under "Code coverage".
 
 ======================================== ========================= =========
 Cover property                           Checker                   Hits
 ======================================== ========================= =========
-``cover_setup_after_reset``              cmb_apb_slave_checker     1
+``cover_setup_after_reset``              cmb_apb_slave_checker     11
 ``cover_drop_after_pop``                 cmb_diag_capture_checker  9
 ``cover_drop_when_full``                 cmb_diag_capture_checker  783
-``cover_fail_last_address_pipelined``    cmb_diag_capture_checker  9
-``cover_fail_last_slot_of_pass``         cmb_diag_capture_checker  4
+``cover_fail_last_address_pipelined``    cmb_diag_capture_checker  12
+``cover_fail_last_slot_of_pass``         cmb_diag_capture_checker  5
 ``cover_full_stall_mid_element``         cmb_diag_capture_checker  59,863
 ``cover_records_in_two_passes``          cmb_diag_capture_checker  45
-``cover_reset_in_run``                   cmb_diag_capture_checker  24
+``cover_reset_in_run``                   cmb_diag_capture_checker  28
 ``cover_resume_suppressed``              cmb_diag_capture_checker  18
 ``cover_stall_before_first_group``       cmb_diag_capture_checker  399
 ``cover_stall_outlasts_pop``             cmb_diag_capture_checker  504
@@ -499,71 +501,89 @@ Cover property                           Checker                   Hits
 ``cover_reset_in_pulse``                 cmb_flash_bist_checker    8
 ``cover_background_checkerboard``        cmb_ram_sequencer_checker 619,520
 ``cover_background_column_stripe``       cmb_ram_sequencer_checker 1,434,624
-``cover_background_row_stripe``          cmb_ram_sequencer_checker 844,800
-``cover_background_solid``               cmb_ram_sequencer_checker 11,783,484
-``cover_background_user_a``              cmb_ram_sequencer_checker 571,904
-``cover_background_user_b``              cmb_ram_sequencer_checker 1,579,520
+``cover_background_row_stripe``          cmb_ram_sequencer_checker 873,472
+``cover_background_solid``               cmb_ram_sequencer_checker 19,740,035
+``cover_background_user_a``              cmb_ram_sequencer_checker 572,928
+``cover_background_user_b``              cmb_ram_sequencer_checker 1,583,104
 ``cover_bank_fast``                      cmb_ram_sequencer_checker 1,122,304
-``cover_column_fast``                    cmb_ram_sequencer_checker 2,610,688
+``cover_column_fast``                    cmb_ram_sequencer_checker 2,622,976
 ``cover_complement``                     cmb_ram_sequencer_checker 2,387,456
-``cover_masked_read_after_masked_write`` cmb_ram_sequencer_checker 270,848
-``cover_one_collar_invalid_sequential``  cmb_ram_sequencer_checker 6
-``cover_pass_skipped_parallel``          cmb_ram_sequencer_checker 15
-``cover_pure_pause``                     cmb_ram_sequencer_checker 11,754
-``cover_repeat``                         cmb_ram_sequencer_checker 624,640
-``cover_stride``                         cmb_ram_sequencer_checker 1,453,056
-``cover_tms_reset_in_shift``             cmb_tap_checker           8
+``cover_masked_read_after_masked_write`` cmb_ram_sequencer_checker 273,408
+``cover_one_collar_invalid_sequential``  cmb_ram_sequencer_checker 7
+``cover_pass_skipped_parallel``          cmb_ram_sequencer_checker 16
+``cover_pure_pause``                     cmb_ram_sequencer_checker 461,693
+``cover_repeat``                         cmb_ram_sequencer_checker 710,513
+``cover_stride``                         cmb_ram_sequencer_checker 1,469,440
+``cover_tms_reset_in_shift``             cmb_tap_checker           11
 ``cover_trst_in_shift``                  cmb_tap_checker           4
 ======================================== ========================= =========
 
 Code coverage
 -------------
 
-``make coverage`` builds every model of ``dv/builds.txt`` again with
-Verilator's line and user coverage (in ``build/cov``), runs the test list
-with each time limit tripled, and merges the data file of each test with
-``verilator_coverage``. ``dv/coverage_report.py`` reads the merged file and
-counts only the points in ``rtl/``, so the testbench, the models and the
-checkers never add to the figure. Verilator gives a line point to each block
-of statements and to every arm of an ``if``, a ``case`` and a ``?:``. We
-count a source line as hit when any point that holds it was hit in any
-instance, and an arm (a branch) as hit when any instance took it, so the
-parameter values of the unit testbenches count as well. The target is 90% of
-the lines and 90% of the branches of the whole RTL.
+Coverage comes from the test run itself. ``make test COVERAGE=1`` builds
+every model of ``dv/builds.txt`` with Verilator's line and user coverage, runs
+the test list with each time limit tripled, keeps one data file a test in
+``build/sim/coverage`` and then runs ``dv/coverage_report.py``. The verdicts,
+``build/sim/results.tsv`` and the mutants' baseline are the same as those of a
+plain ``make test``, so CI needs no second build or run. ``make coverage`` is
+the same command.
+
+``dv/sim.vlt`` turns coverage off for every SystemVerilog file, so the
+testbench, the models and the checkers carry no line points and cost no
+counters, while the Verilog of ``rtl/`` keeps them. A pattern on ``dv/``
+would also switch off the RTL that the unit file lists reach through
+``dv/unit``. Cover properties are user points, which ``coverage_off`` leaves
+alone.
+
+The report merges the data files with ``verilator_coverage --write``, keeps
+the points of modules defined in ``rtl/`` (the testbench includes
+``cmb_memory_map.vh`` as well and calls its functions at run time), drops the
+excluded points, and hands the rest back to ``verilator_coverage`` for an
+lcov file (``build/sim/rtl.info``) and annotated sources
+(``build/sim/annotated``, where every missed point is marked). Verilator gives
+a line point to each block of statements and to every arm of an ``if``, a
+``case`` and a ``?:``. The lines come from the lcov file, where a source line
+is hit when any point that holds it was hit in any instance. The arms
+(branches) are counted from the points themselves, each hit when any instance
+or parameter value took it, because the lcov file lists every point of a line
+that holds more than one as a branch and keeps the parameter values apart.
+The target is 90% of the lines and 90% of the branches of the whole RTL.
 
 The report fails when:
 
-* the total of lines or of branches is under 90% (the short files are named),
+* the total of lines or of branches is under 90% (the short files are marked),
 * a cover property of ``dv/checkers`` was not hit or is in no build,
-* a test of the list left no data file, or a line of the merged data cannot
-  be read,
+* a test of the list left no data file, or a line of the data or of the lcov
+  file cannot be read,
 * an exclusion matches no point, or a test reached the point it excludes,
 * a file of ``rtl/cmb_top.f`` with an ``always`` block has no point.
 
 Files without an ``always`` block (``cmb_top.v``, ``cmb_ram_sequencer.v`` and
-``cmb_addr_scramble.v``) are named in the report but carry no point, because
-Verilator puts none on continuous assignments and instances. The report also
-writes ``build/cov/uncovered.txt`` with the runs of missed lines, largest
-first, as a list of what the next tests should reach.
+``cmb_addr_scramble.v``) carry no point, because Verilator puts none on
+continuous assignments and instances.
 
 Each line of ``dv/coverage_exclusions.txt`` names one point, or a range of
 lines for a whole function, and gives its reason. One is the default arm of
-the flash register write case, which no offset can select, and the other 38
-are constant functions. Verilator instruments the functions that compute tables,
-widths and offsets for localparams, port widths and generate conditions, but
-it evaluates every such call while it elaborates, so no simulation can run
-them. Only ``cmb_collar_type`` is reached from the RTL in simulation, by the loops
-of the scheduler's demand sum, so it is counted. The testbench includes
-``cmb_memory_map.vh`` as well and calls its functions at run time, so the
-report keeps only the points whose module is defined in ``rtl/``.
+the flash register write case, which no offset can select, and the other 39
+are constant functions. Verilator instruments the functions that compute
+tables, widths and offsets for localparams, port widths and generate
+conditions, but it evaluates every such call while it elaborates, so no
+simulation can run them. Only ``cmb_collar_type`` is reached from the RTL in
+simulation, by the loops of the scheduler's demand sum, so it is counted.
 
 Results
 ~~~~~~~
 
-One run of ``make coverage JOBS=3`` over all 198 tests took 6,519 s (109
-minutes) on the shared eight-core machine, with a load average of 20 to 30
-from other work. The block build alone took 3,300 s of that. Every test
-passed and left its data, and the report passed.
+One ``make test COVERAGE=1`` over all 205 tests, run at two jobs on the
+shared eight-core machine (load average 24 to 34) in two parts, the 122 unit
+tests and then the 83 top-level tests on the same build directory, passed
+every test, and ``dv/coverage_report.py`` over the whole list passed. The
+``top`` build took 2,624 s at three jobs (1,666 s of processor time), the unit
+part 26 minutes and the top-level part 54 minutes. The top-level tests used
+4,081 s of processor time in all, and the longest were ``field_flow`` (342 s),
+``field_flow_new_fault`` (339 s) and ``fault_free_marchc_tap`` (336 s). The
+unit tests used 710 s, of which ``flash_pause_max`` took 131 s.
 
 ==================================== =============== ====== =============== ======
 File                                 Lines           %      Branches        %
@@ -581,13 +601,13 @@ File                                 Lines           %      Branches        %
 ``diag/cmb_diag_syndrome.v``         97 of 97        100.0  43 of 43        100.0
 ``flash/cmb_flash_bist.v``           44 of 44        100.0  26 of 26        100.0
 ``flash/cmb_flash_collar.v``         27 of 27        100.0  14 of 14        100.0
-``flash/cmb_flash_engine.v``         273 of 285      95.8   108 of 110      98.2
+``flash/cmb_flash_engine.v``         275 of 285      96.5   108 of 110      98.2
 ``flash/cmb_flash_regs.v``           176 of 176      100.0  82 of 84        97.6
 ``include/cmb_memory_map.vh``        6 of 6          100.0  13 of 13        100.0
-``repair/cmb_redundancy_analyzer.v`` 356 of 356      100.0  103 of 103      100.0
+``repair/cmb_redundancy_analyzer.v`` 365 of 365      100.0  107 of 107      100.0
 ``repair/cmb_repair_ctrl.v``         229 of 229      100.0  73 of 73        100.0
 ``repair/cmb_repair_register.v``     30 of 30        100.0  13 of 13        100.0
-``sched/cmb_scheduler.v``            188 of 191      98.4   76 of 77        98.7
+``sched/cmb_scheduler.v``            186 of 188      98.9   76 of 77        98.7
 ``seq/cmb_addr_gen.v``               49 of 49        100.0  16 of 16        100.0
 ``seq/cmb_ring_master.v``            99 of 99        100.0  27 of 27        100.0
 ``seq/cmb_seq_issue.v``              197 of 197      100.0  52 of 52        100.0
@@ -598,47 +618,44 @@ File                                 Lines           %      Branches        %
 ``wrappers/cmb_reset_sync.v``        7 of 7          100.0  2 of 2          100.0
 ``wrappers/cmb_rf_1r1w.v``           6 of 6          100.0  4 of 4          100.0
 ``wrappers/cmb_sync_2ff.v``          7 of 7          100.0  2 of 2          100.0
-Total                                3,010 of 3,026  99.5   1,144 of 1,157  98.9
+Total                                3,019 of 3,032  99.6   1,148 of 1,161  98.9
 ==================================== =============== ====== =============== ======
 
-Only these lines and arms were missed, so they are what the next tests
-should reach:
+Only these lines and arms were missed:
 
-* ``cmb_flash_engine.v`` lines 340 to 347, erase verify moving on to the next
-  sector. The erase-verify tests cover one sector.
-* ``cmb_flash_engine.v`` lines 262 to 265, an ERASE step without verify that
-  moves on to the next sector.
-* ``cmb_scheduler.v`` lines 411 to 413, an abort while the demand is summed,
-  which the known issues of the README describe as dead logic.
-* ``cmb_tap.v`` lines 73 to 84, Capture-DR or Capture-IR straight to Exit1
-  (a scan of no bits), and Pause-IR with Exit2-IR. No test pauses an
-  instruction scan.
-* ``cmb_flash_regs.v`` lines 320 and 365, the saturation of two 32-bit
-  counters, which takes 2^32 events.
-* ``cmb_seq_regs.v`` line 352, a ``RING_CTRL`` write without the start bit.
+* ``cmb_flash_engine.v``, erase verify moving on to the next sector and an
+  ERASE step without verify that moves on. The erase tests cover one sector.
+* ``cmb_scheduler.v``, an abort while the demand is summed, which the known
+  issues of the README describe as dead logic.
+* ``cmb_tap.v``, Capture-DR or Capture-IR straight to Exit1 (a scan of no
+  bits), and Pause-IR with Exit2-IR. No test pauses an instruction scan.
+* ``cmb_flash_regs.v``, the saturation of two 32-bit counters, which takes
+  2^32 events.
+* ``cmb_seq_regs.v``, a ``RING_CTRL`` write without the start bit.
 
-Coverage costs a fifth to two fifths more processor time in simulation and
-needs more memory. We measured it on the same loaded machine:
+Continuous integration
+----------------------
 
-==================================== ================== ==================
-Step                                 ``make test``      ``make coverage``
-==================================== ================== ==================
-Build ``top``, wall time             3,009 s at 2 jobs  3,300 s at 3 jobs
-``fault_free_marchc``, wall time     399 s              474 s
-``fault_free_marchc``, processor     219 s              265 s
-``fault_free_marchc``, memory        92 MB              168 MB
-``field_flow``, wall time            634 s              612 s
-``field_flow``, processor            424 s              602 s
-``field_flow``, memory               334 MB             411 MB
-==================================== ================== ==================
+``.ci/run`` installs the packages it needs, then runs ``make lint``, ``make
+elab`` and ``make formal`` side by side (``make -j 3``), because lint and
+elaboration take one core each. It then runs ``make test COVERAGE=1``, which
+gives the verdicts and the coverage from one instrumented build and run, and
+last ``make mutants`` with that run's ``build/sim/results.tsv`` as the
+clean-RTL baseline.
 
-The coverage build of ``top`` has 358 C++ files against 204, but Verilator
-groups them into 62 compiler runs, while the plain build compiles its 204
-files one by one, so the two builds took about as long. The wall times of
-the tests depend on the load more than on coverage, so the processor times
-are the better guide. ``make test`` already takes 28 of the 60 minutes of CI
-at 8 jobs, so coverage needs a job of its own rather than a place in
-``.ci/run``.
+The test runner starts the ``top`` build first with all the jobs and runs the
+unit builds beside it at a lower priority (``nice``), because the block build
+and the top-level tests after it set the length of the stage. The tests of a
+build start as soon as it is done, longest time limit first, so the two
+in-field flow tests do not start last. Mutant builds compile their C++
+without optimization, since each runs one short unit test.
+
+The last CI run before these changes took 47 minutes on an otherwise idle
+eight-core machine: 2 for lint and elaboration, 3 for the proofs, 20 for
+``make test`` without coverage and 22 for the mutants, most of them in the
+collar builds. Compiled without optimization, the C++ of the collar unit build
+takes about two fifths of the processor time it takes at ``-Os``, and its test
+runs in under a second either way.
 
 Fault coverage of the default programs
 --------------------------------------
@@ -837,7 +854,8 @@ datalog buffer                   61 s      59 s        pass
 ``make formal``, both files      517 s                 pass
 ================================ ========= =========== ===========================
 
-CI runs ``make formal`` whole, with as many sby jobs as cores. In a CI run
+CI runs ``make formal`` whole, beside lint and elaboration, with as many sby
+jobs as cores. In a CI run
 on an otherwise idle eight-core machine the nine scheduler tasks took 130 s
 together and the whole formal stage about 3 minutes, within a CI run of 47
 minutes.
