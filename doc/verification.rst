@@ -575,10 +575,12 @@ simulation, by the loops of the scheduler's demand sum, so it is counted.
 Results
 ~~~~~~~
 
-One ``make test COVERAGE=1`` over all 205 tests, run at two jobs on the
-shared eight-core machine (load average 24 to 34) in two parts, the 122 unit
-tests and then the 83 top-level tests on the same build directory, passed
-every test, and ``dv/coverage_report.py`` over the whole list passed. The
+All 205 tests were run with coverage (``dv/run_tests.py --coverage -j 2``,
+as ``make test COVERAGE=1`` runs it) on the shared eight-core machine (load
+average 24 to 34), in three parts on one build directory: the 122 unit tests,
+the 83 top-level tests, and the 23 unit tests whose file lists reach the RTL
+through ``dv/unit`` again after the ``coverage_off`` pattern was corrected.
+Every test passed, and ``dv/coverage_report.py`` over the whole list passed. The
 ``top`` build took 2,624 s at three jobs (1,666 s of processor time), the unit
 part 26 minutes and the top-level part 54 minutes. The top-level tests used
 4,081 s of processor time in all, and the longest were ``field_flow`` (342 s),
