@@ -76,7 +76,9 @@ def split_points(merged, kept, exclusions, files):
     # Verilator's lcov output takes each point of a line that holds several as a
     # branch, each parameter value apart, so the arms are counted here instead
     for (name, *arm), count in branches.items():
-        files[name][2 if count else 3].add(tuple(arm))
+        files[name][3].add(tuple(arm))
+        if count:
+            files[name][2].add(tuple(arm))
     return covers, excluded
 
 
@@ -87,15 +89,18 @@ def read_lines(info, files):
         if text.startswith("SF:"):
             counts = files[repo_path(text[3:])]
         elif match:
-            counts[0 if int(match.group(2)) else 1].add(match.group(1))
+            counts[1].add(match.group(1))
+            if int(match.group(2)):
+                counts[0].add(match.group(1))
         elif not re.match(r"^(TN:|BRDA:|BRF:|BRH:|LF:|LH:|end_of_record$)", text):
             raise ReportError(f"{info.name}: unparsed line {text[:80]!r}")
-    for counts in files.values():
-        counts[1] -= counts[0]
 
 
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+def row(name, sizes):
+    """Return a report line and the line and branch shares of sizes (lines hit and all, arms taken and all)."""
+    shares = [100.0 * hit / total if total else 100.0 for hit, total in (sizes[:2], sizes[2:])]
+    text = f"{name:<36} {sizes[0]:>6}/{sizes[1]:<6} {shares[0]:>6.1f} {sizes[2]:>6}/{sizes[3]:<6} {shares[1]:>6.1f}"
+    return text, *shares
 
 
 def main():
@@ -107,7 +112,7 @@ def main():
     build_dir = REPO / args.build_dir
     labels = {(repo_path(path), label) for path in REPO.glob("dv/checkers/*.sv")
               for label in COVER_LABEL.findall(path.read_text())}
-    # Lines hit, lines missed, arms taken, arms missed
+    # Lines hit, all lines, arms taken, all arms
     files = defaultdict(lambda: [set(), set(), set(), set()])
     try:
         tests = run_tests.select_tests(run_tests.read_tests(run_tests.read_builds(), REPO / args.tests_file),
@@ -115,7 +120,7 @@ def main():
         data = [run_tests.coverage_file(build_dir, test) for test in tests]
         missing = [path.stem for path in data if not path.is_file()]
         if not labels or not tests or missing:
-            raise ReportError(f"no coverage data for: {' '.join(missing)}" if missing else "no cover point or test")
+            raise ReportError(f"no coverage data for {' '.join(missing)}" if missing else "no cover point or test")
         merged, kept, info = build_dir / "merged.dat", build_dir / "rtl.dat", build_dir / "rtl.info"
         coverage_tool("--write", merged, *data)
         covers, excluded = split_points(merged, kept, exclusions := read_exclusions(), files)
@@ -142,16 +147,12 @@ def main():
 
     print(f"RTL coverage over {len(tests)} tests, target {TARGET:.0f}% of lines and of branches")
     print(f"{'File':<36} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")
-    totals = [0, 0, 0, 0]
     for name, counts in sorted(files.items()):
-        sizes = [len(counts[0]), len(counts[0]) + len(counts[1]), len(counts[2]), len(counts[2]) + len(counts[3])]
-        totals = [total + size for total, size in zip(totals, sizes)]
-        shares = (percent(sizes[0], sizes[1]), percent(sizes[2], sizes[3]))
-        print(f"{name[4:]:<36} {sizes[0]:>6}/{sizes[1]:<6} {shares[0]:>6.1f} {sizes[2]:>6}/{sizes[3]:<6} "
-              f"{shares[1]:>6.1f}{'  short' if min(shares) < TARGET else ''}")
-    line_total, branch_total = percent(totals[0], totals[1]), percent(totals[2], totals[3])
-    print(f"{'Total':<36} {totals[0]:>6}/{totals[1]:<6} {line_total:>6.1f} "
-          f"{totals[2]:>6}/{totals[3]:<6} {branch_total:>6.1f}")
+        text, *shares = row(name[4:], [len(item) for item in counts])
+        print(text + ("  short" if min(shares) < TARGET else ""))
+    text, line_total, branch_total = row("Total", [sum(len(counts[index]) for counts in files.values())
+                                                   for index in range(4)])
+    print(text)
     print(f"{len(exclusions)} exclusions. Missed points are marked in {build_dir / 'annotated'}")
 
     print("\nCover points")
