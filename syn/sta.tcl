@@ -149,8 +149,8 @@ set crossings {
   "sequencer into the analysers" {*u_group/*u_analyzer/run_start *u_group/*u_analyzer/run_analysis *u_group/*u_analyzer/shadow_* *u_group/*u_analyzer/pass_end}
   "analysers into the repair registers" {*u_group/*u_repair/pending *u_group/*u_repair/result*}
   "analysis results into the repair controller" {u_repair_ctrl/analysis_*}
-  "repair chain into the repair controller" {u_repair_ctrl/chain_si}
-  "repair controller to the repair registers" {*u_group/*u_repair/chain_capture *u_group/*u_repair/chain_shift *u_group/*u_repair/chain_update *u_group/*u_repair/clear *u_group/*u_repair/apply}
+  "repair chain into the repair controller" {u_repair_ctrl/chain_so}
+  "repair controller to the repair registers" {u_repair_ctrl/chain_si *u_group/*u_repair/chain_capture *u_group/*u_repair/chain_shift *u_group/*u_repair/chain_update *u_group/*u_repair/clear *u_group/*u_repair/apply}
   "flash controller to its collars" {*g_flash*.u_collar/test *g_flash*.u_collar/cmd* *g_flash*.u_collar/addr* *g_flash*.u_collar/wdata* *g_flash*.u_collar/pulse}
   "flash collars to the controller" {u_flash/bank_rdata* u_flash/bank_busy*}
   "flash controller into the scheduler" {u_flash/ctrl_busy u_flash/ctrl_done u_flash/ctrl_fail u_flash/ctrl_error}
