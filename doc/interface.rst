@@ -1672,7 +1672,7 @@ When a bank times out in a parallel run, the other bank is aborted as if the sch
 
 ``ctrl_done``, ``ctrl_fail`` and ``ctrl_error`` leave flops. An abort seen in a cycle before the one in which done rises makes the result ABORTED, and an abort seen in the done cycle or later has no effect on the run.
 
-An abort in cycle a reaches only the banks that are still running, which are those that have started, are not released by cycle a + 1 and have not timed out at or before a. Each of them sets its FL_BANK_STATUS aborted flag. A bank released by a + 1 keeps its own release cycle, and a bank that has timed out goes on waiting for busy low as after any timeout. Neither of them sets the aborted flag, although the result is ABORTED all the same when the abort comes before done. For example, with FL_READ_WAIT = 2, a program of one READ and END on bank 0 releases the bank at cycle 12. An abort at 11 leaves the release at 12 and the aborted flag clear, and an abort at 10 also gives a release at 12 but sets the flag.
+An abort in cycle a reaches only the banks that are still running, which are those that have started, are not released by cycle a + 1 and have not timed out before a. Each of them sets its FL_BANK_STATUS aborted flag, also a bank that times out in cycle a itself. A bank released by a + 1 keeps its own release cycle, and a bank that timed out before a goes on waiting for busy low as after any timeout. Neither of them sets the aborted flag, although the result is ABORTED all the same when the abort comes before done. For example, with FL_READ_WAIT = 2, a program of one READ and END on bank 0 releases the bank at cycle 12. An abort at 11 leaves the release at 12 and the aborted flag clear, and an abort at 10 also gives a release at 12 but sets the flag.
 
 The registers report these values.
 

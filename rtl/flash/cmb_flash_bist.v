@@ -225,7 +225,7 @@ module cmb_flash_bist (
       .erase_pulse_event(erase_pulse_event),
       .endurance_event  (endurance_event),
       .timeout_event    (timeout_event),
-      .abort_event      (engine_abort & engine_running & ~timeout_event),
+      .abort_event      (engine_abort & engine_running),
       .released         (released_reg),
       .current_step     (current_step)
   );

@@ -833,7 +833,7 @@ module tb_flash;
     expect_result(ABORTED, "abort in the timeout cycle");
     read_reg(FL_BANK_STATUS, value);
     check("bank 0 timed out", value[1], 1);
-    check("bank 0 not aborted after its timeout", value[2], 0);
+    check("bank 0 aborted in its timeout cycle", value[2], 1);
 
     // An abort in the done cycle itself has no effect
     g_bank[0].u_bank.stuck_busy = 1'b1;
