@@ -235,7 +235,7 @@ package cmb_ref_flash_pkg;
       if (j - k0 >= cfg.busy_timeout) begin
         timed_out  = 1;
         timeout_at = k0 + cfg.busy_timeout;
-        if (abort_at >= 0 && abort_at < timeout_at) aborted = 1;
+        if (abort_at >= 0 && abort_at <= timeout_at) aborted = 1;
         stop_at(j + 3);
         return NEVER;
       end
