@@ -186,10 +186,13 @@
       model.end_fail[FLASH_CONTROLLER] = c.flash_fail || c.flash_stuck;
       model.end_error[FLASH_CONTROLLER] = c.flash_stuck;
       model.abort_fail[FLASH_CONTROLLER] = 1;
-      // An aborted flash run ends at its release at the pins. The end of a
-      // run that times out is left open, because its bank keeps fl_test high
-      // past ctrl_done, so the run's end is not checked then.
+      // An aborted flash run ends at its release at the pins. A stuck bank 0
+      // times out on the wait of its first step, whose first sample is in
+      // S + 2, and ends in k0 + T + 1 with its fl_test still high.
       if (!flash_banks) model.run_length[FLASH_CONTROLLER] = 1;
+      if (c.flash_stuck)
+        model.run_length[FLASH_CONTROLLER] = cmb_ref_sched_pkg::FLASH_TEST_RISE
+                                             + c.flash_cfg.busy_timeout + 1;
     end
     model.request = request;
 
@@ -326,11 +329,8 @@
       end else begin
         longint rise = cmb_tb_top.u_power.controller_rise[n];
         longint expected = flash_banks ? start + cmb_ref_sched_pkg::FLASH_TEST_RISE : UNKNOWN;
-        // An abort seen before the banks start leaves the rise open
-        bit before_rise = model.aborted[n] && abort_write + 1 < expected;
-        if (!(before_rise && rise < 0))
-          check($sformatf("%s: flash fl_test rise, cycles after W (-1 none)", c.name),
-                rise < 0 ? -1 : rise - start_write, expected < 0 ? -1 : expected - start_write);
+        check($sformatf("%s: flash fl_test rise, cycles after W (-1 none)", c.name),
+              rise < 0 ? -1 : rise - start_write, expected < 0 ? -1 : expected - start_write);
         // Every aborted flash run here is starting or pausing. A pausing
         // bank is released at a + 2 with a = A + 1. A starting bank is in
         // the busy wait of its first step, which samples from S + 2 and sees
