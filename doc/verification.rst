@@ -447,19 +447,12 @@ every flash ``fl_test`` rise in S + 2 and release after an abort in A + 3, or
 in S + 5 when the abort meets the busy wait of its first step, no
 pin activity for a rejected controller, and the rise of ``bist_done`` and
 ``irq`` and the fall of ``bist_busy`` in D + 2 of the last controller to end
-(or A + 2). The end of a run in which the flash controller times out is left
-open, because its bank keeps ``fl_test`` high past its end. The abort writes
+(or A + 2). A flash run that times out ends in k0 + T + 1 of its first busy
+wait, although its bank keeps ``fl_test`` high after that. The abort writes
 go out with ``write_pair`` of the APB driver, which can place the abort's
 setup phase directly behind the start's access phase. The status of the
 scheduler tests below is that of a run on the design with this launch
 timing.
-
-Three points of the launch timing text are open, and the model reads them as
-follows. A timed-out flash bank has no release cycle, so the run's end is not
-checked there. "The largest ``I + O`` of its group" is taken over every
-memory type of the group, not only the enabled collars. A flash controller
-that sees its abort before its first step may raise ``fl_test`` or not, and
-when it does the release must be the one above.
 
 The status of the tests up to ``pause_repeat16`` is that of ``make test`` on
 the integrated design. The diagnosis tests run with ``+no_datalog``, which
