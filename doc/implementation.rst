@@ -1,0 +1,138 @@
+==============
+Implementation
+==============
+
+We take the block to gates with Yosys and OpenSTA at the ASAP7 slow corner
+(``make synth``), and lay out every unit type at its largest parameter set
+with the stock OpenROAD flow for ASAP7 (``make pnr``). The whole block has
+about 580,000 cells, far more than the machine can place and route in one
+run, so the layout goes unit by unit. Both flows use the test clock at
+2.222 ns (450 MHz) and TCK at 20 ns (50 MHz).
+
+Synthesis of the whole block
+----------------------------
+
+``make synth`` builds cmb_top bottom-up. Every row of ``syn/units.tsv`` is
+synthesized once, alone and flattened, three Yosys runs at a time. The glue
+of cmb_top and of the four RAM groups is then read with every unit module as
+a black box, and each black box is bound to the netlist of its row. The fifth
+column of ``syn/units.tsv`` names the instance parameters that pick out a
+row's instances (``W=144 MEM_TYPE=0`` for the type A collars, for example).
+The run stops when a row does not select exactly its instance count, when a
+box is left unbound, or when a port width differs from the unit netlist.
+OpenSTA then links the whole hierarchical netlist with ``syn/cmb.sdc``.
+
+Collars of one row share one netlist. ``COLLAR`` only selects the memory
+type, and ``GROUP`` only the type and the group's widths, which are equal for
+groups 0 and 1. We checked this by elaborating each of the 64 collars alone
+and comparing them without attributes and parameter names: they fall into
+exactly the eight classes of the collar rows. The sequencers, diagnosis
+captures and compare lines of groups 0 and 1 are identical in the same way.
+
+Before placement every synchronized reset has one unbuffered driver, which in
+the whole block carries 406 pins and alone costs 1.3 ns. ``syn/cmb.sdc``
+therefore starts each synchronized reset at its synchronizer's output at 30%
+of the clock period, the same rule that ``syn/pnr/reset_delays.tcl`` applies
+to the reset ports of a unit once placement has buffered them. This is the
+only timing exception. Without it the worst clk slack before placement was
+-1,211 ps, all of it on the reset net.
+
+The figures are at the ASAP7 slow corner (SS, 0.63 V, 100 C) with ideal
+clocks and every port of cmb_top at 30% of its clock's period.
+
+=========================== =========================================================
+Figure                      ``make synth``
+=========================== =========================================================
+Cells                       581,245
+Flops                       80,099
+Area                        79,125.8 µm²
+Worst setup slack, clk      +504.3 ps (flash controller's failing step into its fail
+                            counter, 32 cells)
+Worst setup slack, TCK      +3,866.1 ps (``tdo_en`` to its port)
+Worst hold slack            -17.4 ps, from ports with a minimum delay of 0 straight
+                            into a flop, which hold repair fixes at placement
+Run time and memory         units 6 min 26 s at 385 MB each, glue 2 min 4 s at
+                            1.4 GB, OpenSTA 3 min 45 s at 2.4 GB
+=========================== =========================================================
+
+Every clk path holds more than the 222 ps (10% of the period) that we keep as
+margin for placement and routing. The scheduler held only +73.6 ps alone
+before its configuration inputs and the controllers' ends were taken through
+flops, and now holds +622 ps. The worst path between each pair of units:
+
+====================================================== ========== ===== =====================================================
+Path between units                                     Slack      Cells Worst path
+====================================================== ========== ===== =====================================================
+Collars into the analysers                             +777.1 ps  29    collar 1 failing bits to its analyser's encode stage
+Sequencer into the analysers                           +1,226 ps  23    run-analysis flag to the sequencer's backgrounds
+Analysers into the repair registers                    +909.7 ps  16    warm reset to the analyser's pending result
+Analysis results into the repair controller            +1,719 ps  11    analyser cause to the repair controller's read data
+Repair chain into the repair controller                +1,860 ps  7     repair register chain output to the CRC
+Repair controller to the repair registers              +1,639 ps  8     chain update to a repair register
+Flash controller to its collars                        +2,038 ps  3     engine test flag to the collar's pulse register
+Flash collars to the controller                        +1,024 ps  21    collar read data to the fail counter
+Flash controller into the scheduler                    +2,050 ps  3     ``ctrl_done`` into the scheduler's registered end
+Groups 0, 1, 2 and 3 into the scheduler                +1,225 ps  10    warm reset to the scheduler's end register
+Collar enables into the scheduler                      +1,872 ps  7     sequencer configuration to the scheduler's enable
+                                                                        register
+Scheduler to the controllers                           +864.0 ps  25    ``ctrl_abort`` into the sequencer's test cycle
+Fail return OR, collars to the sequencer               +1,868 ps  6     collar 3 failing bits to the issue stage
+Expected word of a compare line to its collars         +1,066 ps  22    type A line into collar 0's ring node
+Test bus, sequencer to the collars                     +1,567 ps  12    issue payload into a collar's write data
+Ring, master through the collars and back              +1,543 ps  10    ring register into collar 10's select stage
+Warm reset into the units                              +688.1 ps  24    reset to a sequencer's background register
+TCK, TAP to the crossing                               +19,556 ps 9     instruction register to the pending write data
+====================================================== ========== ===== =====================================================
+
+Cells of each unit type, from the same run (every row of ``syn/units.tsv``
+synthesized once):
+
+======================== ========= ======== ======= ==========
+Unit                     Instances Cells    Flops   Area (µm²)
+======================== ========= ======== ======= ==========
+Collar, type A           8         5,534    779     769.8
+Collar, type B           8         3,377    515     478.4
+Collar, type C           16        1,988    280     267.2
+Collar, type D           8         3,413    516     480.2
+Collar, type E, group 2  8         2,916    435     412.0
+Collar, type F           4         4,347    543     592.6
+Collar, type E, group 3  4         2,972    435     416.1
+Collar, type G           8         2,116    312     288.4
+Compare lines, all 11    11        9,250    1,174   1,260.2
+Analyser, type A         8         6,663    358     770.6
+Analyser, type B         8         5,109    325     601.5
+Analyser, type D         8         5,100    338     604.1
+Repair register, A/B/D   8 each    521/468/ 85/81/  73.2/68.3/
+                                   486      83      70.5
+Sequencer, groups 0, 1   2         24,660   3,944   3,497.5
+Sequencer, group 2       1         22,671   3,512   3,198.5
+Sequencer, group 3       1         24,496   4,020   3,501.3
+Diagnosis capture, 0, 1  2         19,975   4,492   3,056.6
+Diagnosis capture, 2     1         12,282   2,757   1,879.9
+Diagnosis capture, 3     1         19,615   4,492   3,041.5
+Syndrome table           4         4,217    853     646.6
+Repair controller        1         4,777    242     535.1
+Flash BIST               1         19,062   2,709   2,638.0
+Flash collar             2         507      151     85.6
+Scheduler                1         8,475    959     1,151.8
+Register arbiter         1         814      104     107.6
+TAP                      1         274      58      44.3
+TAP register interface   1         1,489    383     240.4
+APB slave                1         423      87      61.3
+======================== ========= ======== ======= ==========
+
+The units come to 577,488 cells and the glue of cmb_top and the groups to
+the remaining 3,757. The collars take 34% of the cells and the 24 analysers
+23%. ``make synth-units`` runs the same unit syntheses with a timing run of
+each unit alone, every port at 30% of its clock's period, and ``make
+synth-unit-<row>`` runs one of them.
+
+Place and route by unit
+-----------------------
+
+@PNR@
+
+Gate-level checks
+-----------------
+
+@GATE@
