@@ -314,7 +314,11 @@ GATE_UNIT ?= $(PNR_UNIT)
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 # The routed netlist, or GATE_STAGE=1_2_yosys for the synthesized one
 GATE_STAGE ?= 6_final
-GATE_NETLIST = $(PNR_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/$(GATE_STAGE).v
+GATE_NETLIST = $(or $(GATE_NETLIST_$(GATE_UNIT)),$(PNR_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/$(GATE_STAGE).v)
+# GATE_UNIT=cmb_top takes the whole-block netlist of make synth
+GATE_NETLIST_cmb_top = $(BUILD_DIR)/synth/cmb_top/netlist.v
+# Plusargs of each run of the reset check, a dash for none
+GATE_RESET_PLUSARGS_cmb_top = - +fuse_autoload=1
 GATE_OUT = $(BUILD_DIR)/gate/$(GATE_UNIT)
 GATE_TIMEOUT ?= 1800
 GATE_UNIT_TEST_scheduler = dv/unit/sched/tb_scheduler.sv
@@ -335,19 +339,26 @@ gate:
 	if [ -n "$$failed" ]; then echo "gate: failed:$$failed"; exit 1; fi
 
 gate-unit:
-	@test -f $(GATE_NETLIST) || { echo "gate $(GATE_UNIT): $(GATE_NETLIST) not found, run make pnr PNR_UNIT=$(GATE_UNIT)"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate $(GATE_UNIT): $(GATE_NETLIST) not found, run $(if $(GATE_NETLIST_$(GATE_UNIT)),make synth,make pnr PNR_UNIT=$(GATE_UNIT))"; exit 1; }
 	@mkdir -p $(GATE_OUT)
 	@echo '+timescale+1ns/1ps' > $(GATE_OUT)/timescale.f
 	@top=$$(grep -v '^#' $(SYNTH_UNITS) | awk -F '\t' '$$1 == "$(GATE_UNIT)" {print $$2}'); \
+	if [ "$(GATE_UNIT)" = cmb_top ]; then top=cmb_top; fi; \
 	test -n "$$top" || { echo "gate: $(GATE_UNIT) is not a unit of $(SYNTH_UNITS)"; exit 1; }; \
 	python3 dv/gate/gate_tb.py $(GATE_UNIT) $$top $(GATE_NETLIST) > $(GATE_OUT)/tb_gate.v
 	@# The cell models use specify features that Icarus reports as unsupported and skips
-	@iverilog -g2012 -c $(GATE_OUT)/timescale.f -o $(GATE_OUT)/reset.vvp $(GATE_OUT)/tb_gate.v \
+	@/usr/bin/time -v -o $(GATE_OUT)/reset_build.time \
+	  iverilog -g2012 -c $(GATE_OUT)/timescale.f -o $(GATE_OUT)/reset.vvp $(GATE_OUT)/tb_gate.v \
 	  $(GATE_NETLIST) $(GATE_CELL_DIR)/*RVT*.v $(GATE_CELL_DIR)/empty.v > $(GATE_OUT)/reset_build.log 2>&1 || { \
 	    echo "gate: build failed, see $(GATE_OUT)/reset_build.log"; exit 1; }
-	@timeout $(GATE_TIMEOUT) vvp -n $(GATE_OUT)/reset.vvp > $(GATE_OUT)/reset.log 2>&1 || true
-	@grep -E '^(PASS|FAIL)' $(GATE_OUT)/reset.log || true
-	@grep -q '^PASS gate_' $(GATE_OUT)/reset.log || { echo "gate $(GATE_UNIT): reset check failed, see $(GATE_OUT)/reset.log"; exit 1; }
+	@for plusarg in $(or $(GATE_RESET_PLUSARGS_$(GATE_UNIT)),-); do \
+	  name=$${plusarg#+}; \
+	  name=$${name//=/_}; \
+	  log=$(GATE_OUT)/reset_$${name/#-/default}.log; \
+	  timeout $(GATE_TIMEOUT) vvp -n $(GATE_OUT)/reset.vvp $${plusarg/#-/} > $$log 2>&1 || true; \
+	  grep -E '^(PASS|FAIL)' $$log | sed "s/^/$$plusarg: /" || true; \
+	  grep -q '^PASS gate_' $$log || { echo "gate $(GATE_UNIT): reset check $$plusarg failed, see $$log"; exit 1; }; \
+	done
 	@if [ -z "$(GATE_UNIT_TEST_$(GATE_UNIT))" ]; then \
 	  echo "gate $(GATE_UNIT): no unit test runs on the netlist"; \
 	  exit 0; \

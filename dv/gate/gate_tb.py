@@ -72,6 +72,9 @@ def testbench(unit, top, ports):
     # Every flop starts at X, every input at 0 with the resets asserted
     lines += ["  initial begin", "    errors = 0;", "    cycle = 0;"]
     lines += [f"    {name} = 0;" for _, name in inputs if name not in clocks]
+    # A strap or other input can be set from the command line, for example +fuse_autoload=1
+    lines += [f'    if ($value$plusargs("{name}=%h", {name})) $display("{name} = %h", {name});'
+              for _, name in inputs if name not in clocks and name not in resets]
     lines += [f"    repeat ({RESET_CYCLES}) begin", f"      @(posedge {slow});", "      cycle = cycle + 1;", "    end",
               "    #0.5;", "    check_outputs;"]
     lines += [f"    {name} = 1'b1;" for name in resets]
