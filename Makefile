@@ -48,7 +48,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-run synth-group synth-units pnr pnr-unit gate gate-unit clean
+.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-run synth-group synth-units pnr pnr-unit gate gate-unit gate-top clean
 all: lint elab test
 
 define require_filelist
@@ -376,6 +376,21 @@ gate-unit:
 	  fi; \
 	  echo "gate $(GATE_UNIT): unit test $(GATE_UNIT_TEST_$(GATE_UNIT)) $$plusarg passed on the netlist"; \
 	done
+
+# The top-level tests of dv/gate/tests.txt on the whole-block netlist of make
+# synth, built by Verilator as build top_gate. Each process of the build and
+# of the tests is limited in address space.
+GATE_TOP_MEMORY ?= 10000000000
+GATE_TOP_JOBS ?= 2
+
+gate-top:
+	@test -n "$${FLOW_HOME:-}" || { echo "gate-top: FLOW_HOME is not set"; exit 1; }
+	@test -f $(GATE_NETLIST_cmb_top) || { echo "gate-top: $(GATE_NETLIST_cmb_top) not found, run make synth"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/gate/top
+	@GATE_TOP_NETLIST=$(abspath $(GATE_NETLIST_cmb_top)) \
+	  /usr/bin/time -v -o $(BUILD_DIR)/gate/top/run.time prlimit --as=$(GATE_TOP_MEMORY) \
+	  python3 dv/run_tests.py --build-dir $(BUILD_DIR)/gate/top --tests-file dv/gate/tests.txt \
+	  -j $(GATE_TOP_JOBS) $(if $(SEED),--seed $(SEED)) $(TESTS)
 
 clean:
 	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/cov $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants \
