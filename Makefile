@@ -48,7 +48,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-run synth-group synth-units pnr pnr-unit gate gate-unit clean
+.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-run synth-group synth-units pnr pnr-unit gate gate-unit gate-top clean
 all: lint elab test
 
 define require_filelist
@@ -314,7 +314,11 @@ GATE_UNIT ?= $(PNR_UNIT)
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 # The routed netlist, or GATE_STAGE=1_2_yosys for the synthesized one
 GATE_STAGE ?= 6_final
-GATE_NETLIST = $(PNR_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/$(GATE_STAGE).v
+GATE_NETLIST = $(or $(GATE_NETLIST_$(GATE_UNIT)),$(PNR_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/$(GATE_STAGE).v)
+# GATE_UNIT=cmb_top takes the whole-block netlist of make synth
+GATE_NETLIST_cmb_top = $(BUILD_DIR)/synth/cmb_top/netlist.v
+# Plusargs of each run of the reset check, a dash for none
+GATE_RESET_PLUSARGS_cmb_top = - +fuse_autoload=1
 GATE_OUT = $(BUILD_DIR)/gate/$(GATE_UNIT)
 GATE_TIMEOUT ?= 1800
 GATE_UNIT_TEST_scheduler = dv/unit/sched/tb_scheduler.sv
@@ -335,19 +339,26 @@ gate:
 	if [ -n "$$failed" ]; then echo "gate: failed:$$failed"; exit 1; fi
 
 gate-unit:
-	@test -f $(GATE_NETLIST) || { echo "gate $(GATE_UNIT): $(GATE_NETLIST) not found, run make pnr PNR_UNIT=$(GATE_UNIT)"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate $(GATE_UNIT): $(GATE_NETLIST) not found, run $(if $(GATE_NETLIST_$(GATE_UNIT)),make synth,make pnr PNR_UNIT=$(GATE_UNIT))"; exit 1; }
 	@mkdir -p $(GATE_OUT)
 	@echo '+timescale+1ns/1ps' > $(GATE_OUT)/timescale.f
 	@top=$$(grep -v '^#' $(SYNTH_UNITS) | awk -F '\t' '$$1 == "$(GATE_UNIT)" {print $$2}'); \
+	if [ "$(GATE_UNIT)" = cmb_top ]; then top=cmb_top; fi; \
 	test -n "$$top" || { echo "gate: $(GATE_UNIT) is not a unit of $(SYNTH_UNITS)"; exit 1; }; \
 	python3 dv/gate/gate_tb.py $(GATE_UNIT) $$top $(GATE_NETLIST) > $(GATE_OUT)/tb_gate.v
 	@# The cell models use specify features that Icarus reports as unsupported and skips
-	@iverilog -g2012 -c $(GATE_OUT)/timescale.f -o $(GATE_OUT)/reset.vvp $(GATE_OUT)/tb_gate.v \
+	@/usr/bin/time -v -o $(GATE_OUT)/reset_build.time \
+	  iverilog -g2012 -c $(GATE_OUT)/timescale.f -o $(GATE_OUT)/reset.vvp $(GATE_OUT)/tb_gate.v \
 	  $(GATE_NETLIST) $(GATE_CELL_DIR)/*RVT*.v $(GATE_CELL_DIR)/empty.v > $(GATE_OUT)/reset_build.log 2>&1 || { \
 	    echo "gate: build failed, see $(GATE_OUT)/reset_build.log"; exit 1; }
-	@timeout $(GATE_TIMEOUT) vvp -n $(GATE_OUT)/reset.vvp > $(GATE_OUT)/reset.log 2>&1 || true
-	@grep -E '^(PASS|FAIL)' $(GATE_OUT)/reset.log || true
-	@grep -q '^PASS gate_' $(GATE_OUT)/reset.log || { echo "gate $(GATE_UNIT): reset check failed, see $(GATE_OUT)/reset.log"; exit 1; }
+	@for plusarg in $(or $(GATE_RESET_PLUSARGS_$(GATE_UNIT)),-); do \
+	  name=$${plusarg#+}; \
+	  name=$${name//=/_}; \
+	  log=$(GATE_OUT)/reset_$${name/#-/default}.log; \
+	  timeout $(GATE_TIMEOUT) vvp -n $(GATE_OUT)/reset.vvp $${plusarg/#-/} > $$log 2>&1 || true; \
+	  grep -E '^(PASS|FAIL)' $$log | sed "s/^/$$plusarg: /" || true; \
+	  grep -q '^PASS gate_' $$log || { echo "gate $(GATE_UNIT): reset check $$plusarg failed, see $$log"; exit 1; }; \
+	done
 	@if [ -z "$(GATE_UNIT_TEST_$(GATE_UNIT))" ]; then \
 	  echo "gate $(GATE_UNIT): no unit test runs on the netlist"; \
 	  exit 0; \
@@ -365,6 +376,21 @@ gate-unit:
 	  fi; \
 	  echo "gate $(GATE_UNIT): unit test $(GATE_UNIT_TEST_$(GATE_UNIT)) $$plusarg passed on the netlist"; \
 	done
+
+# The top-level tests of dv/gate/tests.txt on the whole-block netlist of make
+# synth, built by Verilator as build top_gate. Each process of the build and
+# of the tests is limited in address space.
+GATE_TOP_MEMORY ?= 10000000000
+GATE_TOP_JOBS ?= 2
+
+gate-top:
+	@test -n "$${FLOW_HOME:-}" || { echo "gate-top: FLOW_HOME is not set"; exit 1; }
+	@test -f $(GATE_NETLIST_cmb_top) || { echo "gate-top: $(GATE_NETLIST_cmb_top) not found, run make synth"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/gate/top
+	@GATE_TOP_NETLIST=$(abspath $(GATE_NETLIST_cmb_top)) \
+	  /usr/bin/time -v -o $(BUILD_DIR)/gate/top/run.time prlimit --as=$(GATE_TOP_MEMORY) \
+	  python3 dv/run_tests.py --build-dir $(BUILD_DIR)/gate/top --tests-file dv/gate/tests.txt \
+	  -j $(GATE_TOP_JOBS) $(if $(SEED),--seed $(SEED)) $(TESTS)
 
 clean:
 	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants \
