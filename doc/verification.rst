@@ -387,7 +387,7 @@ APB unless the test names the TAP.
    * - ``sched_outcomes``
      - ``bist_done``, ``bist_fail`` and ``irq`` over nine runs: all pass with ``irq`` enabled and disabled, a flash timeout, one failing group and one rejected group each alone, and four rotations in which every sequencer takes pass, fail and rejection and the flash controller also timeout. Together with ``sched_abort`` every outcome of every controller is seen, and each cause raises ``fail`` on its own.
      - summary outputs
-     - passes
+     - fails in one run and is a known failure. In the series run whose flash controller times out last, ``bist_done`` rises one cycle early, because the flash controller still ends a timeout in k0 + T instead of k0 + T + 1
    * - ``sched_same_register``
      - An APB transfer placed on the cycle in which a TAP access reaches the arbiter, and one and two cycles either side, on one register of every window (``BUDGET``, ``PAUSE0`` of each sequencer, ``FL_USER_LOW``, ``REPAIR_MASK``) and an unmapped address. Two writes leave the later one, with the TAP first on a tie, and an APB read returns the value before or after the TAP write accordingly. The same points are run on ``IRQ_ENABLE``, where irq shows when the TAP write was performed.
      - register arbiter
