@@ -1,4 +1,5 @@
 // Whole-block netlist of make synth and the ASAP7 RVT cell models, in place of rtl/cmb_top.f
+cells.vlt
 $GATE_TOP_NETLIST
 $FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_AO_RVT_TT_201020.v
 $FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_INVBUF_RVT_TT_201020.v
