@@ -1029,6 +1029,48 @@ Repairable by the solver, repaired         1,243 of 1,243
 Unrepairable by the solver, marked         757 of 757
 ========================================== ==================
 
+Gate-level checks
+-----------------
+
+The whole-block netlist of ``make synth`` (579,251 ASAP7 RVT cells,
+synthesized from the RTL of commit 694c800) is simulated with the PDK's
+typical-corner cell models and no timing, because Icarus and Verilator both
+skip the models' specify blocks. Every flop starts unknown in Icarus and at a
+random value in Verilator.
+
+``make gate GATE_UNIT=cmb_top`` runs the reset check of ``dv/gate/gate_tb.py``
+on this netlist in Icarus. The testbench holds every input at 0 and
+``rst_n``, ``por_n`` and ``trst_n`` low for two TCK cycles (18 ``clk``
+cycles), releases the three resets together and runs eight more TCK cycles.
+Every bit of the 27 outputs is checked at the end of reset and after each
+idle cycle. The run is made once with ``fuse_autoload`` low and once high
+(``+fuse_autoload=1``), and both passed with every output known, so
+``cmb_top`` needs no row in ``dv/gate/unknown_outputs.tsv``. The memory and
+flash outputs follow their functional inputs in reset, which are held at 0
+here. The Icarus build took 3 minutes and 5.4 GB, and each run 1.5 minutes.
+
+``make gate-top`` builds the top-level testbench on the same netlist with
+Verilator (build ``top_gate``) and runs the tests of ``dv/gate/tests.txt``
+against the reference model as in RTL simulation. ``gate_marchc_c_tap``
+reads the IDCODE and makes every register access through the TAP for a March
+C- run, and ``gate_diag_last_address`` logs a stuck-at cell on groups 0 and 3,
+reads the datalog back over APB and checks the failing status. The bound
+checkers of ``dv/checkers/`` are left out of this build because their target
+modules do not exist in the netlist. Only ``make gate-top`` builds
+``top_gate``, so ``make test`` never needs the netlist.
+
+Neither test has run on the netlist yet, because the Verilator build has not
+finished within the 10 GB address-space limit of ``make gate-top``. With
+Verilator's default inlining, the build spent 27 minutes deciding which cell
+instances to inline (the decision counts the instances of a module once for
+each instance, so it grows with the square of the instance count of a cell
+type) and then failed with ``std::bad_alloc`` at 9.7 GB resident while
+inlining, 28 minutes after its start. ``dv/gate/cells.vlt`` now keeps every
+cell a module of its own, which skips both. That build passed the inlining
+stage at 5.2 GB within 3 minutes, then stayed in one later Verilator pass for
+more than 20 minutes at 5.8 GB and had not reached the C++ compiler when it
+was last checked.
+
 Not yet covered
 ---------------
 
