@@ -1066,10 +1066,9 @@ instances to inline (the decision counts the instances of a module once for
 each instance, so it grows with the square of the instance count of a cell
 type) and then failed with ``std::bad_alloc`` at 9.7 GB resident while
 inlining, 28 minutes after its start. ``dv/gate/cells.vlt`` now keeps every
-cell a module of its own, which skips both. That build passed the inlining
-stage at 5.2 GB within 3 minutes, then stayed in one later Verilator pass for
-more than 20 minutes at 5.8 GB and had not reached the C++ compiler when it
-was last checked.
+cell a module of its own, which skips both. That build grew to 5.2 GB within
+3 minutes, then stayed in one Verilator pass for more than 20 minutes at
+5.8 GB and had not reached the C++ compiler when it was last checked.
 
 Not yet covered
 ---------------
