@@ -1161,11 +1161,14 @@ cell a module of its own, which skips both. That build grew to 5.2 GB within
 Not yet covered
 ---------------
 
-The datalog tests run every logging run on APB, because the credit model
-needs the cycle of each pop and the TAP driver does not show it. No test
+The datalog tests run their logging runs on APB, because the credit model
+needs the cycle of each pop and the TAP driver does not show it. The one
+exception, ``diag_tap_drain``, drains the datalog through the TAP alone and
+checks every record, the order and the count, but takes the stalls from the
+pins instead of predicting them. No test
 breaks the flash bank protocol on purpose to show that the bank model reports
 it. The longest pause (2^24 - 1 cycles) is measured in CI by the unit test
-``flash_pause_max`` (8 to 22 minutes, depending on the load). The same pause through the whole chip,
+``flash_pause_max`` (about 2 to 5 minutes, depending on the load). The same pause through the whole chip,
 ``flash_top_pause_max``, is in ``dv/tests_long.txt``, which ``make test-long``
 runs outside CI, and it has not been seen to finish. No test holds a pulse of
 2^24 - 1 cycles. The ``syndrome_range`` test breaks a bit line over 32
