@@ -467,12 +467,7 @@ module cmb_scheduler #(
         default: begin
           run_done_reg <= run_done_reg | finish;
           run_fail_reg <= run_fail_reg | (finish & fail_reg);
-
-          // We clear running_reg with done_reg rather than finish, which
-          // holds running_reg itself. Synthesis folds the reset into that
-          // clear, and a self-gated clear keeps the power-up X through reset
-          // in gate-level simulation. Launch never meets a running bit.
-          running_reg  <= (running_reg & ~done_reg) | launch;
+          running_reg  <= (running_reg | launch) & ~finish;
 
           // An abort launches nothing in its cycle, so no start meets it.
           // A controller whose done is in or just before this cycle has
@@ -480,7 +475,7 @@ module cmb_scheduler #(
           if (abort_request) begin
             ctrl_abort    <= running_reg & ~done_reg & ~ctrl_done;
             pending_reg   <= {CONTROLLERS{1'b0}};
-            running_reg   <= running_reg & ~done_reg;
+            running_reg   <= running_reg & ~finish;
             headroom_reg  <= headroom_reg + finish_demand;
             run_error_reg <= run_error_reg | pending_reg | (finish & error_reg);
           end else begin
