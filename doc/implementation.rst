@@ -130,9 +130,53 @@ synth-unit-<row>`` runs one of them.
 Place and route by unit
 -----------------------
 
-@PNR@
+``make pnr PNR_UNIT=<unit>`` takes one row of ``syn/units.tsv`` through the
+stock OpenROAD flow for ASAP7, from synthesis with the slang front end to a
+routed layout, and ``make pnr`` alone runs every row of
+``syn/pnr/units.tsv``. That list holds each unit module once, at its largest
+parameter set: the type A collar, compare line, analyser and repair
+register, the group 0 sequencer and diagnosis capture, and every other unit.
+Every unit shares ``syn/pnr/config.mk``, which gets the top module,
+parameters and core utilization from the Makefile, and the constraints in
+``syn/pnr/cmb_pnr.sdc``. Every port except the clocks has a maximum delay of
+30% of its clock's period and a minimum delay of 0. The reset inputs fan out
+to every flop, so we time them only from CTS on, once placement has buffered
+them (``syn/pnr/reset_delays.tcl``). Timing is optimized at the slow corner
+(WC) and checked at the slow and the fast (BC) corner with the parasitics
+extracted from the routed layout.
+
+The minimum delay of 0 on every input means that each input path into a flop
+needs hold buffers against the clock tree's insertion delay. In a small unit
+that is more than the resizer's default limit of 20% of the cells, so
+``syn/pnr/repair_limits.tcl`` lets it add up to one buffer per cell, and hold
+is repaired with a margin of 10 ps (``HOLD_SLACK_MARGIN``), because the
+first APB slave layout came out of routing at -1.0 ps hold at BC without it.
+
+A unit passes when every net is routed, the router leaves no DRC violation,
+every port carries both delays and no setup or hold slack is negative at
+either corner. Each flow run is limited to 10 GB of address space, and the
+results go to ``build/pnr/<unit>``. Cells count every cell of the routed
+unit except fillers, taps and end caps, so they include the clock tree, the
+hold buffers and the tie cells. Utilization is that cell area over the core
+area. The RTL column names the last commit that changed ``rtl/`` before the
+run. Wall time and memory were measured on a shared machine at a load
+average of 10 to 37.
+
+@PNRTABLE@
 
 Gate-level checks
 -----------------
 
-@GATE@
+The gate-level checks run the netlists in simulation, without timing,
+because Icarus and Verilator skip the cell models' specify blocks.
+``make gate GATE_UNIT=<unit>`` takes the routed netlist of a unit (or the
+synthesized one with ``GATE_STAGE=1_2_yosys``, or the whole-block netlist of
+``make synth`` with ``GATE_UNIT=cmb_top``) into Icarus with the ASAP7 cell
+models. ``dv/gate/gate_tb.py`` writes its testbench from the netlist's own
+port list: every flop starts unknown, every input is held at 0 and every
+reset low for two cycles of the slowest clock, and every output bit must be
+known at the end of reset and in the idle cycles after it. A few data outputs
+may stay unknown while their valid output is low, and
+``dv/gate/unknown_outputs.tsv`` lists them with that output. The scheduler's
+unit test then runs on its netlist as well. The results are in
+``doc/verification.rst`` under "Gate-level checks".

@@ -1158,6 +1158,24 @@ cell a module of its own, which skips both. That build grew to 5.2 GB within
 3 minutes, then stayed in one Verilator pass for more than 20 minutes at
 5.8 GB and had not reached the C++ compiler when it was last checked.
 
+The unit netlists of ``make pnr`` get the same reset check. It passed on
+the routed register arbiter, and on the synthesized netlists
+(``GATE_STAGE=1_2_yosys``) of the APB slave, the group 0 sequencer and the
+TAP register interface. The sequencer's issue shadow fields and the TAP
+register interface's request fields are not reset and may stay unknown while
+``shadow_valid`` or ``m_reg_valid`` is low (``dv/gate/unknown_outputs.tsv``).
+On the scheduler's netlist from the flow's own synthesis the reset check and
+``sched_unit`` pass, but ``sched_abort_early`` does not: with an abort in
+W + 2 no controller is launched, and ``bist_busy`` and ``bist_done`` go
+unknown two cycles later. The flow's synthesis turns the clear of
+``running_reg``, which is gated by ``running_reg`` itself, into
+``Q & ~Q`` in the reset cycle, so the five flops never leave X in Icarus,
+although the reset clears them in hardware. Verilator, with its random
+initial values, cannot show this. Clearing ``running_reg`` with ``done_reg``
+instead removes it and keeps the behaviour, but the scheduler's ``reject``
+proof did not close within 20 minutes with that change, so it is not in the
+RTL yet.
+
 Not yet covered
 ---------------
 
