@@ -177,12 +177,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_TIMEOUT_SCALE = 3
 
 
-# For builds that run one short test, such as the mutants, the C++ compiles
-# in about half the time without optimization
-UNOPTIMIZED_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
-
-
-def build_one(build, build_dir, jobs, coverage=False, optimize=True):
+def build_one(build, build_dir, jobs, coverage=False):
     out = build_dir / build.name
     out.mkdir(parents=True, exist_ok=True)
     # Unit builds give way to the block build, which sets the length of the run
@@ -191,7 +186,6 @@ def build_one(build, build_dir, jobs, coverage=False, optimize=True):
         + ["verilator"]
         + VERILATOR_FLAGS
         + (COVERAGE_FLAGS if coverage else [])
-        + ([] if optimize else UNOPTIMIZED_FLAGS)
         + ["-j", str(jobs), "--top-module", build.top, "-Mdir", out]
         + build.sources
         + build.flags

@@ -182,7 +182,7 @@ def build_and_run(test, build, build_dir, jobs):
     """Return (verdict, detail, build seconds, test seconds) for one test build."""
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
-    built, output = run_tests.build_one(build, build_dir, jobs, optimize=False)
+    built, output = run_tests.build_one(build, build_dir, jobs)
     build_seconds = time.monotonic() - started
     if not built:
         lines = [line for line in output.splitlines() if line.startswith("%Error")]
@@ -199,7 +199,7 @@ def run_baseline(build, names, tests, build_dir, jobs):
     """Build once on the clean RTL and return {test: (verdict, detail)}."""
     build_dir = build_dir / "baseline"
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
-    built, output = run_tests.build_one(build, build_dir, jobs, optimize=False)
+    built, output = run_tests.build_one(build, build_dir, jobs)
     if not built:
         return {name: ("build-error", f"see {build_dir / build.name / 'build.log'}") for name in names}
     results = {}
