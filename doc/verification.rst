@@ -682,15 +682,16 @@ The test runner starts the ``top`` build first with all the jobs and runs the
 unit builds beside it at a lower priority (``nice``), because the block build
 and the top-level tests after it set the length of the stage. The tests of a
 build start as soon as it is done, longest time limit first, so the two
-in-field flow tests do not start last. Mutant builds compile their C++
-without optimization, since each runs one short unit test.
+in-field flow tests do not start last. Mutant builds are optimized like
+every other build. Compiled without optimization, the collar build took about
+two fifths of the processor time, but three sequencer mutants then ran past
+the 300 s limit of ``seq0_random_seed1`` before its cycle watchdog, and a
+time-out is not a kill.
 
 The last CI run before these changes took 47 minutes on an otherwise idle
 eight-core machine: 2 for lint and elaboration, 3 for the proofs, 20 for
 ``make test`` without coverage and 22 for the mutants, most of them in the
-collar builds. Compiled without optimization, the C++ of the collar unit build
-takes about two fifths of the processor time it takes at ``-Os``, and its test
-runs in under a second either way.
+collar builds. The CI time with coverage in it is in the README.
 
 Fault coverage of the default programs
 --------------------------------------
