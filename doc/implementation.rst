@@ -162,7 +162,30 @@ area. The RTL column names the last commit that changed ``rtl/`` before the
 run. Wall time and memory were measured on a shared machine at a load
 average of 10 to 37.
 
-@PNRTABLE@
+=================== ====== ===== ======== === ========= ======== ========= ======== ====== ====== =====================
+Unit                Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Hold BC  Wall   Memory Result
+=================== ====== ===== ======== === ========= ======== ========= ======== ====== ====== =====================
+``reg_arbiter``     1,431  60.6% 0        0   +1,062.6  +32.4    +1,338.6  +12.6    82 min 3.2 GB pass
+``tap_regif``       1,917  48.6% 0        0   +1,238.7  +34.5    +1,396.2  +14.7    32 min 3.2 GB pass
+``tap``             325    42.9% 0        0   +3,741    +6.2     +3,882    +5.4     21 min 1.2 GB pass, earlier settings
+``apb_slave``       734    60.7% 0        0   +579.5    +6.0     +734.4    -1.0     23 min 1.2 GB fail, earlier settings
+``sequencer_g0``    30,378                    +1.6                                                 detailed routing not
+                                                                                                   finished
+=================== ====== ===== ======== === ========= ======== ========= ======== ====== ====== =====================
+
+Slacks are in ps. The access units have not changed since they were laid out,
+so their rows hold for the current RTL. The TAP and the first APB slave layout ran before the
+hold margin and the buffer limit above. The TAP has no clk port, so its figures are those of
+TCK, and its smallest hold slack is the removal check of ``trst_n`` at the
+state register, which resets asynchronously. The APB slave has not been laid
+out again with the current settings. The group 0 sequencer was laid out from
+the RTL before its collar-count parameter and its abort decode changed. It had
+30,378 cells
+and 3,668 hold buffers after CTS, and its setup slack at the slow corner
+estimated after global routing is +1.6 ps (into ``u_program.user_cfg_reg``),
+so it may well fail once routed. Its first detailed routing was cut off, and
+a second one had not finished when these figures were taken. The other units
+of ``syn/pnr/units.tsv`` have not been laid out.
 
 Gate-level checks
 -----------------
