@@ -43,16 +43,17 @@ clocks and every port of cmb_top at 30% of its clock's period.
 =========================== =========================================================
 Figure                      ``make synth``
 =========================== =========================================================
-Cells                       581,245
+Cells                       581,198
 Flops                       80,099
-Area                        79,125.8 µm²
-Worst setup slack, clk      +504.3 ps (flash controller's failing step into its fail
-                            counter, 32 cells)
+Area                        79,121.9 µm²
+Worst setup slack, clk      +507.9 ps (flash controller's failing step into its fail
+                            counter, 31 cells)
 Worst setup slack, TCK      +3,866.1 ps (``tdo_en`` to its port)
 Worst hold slack            -17.4 ps, from ports with a minimum delay of 0 straight
                             into a flop, which hold repair fixes at placement
-Run time and memory         units 6 min 26 s at 385 MB each, glue 2 min 4 s at
-                            1.4 GB, OpenSTA 3 min 45 s at 2.4 GB
+Run time and memory         units 6 min 26 s at 386 MB each, glue 2 min 4 s at
+                            1.4 GB, OpenSTA 3 min 45 s at 2.4 GB, at a load
+                            average near 10 (39 minutes in all at about 20)
 =========================== =========================================================
 
 Every clk path holds more than the 222 ps (10% of the period) that we keep as
@@ -70,7 +71,7 @@ Analysis results into the repair controller            +1,719 ps  11    analyser
 Repair chain into the repair controller                +1,860 ps  7     repair register chain output to the CRC
 Repair controller to the repair registers              +1,639 ps  8     chain update to a repair register
 Flash controller to its collars                        +2,038 ps  3     engine test flag to the collar's pulse register
-Flash collars to the controller                        +1,024 ps  21    collar read data to the fail counter
+Flash collars to the controller                        +1,050 ps  20    collar read data to the fail counter
 Flash controller into the scheduler                    +2,050 ps  3     ``ctrl_done`` into the scheduler's registered end
 Groups 0, 1, 2 and 3 into the scheduler                +1,225 ps  10    warm reset to the scheduler's end register
 Collar enables into the scheduler                      +1,872 ps  7     sequencer configuration to the scheduler's enable
@@ -112,7 +113,7 @@ Diagnosis capture, 2     1         12,282   2,757   1,879.9
 Diagnosis capture, 3     1         19,615   4,492   3,041.5
 Syndrome table           4         4,217    853     646.6
 Repair controller        1         4,777    242     535.1
-Flash BIST               1         19,062   2,709   2,638.0
+Flash BIST               1         19,015   2,709   2,634.0
 Flash collar             2         507      151     85.6
 Scheduler                1         8,475    959     1,151.8
 Register arbiter         1         814      104     107.6
@@ -121,7 +122,7 @@ TAP register interface   1         1,489    383     240.4
 APB slave                1         423      87      61.3
 ======================== ========= ======== ======= ==========
 
-The units come to 577,488 cells and the glue of cmb_top and the groups to
+The units come to 577,441 cells and the glue of cmb_top and the groups to
 the remaining 3,757. The collars take 34% of the cells and the 24 analysers
 23%. ``make synth-units`` runs the same unit syntheses with a timing run of
 each unit alone, every port at 30% of its clock's period, and ``make
