@@ -48,7 +48,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-run synth-group synth-units pnr pnr-unit gate gate-unit gate-top clean
+.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-run synth-units pnr pnr-unit gate gate-unit gate-top clean
 all: lint elab test
 
 define require_filelist
@@ -227,14 +227,6 @@ synth-run:
 	    exit 1; \
 	  }; \
 	cat $(SYNTH_OUT)/summary.txt
-
-# cmb_top read whole with one RAM group (SYNTH_GROUP) and the test access and
-# scheduler. The other groups, the flash controller and collars and the
-# repair controller stay in the netlist as empty boxes.
-SYNTH_GROUP ?= 3
-synth-group:
-	@$(MAKE) --no-print-directory synth-run SYNTH_NAME=cmb_top_group$(SYNTH_GROUP) \
-	  SYNTH_BLACKBOX="cmb_ram_group*g_group?[$(shell echo 0123 | tr -d '$(SYNTH_GROUP)')]?.u_group cmb_flash_bist* cmb_flash_collar* cmb_repair_ctrl*"
 
 # Each unit type of syn/units.tsv synthesized and timed alone, then one table
 # with the instance counts
