@@ -467,7 +467,13 @@ module cmb_scheduler #(
         default: begin
           run_done_reg <= run_done_reg | finish;
           run_fail_reg <= run_fail_reg | (finish & fail_reg);
-          running_reg  <= (running_reg | launch) & ~finish;
+
+          // We clear the running flags with done_reg rather than finish,
+          // because a clear gated by running_reg itself comes out of the
+          // flow's synthesis as logic that stays unknown through reset in
+          // gate-level simulation. A done only comes from a running
+          // controller, so the two clears agree.
+          running_reg  <= (running_reg | launch) & ~done_reg;
 
           // An abort launches nothing in its cycle, so no start meets it.
           // A controller whose done is in or just before this cycle has
@@ -475,7 +481,7 @@ module cmb_scheduler #(
           if (abort_request) begin
             ctrl_abort    <= running_reg & ~done_reg & ~ctrl_done;
             pending_reg   <= {CONTROLLERS{1'b0}};
-            running_reg   <= running_reg & ~finish;
+            running_reg   <= running_reg & ~done_reg;
             headroom_reg  <= headroom_reg + finish_demand;
             run_error_reg <= run_error_reg | pending_reg | (finish & error_reg);
           end else begin
