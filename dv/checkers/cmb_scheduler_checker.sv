@@ -26,7 +26,9 @@ module cmb_scheduler_checker #(
     input logic        bist_done,
     input logic        bist_fail,
     input logic        irq,
-    input logic [31:0] summary_status
+    input logic [31:0] summary_status,
+    input logic [ 4:0] sched_done,
+    input logic [ 4:0] sched_running
 );
 
   localparam int CONTROLLERS = 5;
@@ -364,6 +366,10 @@ module cmb_scheduler_checker #(
   assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
                    $rose(summary_status[1]) |-> irq == shadow_irq_enable);
 
+  // Scheduler state
+  done_only_running :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) (sched_done & ~sched_running) == '0);
+
   // Progress
   launch_as_specified :
   assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
@@ -405,5 +411,7 @@ bind cmb_scheduler cmb_scheduler_checker u_cmb_scheduler_checker (
     .bist_done        (bist_done),
     .bist_fail        (bist_fail),
     .irq              (irq),
-    .summary_status   (summary_status)
+    .summary_status   (summary_status),
+    .sched_done       (done_reg),
+    .sched_running    (running_reg)
 );

@@ -642,6 +642,7 @@ module cmb_scheduler_formal #(
                                  && dut.bank_enable_reg == flash_bank_enable
                                  && dut.flash_parallel_reg == flash_parallel);
       pending_not_running : assert ((dut.pending_reg & dut.running_reg) == '0);
+      done_only_running : assert ((dut.done_reg & ~dut.running_reg) == '0);
       answer_next_cycle : assert (outstanding_reg == s_reg_done);
       if (s_reg_done && pending_addr_reg[1:0] != 2'b00) unaligned_refused : assert (s_reg_error);
       dropped_by_abort : assert (dropped_reg == '0 || run_aborted_reg || abort_in_flight);
