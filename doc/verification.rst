@@ -787,7 +787,7 @@ ledger     k-induction  the harness keeps one charge per controller, equal to
 headroom   k-induction  the headroom plus the charges always equals ``BUDGET``,
                         and a running controller keeps the demand it started
                         with
-balance    k-induction  the headroom plus the demand of the running controllers
+balance    abc pdr      the headroom plus the demand of the running controllers
                         always equals ``BUDGET``
 budget     k-induction  the demand of the running controllers never exceeds
                         ``BUDGET``
@@ -859,6 +859,16 @@ with ``BUDGET``, yices was still open after 14 minutes, and with the
 subtraction it was still open after 4 minutes, while bitwuzla closed the
 task in 151 s of wall time on the shared machine.
 
+A controller's running flag is cleared by its registered done
+(``done_reg``) and not by ``finish``, which is that done gated with the
+running flag itself. The two clears give the same flags only while a
+registered done is never set for a controller that is not running. Control
+proves this invariant (``done_only_running``), the other tasks assume it, and
+the bound checker asserts it on the scheduler's registers in every
+simulation. The harness already implied it through ``running_matches`` and
+``ends_sampled``, and with the new clear the reject task closed at depth 1
+in 28 s of processor time before the invariant was stated.
+
 The configuration inputs are sampled in a flop before the weight sums, so
 the harness assumes that they also hold in the cycle after any request on
 the global window, besides while the scheduler is busy. The other windows
@@ -901,34 +911,58 @@ because they never stall and follow the drop policy.
 Runtimes
 ~~~~~~~~
 
-The figures below come from one ``make formal JOBS=8`` run on a shared
-eight-core machine with a load average of 22 to 31. The ten scheduler tasks
-share one sby call and overlap in time, and each figure includes the Yosys
-front end.
+sby prints a processor time for each task, but the figure counts every
+process that its call has finished since the task began. When the scheduler
+tasks share one call, as under ``make formal``, the figures overlap and grow
+with each task's end time, so they must not be added. In one shared call at
+two jobs, with the earlier clear of the running flags, the ten figures added
+up to 2,664 s while the last of them, which covers the whole call, was 338 s.
 
-================================ ========= =========== ===========================
-Proof                            Wall time Processor   Result
-================================ ========= =========== ===========================
-scheduler control                874 s     392 s       pass
-scheduler ledger                 433 s     193 s       pass
-scheduler headroom               765 s     327 s       pass
-scheduler balance                937 s     491 s       pass
-scheduler budget                 451 s     215 s       pass
-scheduler reject                 460 s     226 s       pass
-scheduler progress               448 s     203 s       pass
-scheduler weights                474 s     243 s       pass
-scheduler pipeline               683 s     280 s       pass
-scheduler values                 531 s     259 s       pass
-datalog buffer                   52 s      34 s        pass
-``make formal``, both files      992 s                 pass
-================================ ========= =========== ===========================
+We therefore time each task in a call of its own (``sby -f
+cmb_scheduler.sby <task>`` in ``dv/formal``), two calls at a time, as the
+user plus system time of the call. Each figure includes the Yosys front end,
+about 12 s per task. The runs were made on the shared eight-core machine at a
+load average of 20 to 30, which stretches the wall times far more than the
+processor times.
+
+========== =========================== ========= ========= ======
+Task       Engine                      Processor Wall time Result
+========== =========================== ========= ========= ======
+control    abc pdr                     59 s      149 s     pass
+ledger     smtbmc yices, depth 1       16 s      46 s      pass
+headroom   smtbmc bitwuzla, depth 1    55 s      131 s     pass
+balance    abc pdr                     23 s      126 s     pass
+budget     smtbmc yices, depth 1       24 s      108 s     pass
+reject     smtbmc yices, depth 1       19 s      93 s      pass
+progress   smtbmc bitwuzla, depth 1    21 s      113 s     pass
+weights    smtbmc yices, depth 1       27 s      173 s     pass
+pipeline   smtbmc bitwuzla, depth 1    31 s      218 s     pass
+values     smtbmc bitwuzla, depth 1    22 s      134 s     pass
+all ten                                297 s
+========== =========================== ========= ========= ======
+
+The whole scheduler proof, ``make formal
+FORMAL_SBY=dv/formal/cmb_scheduler.sby FORMAL_JOBS=2``, passed every task in
+320 s of processor time and 606 s of wall time under the same load.
+
+Balance moved from bitwuzla to abc pdr, which cut it from 82 s to 23 s of
+processor time. The balance follows within one cycle from the ledger's
+properties, which the task assumes, and pdr settles that at the bit level in
+two frames where bitwuzla needed about a minute. We tried pdr on two more
+tasks. On headroom it was still in its fifth frame after 54 s of processor
+time, where bitwuzla closes the task in 55 s, and pipeline, which keeps the
+weights uncut, could not be written as an AIG because its model has
+undefined bits. Roughly 120 s of the total is the front end, which every
+task repeats.
+
+The datalog proof took 52 s of wall time and 34 s of processor time in a
+``make formal JOBS=8`` run at a load average of 22 to 31. It is a call of
+its own with one task, so its figure is exact.
 
 CI runs ``make formal`` whole, beside lint and elaboration, with as many sby
 jobs as cores. In an earlier CI run on an otherwise idle eight-core machine,
 before the progress task was added, the nine scheduler tasks took 130 s
-together and the whole formal stage about 3 minutes. The ten tasks now take
-2,829 s of processor time together in the run above, against 3,080 s for the
-nine in an earlier run at two jobs and a load average of 7 to 13.
+together and the whole formal stage about 3 minutes.
 
 Surviving mutants
 ~~~~~~~~~~~~~~~~~

@@ -7,7 +7,7 @@
 #           move by the launch and finish sums.
 # headroom  k-induction: the headroom plus the charges always equals BUDGET,
 #           and a running controller keeps the demand it started with.
-# balance   k-induction: the headroom plus the demand of the running
+# balance   abc pdr: the headroom plus the demand of the running
 #           controllers always equals BUDGET.
 # budget    k-induction: the demand of the running controllers never exceeds
 #           BUDGET.
@@ -61,7 +61,6 @@ values   : before_progress
 mode prove
 ledger: depth 1
 headroom: depth 1
-balance: depth 1
 budget: depth 1
 reject: depth 1
 progress: depth 1
@@ -73,7 +72,7 @@ values: depth 1
 control: abc pdr
 ledger: smtbmc yices
 headroom: smtbmc bitwuzla
-balance: smtbmc bitwuzla
+balance: abc pdr
 budget: smtbmc yices
 reject: smtbmc yices
 progress: smtbmc bitwuzla
