@@ -1198,17 +1198,16 @@ the routed register arbiter, and on the synthesized netlists
 TAP register interface. The sequencer's issue shadow fields and the TAP
 register interface's request fields are not reset and may stay unknown while
 ``shadow_valid`` or ``m_reg_valid`` is low (``dv/gate/unknown_outputs.tsv``).
-On the scheduler's netlist from the flow's own synthesis the reset check and
-``sched_unit`` pass, but ``sched_abort_early`` does not: with an abort in
-W + 2 no controller is launched, and ``bist_busy`` and ``bist_done`` go
-unknown two cycles later. The flow's synthesis turns the clear of
-``running_reg``, which is gated by ``running_reg`` itself, into
-``Q & ~Q`` in the reset cycle, so the five flops never leave X in Icarus,
-although the reset clears them in hardware. Verilator, with its random
-initial values, cannot show this. Clearing ``running_reg`` with ``done_reg``
-instead removes it and keeps the behaviour, but the scheduler's ``reject``
-proof did not close within 20 minutes with that change, so it is not in the
-RTL yet.
+The scheduler's running flags are cleared by the registered done instead of
+a term gated by the flags themselves, which an earlier netlist from the
+flow's synthesis had turned into ``Q & ~Q`` in the reset cycle, so that
+``sched_abort_early`` went unknown in Icarus. On the flow's synthesized
+netlist of the current RTL (``make gate GATE_UNIT=scheduler
+GATE_STAGE=1_2_yosys``) the reset check, ``sched_unit`` and
+``sched_abort_early`` pass. A netlist of the old RTL made the same way with
+the current Yosys also passed, so the old failure was not reproduced here.
+``pending_reg`` is still cleared by ``launch``, a subset of itself, and its
+netlist showed no unknown after reset.
 
 Not yet covered
 ---------------

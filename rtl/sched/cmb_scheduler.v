@@ -468,11 +468,10 @@ module cmb_scheduler #(
           run_done_reg <= run_done_reg | finish;
           run_fail_reg <= run_fail_reg | (finish & fail_reg);
 
-          // We clear the running flags with done_reg rather than finish,
-          // because a clear gated by running_reg itself comes out of the
-          // flow's synthesis as logic that stays unknown through reset in
-          // gate-level simulation. A done only comes from a running
-          // controller, so the two clears agree.
+          // Cleared by done_reg rather than finish, so the clear is not
+          // gated by running_reg itself, which a gate-level run from X may
+          // never resolve. A done only comes from a running controller, so
+          // the two clears agree.
           running_reg  <= (running_reg | launch) & ~done_reg;
 
           // An abort launches nothing in its cycle, so no start meets it.
