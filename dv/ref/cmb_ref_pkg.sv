@@ -297,6 +297,8 @@ package cmb_ref_pkg;
     bit suppress;
     longint unsigned resume_cycle;
     bit [31:0] syn_range = 32'hFFFF_0000;
+    // A smaller group holds only the first collars of its row
+    int collars = COLLARS;
 
     function new(int group = 0, int program_select = 0);
       this.group = group;
@@ -558,7 +560,7 @@ package cmb_ref_pkg;
       this.cfg = cfg;
       cfg.elements(program_elements);
       sequential = cfg.sequential || has_diagnosis(program_elements);
-      for (int c = 0; c < COLLARS; c++) begin
+      for (int c = 0; c < cfg.collars; c++) begin
         if (resume_run(cfg, program_elements) ? c != cfg.resume_collar : !cfg.collar_en[c])
           continue;
         if (program_valid(collar_type(cfg.group, c), program_elements)) valid_map[c] = 1'b1;
@@ -1214,8 +1216,9 @@ package cmb_ref_pkg;
       truncated = compare_read_count(plan.program_elements) > SYNDROME_READS;
       summary = prog_summary(plan.program_elements);
       capture.start_run(plan);
+      // A resume run enables only its own collar, whatever COLLAR_EN holds
       for (int c = 0; c < COLLARS; c++) begin
-        if (!plan.cfg.collar_en[c]) continue;
+        if (!plan.valid_map[c] && !plan.invalid_map[c]) continue;
         collars[c].clear();
         if (plan.invalid_map[c]) begin
           collars[c].set_invalid();
