@@ -477,6 +477,79 @@ keep it. The tests from ``diag_last_address`` on were run with the diagnosis
 capture and syndrome table merged. Tests that fail there are listed in
 ``dv/known_failures.txt`` with their reason.
 
+Groups of fewer collars
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The product builds only 16-collar groups, so the branches of
+``cmb_ram_group`` for missing collars run only in the group bench
+(``dv/unit/group/tb_group.sv``). It holds one ``cmb_ram_group`` built with
+``-GGROUP`` and ``-GCOLLARS``, and the memory models of its collars under
+their instance numbers in the whole block, so the fault files, pin logs,
+scoreboard and run plans of the top-level testbench apply unchanged. The
+bench drives the register port and the controller port itself, as the
+arbiter and the scheduler would, and holds the repair controller's side
+idle. A ``DLOG_POP`` takes effect in the cycle the window answers it, and
+that cycle goes to the credit model. The run configuration carries the
+group's collar count (``collars``), so the model plans no pass for a collar
+the group lacks.
+
+Both builds use group 2, because its collar 0 is type D, the smallest
+repairable type that can be the first collar of a group. Groups 0 and 1
+start with type A, which has twice the words of D at twice the width, and
+group 3 has no repairable type. Nine collars is the fewest that give a repairable and a
+non-repairable type in any group.
+
+=================== ======= ====================================
+Build               Collars Memories
+=================== ======= ====================================
+``group_dedicated`` 1       collar 0, type D (instance 32)
+``group_small``     9       collars 0 to 7 type D, collar 8 type E
+=================== ======= ====================================
+
+Each build runs the same five tests. Every run is checked against the
+scoreboard, and afterwards ``SEQ_STATUS``, the three maps, ``PROG_SUMMARY``,
+the cycle count, each enabled collar's STATUS, EXEC_STATUS, DIAGNOSIS and
+SIGNATURE, ``ctrl_fail``, the ``seq_collar_enable`` and ``mem_test`` seen
+during the run, and the repair and analysis outputs of the repairable collars
+are compared with the models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``group_*_march``
+     - ``COLLAR_EN`` resets to the group's own bits, keeps only those when
+       every bit is written, and drives ``seq_collar_enable``. Parallel
+       March C- on every collar passes in one pass per type. The dedicated
+       collar also passes a sequential run, which makes the same single pass.
+   * - ``group_*_diagnosis``
+     - The default diagnosis program, sequential, on collar 0 of the
+       dedicated build and on collars 7 (D) and 8 (E) of the small one, with
+       the faults of ``dv/tests/cases/group_diagnosis.flt``. The datalog is
+       drained while the run goes on, and every record, the capture counts,
+       ``DLOG_STALLS`` and the syndrome table equal the model's.
+   * - ``group_*_repair``
+     - March C- with analysis and apply at end on the faults of
+       ``dv/tests/cases/group_repair.flt``. The analysers' results, the
+       pending and unrepairable flags and ``mem_repair`` follow the repair
+       model, and a plain rerun passes on every collar.
+   * - ``group_*_ring``
+     - A distinct SIGNATURE written to each collar reads back from that
+       collar alone, and RESOURCE and STATUS read as the model gives. During a
+       failing run a STATUS write of an enabled collar is refused and sets
+       ``RING_CTRL.error``, and starts that name collar ``c`` or 15, or
+       register 0, complete with an error and leave it set. A STATUS clear
+       after the run clears STATUS, EXEC_STATUS and DIAGNOSIS.
+   * - ``group_*_resume_missing``
+     - A resume run of the last collar clears only that collar's status.
+       Resume runs that name collar ``c`` and collar 15 make no pass and touch
+       no memory pin, and end with ``SEQ_STATUS`` showing done alone, the
+       maps at 0, ``seq_collar_enable`` at 0 during the run, ``ctrl_fail``
+       low and an empty datalog. The other collars keep the status of the run
+       before.
+
 Cover points
 ------------
 
