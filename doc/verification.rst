@@ -550,6 +550,29 @@ are compared with the models.
        low and an empty datalog. The other collars keep the status of the run
        before.
 
+The figures below come from ``python3 dv/run_tests.py -j 2`` over these ten
+tests (the same as ``make test TESTS=...``), on the shared machine at a load
+average of 19 to 28. All ten passed with their listed seed. The build took
+210 s for ``group_dedicated`` and 264 s for ``group_small``, and 259 s and
+383 s with coverage.
+
+============== =================== =============== ============================================
+Test           ``group_dedicated`` ``group_small`` Result
+============== =================== =============== ============================================
+march          4.7 s               8.9 s           every collar passes
+diagnosis      7.1 s               12.9 s          18 and 22 records, each equal to the model's
+repair         5.1 s               19.3 s          1 and 3 collars repaired, the rerun passes
+ring           1.4 s               4.7 s           passes
+resume_missing 5.7 s               5.3 s           ``ctrl_done`` 2 cycles after ``ctrl_start``
+============== =================== =============== ============================================
+
+With coverage, ``dv/coverage_report.py`` over these ten tests alone gives
+``cmb_ram_group.v`` 8 of 14 lines (57.1%) and 6 of 8 branches (75.0%). The
+report fails its gate, as it must over a few tests. Every point of the file
+was hit except the six lines and two arms of the constant function
+``has_type``, which Verilator evaluates only while it elaborates and which
+``dv/coverage_exclusions.txt`` does not list.
+
 Cover points
 ------------
 
