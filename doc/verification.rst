@@ -491,13 +491,16 @@ arbiter and the scheduler would, and holds the repair controller's side
 idle. A ``DLOG_POP`` takes effect in the cycle the window answers it, and
 that cycle goes to the credit model. The run configuration carries the
 group's collar count (``collars``), so the model plans no pass for a collar
-the group lacks.
+the group lacks. The checkers of the sequencer, address generator, ring
+master, diagnosis capture, syndrome table, analyser and repair register are
+bound as in the top-level testbench, so every ring scan is also held to its
+length of ``2c`` or ``c + n + c - 1`` bits.
 
 Both builds use group 2, because its collar 0 is type D, the smallest
 repairable type that can be the first collar of a group. Groups 0 and 1
 start with type A, which has twice the words of D at twice the width, and
-group 3 has no repairable type. Nine collars is the fewest that give a repairable and a
-non-repairable type in any group.
+group 3 has no repairable type. Nine collars is the fewest that give a
+repairable and a non-repairable type in any group.
 
 =================== ======= ====================================
 Build               Collars Memories
