@@ -772,7 +772,7 @@ Bits Field        Access  Meaning
 ==== ============ ======= =====================================================
 
 Bits 3:0, EXEC_STATUS and DIAGNOSIS are cleared when a run starts with the
-collar enabled. ``fail`` is set at the compare register of the first failing
+collar enabled. In a resume run only the resume collar counts as enabled. ``fail`` is set at the compare register of the first failing
 read, and ``done`` and ``pass`` at the end of the collar's pass.
 
 EXEC_STATUS (64 bits, read only)
