@@ -92,6 +92,7 @@ Module                      Count Job
 ``cmb_ring_node``           64    SELECT, BYPASS and the collar registers
 ``cmb_redundancy_analyzer`` 24    must-repair, fault list, final allocation
 ``cmb_analyzer_encode``     24    count and lowest four of the failing bits
+``cmb_analyzer_alloc``      24    cover check and pick of the final allocation
 ``cmb_repair_register``     24    soft repair on ``mem_repair``, chain stage
 ``cmb_repair_ctrl``         1     repair window, APPLY, CLEAR, fuse transfers
 ``cmb_flash_bist``          1     flash steps, pulses, verify, busy, log
@@ -335,6 +336,10 @@ eight levels. For example, when bits 3, 9 and 70 fail, the node over bits 0
 to 127 takes bits 3 and 9 from its lower half and bit 70 from its upper half.
 Only the root clears the indices beyond its count. The tree is its own module,
 ``cmb_analyzer_encode``, which holds no state.
+
+The walk of the final allocation keeps its state in the analyser. Its cover
+check and the pick of the next list entry are combinational and sit in
+``cmb_analyzer_alloc``, which holds no state either.
 
 The result is held pending and reaches the repair register only on APPLY or
 apply-at-end (which has no effect in a logging run). Loading it on its own

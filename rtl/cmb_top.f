@@ -27,6 +27,7 @@ flash/cmb_flash_engine.v
 flash/cmb_flash_bist.v
 flash/cmb_flash_collar.v
 repair/cmb_analyzer_encode.v
+repair/cmb_analyzer_alloc.v
 repair/cmb_redundancy_analyzer.v
 repair/cmb_repair_register.v
 repair/cmb_repair_ctrl.v

@@ -91,50 +91,6 @@ module cmb_redundancy_analyzer (
     end
   endfunction
 
-  // Walk orders: bit l is 1 when letter l is C. Orders are listed for each
-  // pair of free rows and columns in lexicographic order with R before C.
-  // verilog_format: off
-  function automatic [3:0] walk_letters;
-    input [1:0] rows;
-    input [1:0] cols;
-    input [2:0] order;
-    begin
-      case ({rows, cols, order})
-        {2'd2, 2'd2, 3'd0}: walk_letters = 4'b1100;
-        {2'd2, 2'd2, 3'd1}: walk_letters = 4'b1010;
-        {2'd2, 2'd2, 3'd2}: walk_letters = 4'b0110;
-        {2'd2, 2'd2, 3'd3}: walk_letters = 4'b1001;
-        {2'd2, 2'd2, 3'd4}: walk_letters = 4'b0101;
-        {2'd2, 2'd2, 3'd5}: walk_letters = 4'b0011;
-        {2'd2, 2'd1, 3'd0}: walk_letters = 4'b0100;
-        {2'd2, 2'd1, 3'd1}: walk_letters = 4'b0010;
-        {2'd2, 2'd1, 3'd2}: walk_letters = 4'b0001;
-        {2'd1, 2'd2, 3'd0}: walk_letters = 4'b0110;
-        {2'd1, 2'd2, 3'd1}: walk_letters = 4'b0101;
-        {2'd1, 2'd2, 3'd2}: walk_letters = 4'b0011;
-        {2'd1, 2'd1, 3'd0}: walk_letters = 4'b0010;
-        {2'd1, 2'd1, 3'd1}: walk_letters = 4'b0001;
-        {2'd0, 2'd2, 3'd0}: walk_letters = 4'b0011;
-        {2'd0, 2'd1, 3'd0}: walk_letters = 4'b0001;
-        default:            walk_letters = 4'b0000;
-      endcase
-    end
-  endfunction
-
-  function automatic [2:0] walk_orders;
-    input [1:0] rows;
-    input [1:0] cols;
-    begin
-      case ({rows, cols})
-        {2'd2, 2'd2}:               walk_orders = 3'd6;
-        {2'd2, 2'd1}, {2'd1, 2'd2}: walk_orders = 3'd3;
-        {2'd1, 2'd1}:               walk_orders = 3'd2;
-        default:                    walk_orders = 3'd1;
-      endcase
-    end
-  endfunction
-  // verilog_format: on
-
   // Encode stage
   wire [2:0] fail_count;
   wire [LOWEST*IO_W-1:0] lowest_io;
@@ -408,47 +364,33 @@ module cmb_redundancy_analyzer (
 
   // Walk
 
-  reg [SLOTS-1:0] uncovered;
-  reg [2:0] first_uncovered;
-  reg [2:0] first_entry;
-  reg [3:0] letters;
-  reg [2:0] orders;
-  reg [2:0] walk_length;
-  reg walk_covered;
-  reg [2:0] pick;
-  reg pick_column;
+  wire [2:0] orders;
+  wire [2:0] walk_length;
+  wire walk_covered;
+  wire [2:0] pick;
+  wire pick_column;
 
-  always @* begin : walk_block
-    integer j;
-    for (j = 0; j < SLOTS; j = j + 1) begin
-      uncovered[j] = list_valid_reg[j]
-          && !(trial_rows_reg != 2'd0 && list_row_reg[j*PW+:PW] == trial_row_reg[0+:PW])
-          && !(trial_rows_reg == 2'd2 && list_row_reg[j*PW+:PW] == trial_row_reg[PW+:PW])
-          && !(trial_cols_reg != 2'd0 && list_io_reg[j*IO_W+:IO_W] == trial_io_reg[0+:IO_W])
-          && !(trial_cols_reg == 2'd2 && list_io_reg[j*IO_W+:IO_W] == trial_io_reg[IO_W+:IO_W]);
-    end
-    first_uncovered = 3'd0;
-    first_entry = 3'd0;
-    for (j = SLOTS - 1; j >= 0; j = j - 1) begin
-      if (uncovered[j]) begin
-        first_uncovered = j[2:0];
-      end
-      if (list_valid_reg[j]) begin
-        first_entry = j[2:0];
-      end
-    end
-    orders = walk_orders(free_rows, free_cols);
-    walk_length = {1'b0, free_rows} + {1'b0, free_cols};
-    walk_covered = uncovered == {SLOTS{1'b0}};
-    letters = walk_letters(free_rows, free_cols, order_reg);
-    pick = first_uncovered;
-    pick_column = letters[letter_reg[1:0]];
-    if (letter_reg == walk_length) begin
-      letters = walk_letters(free_rows, free_cols, order_reg + 3'd1);
-      pick = first_entry;
-      pick_column = letters[0];
-    end
-  end
+  cmb_analyzer_alloc #(
+      .PW  (PW),
+      .IO_W(IO_W)
+  ) u_alloc (
+      .list_valid  (list_valid_reg),
+      .list_row    (list_row_reg),
+      .list_io     (list_io_reg),
+      .free_rows   (free_rows),
+      .free_cols   (free_cols),
+      .walk_order  (order_reg),
+      .walk_letter (letter_reg),
+      .trial_rows  (trial_rows_reg),
+      .trial_cols  (trial_cols_reg),
+      .trial_row   (trial_row_reg),
+      .trial_io    (trial_io_reg),
+      .orders      (orders),
+      .walk_length (walk_length),
+      .walk_covered(walk_covered),
+      .pick        (pick),
+      .pick_column (pick_column)
+  );
 
   // Next state
 

@@ -21,9 +21,9 @@ depth 1
 smtbmc boolector
 
 [script]
-type_a: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=0 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_redundancy_analyzer.v proof_view.sv
-type_b: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=1 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_redundancy_analyzer.v proof_view.sv
-type_d: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=3 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_redundancy_analyzer.v proof_view.sv
+type_a: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=0 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_analyzer_alloc.v gold/repair/cmb_redundancy_analyzer.v proof_view.sv
+type_b: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=1 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_analyzer_alloc.v gold/repair/cmb_redundancy_analyzer.v proof_view.sv
+type_d: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=3 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_analyzer_alloc.v gold/repair/cmb_redundancy_analyzer.v proof_view.sv
 prep -top cmb_redundancy_analyzer
 flatten
 memory_map
@@ -31,9 +31,9 @@ expose -dff w:* w:trial_rows_reg %d
 expose w:u_proof_view.live_trial_rows
 rename cmb_redundancy_analyzer gold
 design -stash gold
-type_a: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=0 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_redundancy_analyzer.v proof_view.sv
-type_b: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=1 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_redundancy_analyzer.v proof_view.sv
-type_d: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=3 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_redundancy_analyzer.v proof_view.sv
+type_a: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=0 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_analyzer_alloc.v gate/repair/cmb_redundancy_analyzer.v proof_view.sv
+type_b: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=1 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_analyzer_alloc.v gate/repair/cmb_redundancy_analyzer.v proof_view.sv
+type_d: read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=3 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_analyzer_alloc.v gate/repair/cmb_redundancy_analyzer.v proof_view.sv
 prep -top cmb_redundancy_analyzer
 flatten
 memory_map

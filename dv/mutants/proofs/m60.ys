@@ -3,13 +3,13 @@
 # gate copy register by register, with the encode stage flattened into the
 # analyser.
 
-read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=0 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_redundancy_analyzer.v
+read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=0 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_analyzer_alloc.v gold/repair/cmb_redundancy_analyzer.v
 proc
 flatten
 opt_clean
 rename cmb_redundancy_analyzer gold
 design -stash gold
-read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=0 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_redundancy_analyzer.v
+read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=0 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_analyzer_alloc.v gate/repair/cmb_redundancy_analyzer.v
 proc
 flatten
 opt_clean
@@ -24,13 +24,13 @@ equiv_induct
 equiv_status -assert
 design -reset
 
-read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=1 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_redundancy_analyzer.v
+read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=1 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_analyzer_alloc.v gold/repair/cmb_redundancy_analyzer.v
 proc
 flatten
 opt_clean
 rename cmb_redundancy_analyzer gold
 design -stash gold
-read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=1 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_redundancy_analyzer.v
+read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=1 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_analyzer_alloc.v gate/repair/cmb_redundancy_analyzer.v
 proc
 flatten
 opt_clean
@@ -45,13 +45,13 @@ equiv_induct
 equiv_status -assert
 design -reset
 
-read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=3 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_redundancy_analyzer.v
+read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=3 -I gold/include gold/repair/cmb_analyzer_encode.v gold/repair/cmb_analyzer_alloc.v gold/repair/cmb_redundancy_analyzer.v
 proc
 flatten
 opt_clean
 rename cmb_redundancy_analyzer gold
 design -stash gold
-read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=3 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_redundancy_analyzer.v
+read_slang --top cmb_redundancy_analyzer -G MEM_TYPE=3 -I gate/include gate/repair/cmb_analyzer_encode.v gate/repair/cmb_analyzer_alloc.v gate/repair/cmb_redundancy_analyzer.v
 proc
 flatten
 opt_clean
