@@ -117,6 +117,7 @@ module cmb_ram_sequencer #(
   wire [33:0] test_cycle;
   wire [15:0] summary;
   wire truncated;
+  wire status_truncated;
   wire diagnosis;
   wire [COLLARS-1:0] collar_valid;
   wire [31:0] slot_map;
@@ -184,7 +185,7 @@ module cmb_ram_sequencer #(
       .invalid_map    (collar_invalid_map),
       .test_cycle     (test_cycle),
       .summary        (summary),
-      .truncated      (truncated),
+      .truncated      (status_truncated),
       .log_overflow   (log_overflow),
       .syn_overflow   (syn_overflow),
       .repair_busy    (repair_busy),
@@ -220,29 +221,30 @@ module cmb_ram_sequencer #(
       .GROUP  (GROUP),
       .COLLARS(COLLARS)
   ) u_program (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .store_write    (store_write),
-      .store_ops      (store_ops),
-      .store_index    (store_index),
-      .store_wdata    (store_wdata),
-      .read_index     (read_index),
-      .read_cfg       (read_cfg),
-      .read_ops       (read_ops),
-      .program_select (program_select),
-      .user_length    (user_length),
-      .pause0         (pause0),
-      .pause1         (pause1),
-      .pause2         (pause2),
-      .summary        (summary),
-      .truncated      (truncated),
-      .diagnosis      (diagnosis),
-      .collar_valid   (collar_valid),
-      .slot_map       (slot_map),
-      .fetch_index    (fetch_index),
-      .fetch_cfg      (fetch_cfg),
-      .fetch_ops      (fetch_ops),
-      .fetch_log_count(fetch_log_count)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .store_write     (store_write),
+      .store_ops       (store_ops),
+      .store_index     (store_index),
+      .store_wdata     (store_wdata),
+      .read_index      (read_index),
+      .read_cfg        (read_cfg),
+      .read_ops        (read_ops),
+      .program_select  (program_select),
+      .user_length     (user_length),
+      .pause0          (pause0),
+      .pause1          (pause1),
+      .pause2          (pause2),
+      .summary         (summary),
+      .truncated       (truncated),
+      .status_truncated(status_truncated),
+      .diagnosis       (diagnosis),
+      .collar_valid    (collar_valid),
+      .slot_map        (slot_map),
+      .fetch_index     (fetch_index),
+      .fetch_cfg       (fetch_cfg),
+      .fetch_ops       (fetch_ops),
+      .fetch_log_count (fetch_log_count)
   );
 
   cmb_seq_pass #(

@@ -26,6 +26,7 @@ module cmb_seq_program #(
 
     output [15:0] summary,
     output truncated,
+    output status_truncated,
     output diagnosis,
     output [COLLARS-1:0] collar_valid,
     output [31:0] slot_map,
@@ -152,6 +153,31 @@ module cmb_seq_program #(
   localparam [COLLARS*4-1:0] COLLAR_BANK_BITS = collar_shape_table(GROUP, 2);
   localparam [COLLARS*4-1:0] COLLAR_BIT_MASK = collar_shape_table(GROUP, 3);
 
+  // Store write stage
+  // We hold the port write here for a cycle before it reaches the store,
+  // because the port decode straight into the enables of every store flop
+  // left no setup margin after routing.
+  reg store_write_reg;
+  reg store_ops_reg;
+  reg [4:0] store_index_reg;
+  reg [OPS_W-1:0] store_wdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_write_reg <= 1'b0;
+      store_ops_reg   <= 1'b0;
+      store_index_reg <= 5'd0;
+      store_wdata_reg <= {OPS_W{1'b0}};
+    end else begin
+      store_write_reg <= store_write;
+      if (store_write) begin
+        store_ops_reg   <= store_ops;
+        store_index_reg <= store_index;
+        store_wdata_reg <= store_wdata;
+      end
+    end
+  end
+
   // User store
   reg [ELEMENTS*CFG_W-1:0] user_cfg_reg;
   reg [ELEMENTS*OPS_W-1:0] user_ops_reg;
@@ -161,22 +187,24 @@ module cmb_seq_program #(
     if (!rst_n) begin
       user_cfg_reg <= {ELEMENTS * CFG_W{1'b0}};
       user_ops_reg <= {ELEMENTS * OPS_W{1'b0}};
-    end else if (store_write) begin
+    end else if (store_write_reg) begin
       for (store_element = 0; store_element < ELEMENTS; store_element = store_element + 1) begin
-        if (store_index == store_element[4:0]) begin
-          if (store_ops) begin
-            user_ops_reg[store_element*OPS_W+:OPS_W] <= store_wdata;
+        if (store_index_reg == store_element[4:0]) begin
+          if (store_ops_reg) begin
+            user_ops_reg[store_element*OPS_W+:OPS_W] <= store_wdata_reg;
           end else begin
-            user_cfg_reg[store_element*CFG_W+:CFG_W] <= store_wdata[CFG_W-1:0];
+            user_cfg_reg[store_element*CFG_W+:CFG_W] <= store_wdata_reg[CFG_W-1:0];
           end
         end
       end
     end
   end
 
+  // Register read, with the held write forwarded
   reg [CFG_W-1:0] read_cfg_value;
   reg [OPS_W-1:0] read_ops_value;
   integer read_element;
+  wire read_held = store_write_reg && store_index_reg == read_index;
 
   always @* begin
     read_cfg_value = {CFG_W{1'b0}};
@@ -187,6 +215,8 @@ module cmb_seq_program #(
         read_ops_value = user_ops_reg[read_element*OPS_W+:OPS_W];
       end
     end
+    if (read_held && store_ops_reg) read_ops_value = store_wdata_reg;
+    if (read_held && !store_ops_reg) read_cfg_value = store_wdata_reg[CFG_W-1:0];
   end
 
   assign read_cfg = read_cfg_value;
@@ -385,11 +415,17 @@ module cmb_seq_program #(
     end
   end
 
-  wire [7:0] read_summary = reads_reg[8] ? 8'hFF : reads_reg[7:0];
+  // Register view of the read count
+  // PROG_SUMMARY and SEQ_STATUS.truncated take the last adder stage
+  // combinationally, because the store write is a cycle late and a read three
+  // cycles after an element write must still see it. The run keeps the
+  // registered count.
+  wire [7:0] read_summary = reads_next[8] ? 8'hFF : reads_next[7:0];
 
   assign summary = {
     read_summary, stride_max, diagnosis_used_reg, masked_used_reg, bank_fast_reg, column_fast_reg
   };
+  assign status_truncated = reads_next > TRUNCATE_READS[READS_W-1:0];
   assign truncated = reads_reg > TRUNCATE_READS[READS_W-1:0];
   assign diagnosis = diagnosis_used_reg;
   assign slot_map = slot_map_reg;
