@@ -188,6 +188,27 @@ so it may well fail once routed. Its first detailed routing was cut off, and
 a second one had not finished when these figures were taken. The other units
 of ``syn/pnr/units.tsv`` have not been laid out.
 
+Since that layout the element writes of the sequencer's register port go
+through a write stage before the program store (see the architecture
+document). ``make synth-unit-sequencer_g0 SYNTH_UNIT_STA=1`` gives these
+figures before placement, without and with the stage:
+
+=============================== ===================================== =====================================
+Figure                          Without the write stage               With the write stage
+=============================== ===================================== =====================================
+Cells                           24,660                                24,803
+Flops                           3,944                                 3,983
+Worst setup slack, clk          +300.0 ps (``ctrl_abort`` into the    +324.4 ps (same path)
+                                test cycle)
+Worst path into the store       +698.2 ps (``s_reg_addr`` into        +1,290.9 ps (``rst_n`` into
+                                ``user_cfg_reg``)                     ``user_cfg_reg``)
+Write stage into the store                                            +1,775.7 ps
+Register port into the stage                                          +804.6 ps (``s_reg_addr`` into
+                                                                      ``store_index_reg``)
+=============================== ===================================== =====================================
+
+The sequencer has not been laid out again with the write stage.
+
 Gate-level checks
 -----------------
 
