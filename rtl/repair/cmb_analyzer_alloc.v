@@ -1,8 +1,4 @@
-// Final allocation step of the redundancy analyser. The walk tries the orders
-// of the free spares one letter a cycle, and this step tells it whether the
-// trial spares cover the fault list and which entry the next letter takes. A
-// letter takes the first uncovered entry, and the first letter of the next
-// order takes the first entry of the list. The step holds no state.
+// Cover check and next pick of the analyser's final allocation walk
 module cmb_analyzer_alloc (
     list_valid,
     list_row,
