@@ -627,6 +627,195 @@
     end
   endtask
 
+  // Abort around the cycle of a busy timeout
+  localparam int HOLD_TIMEOUT = 40;
+  localparam int HOLD_EXTRA = 30;
+  localparam int HOLD_READS = 16;
+  localparam bit [31:0] HOLD_ABORT = 32'h0000_0002;
+
+  longint flash_ctrl_setups[$];
+
+  always @(posedge cmb_tb_top.clk)
+    if (cmb_tb_top.psel === 1'b1 && cmb_tb_top.penable !== 1'b1 && cmb_tb_top.pwrite === 1'b1
+        && cmb_tb_top.paddr == SCHED_CTRL)
+      flash_ctrl_setups.push_back(longint'(cmb_tb_pkg::cycle));
+
+  // ERASE of sector 0, then READ all ones over words 0 to 15, on both banks.
+  // Word 2 has a stuck-at-0 bit, so a bank that reaches it logs one failure.
+  // The held bank stays busy for HOLD_EXTRA cycles past its timeout after
+  // the erase pulse, so it times out in step 0 and lets go soon after done.
+  function automatic flash_config flash_hold_setup(int held, bit series);
+    flash_config cfg = flash_short_config({series, 2'b11});
+    flash_timing_t t = flash_timing(3, 2, 2, 4, 4, 10);
+    flash_fresh_banks();
+    for (int b = 0; b < cmb_tb_flash_pkg::BANKS; b++) begin
+      cmb_tb_flash_pkg::set_timing(b, t);
+      cmb_tb_flash_pkg::banks[b].add_fault(cmb_tb_flash_pkg::FAULT_STUCK_AT_0, 2, 7);
+    end
+    t.recovery = HOLD_TIMEOUT + HOLD_EXTRA;
+    cmb_tb_flash_pkg::set_timing(held, t);
+    cfg.busy_timeout = HOLD_TIMEOUT;
+    cfg.range[0] = cmb_ref_flash_pkg::range_word(0, HOLD_READS - 1);
+    cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_ERASE);
+    cfg.steps[1] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES);
+    return cfg;
+  endfunction
+
+  // Erase pulse rise of an idle bank whose segment starts at start: step 0
+  // issues its command at start + 4, and rule 2 waits out the setup busy
+  function automatic longint flash_hold_pulse(longint start, flash_timing_t t);
+    longint command = start + 4;
+    longint low = t.busy_latency + t.setup > 2 ? command + t.busy_latency + t.setup : command + 2;
+    return low + 3;
+  endfunction
+
+  // Release of a bank that runs the whole program (rules 3, 1 and 4)
+  function automatic longint flash_hold_release(longint start, flash_timing_t t, flash_config cfg);
+    longint fall = flash_hold_pulse(start, t) + cfg.erase_pulse;
+    longint low = fall + t.busy_latency + t.recovery > fall + 2 ?
+        fall + t.busy_latency + t.recovery : fall + 2;
+    return low + 3 + 1 + HOLD_READS * (cfg.read_wait + 3) + 1;
+  endfunction
+
+  // Timeout cycle k0 + T of the held bank, with k0 = p + P + 2
+  function automatic longint flash_hold_timeout(int held, bit series, flash_config cfg);
+    longint start = 2;
+    if (series && held == 1)
+      start = flash_hold_release(2, cmb_tb_flash_pkg::timing[0], cfg);
+    return flash_hold_pulse(start, cmb_tb_flash_pkg::timing[held]) + cfg.erase_pulse + 2
+        + cfg.busy_timeout;
+  endfunction
+
+  // What the run details give for an abort at timeout + offset. The other
+  // bank of a parallel run is reading then, so it is released at the
+  // earlier of the two aborts + 2. A bank alone finishes at timeout + 1,
+  // and an abort in that cycle is too late.
+  function automatic void flash_hold_expect(string what, flash_run_model model, int held,
+                                            bit series, int offset, longint timeout);
+    int other = 1 - held;
+    bit alone = series;
+    bit [31:0] held_status = {24'b0, 4'd0, 1'b1, offset <= 0, 1'b1, 1'b0};
+    bit [31:0] other_status;
+    longint done = alone || offset < 0 ? timeout + 1 : timeout + 2;
+    if (!series) other_status = {24'b0, 4'd1, 1'b1, 1'b1, 1'b0, 1'b1};
+    else if (held == 0) other_status = 0;
+    else other_status = {24'b0, 4'd2, 1'b1, 1'b0, 1'b0, 1'b1};
+
+    check({what, ": model timeout cycle"}, model.engines[held].timeout_at, timeout);
+    check({what, ": model held bank status"}, model.engines[held].status_word(), held_status);
+    check({what, ": model other bank status"}, model.engines[other].status_word(), other_status);
+    check({what, ": model done cycle"}, model.done_cycle, done);
+    check({what, ": model result"}, model.result,
+          alone && offset > 0 ? cmb_ref_flash_pkg::RESULT_TIMEOUT : cmb_ref_flash_pkg::RESULT_ABORTED);
+    check({what, ": model failures"}, model.failures.size(), series && held == 0 ? 0 : 1);
+    if (model.failures.size() != 0)
+      flash_expect_failure(what, model, 0, other, cmb_ref_flash_pkg::KIND_READ, 2);
+  endfunction
+
+  // Scheduler ends against its model. The flash controller's D is S plus
+  // FL_CYCLE, with and without the abort.
+  task automatic flash_hold_sched(string what, flash_run_model baseline, flash_run_model model,
+                                  longint start_write, longint abort_write, bit [31:0] status);
+    cmb_ref_sched_pkg::sched_model sched = new();
+    longint start = start_write + cmb_ref_sched_pkg::FIRST_DECISION + 1;
+    sched.parallel = 1;
+    sched.request = 5'h10;
+    sched.demand[FLASH_CONTROLLER] = model.cfg.ctrl[2] ? 1 : 2;
+    sched.end_fail[FLASH_CONTROLLER] = baseline.result != cmb_ref_flash_pkg::RESULT_PASS;
+    sched.end_error[FLASH_CONTROLLER] = baseline.result == cmb_ref_flash_pkg::RESULT_TIMEOUT;
+    sched.abort_fail[FLASH_CONTROLLER] = 1;
+    sched.run_length[FLASH_CONTROLLER] = baseline.done_cycle;
+    sched.abort_length[FLASH_CONTROLLER] = start + model.done_cycle - abort_write;
+    sched.start_write = start_write;
+    sched.abort_write = abort_write;
+    sched.plan();
+    $display("scheduler %s: %s", what, sched.text());
+    check({what, ": SCHED_STATUS"}, status & 32'hFFFF_FFCF, sched.status_word());
+    check({what, ": bist_done rise after W"}, cmb_tb_top.u_power.done_rise - start_write,
+          sched.run_end - start_write);
+    check({what, ": bist_busy fall after W"}, cmb_tb_top.u_power.busy_fall - start_write,
+          sched.run_end - start_write);
+  endtask
+
+  // The abort goes through APB only. A TAP access reaches the register port
+  // through the clock-crossing handshake, whose latency in clk cycles the
+  // specification leaves open and which drifts with the TCK phase, so a TAP
+  // scan cannot be aimed at one clk cycle without measuring it first.
+  task automatic flash_hold_run(int held, bit series, int offset);
+    string when = offset < 0 ? "one cycle before" : offset > 0 ? "one cycle after" : "in";
+    string what = $sformatf("%s, bank %0d held, abort %s the timeout",
+                            series ? "series" : "parallel", held, when);
+    flash_config cfg = flash_hold_setup(held, series);
+    longint timeout = flash_hold_timeout(held, series, cfg);
+    longint abort_at = timeout + offset;
+    cmb_ref_sched_pkg::weight_table_t ones;
+    flash_run_model baseline;
+    flash_run_model model;
+    bit [31:0] status;
+    bit error;
+    bit abort_error;
+    longint start_write;
+    longint abort_write;
+    int waited = 0;
+
+    // Models first, with and without the abort
+    flash_show_timing();
+    baseline = new(cfg);
+    baseline.run();
+    check({what, ": model timeout cycle without abort"}, baseline.engines[held].timeout_at, timeout);
+    model = new(cfg);
+    model.abort_at = abort_at;
+    model.run();
+    flash_hold_expect(what, model, held, series, offset, timeout);
+
+    // A start write, then the abort set up so that the controller sees it in
+    // abort_at: A = W + 6 + gap at the register port, S = W + 4, a = A + 1 - S
+    foreach (ones[i]) ones[i] = 8'd1;
+    flash_write_config(cfg);
+    cmb_tb_flash_pkg::clear_pin_events();
+    cmb_tb_pkg::clear_pin_log();
+    flash_ctrl_setups.delete();
+    cmb_tb_top.u_power.open(what, ones, 16'hFFFF);
+    cmb_tb_top.u_apb.write_pair(SCHED_CTRL, 32'h0000_1005, SCHED_CTRL, HOLD_ABORT,
+                                int'(abort_at) - 3, error, abort_error);
+    check({what, ": start write, error"}, error, 0);
+    check({what, ": abort write, error"}, abort_error, 0);
+
+    // Done, then the held bank's release
+    while (cmb_tb_top.u_power.done_rise < 0 && waited < 20000) begin
+      cmb_tb_top.wait_cycles(4);
+      waited += 4;
+    end
+    while (cmb_tb_top.fl_test !== 2'b00 && waited < 20000) begin
+      cmb_tb_top.wait_cycles(4);
+      waited += 4;
+    end
+    cmb_tb_top.wait_cycles(8);
+    cmb_tb_top.u_power.close();
+    check({what, ": fl_test low again"}, cmb_tb_top.fl_test, 0);
+    if (flash_ctrl_setups.size() != 2) begin
+      fail_case({what, ": SCHED_CTRL setup phases"}, "2", $sformatf("%0d", flash_ctrl_setups.size()));
+      return;
+    end
+    start_write = flash_ctrl_setups[0] + 2;
+    abort_write = flash_ctrl_setups[1] + 2;
+    check({what, ": abort at the register port, cycles after W"}, abort_write - start_write,
+          abort_at + 3);
+    check({what, ": flash cycle 0 at W + 4"}, flash_offset(), start_write + 4);
+    $display("flash %s: timeout at %0d, abort seen at %0d, W %0d, A %0d", what, timeout, abort_at,
+             start_write, abort_write);
+
+    read_reg(SCHED_STATUS, status);
+    flash_check(what, model, status);
+    flash_hold_sched(what, baseline, model, start_write, abort_write, status);
+  endtask
+
+  task automatic test_flash_abort_at_timeout();
+    for (int series = 0; series < 2; series++)
+      for (int held = 0; held < cmb_tb_flash_pkg::BANKS; held++)
+        for (int offset = -1; offset <= 1; offset++) flash_hold_run(held, series, offset);
+  endtask
+
   // Both banks under the scheduler: weights 64 and 65, budget, series and config errors
   task automatic test_flash_scheduler();
     flash_config cfg = flash_short_config(3'b011);
@@ -1300,6 +1489,7 @@
   `CMB_LISTED_TEST("flash_faults", begin flash_show_timing(); test_flash_faults(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_abort", begin flash_show_timing(); test_flash_abort(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_timeout", begin flash_show_timing(); test_flash_timeout(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_abort_at_timeout", begin flash_show_timing(); test_flash_abort_at_timeout(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_scheduler", begin flash_show_timing(); test_flash_scheduler(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_reset_rst", begin flash_show_timing(); test_flash_reset(0); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_reset_por", begin flash_show_timing(); test_flash_reset(1); flash_check_model(); end)
