@@ -340,6 +340,10 @@ APB unless the test names the TAP.
      - Bank 0 held busy through a timeout of 100, alone and beside bank 1 in a pause. TIMEOUT at cycle 102, ``bist_fail``, ``fl_test`` held until busy falls, and bank 1 aborted at 102.
      - timeout rules
      - passes
+   * - ``flash_top_abort_at_timeout``
+     - A bank stays busy for 30 cycles past a timeout of 40 after its erase pulse, so it times out in step 0, and an APB abort reaches the flash controller in the timeout cycle k0 + T or one cycle either side. The abort cycle is computed from the timing rules and the launch timing, not measured. Each bank is held in turn, in a parallel run beside the other bank, which is reading, and in a series run, which makes twelve runs. Each is checked against the flash model at the pins and in every flash register, and against the scheduler model for ``SCHED_STATUS`` and the cycles of the ``bist_done`` rise and ``bist_busy`` fall. The held bank sets its aborted flag for the early abort and the one in its timeout cycle. The late abort leaves a bank alone at TIMEOUT, because the abort arrives in the done cycle, but gives ABORTED in the parallel run, where the other bank is released one cycle later. The TAP is not used, because the specification leaves its latency to the register port open, so a scan cannot be aimed at one ``clk`` cycle.
+     - aborted flag of a bank that times out in the abort cycle
+     - passes (twelve runs, 5.6 s)
    * - ``flash_top_scheduler``
      - Flash weights 3 and 4 (instances 64 and 65) against budgets of 6, 7 and 8, parallel and series banks, beside sequencer 0 in parallel and series scheduling, and two CONFIG_ERROR runs.
      - demand and budget, CONFIG_ERROR
