@@ -538,7 +538,10 @@ package cmb_ref_flash_pkg;
         if (cfg.ctrl[0]) engines[0].run(2);
         if (cfg.ctrl[1]) begin
           if (!cfg.ctrl[0]) engines[1].run(2);
-          else if (!engines[0].timed_out && !engines[0].aborted)
+          // An abort in the cycle before bank 0's release leaves bank 0
+          // alone but still comes before bank 1's start, so bank 1 stays off
+          else if (!engines[0].timed_out && !engines[0].aborted
+                   && !(abort_at >= 0 && abort_at < engines[0].release_cycle))
             engines[1].run(engines[0].release_cycle);
         end
       end
