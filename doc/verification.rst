@@ -344,6 +344,10 @@ APB unless the test names the TAP.
      - A bank stays busy for 30 cycles past a timeout of 40 after its erase pulse, so it times out in step 0, and an APB abort reaches the flash controller in the timeout cycle k0 + T or one cycle either side. The abort cycle is computed from the timing rules and the launch timing, not measured. Each bank is held in turn, in a parallel run beside the other bank, which is reading, and in a series run, which makes twelve runs. Each is checked against the flash model at the pins and in every flash register, and against the scheduler model for ``SCHED_STATUS`` and the cycles of the ``bist_done`` rise and ``bist_busy`` fall. The held bank sets its aborted flag for the early abort and the one in its timeout cycle. The late abort leaves a bank alone at TIMEOUT, because the abort arrives in the done cycle, but gives ABORTED in the parallel run, where the other bank is released one cycle later. The TAP is not used, because the specification leaves its latency to the register port open, so a scan cannot be aimed at one ``clk`` cycle.
      - aborted flag of a bank that times out in the abort cycle
      - passes (twelve runs, 5.6 s)
+   * - ``flash_top_abort_at_handoff``
+     - The same program in a series run with neither bank held, aborted through APB one cycle before, in and one cycle after the cycle R0 in which bank 0 is released and bank 1 would start (R0 = 132). The abort one cycle early no longer reaches bank 0, which keeps its release and a clear aborted flag, and bank 1 must never start because the abort came first. From R0 on, bank 1 is in the first busy wait of its segment, sets its aborted flag and is released at R0 + 3. The checks are those of ``flash_top_abort_at_timeout``.
+     - series hand-over under an abort
+     - fails in the first run and is a known failure. After the abort in R0 - 1 the RTL still starts bank 1, which holds ``fl_test[1]`` high from 132 to 134 with its aborted flag set and moves the end to FL_CYCLE 135. The runs in R0 and R0 + 1 pass
    * - ``flash_top_scheduler``
      - Flash weights 3 and 4 (instances 64 and 65) against budgets of 6, 7 and 8, parallel and series banks, beside sequencer 0 in parallel and series scheduling, and two CONFIG_ERROR runs.
      - demand and budget, CONFIG_ERROR

@@ -644,6 +644,7 @@
   // Word 2 has a stuck-at-0 bit, so a bank that reaches it logs one failure.
   // The held bank stays busy for HOLD_EXTRA cycles past its timeout after
   // the erase pulse, so it times out in step 0 and lets go soon after done.
+  // A held of -1 holds neither bank.
   function automatic flash_config flash_hold_setup(int held, bit series);
     flash_config cfg = flash_short_config({series, 2'b11});
     flash_timing_t t = flash_timing(3, 2, 2, 4, 4, 10);
@@ -653,7 +654,7 @@
       cmb_tb_flash_pkg::banks[b].add_fault(cmb_tb_flash_pkg::FAULT_STUCK_AT_0, 2, 7);
     end
     t.recovery = HOLD_TIMEOUT + HOLD_EXTRA;
-    cmb_tb_flash_pkg::set_timing(held, t);
+    if (held >= 0) cmb_tb_flash_pkg::set_timing(held, t);
     cfg.busy_timeout = HOLD_TIMEOUT;
     cfg.range[0] = cmb_ref_flash_pkg::range_word(0, HOLD_READS - 1);
     cfg.steps[0] = flash_step(cmb_ref_flash_pkg::OP_ERASE);
@@ -747,16 +748,8 @@
                             series ? "series" : "parallel", held, when);
     flash_config cfg = flash_hold_setup(held, series);
     longint timeout = flash_hold_timeout(held, series, cfg);
-    longint abort_at = timeout + offset;
-    cmb_ref_sched_pkg::weight_table_t ones;
     flash_run_model baseline;
     flash_run_model model;
-    bit [31:0] status;
-    bit error;
-    bit abort_error;
-    longint start_write;
-    longint abort_write;
-    int waited = 0;
 
     // Models first, with and without the abort
     flash_show_timing();
@@ -764,12 +757,26 @@
     baseline.run();
     check({what, ": model timeout cycle without abort"}, baseline.engines[held].timeout_at, timeout);
     model = new(cfg);
-    model.abort_at = abort_at;
+    model.abort_at = timeout + offset;
     model.run();
     flash_hold_expect(what, model, held, series, offset, timeout);
+    $display("flash %s: timeout at %0d", what, timeout);
+    flash_abort_drive(what, cfg, baseline, model);
+  endtask
 
-    // A start write, then the abort set up so that the controller sees it in
-    // abort_at: A = W + 6 + gap at the register port, S = W + 4, a = A + 1 - S
+  // A start write, then the abort set up so that the controller sees it in
+  // model.abort_at: A = W + 6 + gap at the register port, S = W + 4 and
+  // a = A + 1 - S
+  task automatic flash_abort_drive(string what, flash_config cfg, flash_run_model baseline,
+                                   flash_run_model model);
+    cmb_ref_sched_pkg::weight_table_t ones;
+    bit [31:0] status;
+    bit error;
+    bit abort_error;
+    longint start_write;
+    longint abort_write;
+    int waited = 0;
+
     foreach (ones[i]) ones[i] = 8'd1;
     flash_write_config(cfg);
     cmb_tb_flash_pkg::clear_pin_events();
@@ -777,11 +784,11 @@
     flash_ctrl_setups.delete();
     cmb_tb_top.u_power.open(what, ones, 16'hFFFF);
     cmb_tb_top.u_apb.write_pair(SCHED_CTRL, 32'h0000_1005, SCHED_CTRL, HOLD_ABORT,
-                                int'(abort_at) - 3, error, abort_error);
+                                int'(model.abort_at) - 3, error, abort_error);
     check({what, ": start write, error"}, error, 0);
     check({what, ": abort write, error"}, abort_error, 0);
 
-    // Done, then the held bank's release
+    // Done, then the release of a held bank
     while (cmb_tb_top.u_power.done_rise < 0 && waited < 20000) begin
       cmb_tb_top.wait_cycles(4);
       waited += 4;
@@ -800,10 +807,10 @@
     start_write = flash_ctrl_setups[0] + 2;
     abort_write = flash_ctrl_setups[1] + 2;
     check({what, ": abort at the register port, cycles after W"}, abort_write - start_write,
-          abort_at + 3);
+          model.abort_at + 3);
     check({what, ": flash cycle 0 at W + 4"}, flash_offset(), start_write + 4);
-    $display("flash %s: timeout at %0d, abort seen at %0d, W %0d, A %0d", what, timeout, abort_at,
-             start_write, abort_write);
+    $display("flash %s: abort seen at %0d, W %0d, A %0d", what, model.abort_at, start_write,
+             abort_write);
 
     read_reg(SCHED_STATUS, status);
     flash_check(what, model, status);
@@ -814,6 +821,40 @@
     for (int series = 0; series < 2; series++)
       for (int held = 0; held < cmb_tb_flash_pkg::BANKS; held++)
         for (int offset = -1; offset <= 1; offset++) flash_hold_run(held, series, offset);
+  endtask
+
+  // Series run with no bank held, aborted around the cycle R0 in which bank 0
+  // is released and bank 1 starts. An abort in R0 - 1 no longer reaches bank
+  // 0, but bank 1 has not started then, so it never starts. From R0 on bank 1
+  // is in the first busy wait of its segment and is released at R0 + 3.
+  task automatic flash_handoff_run(int offset);
+    string when = offset < 0 ? "one cycle before" : offset > 0 ? "one cycle after" : "in";
+    string what = $sformatf("series, abort %s the start of bank 1", when);
+    flash_config cfg = flash_hold_setup(-1, 1);
+    longint handoff = flash_hold_release(2, cmb_tb_flash_pkg::timing[0], cfg);
+    bit [31:0] bank1_status = offset < 0 ? 32'h0 : 32'h0000_000C;
+    flash_run_model baseline;
+    flash_run_model model;
+
+    flash_show_timing();
+    baseline = new(cfg);
+    baseline.run();
+    check({what, ": model release of bank 0 without abort"}, baseline.engines[0].release_cycle,
+          handoff);
+    model = new(cfg);
+    model.abort_at = handoff + offset;
+    model.run();
+    check({what, ": model bank 0 status"}, model.engines[0].status_word(), 32'h0000_0029);
+    check({what, ": model bank 1 status"}, model.engines[1].status_word(), bank1_status);
+    check({what, ": model done cycle"}, model.done_cycle, offset < 0 ? handoff : handoff + 3);
+    check({what, ": model result"}, model.result, cmb_ref_flash_pkg::RESULT_ABORTED);
+    check({what, ": model failures"}, model.failures.size(), 1);
+    $display("flash %s: bank 1 starts at %0d", what, handoff);
+    flash_abort_drive(what, cfg, baseline, model);
+  endtask
+
+  task automatic test_flash_abort_at_handoff();
+    for (int offset = -1; offset <= 1; offset++) flash_handoff_run(offset);
   endtask
 
   // Both banks under the scheduler: weights 64 and 65, budget, series and config errors
@@ -1490,6 +1531,7 @@
   `CMB_LISTED_TEST("flash_abort", begin flash_show_timing(); test_flash_abort(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_timeout", begin flash_show_timing(); test_flash_timeout(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_abort_at_timeout", begin flash_show_timing(); test_flash_abort_at_timeout(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_abort_at_handoff", begin flash_show_timing(); test_flash_abort_at_handoff(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_scheduler", begin flash_show_timing(); test_flash_scheduler(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_reset_rst", begin flash_show_timing(); test_flash_reset(0); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_reset_por", begin flash_show_timing(); test_flash_reset(1); flash_check_model(); end)
