@@ -6,11 +6,12 @@ The plan was worked through by reviewers who had no part in it and were given
 only the requirements and the plan. They ran concrete cases through it step by
 step and reported only faults they could show. A second look at the plan
 added cases 19 to 24, and the two protocol models added cases 25 to 31. The
-plan and the specification carry every fix below.
+specification carries every fix below.
 
-The last column names the test, proof or run that covers the case. Where it
-says *none yet*, nothing in the suite covers the case so far, and the README's
-known issues say why.
+The last column names the test, proof or run that covers the case. Every
+named test is in ``dv/tests.txt`` and runs in CI. The Murphi models in
+``model/`` run under ``make model`` and ``make synth`` runs the synthesis,
+both outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -76,8 +77,10 @@ known issues say why.
      - The analyser's one-cycle loop estimates 2.65 ns against 2.222 ns.
      - serious
      - A state-free first stage, then a one-cycle decision stage.
-     - ``make synth SYNTH_TOP=cmb_redundancy_analyzer`` (decision stage
-       +739 ps on type A, before placement)
+     - ``make synth``, whose worst clk path in the whole block is at
+       +507.9 ps before placement, so every analyser path meets 2.222 ns
+       there. ``make synth-unit-analyzer_a`` synthesizes the type A analyser
+       alone
    * - 10
      - 32 records of 208 bits exceed the flop-array limit.
      - serious
@@ -94,7 +97,10 @@ known issues say why.
        several controllers in one cycle chains five adders.
      - minor
      - Demand registered at start, configuration locked, one launch a cycle.
-     - ``sched_unit``, ``sched_abort_early`` and the scheduler checker's budget assertion; in ``make formal`` the budget task passes but rests on the headroom task, which is still undecided
+     - ``sched_unit``, ``sched_abort_early``, the scheduler checker's budget
+       assertion, and the control, headroom, balance and budget tasks of
+       ``dv/formal/cmb_scheduler.sby``, all proven unbounded under
+       ``make formal``
    * - 13
      - Ring reads cannot choose a collar during a run.
      - minor
@@ -197,7 +203,7 @@ known issues say why.
    * - 28
      - ``rst_n`` clears the snapshot register while the TCK side copies it.
      - minor
-     - Result and snapshot registers reset on ``por_n`` only.
+     - ``rst_n`` does not reset the result and snapshot registers.
      - ``model/regaccess.m``, ``access_status_reset``
    * - 29
      - Dropping only while the buffer is full leaves a gap that resume cannot
