@@ -137,8 +137,19 @@ def tail(text, count=TAIL_LINES):
 def run_logged(command, log_path, timeout=None, env=None, cwd=REPO):
     """Run command in its own process group, writing its output to log_path.
 
-    Return (exit status or None on time-out, output).
+    Return (exit status or None on time-out, output, processor seconds). The
+    processor time is that of the command and every child it waited for.
     """
+    timed_out = threading.Event()
+
+    def kill(process):
+        if process.returncode is None:
+            timed_out.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
     with open(log_path, "w") as log:
         log.write("$ " + shlex.join(str(part) for part in command) + "\n")
         log.flush()
@@ -151,13 +162,16 @@ def run_logged(command, log_path, timeout=None, env=None, cwd=REPO):
             env=env,
             start_new_session=True,
         )
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = None
-    return status, Path(log_path).read_text(errors="replace")
+        timer = threading.Timer(timeout, kill, [process]) if timeout else None
+        if timer:
+            timer.start()
+        _, wait_status, usage = os.wait4(process.pid, 0)
+        if timer:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(wait_status)
+    status = None if timed_out.is_set() else process.returncode
+    processor = usage.ru_utime + usage.ru_stime
+    return status, Path(log_path).read_text(errors="replace"), processor
 
 
 def verilator_env():
@@ -190,10 +204,10 @@ def build_one(build, build_dir, jobs, coverage=False):
         + build.sources
         + build.flags
     )
-    status, output = run_logged(command, out / "build.log", env=verilator_env())
+    status, output, processor = run_logged(command, out / "build.log", env=verilator_env())
     if status == 0 and not build.binary(build_dir).is_file():
-        return False, output + "\nbuild produced no binary"
-    return status == 0, output
+        return False, output + "\nbuild produced no binary", processor
+    return status == 0, output, processor
 
 
 def judge(status, output):
@@ -238,11 +252,11 @@ def run_test(test, build, build_dir, seed_override, coverage=False):
     log_dir = build_dir / "logs"
     started = time.monotonic()
     timeout = test.timeout * (COVERAGE_TIMEOUT_SCALE if coverage else 1)
-    status, output = run_logged(command, log_dir / f"{test.name}.log", timeout)
+    status, output, processor = run_logged(command, log_dir / f"{test.name}.log", timeout)
     reason = judge(status, output)
     if reason is None and coverage and not data.is_file():
         reason = f"no coverage data in {data.name}"
-    return reason, output, seed, time.monotonic() - started
+    return reason, output, seed, time.monotonic() - started, processor
 
 
 def select_tests(tests, patterns):
@@ -307,16 +321,22 @@ def main():
     small_jobs = max(1, jobs // parallel_builds)
     print_lock = threading.Lock()
     counts = {"passed": 0, "failed": 0, "known": 0, "built": 0}
+    processor = {"builds": 0.0, "tests": 0.0}
 
-    # One line a test, which the mutant runner takes as its clean-RTL baseline
+    # One line a test, which the mutant runner takes as its clean-RTL
+    # baseline, and one a build, both with wall and processor seconds
     results_path = build_dir / "results.tsv"
     results_path.unlink(missing_ok=True)
+    builds_path = build_dir / "builds.tsv"
+    builds_path.unlink(missing_ok=True)
 
-    def report(test, reason, output, seed, seconds):
+    def report(test, reason, output, seed, seconds, test_processor):
         timing = f"seed {seed}, {seconds:.1f} s"
         with print_lock:
+            processor["tests"] += test_processor
             with results_path.open("a") as results:
-                results.write(f"{test.name}\t{'passed' if reason is None else 'failed'}\t{seconds:.1f}\n")
+                verdict = "passed" if reason is None else "failed"
+                results.write(f"{test.name}\t{verdict}\t{seconds:.1f}\t{test_processor:.1f}\n")
             if reason is None:
                 counts["passed"] += 1
                 if test.name in known:
@@ -337,26 +357,30 @@ def main():
             sys.stdout.flush()
 
     def do_test(test):
-        reason, output, seed, seconds = run_test(
+        reason, output, seed, seconds, test_processor = run_test(
             test, builds[test.build], build_dir, args.seed, args.coverage
         )
-        report(test, reason, output, seed, seconds)
+        report(test, reason, output, seed, seconds, test_processor)
 
     with concurrent.futures.ThreadPoolExecutor(jobs) as test_pool:
         test_runs = []
 
         def do_build(name):
             started = time.monotonic()
-            ok, output = build_one(
+            ok, output, build_processor = build_one(
                 builds[name],
                 build_dir,
                 block_jobs if is_block(builds[name]) else small_jobs,
                 args.coverage,
             )
+            seconds = time.monotonic() - started
             with print_lock:
+                processor["builds"] += build_processor
+                with builds_path.open("a") as listing:
+                    listing.write(f"{name}\t{'built' if ok else 'failed'}\t{seconds:.1f}\t{build_processor:.1f}\n")
                 if ok:
                     counts["built"] += 1
-                    print(f"BUILT {name} ({time.monotonic() - started:.0f} s)", flush=True)
+                    print(f"BUILT {name} ({seconds:.0f} s, processor {build_processor:.0f} s)", flush=True)
                 else:
                     print(f"BUILD FAILED {name}, log in {build_dir / name / 'build.log'}")
                     print(tail(output), flush=True)
@@ -377,6 +401,7 @@ def main():
     passed = counts["passed"]
     failed = counts["failed"]
     known_failed = counts["known"]
+    print(f"processor time: builds {processor['builds']:.0f} s, tests {processor['tests']:.0f} s")
     if known_failed:
         print(f"{known_failed} known failures")
     print(f"{passed} passed, {failed} failed")

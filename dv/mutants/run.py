@@ -48,6 +48,7 @@ class Outcome:
     build_seconds: float = 0.0
     test_seconds: float = 0.0
     proof_seconds: float = 0.0
+    processor: float = 0.0
 
 
 class TableError(Exception):
@@ -179,34 +180,37 @@ def sources_read(build, build_dir):
 
 
 def build_and_run(test, build, build_dir, jobs):
-    """Return (verdict, detail, build seconds, test seconds) for one test build."""
+    """Return (verdict, detail, build seconds, test seconds, processor seconds) for one test build."""
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
-    built, output = run_tests.build_one(build, build_dir, jobs)
+    built, output, build_processor = run_tests.build_one(build, build_dir, jobs)
     build_seconds = time.monotonic() - started
     if not built:
         lines = [line for line in output.splitlines() if line.startswith("%Error")]
-        return "build-error", (lines or ["see build.log"])[0], build_seconds, 0.0
-    reason, _, _, test_seconds = run_tests.run_test(test, build, build_dir, None)
+        return "build-error", (lines or ["see build.log"])[0], build_seconds, 0.0, build_processor
+    reason, _, _, test_seconds, test_processor = run_tests.run_test(test, build, build_dir, None)
+    processor = build_processor + test_processor
     if reason is None:
-        return "passed", "", build_seconds, test_seconds
+        return "passed", "", build_seconds, test_seconds, processor
     if reason == "timed out":
-        return "timeout", f"no result within {test.timeout} s", build_seconds, test_seconds
-    return "failed", reason, build_seconds, test_seconds
+        return "timeout", f"no result within {test.timeout} s", build_seconds, test_seconds, processor
+    return "failed", reason, build_seconds, test_seconds, processor
 
 
 def run_baseline(build, names, tests, build_dir, jobs):
-    """Build once on the clean RTL and return {test: (verdict, detail)}."""
+    """Build once on the clean RTL and return ({test: (verdict, detail)}, processor seconds)."""
     build_dir = build_dir / "baseline"
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
-    built, output = run_tests.build_one(build, build_dir, jobs)
+    built, output, processor = run_tests.build_one(build, build_dir, jobs)
     if not built:
-        return {name: ("build-error", f"see {build_dir / build.name / 'build.log'}") for name in names}
+        failed = ("build-error", f"see {build_dir / build.name / 'build.log'}")
+        return {name: failed for name in names}, processor
     results = {}
     for name in names:
-        reason, _, _, _ = run_tests.run_test(tests[name], build, build_dir, None)
+        reason, _, _, _, test_processor = run_tests.run_test(tests[name], build, build_dir, None)
+        processor += test_processor
         results[name] = ("passed", "") if reason is None else ("failed", reason)
-    return results
+    return results, processor
 
 
 def git(*arguments):
@@ -288,10 +292,11 @@ def run_proof(mutant, proof, build_dir, jobs):
         # sby names each task's folder proof_<task>
         command = [tool, "-f", "-j", str(jobs), "--prefix", "proof", proof.name]
     started = time.monotonic()
-    status, output = run_tests.run_logged(command, work / "proof.log", PROOF_TIMEOUT, cwd=work)
+    status, output, processor = run_tests.run_logged(command, work / "proof.log", PROOF_TIMEOUT, cwd=work)
     seconds = time.monotonic() - started
     if status is None:
-        return Outcome("timeout", f"{tool} gave no result within {PROOF_TIMEOUT} s", proof_seconds=seconds)
+        return Outcome("timeout", f"{tool} gave no result within {PROOF_TIMEOUT} s",
+                       proof_seconds=seconds, processor=processor)
 
     # The proof must read the mutated file, itself or through a file list under gate/
     changed = target.relative_to(work / "gate").as_posix()
@@ -299,7 +304,8 @@ def run_proof(mutant, proof, build_dir, jobs):
     listed = [work / name for name in re.findall(r"-F\s+(gate/\S+\.f)", script)]
     if f"gate/{changed}" not in script and not any(
             path.is_file() and changed in path.read_text().split() for path in listed):
-        return Outcome("not-applied", f"{proof.name} does not read gate/{changed}", proof_seconds=seconds)
+        return Outcome("not-applied", f"{proof.name} does not read gate/{changed}",
+                       proof_seconds=seconds, processor=processor)
 
     # Every task of an sby file must pass
     # The log's first line is the command
@@ -312,8 +318,10 @@ def run_proof(mutant, proof, build_dir, jobs):
         proved = "Equivalence successfully proven!" in log
     if status != 0 or not proved:
         last = lines[-1] if lines else "no output"
-        return Outcome("not-proved", f"{tool} exit {status}: {last}", proof_seconds=seconds)
-    return Outcome("proved-equivalent", f"{proof.relative_to(REPO)}", proof_seconds=seconds)
+        return Outcome("not-proved", f"{tool} exit {status}: {last}",
+                       proof_seconds=seconds, processor=processor)
+    return Outcome("proved-equivalent", f"{proof.relative_to(REPO)}",
+                       proof_seconds=seconds, processor=processor)
 
 
 def run_mutant(mutant, test, build, build_dir, jobs):
@@ -325,24 +333,24 @@ def run_mutant(mutant, test, build, build_dir, jobs):
         return target
 
     mutated = on_copy(build, rtl_copy, work / "filelists")
-    verdict, detail, build_seconds, test_seconds = build_and_run(test, mutated, work, jobs)
+    verdict, detail, build_seconds, test_seconds, processor = build_and_run(test, mutated, work, jobs)
     if verdict != "build-error":
         # Any file still read from rtl/ means the clean RTL was tested
         read = sources_read(mutated, work)
         stray = sorted(name for name in read if name.startswith(f"{RTL}{os.sep}"))
         if str(target) not in read or stray:
             where = stray[0] if stray else f"{mutant.file} was not compiled"
-            return Outcome("not-applied", where, build_seconds, test_seconds)
+            return Outcome("not-applied", where, build_seconds, test_seconds, processor=processor)
 
     if verdict == "failed":
         # Keep the logs and the mutated copy, drop the compiled model
         for entry in (work / build.name).iterdir():
             if entry.name != "build.log":
                 entry.unlink()
-        return Outcome("killed", detail, build_seconds, test_seconds)
+        return Outcome("killed", detail, build_seconds, test_seconds, processor=processor)
     if verdict == "passed":
-        return Outcome("survived", "test passed", build_seconds, test_seconds)
-    return Outcome(verdict, detail, build_seconds, test_seconds)
+        return Outcome("survived", "test passed", build_seconds, test_seconds, processor=processor)
+    return Outcome(verdict, detail, build_seconds, test_seconds, processor=processor)
 
 
 def main():
@@ -403,6 +411,7 @@ def main():
         if mutant.id not in proofs and mutant.test in tests:
             needed.setdefault(tests[mutant.test].build, set()).add(mutant.test)
     baseline = {}
+    baseline_processor = []
     if args.baseline_results and args.baseline_results.is_file():
         for text in args.baseline_results.read_text().splitlines():
             fields = text.split("\t")
@@ -414,8 +423,10 @@ def main():
                 del needed[name]
 
     def do_baseline(name):
-        results = run_baseline(builds[name], sorted(needed[name]), tests, build_dir, jobs_for(builds[name]))
+        results, processor = run_baseline(builds[name], sorted(needed[name]), tests, build_dir,
+                                          jobs_for(builds[name]))
         baseline.update(results)
+        baseline_processor.append(processor)
         with print_lock:
             for test_name, (verdict, detail) in sorted(results.items()):
                 if verdict != "passed":
@@ -435,17 +446,17 @@ def main():
             test = tests[mutant.test]
             outcome = run_mutant(mutant, test, builds[test.build], build_dir, jobs_for(builds[test.build]))
         if outcome.verdict == "survived" and mutant.id in waivers:
-            outcome = Outcome("waived", waivers[mutant.id], outcome.build_seconds, outcome.test_seconds)
+            outcome = dataclasses.replace(outcome, verdict="waived", detail=waivers[mutant.id])
         elif outcome.verdict == "survived" and mutant.id in known:
-            outcome = Outcome("known-survivor", known[mutant.id], outcome.build_seconds,
-                              outcome.test_seconds)
+            outcome = dataclasses.replace(outcome, verdict="known-survivor", detail=known[mutant.id])
         elif outcome.verdict == "killed" and mutant.id in known:
-            outcome = Outcome("unexpected-kill", f"listed as a known survivor: {known[mutant.id]}",
-                              outcome.build_seconds, outcome.test_seconds)
+            outcome = dataclasses.replace(outcome, verdict="unexpected-kill",
+                                          detail=f"listed as a known survivor: {known[mutant.id]}")
         outcomes[mutant.id] = outcome
-        timing = f"build {outcome.build_seconds:.0f} s, test {outcome.test_seconds:.1f} s"
+        timing = (f"build {outcome.build_seconds:.0f} s, test {outcome.test_seconds:.1f} s, "
+                  f"processor {outcome.processor:.0f} s")
         if mutant.id in proofs:
-            timing = f"proof {outcome.proof_seconds:.0f} s"
+            timing = f"proof {outcome.proof_seconds:.0f} s, processor {outcome.processor:.0f} s"
         with print_lock:
             print(
                 f"{outcome.verdict.upper()} {mutant.id} {mutant.file}:{mutant.line} "
@@ -460,6 +471,8 @@ def main():
                  if outcome.verdict in ("killed", "waived", "unexpected-kill", "proved-equivalent"))
     survivors = sum(1 for outcome in outcomes.values() if outcome.verdict == "known-survivor")
     failed = len(outcomes) - passed - survivors
+    print(f"processor time: baseline builds {sum(baseline_processor):.0f} s, "
+          f"mutants {sum(outcome.processor for outcome in outcomes.values()):.0f} s")
     if survivors:
         print(f"{survivors} known survivors")
     print(f"{passed} passed, {failed} failed")
