@@ -174,11 +174,29 @@ def run_logged(command, log_path, timeout=None, env=None, cwd=REPO):
     return status, Path(log_path).read_text(errors="replace"), processor
 
 
-def verilator_env():
-    # Keep the C++ build out of any compiler cache in HOME
+def verilator_env(cache=None):
+    """Build environment, with ccache in the folder cache or with no compiler cache."""
     env = dict(os.environ)
     env["OBJCACHE"] = ""
+    if cache:
+        env.pop("CCACHE_DISABLE", None)
+        env.update(ccache_env(cache))
+        env["OBJCACHE"] = "ccache"
     return env
+
+
+def ccache_env(cache):
+    # Every mutant compiles in a folder of its own, so paths below the cache's
+    # parent are hashed relative to the compiler's folder. The precompiled
+    # header and the freshly written headers need the sloppiness.
+    return {
+        "CCACHE_DIR": str(cache),
+        "CCACHE_BASEDIR": str(Path(cache).parent),
+        "CCACHE_NOHASHDIR": "1",
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+        "CCACHE_MAXSIZE": "20G",
+        "CCACHE_TEMPDIR": str(Path(cache) / "tmp"),
+    }
 
 
 def is_block(build):
@@ -191,7 +209,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_TIMEOUT_SCALE = 3
 
 
-def build_one(build, build_dir, jobs, coverage=False):
+def build_one(build, build_dir, jobs, coverage=False, cache=None):
     out = build_dir / build.name
     out.mkdir(parents=True, exist_ok=True)
     # Unit builds give way to the block build, which sets the length of the run
@@ -204,7 +222,7 @@ def build_one(build, build_dir, jobs, coverage=False):
         + build.sources
         + build.flags
     )
-    status, output, processor = run_logged(command, out / "build.log", env=verilator_env())
+    status, output, processor = run_logged(command, out / "build.log", env=verilator_env(cache))
     if status == 0 and not build.binary(build_dir).is_file():
         return False, output + "\nbuild produced no binary", processor
     return status == 0, output, processor

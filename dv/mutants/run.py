@@ -24,6 +24,7 @@ TABLE_FILE = HERE / "mutants.tsv"
 WAIVERS_FILE = HERE / "waivers.txt"
 KNOWN_FILE = HERE / "known_survivors.txt"
 PROOFS_FILE = HERE / "proofs.txt"
+BENCHES_FILE = HERE / "benches.txt"
 MAX_WAIVERS = 2
 PROOF_TIMEOUT = 600
 PROOF_TOOLS = {".sby": "sby", ".ys": "yosys"}
@@ -117,6 +118,43 @@ def read_proofs(path, mutants):
     return proofs
 
 
+def read_benches(path, mutants, builds):
+    """Lines of "build-or-id flags" as {key: extra Verilator flags}."""
+    benches = {}
+    if not path.is_file():
+        return benches
+    for number, fields in run_tests.list_lines(path):
+        where = f"{path.name}:{number}"
+        if fields[0] not in builds and fields[0] not in mutants:
+            raise TableError(f"{where}: {fields[0]} is neither a build nor a mutant")
+        if len(fields) < 2 or fields[0] in benches:
+            raise TableError(f"{where}: expected one line a key with its flags")
+        benches[fields[0]] = fields[1:]
+    return benches
+
+
+def bench_for(mutant, test, builds, benches):
+    """The build that a mutant is compiled in, the test's own unless benches.txt narrows it."""
+    build = builds[test.build]
+    flags = benches.get(mutant.id, benches.get(test.build))
+    if flags is None:
+        return build
+    # Named by its flags, so mutants on the same bench share one baseline
+    suffix = "".join(character if character.isalnum() else "_" for character in "".join(flags))
+    return dataclasses.replace(build, name=f"{build.name}_{suffix}", flags=build.flags + flags)
+
+
+def cache_hits(cache):
+    """Hits and compilations of the mutant builds, from ccache's counters."""
+    result = subprocess.run(["ccache", "--print-stats"], env=run_tests.verilator_env(cache),
+                            capture_output=True, text=True, check=False)
+    counters = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    hits = sum(int(counters.get(name, 0)) for name in ("direct_cache_hit", "preprocessed_cache_hit"))
+    misses = int(counters.get("cache_miss", 0))
+    without_header = int(counters.get("could_not_use_precompiled_header", 0))
+    return f"{hits} hits of {hits + misses} compilations, {without_header} refused for the precompiled header"
+
+
 def relocate(path, rtl_copy):
     path = Path(os.path.normpath(path))
     return rtl_copy / path.relative_to(RTL) if path.is_relative_to(RTL) else path
@@ -179,11 +217,11 @@ def sources_read(build, build_dir):
     return files
 
 
-def build_and_run(test, build, build_dir, jobs):
+def build_and_run(test, build, build_dir, jobs, cache):
     """Return (verdict, detail, build seconds, test seconds, processor seconds) for one test build."""
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
-    built, output, build_processor = run_tests.build_one(build, build_dir, jobs)
+    built, output, build_processor = run_tests.build_one(build, build_dir, jobs, cache=cache)
     build_seconds = time.monotonic() - started
     if not built:
         lines = [line for line in output.splitlines() if line.startswith("%Error")]
@@ -197,11 +235,11 @@ def build_and_run(test, build, build_dir, jobs):
     return "failed", reason, build_seconds, test_seconds, processor
 
 
-def run_baseline(build, names, tests, build_dir, jobs):
+def run_baseline(build, names, tests, build_dir, jobs, cache):
     """Build once on the clean RTL and return ({test: (verdict, detail)}, processor seconds)."""
     build_dir = build_dir / "baseline"
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
-    built, output, processor = run_tests.build_one(build, build_dir, jobs)
+    built, output, processor = run_tests.build_one(build, build_dir, jobs, cache=cache)
     if not built:
         failed = ("build-error", f"see {build_dir / build.name / 'build.log'}")
         return {name: failed for name in names}, processor
@@ -324,7 +362,7 @@ def run_proof(mutant, proof, build_dir, jobs):
                        proof_seconds=seconds, processor=processor)
 
 
-def run_mutant(mutant, test, build, build_dir, jobs):
+def run_mutant(mutant, test, build, build_dir, jobs, cache):
     work = build_dir / mutant.id
     shutil.rmtree(work, ignore_errors=True)
     rtl_copy = work / "rtl"
@@ -333,7 +371,7 @@ def run_mutant(mutant, test, build, build_dir, jobs):
         return target
 
     mutated = on_copy(build, rtl_copy, work / "filelists")
-    verdict, detail, build_seconds, test_seconds, processor = build_and_run(test, mutated, work, jobs)
+    verdict, detail, build_seconds, test_seconds, processor = build_and_run(test, mutated, work, jobs, cache)
     if verdict != "build-error":
         # Any file still read from rtl/ means the clean RTL was tested
         read = sources_read(mutated, work)
@@ -361,6 +399,8 @@ def main():
     parser.add_argument("--waivers", type=Path, default=WAIVERS_FILE)
     parser.add_argument("--known", type=Path, default=KNOWN_FILE)
     parser.add_argument("--proofs", type=Path, default=PROOFS_FILE)
+    parser.add_argument("--benches", type=Path, default=BENCHES_FILE)
+    parser.add_argument("--no-cache", action="store_true", help="compile without ccache")
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "mutants")
     parser.add_argument("--baseline-results", type=Path,
                         help="results.tsv of a test run on this same RTL; its passed tests need no baseline build")
@@ -377,6 +417,7 @@ def main():
         # Survivors that still need a test or a proof
         known = read_reasons(args.known, mutants)
         proofs = read_proofs(args.proofs, mutants) if args.proofs.is_file() else {}
+        benches = read_benches(args.benches, mutants, builds)
         for name in proofs:
             if name in known or name in waivers:
                 raise TableError(f"{name} has a proof, so it is neither waived nor a known survivor")
@@ -403,34 +444,49 @@ def main():
         return max(build_jobs, (os.cpu_count() or 1) // 2) if run_tests.is_block(build) else build_jobs
     build_dir.mkdir(parents=True, exist_ok=True)
     print_lock = threading.Lock()
+
+    # Mutant builds share one compiler cache, made afresh with the build folder
+    cache = None
+    if not args.no_cache:
+        if not shutil.which("ccache"):
+            print("error: ccache is not on PATH (or run with --no-cache)")
+            print("0 passed, 0 failed")
+            return 2
+        cache = build_dir / "ccache"
+        shutil.rmtree(cache, ignore_errors=True)
+        (cache / "tmp").mkdir(parents=True)
     outcomes = {}
 
     # A mutant only counts as killed by a test that passes on the clean RTL
+    # in the same bench. The baseline results cover the benches of dv/builds.txt.
+    benched = {}
     needed = {}
     for mutant in selected:
         if mutant.id not in proofs and mutant.test in tests:
-            needed.setdefault(tests[mutant.test].build, set()).add(mutant.test)
+            bench = bench_for(mutant, tests[mutant.test], builds, benches)
+            benched[mutant.id] = bench
+            needed.setdefault(bench.name, (bench, set()))[1].add(mutant.test)
     baseline = {}
     baseline_processor = []
     if args.baseline_results and args.baseline_results.is_file():
         for text in args.baseline_results.read_text().splitlines():
             fields = text.split("\t")
-            if len(fields) >= 2 and fields[1] == "passed":
-                baseline[fields[0]] = ("passed", "")
+            if len(fields) >= 2 and fields[1] == "passed" and fields[0] in tests:
+                baseline[(tests[fields[0]].build, fields[0])] = ("passed", "")
         for name in list(needed):
-            needed[name] -= set(baseline)
-            if not needed[name]:
+            needed[name][1].difference_update(test for bench, test in baseline if bench == name)
+            if not needed[name][1]:
                 del needed[name]
 
     def do_baseline(name):
-        results, processor = run_baseline(builds[name], sorted(needed[name]), tests, build_dir,
-                                          jobs_for(builds[name]))
-        baseline.update(results)
+        bench, names = needed[name]
+        results, processor = run_baseline(bench, sorted(names), tests, build_dir, jobs_for(bench), cache)
+        baseline.update({(name, test_name): result for test_name, result in results.items()})
         baseline_processor.append(processor)
         with print_lock:
             for test_name, (verdict, detail) in sorted(results.items()):
                 if verdict != "passed":
-                    print(f"BASELINE {test_name}: {verdict}, {detail}", flush=True)
+                    print(f"BASELINE {test_name} in {name}: {verdict}, {detail}", flush=True)
 
     with concurrent.futures.ThreadPoolExecutor(max(1, min(jobs, len(needed)))) as pool:
         list(pool.map(do_baseline, sorted(needed)))
@@ -440,11 +496,12 @@ def main():
             outcome = run_proof(mutant, proofs[mutant.id], build_dir, build_jobs)
         elif mutant.test not in tests:
             outcome = Outcome("no-test", f"{mutant.test} is not in dv/tests.txt")
-        elif baseline[mutant.test][0] != "passed":
-            outcome = Outcome("baseline-fails", f"{mutant.test} fails on the clean RTL")
+        elif baseline[(benched[mutant.id].name, mutant.test)][0] != "passed":
+            outcome = Outcome("baseline-fails",
+                              f"{mutant.test} fails on the clean RTL in {benched[mutant.id].name}")
         else:
-            test = tests[mutant.test]
-            outcome = run_mutant(mutant, test, builds[test.build], build_dir, jobs_for(builds[test.build]))
+            bench = benched[mutant.id]
+            outcome = run_mutant(mutant, tests[mutant.test], bench, build_dir, jobs_for(bench), cache)
         if outcome.verdict == "survived" and mutant.id in waivers:
             outcome = dataclasses.replace(outcome, verdict="waived", detail=waivers[mutant.id])
         elif outcome.verdict == "survived" and mutant.id in known:
@@ -473,6 +530,8 @@ def main():
     failed = len(outcomes) - passed - survivors
     print(f"processor time: baseline builds {sum(baseline_processor):.0f} s, "
           f"mutants {sum(outcome.processor for outcome in outcomes.values()):.0f} s")
+    if cache:
+        print(f"ccache: {cache_hits(cache)}")
     if survivors:
         print(f"{survivors} known survivors")
     print(f"{passed} passed, {failed} failed")
