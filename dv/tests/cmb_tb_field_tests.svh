@@ -87,15 +87,22 @@
     check_repair_registers("after the autoload", 24'hFF_FFFF);
   endtask
 
-  // March C- of all 64 SRAMs in one parallel start of the four sequencers
-  task automatic field_run_now(bit [31:0] extra, bit expect_fail);
+  // March C- of all 64 SRAMs in one parallel start of the four sequencers.
+  // A rerun takes w0, r0 w1, r1 instead, which reads every cell as 0 and as 1
+  // and so still sees each stuck cell of the flow, in 4N cycles instead of 10N.
+  task automatic field_run_now(bit [31:0] extra, bit expect_fail, bit rerun);
     run_config cfgs[$];
     run_plan plans[$];
     bit [31:0] status;
     bit [4:0] failed = '0;
+    element_t rerun_elements[$];
+    rerun_elements.push_back(element('{OP_W0}));
+    rerun_elements.push_back(element('{OP_R0, OP_W1}));
+    rerun_elements.push_back(element('{OP_R1}));
     for (int g = 0; g < GROUPS; g++) begin
       run_config cfg = march_run(g, 16'hFFFF);
       run_plan plan;
+      if (rerun) set_program(cfg, rerun_elements);
       cfg.analysis = (extra & RUN_ANALYSIS) != 0;
       cfg.apply_end = (extra & RUN_APPLY_END) != 0;
       plan = new(cfg);
@@ -118,20 +125,22 @@
 
   bit [31:0] field_extra;
   bit field_expect_fail;
+  bit field_rerun;
   int unsigned field_runs_requested = 0;
   int unsigned field_runs_served = 0;
 
   initial begin
     forever begin
       wait (field_runs_requested != field_runs_served);
-      field_run_now(field_extra, field_expect_fail);
+      field_run_now(field_extra, field_expect_fail, field_rerun);
       field_runs_served++;
     end
   end
 
-  task automatic field_run(bit [31:0] extra, bit expect_fail);
+  task automatic field_run(bit [31:0] extra, bit expect_fail, bit rerun = 0);
     field_extra = extra;
     field_expect_fail = expect_fail;
+    field_rerun = rerun;
     field_runs_requested++;
     wait (field_runs_served == field_runs_requested);
   endtask
@@ -170,7 +179,7 @@
     flash_run("read of both banks", flash_cfg, flash_model);
     check("flash read result", flash_model.result, cmb_ref_flash_pkg::RESULT_PASS);
 
-    field_run(RUN_ANALYSIS, 0);
+    field_run(RUN_ANALYSIS, 0, 1);
     field_check_passed("rerun", '0);
     check("flash model errors", cmb_tb_flash_pkg::flash_errors, 0);
     check("fuse model errors", cmb_tb_top.u_fuse.errors, 0);
@@ -214,7 +223,7 @@
     check("stored image against the model", cmb_tb_top.u_fuse.image == repair.store_frame(), 1);
 
     field_power_on(expected);
-    field_run(RUN_ANALYSIS, 0);
+    field_run(RUN_ANALYSIS, 0, 1);
     field_check_passed("rerun after the autoload", '0);
     check("fuse model errors", cmb_tb_top.u_fuse.errors, 0);
   endtask
