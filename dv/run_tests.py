@@ -72,6 +72,11 @@ class ListError(Exception):
     pass
 
 
+def cores():
+    """Cores this process may run on, which is what nproc counts under taskset."""
+    return len(os.sched_getaffinity(0)) or 1
+
+
 def list_lines(path):
     """Yield (line number, fields) for each line that is not blank or a comment."""
     if not path.is_file():
@@ -290,7 +295,7 @@ def select_tests(tests, patterns):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("patterns", nargs="*", metavar="TEST", help="test names or shell patterns")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=cores())
     parser.add_argument("--seed", type=int, help="seed for every selected test")
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "sim")

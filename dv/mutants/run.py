@@ -394,7 +394,7 @@ def run_mutant(mutant, test, build, build_dir, jobs, cache):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="mutant ids, all rows when none is given")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=run_tests.cores())
     parser.add_argument("--table", type=Path, default=TABLE_FILE)
     parser.add_argument("--waivers", type=Path, default=WAIVERS_FILE)
     parser.add_argument("--known", type=Path, default=KNOWN_FILE)
@@ -437,11 +437,11 @@ def main():
 
     jobs = max(1, args.jobs)
     parallel = min(jobs, len(selected))
-    build_jobs = max(1, (os.cpu_count() or 1) // parallel)
+    build_jobs = max(1, run_tests.cores() // parallel)
 
     # A build of the whole block gets half the cores, as in the test runner
     def jobs_for(build):
-        return max(build_jobs, (os.cpu_count() or 1) // 2) if run_tests.is_block(build) else build_jobs
+        return max(build_jobs, run_tests.cores() // 2) if run_tests.is_block(build) else build_jobs
     build_dir.mkdir(parents=True, exist_ok=True)
     print_lock = threading.Lock()
 
