@@ -397,7 +397,9 @@ module cmb_tb_tests;
       configure(cfgs[k]);
       if (seed_signature) seed_signatures(cfgs[k]);
     end
-    start_and_wait(cfgs, logging, expect_fail, 500, status);
+    // A status read through the TAP takes about 500 cycles, so polling as
+    // often as on APB would keep the TAP busy for the whole run
+    start_and_wait(cfgs, logging, expect_fail, use_apb ? 500 : 5000, status);
     foreach (plans[k]) begin
       check_group(plans[k], has_diagnosis(plans[k].program_elements));
       if (models[plans[k].cfg.group].fail) failed[plans[k].cfg.group] = 1'b1;
