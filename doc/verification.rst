@@ -165,7 +165,7 @@ APB unless the test names the TAP.
      - fault coverage, datalog contents
      - passes; the ``_log`` variant of the diagnosis test also reads the datalog, the capture counts and the syndrome table, and passes
    * - ``fault_free_marchc_tap``
-     - ``fault_free_marchc`` with every register access made through the TAP.
+     - ``fault_free_marchc`` with every register access made through the TAP. ``SCHED_STATUS`` is polled every 5,000 cycles instead of every 500 as on APB, because a read through the TAP takes about 500 cycles and would otherwise keep the TAP scanning for the whole run. The run, the registers and the signatures are checked as before, with fewer status reads during the run. Without coverage it took 187 s of processor time. With coverage it took 286 s before the change, and coverage adds about a third to these tests, so the gain is about a tenth.
      - TAP to memory path on every type
      - passes
    * - ``element_timing_a``
@@ -365,11 +365,11 @@ APB unless the test names the TAP.
      - blank-check CONFIG_ERROR
      - passes (nine runs)
    * - ``field_flow``
-     - The power-on flow of a safety processor, over APB only. ``por_n`` with the autoload strap at 1 loads a fused image that repairs five stuck cells (spare rows on types A, B and D and a spare column on type B). A start in the first cycle after ``por_n`` is refused during the autoload. March C- of all 64 SRAMs with analysis and apply at end passes, a read of both flash banks passes, and the rerun passes with the repair registers unchanged.
+     - The power-on flow of a safety processor, over APB only. ``por_n`` with the autoload strap at 1 loads a fused image that repairs five stuck cells (spare rows on types A, B and D and a spare column on type B). A start in the first cycle after ``por_n`` is refused during the autoload. March C- of all 64 SRAMs with analysis and apply at end passes, a read of both flash banks passes, and a rerun with analysis passes with the repair registers unchanged. The rerun takes ``w0``, ``r0 w1``, ``r1`` (4N) instead of March C- (10N). It still reads every cell as 0 and as 1, so a stuck cell whose repair did not hold fails it, but it no longer repeats the coupling and address-order reads of the first run.
      - in-field flow, autoload
      - passes
    * - ``field_flow_new_fault``
-     - The same flow with a new stuck cell in instance 4, whose spare row 1 is still free. The analysis run fails on that instance only, APPLY gives spare row 1 to row 700, STORE writes a frame that is checked bit by bit against the transfer format (header, fields, CRC), and after another ``por_n`` the autoload brings it back and March C- of all 64 SRAMs passes.
+     - The same flow with a new stuck cell in instance 4, whose spare row 1 is still free. The analysis run fails on that instance only, APPLY gives spare row 1 to row 700, STORE writes a frame that is checked bit by bit against the transfer format (header, fields, CRC), and after another ``por_n`` the autoload brings it back and a rerun of all 64 SRAMs passes. The rerun takes ``w0``, ``r0 w1``, ``r1`` (4N) instead of March C- (10N), which still fails on any of the six stuck cells whose repair was not loaded.
      - repair kept across power-on
      - passes
    * - ``field_reset_rst``, ``field_reset_por``
@@ -675,22 +675,106 @@ elab`` and ``make formal`` side by side (``make -j 3``), because lint and
 elaboration take one core each. It then runs ``make test COVERAGE=1``, which
 gives the verdicts and the coverage from one instrumented build and run, and
 last ``make mutants`` with that run's ``build/sim/results.tsv`` as the
-clean-RTL baseline.
+clean-RTL baseline. Every stage ends with a line that gives its wall time and
+the processor time of everything it ran, and the jobs of each stage follow
+the cores that the run may use (``nproc``, which honours ``taskset``).
+
+A CI run must end within 120 minutes, and the machine may have only two
+cores, so we budget processor time rather than wall time. On two cores a
+stage takes about half its processor time, plus the parts that run on one
+core. The test runner writes the wall and processor seconds of each build to
+``build/sim/builds.tsv`` and of each test to ``build/sim/results.tsv``, and
+the mutant runner prints them for every row.
+
+Builds
+~~~~~~
 
 The test runner starts the ``top`` build first with all the jobs and runs the
 unit builds beside it at a lower priority (``nice``), because the block build
 and the top-level tests after it set the length of the stage. The tests of a
 build start as soon as it is done, longest time limit first, so the two
-in-field flow tests do not start last. Mutant builds are optimized like
-every other build. Compiled without optimization, the collar build took about
-two fifths of the processor time, but three sequencer mutants then ran past
-the 300 s limit of ``seq0_random_seed1`` before its cycle watchdog, and a
-time-out is not a kill.
+in-field flow tests do not start last.
 
-The last CI run before these changes took 47 minutes on an otherwise idle
-eight-core machine: 2 for lint and elaboration, 3 for the proofs, 20 for
-``make test`` without coverage and 22 for the mutants, most of them in the
-collar builds. The CI time with coverage in it is in the README.
+Unit builds whose tests all finish in about a second compile their C++
+without optimization (``-MAKEFLAGS OPT_FAST=-O0`` in ``dv/builds.txt``).
+With coverage, the access build took 171 s of processor time at ``-Os`` and
+62 s at ``-O0``, while its 19 tests went from 4 s to 23 s. The sequencer,
+flash and analyzer builds keep ``-Os``, because their longest tests run for
+minutes. ``analyzer_ra_maps``, for example, took 57 s at ``-Os`` and 182 s at
+``-O0``.
+
+The ``top`` build also keeps ``-Os``. Its C++ is dominated by the test module
+(28 files of about 2.5 MB) and the RTL (77 files). One test-module file took
+30 s to compile at ``-Os``, 13 s at ``-O1`` and 2.8 s at ``-O0``, and one RTL
+file 8.2 s, 5.9 s and 1.2 s. We have not measured how much slower the
+top-level tests run from a ``-O1`` build, so ``-O1`` is not used yet.
+
+Mutants
+~~~~~~~
+
+Each mutant is compiled in a bench of its own. ``dv/mutants/benches.txt`` can
+narrow a build for the mutant runner by extra Verilator flags, either for
+every row whose test uses that build or for one row. The row's test then runs
+on the narrowed bench, which gets its own clean-RTL baseline build, so a kill
+still needs a test that passes on the clean RTL in the same bench. The collar
+bench (``tb_collar``) takes a mask of its eight environments, and the collar
+rows build only type A (``-GENABLE=1``). Type A alone kills m10, m12, m13,
+m14, m47, m57 and m58, and m09 survives as waived, with about 50 s of
+processor time a build instead of the whole bench.
+
+Mutant builds compile through ccache, in ``build/mutants/ccache``, which the
+runner makes afresh at each start. Its base folder is ``build/mutants``, so
+the same generated file in two mutant folders hashes the same. The verilated
+runtime and every file of a module that the mutated line does not reach are
+then taken from the cache. The runner prints the hits at the end, and fails
+at once if ``ccache`` is not installed. Over the baseline and six ``seq0``
+rows, 55 of 161 compilations were hits, and the builds took 7 s to 61 s of
+processor time against about 60 s for a clean ``seq0`` build. Mutant builds
+are otherwise compiled like the build they come from. Compiled without
+optimization, three sequencer mutants ran past the 300 s limit of
+``seq0_random_seed1`` before its cycle watchdog, and a time-out is not a kill,
+so the sequencer builds keep ``-Os``.
+
+Run time
+~~~~~~~~
+
+The figures below are processor seconds of ``make test COVERAGE=1 JOBS=3``
+and ``make mutants MUTANT_BASELINE=build/sim/results.tsv JOBS=3``, each run
+once in a fresh clone on the shared eight-core machine. The baseline is the
+RTL and testbench before these changes, at a load average of 20 to 33, and
+the second run is the state after them, without the TAP poll interval of
+``fault_free_marchc_tap``, at 11 to 25. Processor time grows
+somewhat with the load, so small differences between the columns mean
+little. The proofs were not run again, and their 2,863 s come from the table
+under "Runtimes".
+
+========================= ============ ============ ==========================
+Stage                     Before       After        Note
+========================= ============ ============ ==========================
+lint, elab and formal     not run      not run      proofs 2,863 s
+``make test COVERAGE=1``  7,022 s      6,968 s      wall 4,013 s and 3,605 s
+of which builds           not recorded 2,583 s      ``top`` 1,556 s
+of which tests            not recorded 4,362 s      top-level tests 3,632 s
+``make mutants``          not run      1,932 s      wall 662 s, 52 rows pass
+========================= ============ ============ ==========================
+
+In the last CI run before these changes each of the eight collar rows rebuilt
+the whole collar bench for about 430 s, so those rows alone cost about
+3,400 s. After them
+the eight collar rows took 120 s together, and 363 of the 849 compilations
+of the stage were ccache hits. With the proofs, lint and elaboration the run
+now takes about 12,000 s of processor time, so a two-core machine would need
+about 100 minutes plus the parts that run on one core (the Verilator pass of
+the ``top`` build and the last top-level tests).
+
+The test stage hardly moved. The unoptimized unit builds and the two
+shortened in-field tests saved a few hundred seconds each, which is within
+what the load changes. The in-field tests took 190 s and 197 s with coverage
+after the change, against 342 s and 339 s in the earlier coverage run of
+"Results". The other long tests are left as they are because each measures a figure of the
+README (``diag_tap_drain`` 276 s, ``flash_pause_max`` 209 s) or checks every
+type under both default programs (``fault_free_diagnosis`` and its ``_log``
+variant, 213 s and 211 s).
 
 Fault coverage of the default programs
 --------------------------------------
