@@ -72,6 +72,11 @@ class ListError(Exception):
     pass
 
 
+def cores():
+    """Cores this process may run on, which is what nproc counts under taskset."""
+    return len(os.sched_getaffinity(0)) or 1
+
+
 def list_lines(path):
     """Yield (line number, fields) for each line that is not blank or a comment."""
     if not path.is_file():
@@ -137,8 +142,19 @@ def tail(text, count=TAIL_LINES):
 def run_logged(command, log_path, timeout=None, env=None, cwd=REPO):
     """Run command in its own process group, writing its output to log_path.
 
-    Return (exit status or None on time-out, output).
+    Return (exit status or None on time-out, output, processor seconds). The
+    processor time is that of the command and every child it waited for.
     """
+    timed_out = threading.Event()
+
+    def kill(process):
+        if process.returncode is None:
+            timed_out.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
     with open(log_path, "w") as log:
         log.write("$ " + shlex.join(str(part) for part in command) + "\n")
         log.flush()
@@ -151,20 +167,41 @@ def run_logged(command, log_path, timeout=None, env=None, cwd=REPO):
             env=env,
             start_new_session=True,
         )
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = None
-    return status, Path(log_path).read_text(errors="replace")
+        timer = threading.Timer(timeout, kill, [process]) if timeout else None
+        if timer:
+            timer.start()
+        _, wait_status, usage = os.wait4(process.pid, 0)
+        if timer:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(wait_status)
+    status = None if timed_out.is_set() else process.returncode
+    processor = usage.ru_utime + usage.ru_stime
+    return status, Path(log_path).read_text(errors="replace"), processor
 
 
-def verilator_env():
-    # Keep the C++ build out of any compiler cache in HOME
+def verilator_env(cache=None):
+    """Build environment, with ccache in the folder cache or with no compiler cache."""
     env = dict(os.environ)
     env["OBJCACHE"] = ""
+    if cache:
+        env.pop("CCACHE_DISABLE", None)
+        env.update(ccache_env(cache))
+        env["OBJCACHE"] = "ccache"
     return env
+
+
+def ccache_env(cache):
+    # Every mutant compiles in a folder of its own, so paths below the cache's
+    # parent are hashed relative to the compiler's folder. The precompiled
+    # header and the freshly written headers need the sloppiness.
+    return {
+        "CCACHE_DIR": str(cache),
+        "CCACHE_BASEDIR": str(Path(cache).parent),
+        "CCACHE_NOHASHDIR": "1",
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+        "CCACHE_MAXSIZE": "20G",
+        "CCACHE_TEMPDIR": str(Path(cache) / "tmp"),
+    }
 
 
 def is_block(build):
@@ -177,7 +214,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_TIMEOUT_SCALE = 3
 
 
-def build_one(build, build_dir, jobs, coverage=False):
+def build_one(build, build_dir, jobs, coverage=False, cache=None):
     out = build_dir / build.name
     out.mkdir(parents=True, exist_ok=True)
     # Unit builds give way to the block build, which sets the length of the run
@@ -190,10 +227,10 @@ def build_one(build, build_dir, jobs, coverage=False):
         + build.sources
         + build.flags
     )
-    status, output = run_logged(command, out / "build.log", env=verilator_env())
+    status, output, processor = run_logged(command, out / "build.log", env=verilator_env(cache))
     if status == 0 and not build.binary(build_dir).is_file():
-        return False, output + "\nbuild produced no binary"
-    return status == 0, output
+        return False, output + "\nbuild produced no binary", processor
+    return status == 0, output, processor
 
 
 def judge(status, output):
@@ -238,11 +275,11 @@ def run_test(test, build, build_dir, seed_override, coverage=False):
     log_dir = build_dir / "logs"
     started = time.monotonic()
     timeout = test.timeout * (COVERAGE_TIMEOUT_SCALE if coverage else 1)
-    status, output = run_logged(command, log_dir / f"{test.name}.log", timeout)
+    status, output, processor = run_logged(command, log_dir / f"{test.name}.log", timeout)
     reason = judge(status, output)
     if reason is None and coverage and not data.is_file():
         reason = f"no coverage data in {data.name}"
-    return reason, output, seed, time.monotonic() - started
+    return reason, output, seed, time.monotonic() - started, processor
 
 
 def select_tests(tests, patterns):
@@ -258,7 +295,7 @@ def select_tests(tests, patterns):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("patterns", nargs="*", metavar="TEST", help="test names or shell patterns")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=cores())
     parser.add_argument("--seed", type=int, help="seed for every selected test")
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "sim")
@@ -307,16 +344,22 @@ def main():
     small_jobs = max(1, jobs // parallel_builds)
     print_lock = threading.Lock()
     counts = {"passed": 0, "failed": 0, "known": 0, "built": 0}
+    processor = {"builds": 0.0, "tests": 0.0}
 
-    # One line a test, which the mutant runner takes as its clean-RTL baseline
+    # One line a test, which the mutant runner takes as its clean-RTL
+    # baseline, and one a build, both with wall and processor seconds
     results_path = build_dir / "results.tsv"
     results_path.unlink(missing_ok=True)
+    builds_path = build_dir / "builds.tsv"
+    builds_path.unlink(missing_ok=True)
 
-    def report(test, reason, output, seed, seconds):
+    def report(test, reason, output, seed, seconds, test_processor):
         timing = f"seed {seed}, {seconds:.1f} s"
         with print_lock:
+            processor["tests"] += test_processor
             with results_path.open("a") as results:
-                results.write(f"{test.name}\t{'passed' if reason is None else 'failed'}\t{seconds:.1f}\n")
+                verdict = "passed" if reason is None else "failed"
+                results.write(f"{test.name}\t{verdict}\t{seconds:.1f}\t{test_processor:.1f}\n")
             if reason is None:
                 counts["passed"] += 1
                 if test.name in known:
@@ -337,26 +380,30 @@ def main():
             sys.stdout.flush()
 
     def do_test(test):
-        reason, output, seed, seconds = run_test(
+        reason, output, seed, seconds, test_processor = run_test(
             test, builds[test.build], build_dir, args.seed, args.coverage
         )
-        report(test, reason, output, seed, seconds)
+        report(test, reason, output, seed, seconds, test_processor)
 
     with concurrent.futures.ThreadPoolExecutor(jobs) as test_pool:
         test_runs = []
 
         def do_build(name):
             started = time.monotonic()
-            ok, output = build_one(
+            ok, output, build_processor = build_one(
                 builds[name],
                 build_dir,
                 block_jobs if is_block(builds[name]) else small_jobs,
                 args.coverage,
             )
+            seconds = time.monotonic() - started
             with print_lock:
+                processor["builds"] += build_processor
+                with builds_path.open("a") as listing:
+                    listing.write(f"{name}\t{'built' if ok else 'failed'}\t{seconds:.1f}\t{build_processor:.1f}\n")
                 if ok:
                     counts["built"] += 1
-                    print(f"BUILT {name} ({time.monotonic() - started:.0f} s)", flush=True)
+                    print(f"BUILT {name} ({seconds:.0f} s, processor {build_processor:.0f} s)", flush=True)
                 else:
                     print(f"BUILD FAILED {name}, log in {build_dir / name / 'build.log'}")
                     print(tail(output), flush=True)
@@ -377,6 +424,7 @@ def main():
     passed = counts["passed"]
     failed = counts["failed"]
     known_failed = counts["known"]
+    print(f"processor time: builds {processor['builds']:.0f} s, tests {processor['tests']:.0f} s")
     if known_failed:
         print(f"{known_failed} known failures")
     print(f"{passed} passed, {failed} failed")

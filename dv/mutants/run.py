@@ -24,6 +24,7 @@ TABLE_FILE = HERE / "mutants.tsv"
 WAIVERS_FILE = HERE / "waivers.txt"
 KNOWN_FILE = HERE / "known_survivors.txt"
 PROOFS_FILE = HERE / "proofs.txt"
+BENCHES_FILE = HERE / "benches.txt"
 MAX_WAIVERS = 2
 PROOF_TIMEOUT = 600
 PROOF_TOOLS = {".sby": "sby", ".ys": "yosys"}
@@ -48,6 +49,7 @@ class Outcome:
     build_seconds: float = 0.0
     test_seconds: float = 0.0
     proof_seconds: float = 0.0
+    processor: float = 0.0
 
 
 class TableError(Exception):
@@ -116,6 +118,43 @@ def read_proofs(path, mutants):
     return proofs
 
 
+def read_benches(path, mutants, builds):
+    """Lines of "build-or-id flags" as {key: extra Verilator flags}."""
+    benches = {}
+    if not path.is_file():
+        return benches
+    for number, fields in run_tests.list_lines(path):
+        where = f"{path.name}:{number}"
+        if fields[0] not in builds and fields[0] not in mutants:
+            raise TableError(f"{where}: {fields[0]} is neither a build nor a mutant")
+        if len(fields) < 2 or fields[0] in benches:
+            raise TableError(f"{where}: expected one line a key with its flags")
+        benches[fields[0]] = fields[1:]
+    return benches
+
+
+def bench_for(mutant, test, builds, benches):
+    """The build that a mutant is compiled in, the test's own unless benches.txt narrows it."""
+    build = builds[test.build]
+    flags = benches.get(mutant.id, benches.get(test.build))
+    if flags is None:
+        return build
+    # Named by its flags, so mutants on the same bench share one baseline
+    suffix = "".join(character if character.isalnum() else "_" for character in "".join(flags))
+    return dataclasses.replace(build, name=f"{build.name}_{suffix}", flags=build.flags + flags)
+
+
+def cache_hits(cache):
+    """Hits and compilations of the mutant builds, from ccache's counters."""
+    result = subprocess.run(["ccache", "--print-stats"], env=run_tests.verilator_env(cache),
+                            capture_output=True, text=True, check=False)
+    counters = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    hits = sum(int(counters.get(name, 0)) for name in ("direct_cache_hit", "preprocessed_cache_hit"))
+    misses = int(counters.get("cache_miss", 0))
+    without_header = int(counters.get("could_not_use_precompiled_header", 0))
+    return f"{hits} hits of {hits + misses} compilations, {without_header} refused for the precompiled header"
+
+
 def relocate(path, rtl_copy):
     path = Path(os.path.normpath(path))
     return rtl_copy / path.relative_to(RTL) if path.is_relative_to(RTL) else path
@@ -178,35 +217,38 @@ def sources_read(build, build_dir):
     return files
 
 
-def build_and_run(test, build, build_dir, jobs):
-    """Return (verdict, detail, build seconds, test seconds) for one test build."""
+def build_and_run(test, build, build_dir, jobs, cache):
+    """Return (verdict, detail, build seconds, test seconds, processor seconds) for one test build."""
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
-    built, output = run_tests.build_one(build, build_dir, jobs)
+    built, output, build_processor = run_tests.build_one(build, build_dir, jobs, cache=cache)
     build_seconds = time.monotonic() - started
     if not built:
         lines = [line for line in output.splitlines() if line.startswith("%Error")]
-        return "build-error", (lines or ["see build.log"])[0], build_seconds, 0.0
-    reason, _, _, test_seconds = run_tests.run_test(test, build, build_dir, None)
+        return "build-error", (lines or ["see build.log"])[0], build_seconds, 0.0, build_processor
+    reason, _, _, test_seconds, test_processor = run_tests.run_test(test, build, build_dir, None)
+    processor = build_processor + test_processor
     if reason is None:
-        return "passed", "", build_seconds, test_seconds
+        return "passed", "", build_seconds, test_seconds, processor
     if reason == "timed out":
-        return "timeout", f"no result within {test.timeout} s", build_seconds, test_seconds
-    return "failed", reason, build_seconds, test_seconds
+        return "timeout", f"no result within {test.timeout} s", build_seconds, test_seconds, processor
+    return "failed", reason, build_seconds, test_seconds, processor
 
 
-def run_baseline(build, names, tests, build_dir, jobs):
-    """Build once on the clean RTL and return {test: (verdict, detail)}."""
+def run_baseline(build, names, tests, build_dir, jobs, cache):
+    """Build once on the clean RTL and return ({test: (verdict, detail)}, processor seconds)."""
     build_dir = build_dir / "baseline"
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
-    built, output = run_tests.build_one(build, build_dir, jobs)
+    built, output, processor = run_tests.build_one(build, build_dir, jobs, cache=cache)
     if not built:
-        return {name: ("build-error", f"see {build_dir / build.name / 'build.log'}") for name in names}
+        failed = ("build-error", f"see {build_dir / build.name / 'build.log'}")
+        return {name: failed for name in names}, processor
     results = {}
     for name in names:
-        reason, _, _, _ = run_tests.run_test(tests[name], build, build_dir, None)
+        reason, _, _, _, test_processor = run_tests.run_test(tests[name], build, build_dir, None)
+        processor += test_processor
         results[name] = ("passed", "") if reason is None else ("failed", reason)
-    return results
+    return results, processor
 
 
 def git(*arguments):
@@ -288,10 +330,11 @@ def run_proof(mutant, proof, build_dir, jobs):
         # sby names each task's folder proof_<task>
         command = [tool, "-f", "-j", str(jobs), "--prefix", "proof", proof.name]
     started = time.monotonic()
-    status, output = run_tests.run_logged(command, work / "proof.log", PROOF_TIMEOUT, cwd=work)
+    status, output, processor = run_tests.run_logged(command, work / "proof.log", PROOF_TIMEOUT, cwd=work)
     seconds = time.monotonic() - started
     if status is None:
-        return Outcome("timeout", f"{tool} gave no result within {PROOF_TIMEOUT} s", proof_seconds=seconds)
+        return Outcome("timeout", f"{tool} gave no result within {PROOF_TIMEOUT} s",
+                       proof_seconds=seconds, processor=processor)
 
     # The proof must read the mutated file, itself or through a file list under gate/
     changed = target.relative_to(work / "gate").as_posix()
@@ -299,7 +342,8 @@ def run_proof(mutant, proof, build_dir, jobs):
     listed = [work / name for name in re.findall(r"-F\s+(gate/\S+\.f)", script)]
     if f"gate/{changed}" not in script and not any(
             path.is_file() and changed in path.read_text().split() for path in listed):
-        return Outcome("not-applied", f"{proof.name} does not read gate/{changed}", proof_seconds=seconds)
+        return Outcome("not-applied", f"{proof.name} does not read gate/{changed}",
+                       proof_seconds=seconds, processor=processor)
 
     # Every task of an sby file must pass
     # The log's first line is the command
@@ -312,11 +356,13 @@ def run_proof(mutant, proof, build_dir, jobs):
         proved = "Equivalence successfully proven!" in log
     if status != 0 or not proved:
         last = lines[-1] if lines else "no output"
-        return Outcome("not-proved", f"{tool} exit {status}: {last}", proof_seconds=seconds)
-    return Outcome("proved-equivalent", f"{proof.relative_to(REPO)}", proof_seconds=seconds)
+        return Outcome("not-proved", f"{tool} exit {status}: {last}",
+                       proof_seconds=seconds, processor=processor)
+    return Outcome("proved-equivalent", f"{proof.relative_to(REPO)}",
+                       proof_seconds=seconds, processor=processor)
 
 
-def run_mutant(mutant, test, build, build_dir, jobs):
+def run_mutant(mutant, test, build, build_dir, jobs, cache):
     work = build_dir / mutant.id
     shutil.rmtree(work, ignore_errors=True)
     rtl_copy = work / "rtl"
@@ -325,34 +371,36 @@ def run_mutant(mutant, test, build, build_dir, jobs):
         return target
 
     mutated = on_copy(build, rtl_copy, work / "filelists")
-    verdict, detail, build_seconds, test_seconds = build_and_run(test, mutated, work, jobs)
+    verdict, detail, build_seconds, test_seconds, processor = build_and_run(test, mutated, work, jobs, cache)
     if verdict != "build-error":
         # Any file still read from rtl/ means the clean RTL was tested
         read = sources_read(mutated, work)
         stray = sorted(name for name in read if name.startswith(f"{RTL}{os.sep}"))
         if str(target) not in read or stray:
             where = stray[0] if stray else f"{mutant.file} was not compiled"
-            return Outcome("not-applied", where, build_seconds, test_seconds)
+            return Outcome("not-applied", where, build_seconds, test_seconds, processor=processor)
 
     if verdict == "failed":
         # Keep the logs and the mutated copy, drop the compiled model
         for entry in (work / build.name).iterdir():
             if entry.name != "build.log":
                 entry.unlink()
-        return Outcome("killed", detail, build_seconds, test_seconds)
+        return Outcome("killed", detail, build_seconds, test_seconds, processor=processor)
     if verdict == "passed":
-        return Outcome("survived", "test passed", build_seconds, test_seconds)
-    return Outcome(verdict, detail, build_seconds, test_seconds)
+        return Outcome("survived", "test passed", build_seconds, test_seconds, processor=processor)
+    return Outcome(verdict, detail, build_seconds, test_seconds, processor=processor)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="mutant ids, all rows when none is given")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=run_tests.cores())
     parser.add_argument("--table", type=Path, default=TABLE_FILE)
     parser.add_argument("--waivers", type=Path, default=WAIVERS_FILE)
     parser.add_argument("--known", type=Path, default=KNOWN_FILE)
     parser.add_argument("--proofs", type=Path, default=PROOFS_FILE)
+    parser.add_argument("--benches", type=Path, default=BENCHES_FILE)
+    parser.add_argument("--no-cache", action="store_true", help="compile without ccache")
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "mutants")
     parser.add_argument("--baseline-results", type=Path,
                         help="results.tsv of a test run on this same RTL; its passed tests need no baseline build")
@@ -369,6 +417,7 @@ def main():
         # Survivors that still need a test or a proof
         known = read_reasons(args.known, mutants)
         proofs = read_proofs(args.proofs, mutants) if args.proofs.is_file() else {}
+        benches = read_benches(args.benches, mutants, builds)
         for name in proofs:
             if name in known or name in waivers:
                 raise TableError(f"{name} has a proof, so it is neither waived nor a known survivor")
@@ -388,38 +437,56 @@ def main():
 
     jobs = max(1, args.jobs)
     parallel = min(jobs, len(selected))
-    build_jobs = max(1, (os.cpu_count() or 1) // parallel)
+    build_jobs = max(1, run_tests.cores() // parallel)
 
     # A build of the whole block gets half the cores, as in the test runner
     def jobs_for(build):
-        return max(build_jobs, (os.cpu_count() or 1) // 2) if run_tests.is_block(build) else build_jobs
+        return max(build_jobs, run_tests.cores() // 2) if run_tests.is_block(build) else build_jobs
     build_dir.mkdir(parents=True, exist_ok=True)
     print_lock = threading.Lock()
+
+    # Mutant builds share one compiler cache, made afresh with the build folder
+    cache = None
+    if not args.no_cache:
+        if not shutil.which("ccache"):
+            print("error: ccache is not on PATH (or run with --no-cache)")
+            print("0 passed, 0 failed")
+            return 2
+        cache = build_dir / "ccache"
+        shutil.rmtree(cache, ignore_errors=True)
+        (cache / "tmp").mkdir(parents=True)
     outcomes = {}
 
     # A mutant only counts as killed by a test that passes on the clean RTL
+    # in the same bench. The baseline results cover the benches of dv/builds.txt.
+    benched = {}
     needed = {}
     for mutant in selected:
         if mutant.id not in proofs and mutant.test in tests:
-            needed.setdefault(tests[mutant.test].build, set()).add(mutant.test)
+            bench = bench_for(mutant, tests[mutant.test], builds, benches)
+            benched[mutant.id] = bench
+            needed.setdefault(bench.name, (bench, set()))[1].add(mutant.test)
     baseline = {}
+    baseline_processor = []
     if args.baseline_results and args.baseline_results.is_file():
         for text in args.baseline_results.read_text().splitlines():
             fields = text.split("\t")
-            if len(fields) >= 2 and fields[1] == "passed":
-                baseline[fields[0]] = ("passed", "")
+            if len(fields) >= 2 and fields[1] == "passed" and fields[0] in tests:
+                baseline[(tests[fields[0]].build, fields[0])] = ("passed", "")
         for name in list(needed):
-            needed[name] -= set(baseline)
-            if not needed[name]:
+            needed[name][1].difference_update(test for bench, test in baseline if bench == name)
+            if not needed[name][1]:
                 del needed[name]
 
     def do_baseline(name):
-        results = run_baseline(builds[name], sorted(needed[name]), tests, build_dir, jobs_for(builds[name]))
-        baseline.update(results)
+        bench, names = needed[name]
+        results, processor = run_baseline(bench, sorted(names), tests, build_dir, jobs_for(bench), cache)
+        baseline.update({(name, test_name): result for test_name, result in results.items()})
+        baseline_processor.append(processor)
         with print_lock:
             for test_name, (verdict, detail) in sorted(results.items()):
                 if verdict != "passed":
-                    print(f"BASELINE {test_name}: {verdict}, {detail}", flush=True)
+                    print(f"BASELINE {test_name} in {name}: {verdict}, {detail}", flush=True)
 
     with concurrent.futures.ThreadPoolExecutor(max(1, min(jobs, len(needed)))) as pool:
         list(pool.map(do_baseline, sorted(needed)))
@@ -429,23 +496,24 @@ def main():
             outcome = run_proof(mutant, proofs[mutant.id], build_dir, build_jobs)
         elif mutant.test not in tests:
             outcome = Outcome("no-test", f"{mutant.test} is not in dv/tests.txt")
-        elif baseline[mutant.test][0] != "passed":
-            outcome = Outcome("baseline-fails", f"{mutant.test} fails on the clean RTL")
+        elif baseline[(benched[mutant.id].name, mutant.test)][0] != "passed":
+            outcome = Outcome("baseline-fails",
+                              f"{mutant.test} fails on the clean RTL in {benched[mutant.id].name}")
         else:
-            test = tests[mutant.test]
-            outcome = run_mutant(mutant, test, builds[test.build], build_dir, jobs_for(builds[test.build]))
+            bench = benched[mutant.id]
+            outcome = run_mutant(mutant, tests[mutant.test], bench, build_dir, jobs_for(bench), cache)
         if outcome.verdict == "survived" and mutant.id in waivers:
-            outcome = Outcome("waived", waivers[mutant.id], outcome.build_seconds, outcome.test_seconds)
+            outcome = dataclasses.replace(outcome, verdict="waived", detail=waivers[mutant.id])
         elif outcome.verdict == "survived" and mutant.id in known:
-            outcome = Outcome("known-survivor", known[mutant.id], outcome.build_seconds,
-                              outcome.test_seconds)
+            outcome = dataclasses.replace(outcome, verdict="known-survivor", detail=known[mutant.id])
         elif outcome.verdict == "killed" and mutant.id in known:
-            outcome = Outcome("unexpected-kill", f"listed as a known survivor: {known[mutant.id]}",
-                              outcome.build_seconds, outcome.test_seconds)
+            outcome = dataclasses.replace(outcome, verdict="unexpected-kill",
+                                          detail=f"listed as a known survivor: {known[mutant.id]}")
         outcomes[mutant.id] = outcome
-        timing = f"build {outcome.build_seconds:.0f} s, test {outcome.test_seconds:.1f} s"
+        timing = (f"build {outcome.build_seconds:.0f} s, test {outcome.test_seconds:.1f} s, "
+                  f"processor {outcome.processor:.0f} s")
         if mutant.id in proofs:
-            timing = f"proof {outcome.proof_seconds:.0f} s"
+            timing = f"proof {outcome.proof_seconds:.0f} s, processor {outcome.processor:.0f} s"
         with print_lock:
             print(
                 f"{outcome.verdict.upper()} {mutant.id} {mutant.file}:{mutant.line} "
@@ -460,6 +528,10 @@ def main():
                  if outcome.verdict in ("killed", "waived", "unexpected-kill", "proved-equivalent"))
     survivors = sum(1 for outcome in outcomes.values() if outcome.verdict == "known-survivor")
     failed = len(outcomes) - passed - survivors
+    print(f"processor time: baseline builds {sum(baseline_processor):.0f} s, "
+          f"mutants {sum(outcome.processor for outcome in outcomes.values()):.0f} s")
+    if cache:
+        print(f"ccache: {cache_hits(cache)}")
     if survivors:
         print(f"{survivors} known survivors")
     print(f"{passed} passed, {failed} failed")
