@@ -48,7 +48,7 @@ ASAP7_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-run synth-units pnr pnr-unit gate gate-unit gate-top clean
+.PHONY: all lint elab test test-long coverage ra mutants model formal synth synth-run synth-units pnr pnr-unit gate gate-unit gate-top gate-top-build clean
 all: lint elab test
 
 define require_filelist
@@ -369,20 +369,56 @@ gate-unit:
 	  echo "gate $(GATE_UNIT): unit test $(GATE_UNIT_TEST_$(GATE_UNIT)) $$plusarg passed on the netlist"; \
 	done
 
-# The top-level tests of dv/gate/tests.txt on the whole-block netlist of make
-# synth, built by Verilator as build top_gate. Each process of the build and
-# of the tests is limited in address space.
-GATE_TOP_MEMORY ?= 10000000000
+# Top-level tests with the netlists of some unit types of syn/units.tsv in
+# place of their RTL, the other instances of the same modules staying RTL. A
+# row of dv/gate/tests.txt names a build's types and test, and without
+# GATE_BUILD every row runs, one build after another. GATE_TYPES and TESTS
+# (tests of dv/tests.txt) give a build of their own. A missing unit netlist
+# is synthesized first. Each process is limited in address space.
+GATE_BUILD ?=
+GATE_TYPES ?=
+GATE_TOP_MEMORY ?= 8000000000
 GATE_TOP_JOBS ?= 2
+GATE_TOP_TIMEOUT_SCALE ?= 20
+GATE_TOP_DIR = $(BUILD_DIR)/gate/top
+GATE_TOP_ONE = $(GATE_TOP_DIR)/$(GATE_NAME)
 
 gate-top:
 	@test -n "$${FLOW_HOME:-}" || { echo "gate-top: FLOW_HOME is not set"; exit 1; }
-	@test -f $(GATE_NETLIST_cmb_top) || { echo "gate-top: $(GATE_NETLIST_cmb_top) not found, run make synth"; exit 1; }
-	@mkdir -p $(BUILD_DIR)/gate/top
-	@GATE_TOP_NETLIST=$(abspath $(GATE_NETLIST_cmb_top)) \
-	  /usr/bin/time -v -o $(BUILD_DIR)/gate/top/run.time prlimit --as=$(GATE_TOP_MEMORY) \
-	  python3 dv/run_tests.py --build-dir $(BUILD_DIR)/gate/top --tests-file dv/gate/tests.txt \
-	  -j $(GATE_TOP_JOBS) $(if $(SEED),--seed $(SEED)) $(TESTS)
+	@if [ -n "$(strip $(GATE_TYPES))" ]; then \
+	  test -n "$(strip $(TESTS))" || { echo "gate-top: GATE_TYPES needs TESTS"; exit 1; }; \
+	  $(MAKE) --no-print-directory gate-top-build GATE_NAME=$(or $(GATE_BUILD),custom) \
+	    GATE_TYPES="$(GATE_TYPES)" GATE_TESTS="$(TESTS)" < /dev/null; \
+	  exit; \
+	fi; \
+	builds="$(GATE_BUILD)"; \
+	if [ -z "$$builds" ]; then builds=$$(grep -v '^#' dv/gate/tests.txt | awk 'NF {print $$1}'); fi; \
+	failed=; \
+	for build in $$builds; do \
+	  types=$$(python3 dv/gate/gate_top.py row --types $$build) || exit 1; \
+	  tests=$$(python3 dv/gate/gate_top.py row --tests $$build) || exit 1; \
+	  $(MAKE) --no-print-directory gate-top-build GATE_NAME=$$build GATE_TYPES="$$types" GATE_TESTS="$$tests" \
+	    < /dev/null || failed="$$failed $$build"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate-top: failed:$$failed"; exit 1; fi
+
+gate-top-build:
+	@for type in $(GATE_TYPES); do \
+	  test -f $(BUILD_DIR)/synth/$$type/netlist.v || $(MAKE) --no-print-directory synth-unit-$$type < /dev/null; \
+	done
+	@rm -rf $(GATE_TOP_ONE)
+	@mkdir -p $(GATE_TOP_ONE)
+	@python3 dv/gate/gate_top.py sources --synth-dir $(BUILD_DIR)/synth --out $(GATE_TOP_ONE)/sources $(GATE_TYPES)
+	@python3 dv/gate/gate_top.py tests --build top_units --timeout-scale $(GATE_TOP_TIMEOUT_SCALE) \
+	  --out $(GATE_TOP_ONE)/tests.txt $(GATE_TESTS)
+	@echo "gate-top $(GATE_NAME): $(GATE_TYPES)"
+	@status=0; \
+	GATE_UNITS_F=$(abspath $(GATE_TOP_ONE))/sources/units.f \
+	  /usr/bin/time -v -o $(GATE_TOP_ONE)/run.time prlimit --as=$(GATE_TOP_MEMORY) \
+	  python3 dv/run_tests.py --build-dir $(GATE_TOP_ONE) --tests-file $(GATE_TOP_ONE)/tests.txt \
+	  -j $(GATE_TOP_JOBS) $(if $(SEED),--seed $(SEED)) | tee $(GATE_TOP_ONE)/run.log || status=$$?; \
+	python3 dv/gate/gate_top.py check $(GATE_TOP_ONE) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)/elab $(BUILD_DIR)/sim $(BUILD_DIR)/model $(BUILD_DIR)/synth $(BUILD_DIR)/formal $(BUILD_DIR)/mutants \
