@@ -263,11 +263,10 @@ def check(args):
                 print(f"gate_top: {test}: {seen.get(name, 0)} netlist instances of {name}, expected {expected}")
                 failed = True
 
+    # The peak is that of the largest process, build or test
     build = figure(args.dir / "run.log", r"^BUILT \S+ \((\d+) s\)")
-    verilator = figure(args.dir / "top_units" / "build.log", r"allocated ([\d.]+) MB")
     peak = figure(args.dir / "run.time", r"Maximum resident set size \(kbytes\): (\d+)")
-    print(f"gate-top {args.dir.name}: build {build or '-'} s, Verilator {verilator or '-'} MB, "
-          f"peak resident {int(peak) // 1024 if peak else '-'} MB")
+    print(f"gate-top {args.dir.name}: build {build or '-'} s, peak resident {int(peak) // 1024 if peak else '-'} MB")
     if failed:
         sys.exit(1)
 
