@@ -374,7 +374,8 @@ gate-unit:
 # row of dv/gate/tests.txt names a build's types and test, and without
 # GATE_BUILD every row runs, one build after another. GATE_TYPES and TESTS
 # (tests of dv/tests.txt) give a build of their own. A missing unit netlist
-# is synthesized first. Each process is limited in address space.
+# is synthesized first. Unchanged sources are not written again, so Verilator
+# skips a build that is up to date. Each process is limited in address space.
 GATE_BUILD ?=
 GATE_TYPES ?=
 GATE_TOP_MEMORY ?= 8000000000
@@ -406,7 +407,6 @@ gate-top-build:
 	@for type in $(GATE_TYPES); do \
 	  test -f $(BUILD_DIR)/synth/$$type/netlist.v || $(MAKE) --no-print-directory synth-unit-$$type < /dev/null; \
 	done
-	@rm -rf $(GATE_TOP_ONE)
 	@mkdir -p $(GATE_TOP_ONE)
 	@python3 dv/gate/gate_top.py sources --synth-dir $(BUILD_DIR)/synth --out $(GATE_TOP_ONE)/sources $(GATE_TYPES)
 	@python3 dv/gate/gate_top.py tests --build top_units --timeout-scale $(GATE_TOP_TIMEOUT_SCALE) \

@@ -20,6 +20,12 @@ def fail(message):
     sys.exit(f"gate_top: {message}")
 
 
+def write(path, text):
+    """Write a file only when it changes, so Verilator can skip an unchanged build."""
+    if not path.is_file() or path.read_text() != text:
+        path.write_text(text)
+
+
 def table_rows(path):
     for line in path.read_text().splitlines():
         line = line.split("#", 1)[0].strip()
@@ -175,7 +181,7 @@ def generate(args):
         text = netlist.read_text()
         ports[module] = netlist_ports(text, module)
         renamed = out / f"cmb_unit_{name}.v"
-        renamed.write_text(re.sub(rf"^module\s+{module}\b", f"module cmb_unit_{name}", text, count=1, flags=re.M))
+        write(renamed, re.sub(rf"^module\s+{module}\b", f"module cmb_unit_{name}", text, count=1, flags=re.M))
         listed.append(renamed)
 
     # RTL of each replaced module under a new name, and a dispatcher in its place
@@ -189,17 +195,17 @@ def generate(args):
         if not re.search(rf"^module\s+{module}\b", text, re.M):
             fail(f"{source} does not hold module {module}")
         copy = out / f"{module}_rtl.v"
-        copy.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}_rtl", text, count=1, flags=re.M))
+        write(copy, re.sub(rf"^module\s+{module}\b", f"module {module}_rtl", text, count=1, flags=re.M))
         wrapper = out / f"{module}.v"
-        wrapper.write_text(dispatcher(module, interface(source, module), ports[module], modules[module], units))
+        write(wrapper, dispatcher(module, interface(source, module), ports[module], modules[module], units))
         sources += [copy, wrapper]
     missing = set(modules) - {source.stem for source in files}
     if missing:
         fail(f"no file of rtl/cmb_top.f holds {' '.join(sorted(missing))}")
 
     file_list = [f"+incdir+{folder}" for folder in includes] + [str(path) for path in sources + listed]
-    (out / "units.f").write_text("\n".join(file_list) + "\n")
-    (out / "types.txt").write_text("\n".join(args.types) + "\n")
+    write(out / "units.f", "\n".join(file_list) + "\n")
+    write(out / "types.txt", "\n".join(args.types) + "\n")
 
 
 def tests_file(args):
@@ -214,7 +220,7 @@ def tests_file(args):
         test = "_".join(["gate", name] + [plusarg.lstrip("+").split("=")[0] for plusarg in extra])
         lines.append(f"{test}  {args.build}  {timeout}  {' '.join(main[name][3:] + extra)}".rstrip())
     args.out.parent.mkdir(parents=True, exist_ok=True)
-    args.out.write_text("\n".join(lines) + "\n")
+    write(args.out, "\n".join(lines) + "\n")
 
 
 def row(args):
