@@ -204,3 +204,74 @@ may stay unknown while their valid output is low, and
 ``dv/gate/unknown_outputs.tsv`` lists them with that output. The scheduler's
 unit test then runs on its netlist as well. The results are in
 ``doc/verification.rst`` under "Gate-level checks".
+
+Top-level tests on unit netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole-block netlist did not build in Verilator, so ``make gate-top`` runs
+the top-level testbench with the netlists of a few unit types in place of
+their RTL and the rest of the block as RTL. Each row of ``dv/gate/tests.txt``
+is one such build. It gives the build's name, the tests of ``dv/tests.txt``
+it runs (separated by commas, where ``test:+plusarg`` adds a plusarg) and the
+unit types of ``syn/units.tsv`` that become gates. For example,
+``make gate-top GATE_BUILD=access`` runs ``sched_admit_all`` over APB and
+``marchc_c_tap`` through the TAP, with the TAP, its register interface, the
+arbiter, the APB slave and the scheduler as netlists. Without ``GATE_BUILD``
+every row runs, one build after another, and
+``make gate-top GATE_TYPES="tap scheduler" TESTS=marchc_c_tap`` makes a build
+of its own.
+
+The netlists are those of ``make synth-unit-<name>``, which ``make synth``
+also binds into the whole block, and a missing one is synthesized first.
+``dv/gate/gate_top.py`` renames the module of each netlist to
+``cmb_unit_<name>`` and copies the RTL of each affected module under the name
+``<module>_rtl``. In the module's place it writes a module with the same
+parameters and ports that instantiates the netlist when the instance
+parameters match the type's terms in the fifth column of ``syn/units.tsv``
+(the same terms that ``syn/synth.tcl`` binds by), and the RTL copy
+otherwise. So ``GATE_TYPES=collar_g0_a`` turns the eight type A collars into
+gates, and the other 56 collars stay RTL. Every netlist instance prints a
+``GATE_UNIT`` line at time 0. A build fails unless each of its test logs
+shows exactly the instance count of the fourth column for every chosen type
+and no instance of any other type. Nothing under ``rtl/`` changes.
+
+The tests check the block against the reference model exactly as they do in
+RTL simulation, with the same seeds, and their time limits are 20 times
+those of ``dv/tests.txt``. The bound checkers are left out of the build
+(``top_units`` in ``dv/builds.txt``), because their target modules are
+replaced. The cells run the PDK's typical-corner models without timing, and
+every flop starts at a random value. Each process of a build and its tests
+is limited to 8 GB of address space, and we built with two compile jobs.
+
+The table gives the builds run so far, on the RTL of commit 7c8020f (the last
+commit that changed ``rtl/``) with unit netlists synthesized from it. Cells
+count the cell instances of the chosen types' netlists in the block. Build
+time is that of the Verilator build, and memory is the largest resident size
+of any process of the build and its tests. The machine was shared, with a
+load average of 11 to 37 during these runs.
+
+============ ================================================== ======= ===================== ====== ====== ====== ====
+Build        Types                                              Cells   Test                  Result Build  Memory Run
+============ ================================================== ======= ===================== ====== ====== ====== ====
+access       tap, tap_regif, reg_arbiter, apb_slave, scheduler  11,475  ``sched_admit_all``   pass   38 min 1.3 GB 92 s
+access                                                                  ``marchc_c_tap``      pass                 76 s
+============ ================================================== ======= ===================== ====== ====== ====== ====
+
+In the access build, ``sched_admit_all`` checks the scheduler's admissions,
+start cycles and power budget against the reference model for a parallel
+and a series run over APB, and ``marchc_c_tap`` reads the IDCODE and makes
+every register access of a March C- run through the TAP. We first ran
+``sched_admit_all`` with ``+tap`` as well. It failed only on its count of
+``SCHED_CTRL`` writes at the APB pins, which is zero when the writes go
+through the TAP, so every scheduler test needs APB and the TAP path is
+covered by ``marchc_c_tap`` instead.
+
+The flash and repair, group 0, collar and group 2 and 3 builds have not run
+yet, so the flash BIST, flash collars, repair controller, repair registers,
+sequencers, diagnosis captures, syndrome tables, compare lines, collars and
+analysers have not been simulated as netlists in a top-level test. A first
+build that held group 0 together with the flash and repair types (242,214
+cell instances) was still in Verilator's front end after 15 minutes, at
+3.3 GB resident, and we stopped it to run the smaller builds. The rows of
+``dv/gate/tests.txt`` split the types so that no build holds more than about
+206,000 cell instances, against 577,441 in the whole block.
