@@ -255,6 +255,11 @@ Build        Types                                              Cells   Test    
 ============ ================================================== ======= ===================== ====== ====== ====== ====
 access       tap, tap_regif, reg_arbiter, apb_slave, scheduler  11,475  ``sched_admit_all``   pass   38 min 1.3 GB 92 s
 access                                                                  ``marchc_c_tap``      pass                 76 s
+flash_repair flash_bist, flash_collar, repair_ctrl,             36,606  ``flash_top_example_  pass   35 min 2.0 GB 2 s
+             repair_register_a, repair_register_b,                      program``
+             repair_register_d
+flash_repair                                                            ``repair_autoload_    fail                 stopped
+                                                                        fused``                                    at 188 s
 ============ ================================================== ======= ===================== ====== ====== ====== ====
 
 In the access build, ``sched_admit_all`` checks the scheduler's admissions,
@@ -266,8 +271,16 @@ every register access of a March C- run through the TAP. We first ran
 through the TAP, so every scheduler test needs APB and the TAP path is
 covered by ``marchc_c_tap`` instead.
 
-The flash and repair, group 0, collar and group 2 and 3 builds have not run
-yet, so the flash BIST, flash collars, repair controller, repair registers,
+``repair_autoload_fused`` fails on the netlists. The fuse image is
+preloaded and ``por_n`` pulsed, and the checks during the autoload pass
+(``REPAIR_STATUS`` reads 0x101). At cycle 5,900, when the test expects
+the load to be done, the repair controller is still busy, ``REPAIR_STATUS`` reads 0x101
+instead of 0x102, the fuse model has counted no load, and every repair
+register and ``mem_repair`` word then reads 0 instead of its image value.
+This is seed 1, and we stopped the run after 188 s, once it had reported
+these 44 cases. The cause has not been looked for yet.
+
+The group 0, collar and group 2 and 3 builds have not run, so the
 sequencers, diagnosis captures, syndrome tables, compare lines, collars and
 analysers have not been simulated as netlists in a top-level test. A first
 build that held group 0 together with the flash and repair types (242,214
