@@ -278,7 +278,8 @@ the load to be done, the repair controller is still busy, ``REPAIR_STATUS`` read
 instead of 0x102, the fuse model has counted no load, and every repair
 register and ``mem_repair`` word then reads 0 instead of its image value.
 This is seed 1, and we stopped the run after 188 s, once it had reported
-these 44 cases. The cause has not been looked for yet.
+these 44 cases. A run of the same binary with seed 2 reported the same 44
+cases. The cause has not been looked for yet.
 
 The group 0, collar and group 2 and 3 builds have not run, so the
 sequencers, diagnosis captures, syndrome tables, compare lines, collars and
