@@ -16,6 +16,7 @@
 ../../../rtl/collar/cmb_compare_desc.v
 ../../../rtl/collar/cmb_ram_collar.v
 ../../../rtl/repair/cmb_analyzer_encode.v
+../../../rtl/repair/cmb_analyzer_alloc.v
 ../../../rtl/repair/cmb_redundancy_analyzer.v
 ../../../rtl/repair/cmb_repair_register.v
 ../../../rtl/top/cmb_ram_group.v
