@@ -1362,26 +1362,14 @@ idle cycle. The run is made once with ``fuse_autoload`` low and once high
 flash outputs follow their functional inputs in reset, which are held at 0
 here. The Icarus build took 3 minutes and 5.4 GB, and each run 1.5 minutes.
 
-``make gate-top`` builds the top-level testbench on the same netlist with
-Verilator (build ``top_gate``) and runs the tests of ``dv/gate/tests.txt``
-against the reference model as in RTL simulation. ``gate_marchc_c_tap``
-reads the IDCODE and makes every register access through the TAP for a March
-C- run, and ``gate_diag_last_address`` logs a stuck-at cell on groups 0 and 3,
-reads the datalog back over APB and checks the failing status. The bound
-checkers of ``dv/checkers/`` are left out of this build because their target
-modules do not exist in the netlist. Only ``make gate-top`` builds
-``top_gate``, so ``make test`` never needs the netlist.
-
-Neither test has run on the netlist yet, because the Verilator build has not
-finished within the 10 GB address-space limit of ``make gate-top``. With
-Verilator's default inlining, the build spent 27 minutes deciding which cell
-instances to inline (the decision counts the instances of a module once for
-each instance, so it grows with the square of the instance count of a cell
-type) and then failed with ``std::bad_alloc`` at 9.7 GB resident while
-inlining, 28 minutes after its start. ``dv/gate/cells.vlt`` now keeps every
-cell a module of its own, which skips both. That build grew to 5.2 GB within
-3 minutes, then stayed in one Verilator pass for more than 20 minutes at
-5.8 GB and had not reached the C++ compiler when it was last checked.
+The top-level testbench did not build in Verilator on the whole-block
+netlist. With Verilator's default inlining the build failed with
+``std::bad_alloc`` at 9.7 GB after 28 minutes, and with every cell kept a
+module of its own (``dv/gate/cells.vlt``) it stayed in one Verilator pass at
+5.8 GB for more than 20 minutes. ``make gate-top`` therefore builds the
+testbench with the netlists of a few unit types in place of their RTL, one
+row of ``dv/gate/tests.txt`` at a time. Its builds and results are in the
+gate-level section of ``doc/implementation.rst``.
 
 The unit netlists of ``make pnr`` get the same reset check. It passed on
 the routed register arbiter, and on the synthesized netlists
