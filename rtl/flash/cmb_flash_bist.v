@@ -64,7 +64,9 @@ module cmb_flash_bist (
 
   // Engine events
   wire [  1:0] engine_start;
+  wire [  1:0] engine_withdraw;
   wire [  1:0] engine_abort;
+  wire [  1:0] engine_test;
   wire [  1:0] fail_valid;
   wire [  3:0] fail_kind;
   wire [ 31:0] fail_addr;
@@ -82,6 +84,7 @@ module cmb_flash_bist (
   // Run state
   reg          run_reg;
   reg          bank1_pending_reg;
+  reg          bank1_started_reg;
   reg  [  1:0] finished_reg;
   reg  [  1:0] release_delay_reg;
   reg  [  1:0] released_reg;
@@ -102,15 +105,25 @@ module cmb_flash_bist (
   assign engine_start[1] = (start_ok && bank_enable[1] && (!series || !bank_enable[0]))
       || series_bank1;
 
+  // Bank 1 is started two cycles ahead of the port, so an abort can still
+  // arrive in the cycle before its fl_test rises. We take the start back and
+  // mask the engine's test output for that cycle, because at the port the
+  // bank has not started yet. A bank still held from an earlier timeout is
+  // left started, since it must not let go before it has seen busy low.
+  wire bank1_withdraw = bank1_started_reg && ctrl_abort;
+
+  assign engine_withdraw = {bank1_withdraw, 1'b0};
+  assign bank_test       = engine_test & ~engine_withdraw;
+
   // A timeout aborts the other bank in the same cycle
   assign engine_abort[0] = run_reg && (ctrl_abort || timeout_event[1]);
-  assign engine_abort[1] = run_reg && (ctrl_abort || timeout_event[0]);
+  assign engine_abort[1] = run_reg && (ctrl_abort || timeout_event[0]) && !bank1_withdraw;
 
   // End of run, one cycle ahead of the done flop. A bank counts as finished
   // from its port release or from the cycle after its timeout.
   wire       bank1_cancel = bank1_pending_reg && (ctrl_abort || timeout_event[0]);
   wire [1:0] finished_next = finished_reg | release_delay_reg | timeout_event
-      | {bank1_cancel, 1'b0};
+      | {bank1_cancel || bank1_withdraw, 1'b0};
   wire [1:0] finished_start = start_ok ? ~bank_enable : 2'b11;
   wire       done_next = ctrl_start ? (&finished_start) : run_reg && !done_reg && (&finished_next);
   wire       aborted_next = aborted_reg || ctrl_abort;
@@ -133,6 +146,7 @@ module cmb_flash_bist (
     if (!rst_n) begin
       run_reg           <= 1'b0;
       bank1_pending_reg <= 1'b0;
+      bank1_started_reg <= 1'b0;
       finished_reg      <= 2'b11;
       release_delay_reg <= 2'b00;
       released_reg      <= 2'b00;
@@ -148,6 +162,7 @@ module cmb_flash_bist (
       // A held bank that lets go just before a start must not end the new run
       release_delay_reg <= ctrl_start ? 2'b00 : release_event;
       released_reg      <= ctrl_start ? 2'b00 : release_delay_reg;
+      bank1_started_reg <= series_bank1 && !engine_test[1];
 
       if (ctrl_start) begin
         run_reg           <= 1'b1;
@@ -239,6 +254,7 @@ module cmb_flash_bist (
           .rst_n            (rst_n),
           .clear            (ctrl_start),
           .start            (engine_start[bank]),
+          .withdraw         (engine_withdraw[bank]),
           .abort_request    (engine_abort[bank]),
           .prog_pulse       (prog_pulse),
           .erase_pulse      (erase_pulse),
@@ -251,7 +267,7 @@ module cmb_flash_bist (
           .range0           (range0),
           .range1           (range1),
           .steps            (steps),
-          .test_reg         (bank_test[bank]),
+          .test_reg         (engine_test[bank]),
           .cmd_valid_reg    (bank_cmd_valid[bank]),
           .cmd_reg          (bank_cmd[3*bank+:3]),
           .addr_reg         (bank_addr[16*bank+:16]),

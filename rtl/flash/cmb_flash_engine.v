@@ -11,6 +11,7 @@ module cmb_flash_engine (
     // Run control
     input wire clear,
     input wire start,
+    input wire withdraw,
     input wire abort_request,
 
     // Configuration and program
@@ -513,6 +514,12 @@ module cmb_flash_engine (
       erased_next   = 1'b0;
       test_next     = 1'b1;
       release_event = 1'b0;
+    end
+
+    // Start of the cycle before taken back
+    if (withdraw) begin
+      state_next = STATE_IDLE;
+      test_next  = 1'b0;
     end
   end
 
