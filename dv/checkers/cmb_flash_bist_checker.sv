@@ -1,4 +1,4 @@
-// Bound checkers for the flash engine and the flash collar
+// Bound checkers for the flash controller, its engines and the flash collar
 module cmb_flash_engine_checker (
     input logic        clk,
     input logic        rst_n,
@@ -126,6 +126,58 @@ module cmb_flash_collar_checker (
   else $error("flash collar: fl_test high after a reset edge");
 
 endmodule
+
+module cmb_flash_bist_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ctrl_start,
+    input logic       ctrl_abort,
+    input logic       ctrl_busy,
+    input logic       series,
+    input logic [1:0] bank_enable,
+    input logic [1:0] timeout_event,
+    input logic [1:0] bank_test
+);
+
+  // Bank 1 of a series run
+  logic stopped;
+  logic bank1_last;
+
+  wire series_run = ctrl_busy && series && (&bank_enable);
+  wire stop_now = ctrl_abort || timeout_event[0];
+  wire bank1_rise = bank_test[1] && !bank1_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped    <= 1'b0;
+      bank1_last <= 1'b0;
+    end else begin
+      bank1_last <= bank_test[1];
+      if (ctrl_start) stopped <= 1'b0;
+      else if (series_run && stop_now) stopped <= 1'b1;
+    end
+  end
+
+  // bank_test leads fl_test by a cycle, so a rise in the abort cycle itself
+  // would still start bank 1 at the port after the abort
+  a_series_bank1_stays_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      series_run && (stopped || stop_now) |-> !bank1_rise)
+  else $error("flash controller: bank 1 of a series run starts after an abort or a timeout");
+
+endmodule
+
+bind cmb_flash_bist cmb_flash_bist_checker u_cmb_flash_bist_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ctrl_start   (ctrl_start),
+    .ctrl_abort   (ctrl_abort),
+    .ctrl_busy    (ctrl_busy),
+    .series       (series),
+    .bank_enable  (bank_enable),
+    .timeout_event(timeout_event),
+    .bank_test    (bank_test)
+);
 
 bind cmb_flash_engine cmb_flash_engine_checker u_cmb_flash_engine_checker (
     .clk          (clk),

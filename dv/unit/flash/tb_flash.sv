@@ -974,6 +974,7 @@ module tb_flash;
   endtask
 
   task automatic test_series();
+    longint handoff;
     defaults();
     write_reg(FL_CTRL, 32'h7);
     set_range(1, 16'h0010, 16'h0011);
@@ -981,12 +982,36 @@ module tb_flash;
     g_bank[1].u_bank.busy_latency = 2;
     start_run();
     wait_done();
+    handoff = find(0, "RELEASE");
     check("bank 1 starts as bank 0 is released", find(1, "TEST"), find(0, "RELEASE"));
     check("bank 1 first read", find(1, "READ") - find(1, "TEST"), 4);
     check("done at bank 1 release", done_cycle, find(1, "RELEASE"));
     expect_result(PASS, "series run");
     expect_reg(FL_BANK_STATUS + 12'h010, 32'h0000_0018, "bank 1 status");
     if (flash_parallel) fail("series run shows parallel");
+
+    // Aborts around the hand-over. Bank 1 is started two cycles ahead of the
+    // port, so an abort one cycle before it must still keep it off.
+    for (int offset = -2; offset <= 0; offset++) begin
+      string what = $sformatf("series abort at hand-over %0d", offset);
+      start_run();
+      abort_at(handoff + offset);
+      wait_done();
+      check({what, ": bank 0 release"}, find(0, "RELEASE"), handoff);
+      expect_result(ABORTED, what);
+      expect_reg(FL_BANK_STATUS, offset < -1 ? 32'h0000_001C : 32'h0000_0018,
+                 {what, ": bank 0 status"});
+      if (offset < 0) begin
+        check({what, ": bank 1 not started"}, count(1, "TEST"), 0);
+        check({what, ": done at bank 0 release"}, done_cycle, handoff);
+        expect_reg(FL_BANK_STATUS + 12'h010, 32'd0, {what, ": bank 1 status"});
+      end else begin
+        check({what, ": bank 1 starts"}, find(1, "TEST"), handoff);
+        check({what, ": bank 1 release"}, find(1, "RELEASE"), handoff + 3);
+        check({what, ": done at bank 1 release"}, done_cycle, handoff + 3);
+        expect_reg(FL_BANK_STATUS + 12'h010, 32'h0000_000C, {what, ": bank 1 status"});
+      end
+    end
 
     // An abort before bank 1 starts leaves it alone
     set_range(1, 0, 100);
