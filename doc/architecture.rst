@@ -410,6 +410,21 @@ is decided on the last busy sample, which only reaches the engine through the
 collar's input register, so done after a timeout rises one cycle after the
 timeout itself.
 
+In a series run we start bank 1's engine in the cycle in which bank 0's engine
+releases, so ``fl_test[1]`` rises in the cycle in which ``fl_test[0]`` falls.
+That start is made two cycles before bank 1 is in test at the port, and an
+abort can still arrive in between. If the controller sees an abort in the
+cycle right after the start, the engine is sent back to idle and its test
+output is masked for that one cycle, so the collar never registers it. Bank 1
+then counts as finished at once with a clear status, and done follows bank
+0's release. An abort one cycle later finds bank 1 in test and aborts it like
+any running bank. For example, with bank 0 released at 132, an abort at 131
+ends the run at 132 with no activity on bank 1, and an abort at 132 releases
+bank 1 at 135. The mask is the only combinational path from ``ctrl_abort`` to
+a collar. A bank 1 that is still held after a timeout in an earlier run is not
+taken back, because it may only let go after a low busy sample. It is started
+and then aborted as before.
+
 ====================== =====================================================
 Module                 Job
 ====================== =====================================================
