@@ -58,6 +58,15 @@ module cmb_reg_arbiter_checker (
   assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
                    (s_tap_done |-> s_tap_valid) and (s_apb_done |-> s_apb_valid));
 
+  // A TAP access in flight is answered in the first cycle of rst_n, and the
+  // APB slave answers its own master
+  reset_answers_tap :
+  assert property (@(posedge clk) disable iff (!clk_armed)
+                   !rst_n && s_tap_valid && !s_tap_done |=> s_tap_done);
+
+  reset_leaves_apb :
+  assert property (@(posedge clk) disable iff (!clk_armed) !rst_n |=> !s_apb_done);
+
   // Arbitration
   tap_wins_tie :
   assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) state_reg == ST_IDLE && $rose(

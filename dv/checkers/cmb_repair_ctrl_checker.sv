@@ -12,7 +12,10 @@ module cmb_repair_ctrl_checker (
     input logic fuse_write,
     input logic fuse_shift,
     input logic fuse_sdo,
-    input logic fuse_ack
+    input logic fuse_ack,
+    input logic [23:0] repair_mask,
+    input logic [23:0] timeout_reg,
+    input logic [3:0] command_reg
 );
 
   localparam int FRAME_BITS = 1040;
@@ -68,6 +71,11 @@ module cmb_repair_ctrl_checker (
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
     s_reg_done |=> !s_reg_done);
 
+  // A write in a reset cycle is answered with error, so it must not land
+  reset_write_lands_nowhere :
+  assert property (@(posedge clk) disable iff (!armed || !por_rst_n)
+    !rst_n |=> $stable({repair_mask, timeout_reg, command_reg}) && !repair_apply && !repair_clear);
+
   one_strobe :
   assert property (@(posedge clk) disable iff (!armed || !por_rst_n)
     $onehot0({repair_apply, repair_clear, chain_update}));
@@ -87,5 +95,8 @@ bind cmb_repair_ctrl cmb_repair_ctrl_checker u_cmb_repair_ctrl_checker (
     .fuse_write  (fuse_write),
     .fuse_shift  (fuse_shift),
     .fuse_sdo    (fuse_sdo),
-    .fuse_ack    (fuse_ack)
+    .fuse_ack    (fuse_ack),
+    .repair_mask (repair_mask),
+    .timeout_reg (timeout_reg),
+    .command_reg (command_reg)
 );

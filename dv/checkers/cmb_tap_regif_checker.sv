@@ -123,7 +123,7 @@ module cmb_tap_regif_checker (
   assert property (@(posedge clk) disable iff (!clk_armed || !por_rst_n) $rose(
       access_ack
   ) |-> $past(
-      m_reg_valid && (m_reg_done || !rst_n) || !m_reg_valid && access_req_sync && !(armed && rst_n)
+      m_reg_valid && m_reg_done || !m_reg_valid && access_req_sync && !(armed && rst_n)
   ));
 
   ack_held_until_low_request :
@@ -155,13 +155,14 @@ module cmb_tap_regif_checker (
   ));
 
   // Register bus master
-  reset_aborts_access :
+  // The arbiter answers an access in flight in the first cycle of rst_n
+  reset_answered_next_cycle :
   assert property (@(posedge clk) disable iff (!clk_armed || !por_rst_n)
-                   m_reg_valid && !m_reg_done && !rst_n |=> !m_reg_valid && access_ack);
+                   m_reg_valid && !m_reg_done && !rst_n |=> m_reg_valid && m_reg_done);
 
   valid_held_until_done :
   assert property (@(posedge clk) disable iff (!clk_armed || !por_rst_n)
-                   m_reg_valid && !m_reg_done && rst_n |=>
+                   m_reg_valid && !m_reg_done |=>
                    m_reg_valid && $stable(
       {m_reg_write, m_reg_addr, m_reg_wdata}
   ));

@@ -103,6 +103,7 @@ module cmb_reg_arbiter (
   wire block_done = |(s_blk_done & window_reg) && !(|blk_valid_reg);
   wire block_error = |(s_blk_error & window_reg);
   wire timeout = watchdog_reg == WATCHDOG_LAST;
+  wire tap_answered = state_reg == ST_WAIT && master_reg == MASTER_TAP && block_done;
   reg [DATA_WIDTH-1:0] block_rdata;
   integer block;
 
@@ -168,6 +169,26 @@ module cmb_reg_arbiter (
         end
       end
     endcase
+
+    // Answer in reset
+    // The TAP crossing keeps its access through rst_n and waits for us, so we
+    // answer it in the first reset cycle. A block answer arriving in that
+    // cycle belongs to an access that has landed and is passed on, and
+    // anything else is an error. The APB slave answers its own master.
+    if (!rst_n) begin
+      tap_done_next = tap_request;
+      apb_done_next = 1'b0;
+      error_next = !tap_answered || block_error;
+      rdata_next = tap_answered && !block_error ? block_rdata : {DATA_WIDTH{1'b0}};
+    end
+  end
+
+  // The answer flops take their reset answer from the logic above
+  always @(posedge clk) begin
+    tap_done_reg <= tap_done_next;
+    apb_done_reg <= apb_done_next;
+    error_reg <= error_next;
+    rdata_reg <= rdata_next;
   end
 
   always @(posedge clk) begin
@@ -181,10 +202,6 @@ module cmb_reg_arbiter (
       offset_reg <= {OFFSET_WIDTH{1'b0}};
       wdata_reg <= {DATA_WIDTH{1'b0}};
       watchdog_reg <= {WATCHDOG_WIDTH{1'b0}};
-      tap_done_reg <= 1'b0;
-      apb_done_reg <= 1'b0;
-      error_reg <= 1'b0;
-      rdata_reg <= {DATA_WIDTH{1'b0}};
     end else begin
       state_reg <= state_next;
       master_reg <= master_next;
@@ -195,10 +212,6 @@ module cmb_reg_arbiter (
       offset_reg <= offset_next;
       wdata_reg <= wdata_next;
       watchdog_reg <= watchdog_next;
-      tap_done_reg <= tap_done_next;
-      apb_done_reg <= apb_done_next;
-      error_reg <= error_next;
-      rdata_reg <= rdata_next;
     end
   end
 

@@ -1,9 +1,10 @@
 // clk side of the TAP register-access crossing. We perform an access only when
 // armed, and we arm only after seeing the request low outside rst_n, so a
 // request that is high while we are unarmed is answered with the error bit and
-// never performed. rst_n clears armed and aborts an access in flight, but the
-// handshake itself resets on por_n only, so a warm reset can neither repeat an
-// acknowledge nor replay a request.
+// never performed. rst_n clears armed, but the handshake itself resets on por_n
+// only, so a warm reset can neither repeat an acknowledge nor replay a request.
+// An access in flight waits through rst_n for the arbiter, which answers it in
+// the first reset cycle.
 module cmb_tap_regif_clk (
     input clk,
     input por_rst_n,
@@ -74,7 +75,6 @@ module cmb_tap_regif_clk (
   wire request_open = !valid_reg && access_req_sync && !access_ack_reg;
   wire start = request_open && armed_reg && rst_n;
   wire complete = valid_reg && m_reg_done;
-  wire abort = valid_reg && !m_reg_done && !rst_n;
   wire refuse = request_open && !(armed_reg && rst_n);
   wire sample_status = status_req_sync && !status_ack_reg;
 
@@ -84,7 +84,7 @@ module cmb_tap_regif_clk (
     access_ack_next = access_ack_reg;
     valid_next = valid_reg;
     if (valid_reg) begin
-      if (complete || abort) begin
+      if (complete) begin
         valid_next = 1'b0;
         access_ack_next = 1'b1;
       end
@@ -128,7 +128,7 @@ module cmb_tap_regif_clk (
   end
 
   // Command and results
-  // A refused or aborted access sets only the error bit. The TCK side may be
+  // A refused access sets only the error bit. The TCK side may be
   // sampling the data while an unarmed answer is made, and a single bit is
   // safe to sample.
   always @(posedge clk) begin
@@ -140,7 +140,7 @@ module cmb_tap_regif_clk (
     if (complete) begin
       result_error_reg <= m_reg_error;
       result_rdata_reg <= (m_reg_error || write_reg) ? {DATA_WIDTH{1'b0}} : m_reg_rdata;
-    end else if (abort || refuse) begin
+    end else if (refuse) begin
       result_error_reg <= 1'b1;
     end
     if (sample_status) begin

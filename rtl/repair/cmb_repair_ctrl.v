@@ -185,14 +185,19 @@ module cmb_repair_ctrl #(
       || (page == PAGE_ANALYSIS && in_words);
   wire mapped = aligned && (is_cmd || is_mask || is_timeout || is_read_only);
 
+  // A write lands only while rst_n is high. In a reset cycle rst_n clears the
+  // answer, so the arbiter reports the access failed, and the por_n state
+  // must then stay as it was.
+  wire request_lands = request_reg && request_write_reg && rst_n;
+
   wire [3:0] code = request_wdata_reg[3:0];
   wire code_listed = code >= CMD_LOAD && code <= CMD_CLEAR;
-  wire cmd_write = request_reg && request_write_reg && is_cmd;
+  wire cmd_write = request_lands && is_cmd;
   wire cmd_accept = cmd_write && code_listed && !busy_reg && !sched_busy;
   wire start_load = cmd_accept && code == CMD_LOAD;
   wire start_store = cmd_accept && code == CMD_STORE;
-  wire mask_write = request_reg && request_write_reg && is_mask;
-  wire timeout_write = request_reg && request_write_reg && is_timeout;
+  wire mask_write = request_lands && is_mask;
+  wire timeout_write = request_lands && is_timeout;
 
   // Read views
   wire [41:0] repair_word = repair_value[42*pair_index+:42];
