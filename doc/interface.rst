@@ -1180,6 +1180,17 @@ their reset value would otherwise read as a low request. After a TAP reset,
 captures report busy, with done, error and data at 0, until an abandoned access
 has completed.
 
+A register write lands in the cycle its block acts on it, and only if
+``rst_n`` is high in that cycle, so a write made during the reset has no effect
+even on state that ``rst_n`` does not clear (the repair window). The ``clk``
+side keeps an access in flight through ``rst_n``, and the arbiter answers it in
+the first reset cycle. If the block's answer arrives in that cycle, the access
+has landed and it is passed on unchanged, and otherwise the answer carries the
+error bit. A TAP write that reports success has therefore landed, and one that
+reports an error has not. Note that APB does not follow this rule yet: a
+transfer still waiting when ``rst_n`` asserts completes with ``pslverr``, as
+listed for APB, even when its write has landed.
+
 A reset ends inside the block two rising edges of its clock after the reset
 pin rises, because of the reset synchronizer. In the first cycle after that,
 every port accepts a transfer normally. A register access in that cycle is

@@ -774,6 +774,9 @@ module cmb_access_tb;
     if (!captured.error && pops_reported != pops_before + 1) begin
       fail($sformatf("window %0d pop reported done but not performed", window));
     end
+    if (captured.error && pops_reported != pops_before) begin
+      fail($sformatf("window %0d pop reported failed but performed", window));
+    end
     if (captured.error && captured.rdata != 0) fail("failed pop returned data");
     settle();
     tap.idle(20);
@@ -811,6 +814,26 @@ module cmb_access_tb;
     end
     u_blocks.min_latency = 1;
     u_blocks.max_latency = 8;
+
+    // Reset in the cycle of the block's answer
+    // The pop has landed by then, so it must report success.
+    for (int round = 0; round < 6; round++) begin
+      pops_before = u_blocks.pops[1];
+      do access_scan(1'b1, {4'h1, OFFSET_POP}, 32'h0, 1'b1, captured); while (captured.busy);
+      fork
+        tap.idle(40);
+        begin
+          wait (u_blocks.blk_done[1]);
+          rst_in_n <= 1'b0;
+          clk_cycles($urandom_range(12, 1));
+          rst_in_n <= 1'b1;
+        end
+      join
+      tap_last_unknown = 1;
+      do access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured); while (captured.busy);
+      if (captured.error) fail("pop answered in the first reset cycle reported an error");
+      check_reported_pop(1, pops_before, captured);
+    end
 
     // Request left high by a stopped TCK across the clk reset
     for (int round = 0; round < 12; round++) begin
