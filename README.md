@@ -69,7 +69,7 @@ the OpenROAD flow configuration in `syn/pnr/`, and `sw/` the register header.
 | `make synth-units` | every unit type of `syn/units.tsv` synthesized and timed alone, then a table (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | one unit of `syn/units.tsv` through the OpenROAD flow to a routed layout, with timing at the slow and fast corners (outside CI). Without `PNR_UNIT` it runs every unit of `syn/pnr/units.tsv` |
 | `make gate GATE_UNIT=<unit>` | a netlist of `make pnr` (or of `make synth` with `GATE_UNIT=cmb_top`) in Icarus with the ASAP7 cell models, from X through reset, then the unit test if it has one (outside CI) |
-| `make gate-top` | the top-level tests of `dv/gate/tests.txt` in Verilator on the whole-block netlist of `make synth` (outside CI) |
+| `make gate-top GATE_BUILD=<row>` | top-level tests of one row of `dv/gate/tests.txt` in Verilator, with the `make synth-unit` netlists of that row's unit types in place of their RTL (outside CI). `GATE_TYPES` and `TESTS` name a build of one's own, and without either every row runs |
 
 `.ci/run` installs the Debian packages it needs and runs lint, elab and the
 proofs side by side, then `make test COVERAGE=1`, then the mutants, which
@@ -86,7 +86,9 @@ OpenROAD's ASAP7 platform come with the machine image.
   released by `trst_n` itself, so a debugger can scan from the first TCK
   after the release. APB4 slave, and an arbiter that serves one access at a time
   with the TAP first on a tie. All seven register windows are present, and a
-  datalog can be drained through the TAP alone.
+  datalog can be drained through the TAP alone. A register write lands only
+  while `rst_n` is high, and a TAP access that landed reports success even
+  when `rst_n` follows in the next cycle.
 - **Scheduler.** Series and parallel launching of the four RAM sequencers and
   the flash controller under a 16-bit power budget with an 8-bit weight for
   each of the 66 memories, demands registered at start, rejection of a
@@ -102,7 +104,7 @@ OpenROAD's ASAP7 platform come with the machine image.
   sequential runs, the invalid-test checks, a 34-bit test cycle, abort, and
   the collar ring master. A group's collar count is a parameter of the
   sequencer, the ring master and the group, so a dedicated collar is a group
-  of one, which a unit build runs.
+  of one. A group bench runs a group of one collar and one of nine.
 - **RAM collars.** All 64, with the functional and test mux, the input
   register on the macro pins, 0 to 3 input and 0 to 2 output stages, the
   scrambling table of each memory type with row mirroring, bit-line interleave
@@ -134,8 +136,10 @@ OpenROAD's ASAP7 platform come with the machine image.
   pulse limits, a blank check that reads each word just before it is
   programmed (the March element (r1, w, r)), 24-bit pulse, wait, pause and
   busy-timeout counts, abort, the endurance and pulse counters and a
-  four-entry failure log. Each bank has a flash collar that passes the
-  functional side through with no flop outside test.
+  four-entry failure log. An abort in the cycle after bank 1's series start
+  takes the start back, so bank 1 never shows at its pins. Each bank has a
+  flash collar that passes the functional side through with no flop outside
+  test.
 - **Testbench.** Bus-functional models for the TAP and APB; a memory model for
   every type that injects stuck-at, transition, state and idempotent coupling,
   read destructive, deceptive read destructive, two-read dynamic, address
@@ -152,7 +156,9 @@ OpenROAD's ASAP7 platform come with the machine image.
   testbench as well as in their unit benches. The top-level suite also runs
   the in-field power-on flow over APB, every reset alone with all five
   controllers busy, and APB and TAP accesses meeting on one register in every
-  window. One test drives the TAP from OpenOCD over remote_bitbang.
+  window. One test drives the TAP from OpenOCD over remote_bitbang. A RAM
+  group bench reuses the memory models and reference models for a group of
+  one collar (type D) and of nine (eight D and one E).
 - **Proof.** `dv/formal/cmb_diag_capture.sby` proves by k-induction that the
   datalog buffer of group 0 drops, duplicates and reorders nothing under the
   stall policy and that the credits bound its occupancy.
