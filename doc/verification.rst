@@ -810,11 +810,21 @@ flash and analyzer builds keep ``-Os``, because their longest tests run for
 minutes. ``analyzer_ra_maps``, for example, took 57 s at ``-Os`` and 182 s at
 ``-O0``.
 
-The ``top`` build also keeps ``-Os``. Its C++ is dominated by the test module
-(28 files of about 2.5 MB) and the RTL (77 files). One test-module file took
-30 s to compile at ``-Os``, 13 s at ``-O1`` and 2.8 s at ``-O0``, and one RTL
-file 8.2 s, 5.9 s and 1.2 s. We have not measured how much slower the
-top-level tests run from a ``-O1`` build, so ``-O1`` is not used yet.
+The ``top`` build compiles at ``-O1`` (``-MAKEFLAGS OPT_FAST=-O1``). Its C++
+is dominated by the test module (28 files of about 2.5 MB) and the RTL (77
+files). One test-module file took 30 s to compile at ``-Os``, 13 s at ``-O1``
+and 2.8 s at ``-O0``, and one RTL file 8.2 s, 5.9 s and 1.2 s. With coverage
+the whole build took 1,300 s of processor time at ``-O1`` against 1,556 s at
+``-Os``. That is less than the single files suggest, and we have not split
+it between the Verilator pass and the C++ compiler. The top-level tests did
+not slow down. They ran slightly faster than from the ``-Os`` build, for
+example ``diag_tap_drain`` in 240 s against 276 s and ``field_flow`` in 167 s
+against 190 s, which is within what the load changes.
+We did not try ``-O0`` on this build, because ``analyzer_ra_maps`` ran three
+times as long at ``-O0`` and the top-level tests are far longer.
+
+The two group builds compile at ``-O0`` like the other unit builds, because
+their ten tests are short. The saving of this has not been measured yet.
 
 Mutants
 ~~~~~~~
@@ -878,10 +888,36 @@ The test stage hardly moved. The unoptimized unit builds and the two
 shortened in-field tests saved a few hundred seconds each, which is within
 what the load changes. The in-field tests took 190 s and 197 s with coverage
 after the change, against 342 s and 339 s in the earlier coverage run of
-"Results". The other long tests are left as they are because each measures a figure of the
-README (``diag_tap_drain`` 276 s, ``flash_pause_max`` 209 s) or checks every
+"Results". The other long tests are left as they are because each measures
+a figure of the README (``diag_tap_drain`` 276 s, ``flash_pause_max`` 209 s) or checks every
 type under both default programs (``fault_free_diagnosis`` and its ``_log``
 variant, 213 s and 211 s).
+
+With the ``top`` build at ``-O1``, a third run of ``make test COVERAGE=1
+JOBS=3`` in a fresh clone (load average 13 to 24) took 6,553 s of processor
+time and 45 minutes. The group bench's file list lacked
+``cmb_analyzer_alloc.v`` at the time, so its two builds failed and are
+missing from these figures, and the coverage report was run afterwards
+without their ten tests.
+
+======================== ============
+Part                     Processor
+======================== ============
+builds                   2,460 s
+of which ``top``         1,300 s
+tests                    4,092 s
+of which top-level tests 3,309 s
+======================== ============
+
+That report passed with 99.6% of the lines (3,079 of 3,091) and 99.0% of the
+branches (1,177 of 1,189), and all 32 cover points were hit. The few-collar
+branches of ``cmb_ram_group.v`` exist only in the group builds, so they were
+not counted. The longest tests were ``fault_free_marchc_tap`` (262 s),
+``diag_tap_drain`` (240 s), ``flash_pause_max`` (219 s) and
+``fault_free_diagnosis`` with its ``_log`` variant (208 s and 203 s). The
+data file of ``field_flow`` holds user points only for the checkers and line
+points only for ``rtl/``, so ``dv/sim.vlt`` does keep the testbench out of
+line coverage.
 
 Fault coverage of the default programs
 --------------------------------------
