@@ -823,8 +823,22 @@ against 190 s, which is within what the load changes.
 We did not try ``-O0`` on this build, because ``analyzer_ra_maps`` ran three
 times as long at ``-O0`` and the top-level tests are far longer.
 
-The two group builds compile at ``-O0`` like the other unit builds, because
-their ten tests are short. The saving of this has not been measured yet.
+The two group builds compile at ``-O1`` as well. We built them with coverage
+at each level, with ``cmb_analyzer_alloc.v`` added to the bench's file list,
+and ran their ten tests (processor seconds, two clones side by side at a load
+average of about 13):
+
+=================== ============= ============= =============
+Build and tests     ``-Os``       ``-O1``       ``-O0``
+=================== ============= ============= =============
+``group_dedicated`` 145 s + 15 s  131 s + 15 s  98 s + 85 s
+``group_small``     209 s + 56 s  188 s + 54 s  151 s + 211 s
+Total               425 s         388 s         544 s
+=================== ============= ============= =============
+
+At ``-O0`` the tests ran six to ten times as long, so these builds do not
+follow the unit builds. The gain of ``-O1`` over ``-Os`` is small against
+what the load changes.
 
 Mutants
 ~~~~~~~
