@@ -903,8 +903,8 @@ shortened in-field tests saved a few hundred seconds each, which is within
 what the load changes. The in-field tests took 190 s and 197 s with coverage
 after the change, against 342 s and 339 s in the earlier coverage run of
 "Results". The other long tests are left as they are because each measures
-a figure of the README (``diag_tap_drain`` 276 s, ``flash_pause_max`` 209 s) or checks every
-type under both default programs (``fault_free_diagnosis`` and its ``_log``
+a figure of the README (``diag_tap_drain`` 276 s, ``flash_pause_max``
+209 s) or checks every type under both default programs (``fault_free_diagnosis`` and its ``_log``
 variant, 213 s and 211 s).
 
 With the ``top`` build at ``-O1``, a third run of ``make test COVERAGE=1
@@ -932,6 +932,11 @@ not counted. The longest tests were ``fault_free_marchc_tap`` (262 s),
 data file of ``field_flow`` holds user points only for the checkers and line
 points only for ``rtl/``, so ``dv/sim.vlt`` does keep the testbench out of
 line coverage.
+
+With the group builds and their tests at ``-O1`` (388 s, see "Builds") the
+stage comes to about 6,950 s. With the mutants and proofs as above the whole
+run still needs about 12,000 s (200 minutes), which is more than a two-core
+machine can finish in 100 minutes. The long top-level tests were not changed.
 
 Fault coverage of the default programs
 --------------------------------------
