@@ -281,6 +281,8 @@ flash_repair flash_bist, flash_collar, repair_ctrl,             36,606  ``flash_
              repair_register_d
 flash_repair                                                            ``repair_autoload_    fail                 stopped
                                                                         fused``                                    at 188 s
+custom       repair_ctrl                                        4,777   ``repair_autoload_    fail   24 min 1.2 GB 693 s
+                                                                        fused``
 ============ ================================================== ======= ===================== ====== ====== ====== ====
 
 In the access build, ``sched_admit_all`` checks the scheduler's admissions,
@@ -300,7 +302,54 @@ instead of 0x102, the fuse model has counted no load, and every repair
 register and ``mem_repair`` word then reads 0 instead of its image value.
 This is seed 1, and we stopped the run after 188 s, once it had reported
 these 44 cases. A run of the same binary with seed 2 reported the same 44
-cases. The cause has not been looked for yet.
+cases.
+
+The failure follows the repair_ctrl netlist. A build (custom in the table) with repair_ctrl as its only
+netlist (the steps of ``make gate-top GATE_TYPES=repair_ctrl
+TESTS=repair_autoload_fused``, with a monitor of the controller's ports added
+to the generated wrapper) fails in the same way at cycle 5,900 with seed 1,
+and its test then runs into the testbench watchdog after 2,000,000 cycles.
+The build took 24 min and the run 11 min, at 1.2 GB. On the same binary
+``sched_por_autoload`` fails on the autoload as well, and
+``repair_fuse_transfer`` fails on a STORE, where ``REPAIR_STATUS`` stays at
+0x201 (busy, command STORE) and the fuse model counts no store. In that run
+the monitor saw no port of the controller change after the first reset,
+not even ``repair_busy``, while ``REPAIR_STATUS`` read busy. We stopped
+both of these runs after 9 minutes. So
+the controller in this build never completes a fuse transfer, whether the
+autoload strap or a command starts it. In the autoload case the monitor
+shows ``repair_busy`` rising only when ``por_rst_n`` is released, although
+``fuse_autoload`` is high through the whole reset, and ``fuse_req`` never
+rising.
+
+The netlist itself has not shown a fault. These are the checks we ran on the
+netlists of commit 7c8020f, outside ``make``:
+
+============================ ========================================================== ============
+Netlist                      Check                                                      Result
+============================ ========================================================== ============
+repair_ctrl                  Icarus, netlist beside its RTL, 200,000 cycles of random   no mismatch
+                             resets, straps, commands, register accesses and fuse
+                             handshakes, every output compared each cycle (4-state)
+repair_ctrl                  Icarus, ``por_n`` held low for 16 cycles with the strap    no mismatch
+                             high and left high, as in ``repair_autoload_fused``
+repair_ctrl                  Verilator, the same directed case with the resets from     no mismatch
+                             cmb_reset_sync, and again with the strap and ``por_n``
+                             written from another module
+repair_ctrl                  Verilator, the repair unit testbench (``dv/unit/repair``)  8 of 8 pass
+                             with the netlist in place of the RTL, every ``+test``
+repair_register_a, _b, _d    Icarus, each netlist beside its RTL, 20,000 cycles of      no mismatch
+                             random chain, load and reset inputs
+============================ ========================================================== ============
+
+So the same netlist works in Verilator in the unit testbench and fails in
+the top-level build, and the cause is still open. A Verilator scheduling
+problem between the RTL and the non-inlined cells of ``dv/gate/cells.vlt``
+is one candidate we have not ruled out. The next step is a trace of
+``u_repair_ctrl`` in the top-level build around the ``por_n`` release,
+comparing its input ports and ``s_reg_rdata`` with the RTL run of the same
+seed. Nothing under ``rtl/`` or ``dv/gate/`` has been changed for this
+failure.
 
 The group 0, collar and group 2 and 3 builds have not run, so the
 sequencers, diagnosis captures, syndrome tables, compare lines, collars and
