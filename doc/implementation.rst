@@ -342,7 +342,10 @@ repair_register_a, _b, _d    Icarus, each netlist beside its RTL, 20,000 cycles 
                              random chain, load and reset inputs
 ============================ ========================================================== ============
 
-So the same netlist works in Verilator in the unit testbench and fails in
+The unit testbench on the netlist, built at the C++ optimization of the
+top-level build instead of the unit builds' ``-O0``, passed ``autoload``,
+``load_store``, ``reset`` and ``timeout`` as well. So the same netlist works
+in Verilator in the unit testbench and fails in
 the top-level build, and the cause is still open. A Verilator scheduling
 problem between the RTL and the non-inlined cells of ``dv/gate/cells.vlt``
 is one candidate we have not ruled out. The next step is a trace of
