@@ -206,52 +206,61 @@ Synthesis, layout and gate-level figures in full are in
 
 ## Known issues
 
-- **Layout.** `make pnr` has passed for the register arbiter under the
-  current flow settings and for the TAP under the earlier ones. The group 0 sequencer, laid out from the RTL before its collar-count parameter, had 30,378 cells after CTS and an estimated setup slack of +1.6 ps at WC after global routing. Its detailed routing had not finished when the session's figures were taken.
-  The other units of `syn/pnr/units.tsv` (diagnosis capture, collar, compare
-  line, analyser, repair register, syndrome table, repair controller, flash
-  BIST, flash collar, scheduler and APB slave) have not been laid out with
-  the current settings, so for them the figures of `make synth`, before
-  placement with ideal clocks, are the only timing, and they are not the
-  sign-off the requirements ask for. Each large unit takes one to two hours
-  of the machine, and only two can run side by side.
-- **Top-level test on the netlist.** No top-level test has run on the
-  whole-block netlist. The testbench is class-based SystemVerilog, which
-  Icarus does not take, so `make gate-top` builds it in Verilator. With
-  Verilator's default inlining the build ran out of its 10 GB limit after 28
-  minutes. With the cells kept as modules (`dv/gate/cells.vlt`) it was still
-  in one Verilator pass at 6 GB after 30 minutes and had written no C++
-  when it was stopped at the hour. The reset check on the same netlist
-  passes.
-- **Scheduler netlist from the layout flow.** On the scheduler netlist that
-  the OpenROAD flow's own synthesis writes, `sched_abort_early` fails in
-  Icarus: `running_reg` is cleared by a term gated by its own output, which
-  that synthesis folds into `Q & ~Q` in the reset cycle, so the flops stay
-  unknown from power-up in simulation and `bist_busy` goes unknown after an
-  abort that launched nothing. The hardware is cleared by the reset, and the
-  project's own `make synth` netlist passes the test. Clearing the register
-  with `done_reg` removes the term and keeps the behaviour, but with it the
-  scheduler's `reject` proof did not close within 20 minutes, so the change
-  is not in. Other flops with a self-gated clear may show the same in a
-  gate-level run.
-- **CI time.** The one full `.ci/run` of this RTL took 55 minutes on a loaded machine, against the requirements' aim of half an hour for lint, elab, test, coverage, formal and mutants (and of ten minutes on two cores for the first three). The coverage build of the block (about 20 minutes) and the longest top-level tests (the in-field flows and the TAP drain, about 8 minutes each) set the test stage, and the collar and sequencer builds the mutant stage.
+- **Layout.** Of the units of `syn/pnr/units.tsv`, the type A collar, the
+  type A analyser, the register arbiter and the TAP register interface pass
+  `make pnr` under the current flow settings, and the TAP passed under the
+  earlier ones. The scheduler's first run with its new running-flag clear was
+  stopped from outside in detailed routing (260 violations left in the third
+  repair pass, with +430.4 ps of estimated setup slack after global routing),
+  and a resumed run was still routing when these figures were taken. The
+  group 0
+  sequencer, the group 0 diagnosis capture, the flash BIST, the compare line,
+  the repair register, the syndrome table, the repair controller, the flash
+  collar and the APB slave have not been laid out on the current RTL, so for
+  them the figures of `make synth`, before placement with ideal clocks, are
+  the only timing. The collar took 111 minutes and the analyser 67 on a
+  machine loaded two to three times over its cores.
+- **Top-level tests on unit netlists.** `make gate-top` has run two of its
+  five builds, on netlists of the RTL before this version's scheduler,
+  sequencer, analyser, flash and register-path changes. The access build
+  (TAP, TAP register interface, arbiter, APB slave and scheduler) passes
+  `sched_admit_all` and `marchc_c_tap`. In the flash and repair build
+  `flash_top_example_program` passes, but `repair_autoload_fused` fails: the
+  repair controller never finishes a fuse transfer. With the repair
+  controller alone as a netlist the top build fails the same way, while the
+  same netlist matches its RTL cycle for cycle in Icarus over 200,000 random
+  cycles and passes every repair unit test in Verilator, so the cause, in the
+  netlist or in the Verilator build of the top, is not known yet. The group,
+  collar and group 2 and 3 builds have not run, so the sequencers, diagnosis
+  captures, syndrome tables, compare lines, collars and analysers have not
+  run a top-level test as netlists. The whole-block netlist did not build in
+  Verilator (10 GB after 28 minutes), and its reset check in Icarus was last
+  run on an older RTL.
+- **APB across `rst_n`.** A TAP access that lands reports success even when
+  `rst_n` follows it, but an APB write that lands in W + 1 and meets `rst_n`
+  in W + 2 to W + 4 still completes with `pslverr`, as the APB rules of the
+  specification say for every transfer in reset. Software that retries it
+  repeats a write that has landed.
+- **Flash hand-over with a held bank.** An abort in the cycle after bank 1's
+  series start takes the start back. When bank 1 is still held busy from an
+  earlier run's timeout, the start is not taken back, so bank 1 is started
+  and then aborted instead of never starting. No test drives that case.
+- **Specification and RTL.** The specification says that the clk-side result
+  register of the crossing resets on `por_n`, but the RTL gives it no reset
+  (it is written before it is read). The specification gives W + 2 as the
+  earliest abort at the scheduler, but through the arbiter it arrives in
+  W + 3, so the W + 2 path runs only in the scheduler's unit bench.
+- The scheduler's `pending_reg` is cleared by `launch`, which is a subset of
+  itself. The flow's netlist of the scheduler showed no unknown after reset
+  in Icarus, but this is the shape that left the running flags unknown in an
+  earlier netlist.
+- The group bench ties off the repair controller's side of the group, so
+  APPLY, CLEAR and the shorter repair chain of a small group are not tested
+  there. The top-level suite tests them on groups of 16.
 - The longest flash pause through the whole chip (`flash_top_pause_max` in
   `dv/tests_long.txt`) simulates all 64 memory models for 16.7 M cycles and
   has not been seen to finish. The same pause is measured in CI at the unit
   level. No test holds a pulse of 2^24 - 1 cycles.
-- **Groups of fewer collars.** The dedicated case runs only as a one-collar
-  sequencer in its unit bench (`seq_dedicated_*`). A RAM group with fewer
-  than 16 collars has been linted and elaborated but never simulated, so the
-  generate branches of `cmb_ram_group` for missing collars are not reached
-  (53.8% of that file's lines in the coverage report), and a resume run that
-  names a missing collar is untested.
-- **Flash abort in the cycle of a busy timeout.** The specification sets the
-  aborted flag of a bank that times out in the abort cycle itself. The model
-  follows it, but no test drives that cycle at the top level, and the unit
-  tests check aborts one and two cycles away from it.
-- The analyser module still has about 620 lines of logic after its encode
-  tree moved into `cmb_analyzer_encode`, a little over the house limit of
-  about 600.
 - The crossing RTL waits for its synchronizers to show sampled levels after
   `por_n` before it arms. The Murphi model starts with the synchronizers
   already settled, so it does not check that part.
