@@ -13,7 +13,11 @@ IDLE_CYCLES = 8
 
 
 def qualified_outputs(top):
-    """Outputs of top that only need to be known while their valid output is 1."""
+    """Outputs of top that only need to be known while their valid output is 1.
+
+    A valid output of "-" marks a data output whose valid is kept outside the
+    unit, so the reset check does not look at it.
+    """
     table = pathlib.Path(__file__).with_name("unknown_outputs.tsv")
     rows = [line.split("\t") for line in table.read_text().splitlines() if line and not line.startswith("#")]
     return {row[1]: row[2] for row in rows if row[0] == top}
@@ -59,10 +63,13 @@ def testbench(unit, top, ports):
     qualified = qualified_outputs(top)
     output_names = {name for _, name in outputs}
     for name, valid in qualified.items():
-        if name not in output_names or valid not in output_names:
+        if name not in output_names or (valid != "-" and valid not in output_names):
             sys.exit(f"gate_tb: {name} or {valid} of unknown_outputs.tsv is not an output of {top}")
     lines += ["  task check_outputs;", "    begin"]
+    unchecked = [name for name, valid in qualified.items() if valid == "-"]
     for _, name in outputs:
+        if name in unchecked:
+            continue
         condition = f"^{name} === 1'bx" + (f" && {qualified[name]} !== 1'b0" if name in qualified else "")
         lines += [f"      if ({condition}) begin",
                   f'        $display("FAIL cycle %0d: {name} is %b", cycle, {name});',
@@ -81,9 +88,9 @@ def testbench(unit, top, ports):
     lines += [f"    repeat ({IDLE_CYCLES}) begin", f"      @(posedge {slow});", "      cycle = cycle + 1;",
               "      #0.5;", "      check_outputs;", "    end"]
     lines += ["    if (errors == 0)",
-              f'      $display("PASS gate_{unit}: {len(outputs) - len(qualified)} outputs known and {len(qualified)} '
-              f'with a low valid output after {RESET_CYCLES} reset cycles '
-              f'and {IDLE_CYCLES} idle cycles of {slow}");',
+              f'      $display("PASS gate_{unit}: {len(outputs) - len(qualified)} outputs known and '
+              f'{len(qualified) - len(unchecked)} with a low valid output after {RESET_CYCLES} reset cycles '
+              f'and {IDLE_CYCLES} idle cycles of {slow}, {len(unchecked)} data outputs not checked");',
               "    else",
               f'      $display("FAIL gate_{unit}: %0d unknown outputs", errors);',
               "    $finish;", "  end", "", "endmodule"]
