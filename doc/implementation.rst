@@ -163,19 +163,26 @@ area. The RTL column names the last commit that changed ``rtl/`` before the
 run. Wall time and memory were measured on a shared machine at a load
 average of 10 to 37.
 
-=================== ====== ===== ======== === ========= ======== ========= ======== ====== ====== =====================
-Unit                Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Hold BC  Wall   Memory Result
-=================== ====== ===== ======== === ========= ======== ========= ======== ====== ====== =====================
-``reg_arbiter``     1,431  60.6% 0        0   +1,062.6  +32.4    +1,338.6  +12.6    82 min 3.2 GB pass
-``tap_regif``       1,917  48.6% 0        0   +1,238.7  +34.5    +1,396.2  +14.7    32 min 3.2 GB pass
-``tap``             325    42.9% 0        0   +3,741    +6.2     +3,882    +5.4     21 min 1.2 GB pass, earlier settings
-``apb_slave``       734    60.7% 0        0   +579.5    +6.0     +734.4    -1.0     23 min 1.2 GB fail, earlier settings
-``sequencer_g0``    30,378                    +1.6                                                 detailed routing not
-                                                                                                   finished
-=================== ====== ===== ======== === ========= ======== ========= ======== ====== ====== =====================
+====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== =====================
+Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Hold BC  Wall    Memory Result
+====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== =====================
+``reg_arbiter``        1,431  60.6% 0        0   +1,062.6  +32.4    +1,338.6  +12.6    82 min  3.2 GB pass
+``tap_regif``          1,917  48.6% 0        0   +1,238.7  +34.5    +1,396.2  +14.7    32 min  3.2 GB pass
+``tap``                325    42.9% 0        0   +3,741    +6.2     +3,882    +5.4     21 min  1.2 GB pass, earlier settings
+``apb_slave``          734    60.7% 0        0   +579.5    +6.0     +734.4    -1.0     23 min  1.2 GB fail, earlier settings
+``collar_g0_a``        10,931 60.7% 0        0   +572.5    +64.6    +742.3    +22.2    111 min 3.6 GB pass
+``compare_desc_g0_a``  2,343  51.4% 0        0   +669.6    +41.6    +789.2    +19.2    9 min   2.6 GB pass
+``analyzer_a``         7,637  40.8% 0        0   +289.1    +65.8    +768.2    +23.7    67 min  2.9 GB pass
+``sequencer_g0``       30,378                    +1.6                                                 detailed routing not
+                                                                                                      finished
+====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== =====================
 
-Slacks are in ps. The access units have not changed since they were laid out,
-so their rows hold for the current RTL. The TAP and the first APB slave layout ran before the
+Slacks are in ps. The arbiter and the TAP register interface were laid out
+before the change that lets a landed register write report success across
+``rst_n``, so their rows are of the earlier RTL. The collar and the compare
+line were laid out from the RTL of commit 7c8020f, which is the current RTL
+of both, and the analyser from 806348f, the first commit with its allocation
+module. The TAP and the first APB slave layout ran before the
 hold margin and the buffer limit above. The TAP has no clk port, so its figures are those of
 TCK, and its smallest hold slack is the removal check of ``trst_n`` at the
 state register, which resets asynchronously. The APB slave has not been laid
