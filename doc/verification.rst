@@ -869,74 +869,31 @@ so the sequencer builds keep ``-Os``.
 Run time
 ~~~~~~~~
 
-The figures below are processor seconds of ``make test COVERAGE=1 JOBS=3``
-and ``make mutants MUTANT_BASELINE=build/sim/results.tsv JOBS=3``, each run
-once in a fresh clone on the shared eight-core machine. The baseline is the
-RTL and testbench before these changes, at a load average of 20 to 33, and
-the second run is the state after them, without the TAP poll interval of
-``fault_free_marchc_tap``, at 11 to 25. Processor time grows
-somewhat with the load, so small differences between the columns mean
-little. The proofs were not run again, and their 2,863 s come from the table
-under "Runtimes".
+One ``.ci/run`` in a fresh clone with an empty HOME, limited to two cores
+with ``taskset -c 0,1`` while every other process of the machine was kept on
+the other six, passed in 79 min 18 s of wall time and 9,354 s (156 min) of
+processor time. It ran commit bc963f3, before the ``top`` and group builds
+moved to ``-O1`` and before the flash hand-over and register-path fixes.
 
-========================= ============ ============ ==========================
-Stage                     Before       After        Note
-========================= ============ ============ ==========================
-lint, elab and formal     not run      not run      proofs 2,863 s
-``make test COVERAGE=1``  7,022 s      6,968 s      wall 4,013 s and 3,605 s
-of which builds           not recorded 2,583 s      ``top`` 1,556 s
-of which tests            not recorded 4,362 s      top-level tests 3,632 s
-``make mutants``          not run      1,932 s      wall 662 s, 52 rows pass
-========================= ============ ============ ==========================
+========================= ========= ============= ==================================
+Stage                     Wall      Processor     Note
+========================= ========= ============= ==================================
+lint, elab and formal     250 s     485 s         all eleven proof tasks pass
+``make test COVERAGE=1``  3,548 s   7,055 s       builds 3,086 s (``top`` at ``-Os``),
+                                                  tests 3,945 s, 238 passed, 2 known
+                                                  failures
+``make mutants``          953 s     1,807 s       51 rows pass, 377 of 835
+                                                  compilations from ccache
+========================= ========= ============= ==================================
 
-In the last CI run before these changes each of the eight collar rows rebuilt
-the whole collar bench for about 430 s, so those rows alone cost about
-3,400 s. After them
-the eight collar rows took 120 s together, and 363 of the 849 compilations
-of the stage were ccache hits. With the proofs, lint and elaboration the run
-now takes about 12,000 s of processor time, so a two-core machine would need
-about 100 minutes plus the parts that run on one core (the Verilator pass of
-the ``top`` build and the last top-level tests).
+Before these changes a run took about 309 minutes of processor time on eight
+cores. The mutant stage gave the largest saving. Each of the eight collar
+rows rebuilt the whole collar bench for about 430 s, and they now take about
+120 s together. The scheduler proof costs about 320 s, not the 2,863 s that
+an older table gave, because sby's per-task figures overlap within one call.
+Since that run the ``top`` build moved to ``-O1``, which took 1,300 s of
+processor time against 1,556 s at ``-Os`` in a run at three jobs.
 
-The test stage hardly moved. The unoptimized unit builds and the two
-shortened in-field tests saved a few hundred seconds each, which is within
-what the load changes. The in-field tests took 190 s and 197 s with coverage
-after the change, against 342 s and 339 s in the earlier coverage run of
-"Results". The other long tests are left as they are because each measures
-a figure of the README (``diag_tap_drain`` 276 s, ``flash_pause_max``
-209 s) or checks every type under both default programs (``fault_free_diagnosis`` and its ``_log``
-variant, 213 s and 211 s).
-
-With the ``top`` build at ``-O1``, a third run of ``make test COVERAGE=1
-JOBS=3`` in a fresh clone (load average 13 to 24) took 6,553 s of processor
-time and 45 minutes. The group bench's file list lacked
-``cmb_analyzer_alloc.v`` at the time, so its two builds failed and are
-missing from these figures, and the coverage report was run afterwards
-without their ten tests.
-
-======================== ============
-Part                     Processor
-======================== ============
-builds                   2,460 s
-of which ``top``         1,300 s
-tests                    4,092 s
-of which top-level tests 3,309 s
-======================== ============
-
-That report passed with 99.6% of the lines (3,079 of 3,091) and 99.0% of the
-branches (1,177 of 1,189), and all 32 cover points were hit. The few-collar
-branches of ``cmb_ram_group.v`` exist only in the group builds, so they were
-not counted. The longest tests were ``fault_free_marchc_tap`` (262 s),
-``diag_tap_drain`` (240 s), ``flash_pause_max`` (219 s) and
-``fault_free_diagnosis`` with its ``_log`` variant (208 s and 203 s). The
-data file of ``field_flow`` holds user points only for the checkers and line
-points only for ``rtl/``, so ``dv/sim.vlt`` does keep the testbench out of
-line coverage.
-
-With the group builds and their tests at ``-O1`` (388 s, see "Builds") the
-stage comes to about 6,950 s. With the mutants and proofs as above the whole
-run still needs about 12,000 s (200 minutes), which is more than a two-core
-machine can finish in 100 minutes. The long top-level tests were not changed.
 
 Fault coverage of the default programs
 --------------------------------------
