@@ -715,14 +715,11 @@ simulation, by the loops of the scheduler's demand sum, so it is counted.
 Results
 ~~~~~~~
 
-The figures below come from the one CI run of this RTL (``make test
-COVERAGE=1`` inside ``.ci/run``, eight jobs, on the shared machine at a load
-average of 10 to 23). All 227 tests passed, and ``dv/coverage_report.py``
-passed with all 32 cover points of the test plan hit. The ``top`` build with
-coverage took 1,187 s, and the stage 36 minutes. In an earlier coverage run
-the top-level tests used 4,081 s of processor time in all, and the longest
-were ``field_flow`` (342 s), ``field_flow_new_fault`` (339 s) and
-``fault_free_marchc_tap`` (336 s).
+The figures below come from the two-core CI run of commit bc963f3 (``make
+test COVERAGE=1`` inside ``.ci/run``, see "Run time"). All 240 tests ran,
+238 passed and the two known failures of that commit failed as listed, and
+``dv/coverage_report.py`` passed with all 32 cover points of the test plan
+hit.
 
 ==================================== =============== ====== =============== ======
 File                                 Lines           %      Branches        %
@@ -743,8 +740,9 @@ File                                 Lines           %      Branches        %
 ``flash/cmb_flash_engine.v``         307 of 318      96.5   116 of 118      98.3
 ``flash/cmb_flash_regs.v``           176 of 176      100.0  82 of 84        97.6
 ``include/cmb_memory_map.vh``        6 of 6          100.0  13 of 13        100.0
+``repair/cmb_analyzer_alloc.v``      41 of 41        100.0  31 of 31        100.0
 ``repair/cmb_analyzer_encode.v``     14 of 14        100.0  6 of 6          100.0
-``repair/cmb_redundancy_analyzer.v`` 351 of 351      100.0  101 of 101      100.0
+``repair/cmb_redundancy_analyzer.v`` 302 of 302      100.0  74 of 74        100.0
 ``repair/cmb_repair_ctrl.v``         229 of 229      100.0  73 of 73        100.0
 ``repair/cmb_repair_register.v``     30 of 30        100.0  13 of 13        100.0
 ``sched/cmb_scheduler.v``            202 of 202      100.0  81 of 81        100.0
@@ -752,22 +750,19 @@ File                                 Lines           %      Branches        %
 ``seq/cmb_ring_master.v``            99 of 99        100.0  27 of 27        100.0
 ``seq/cmb_seq_issue.v``              197 of 197      100.0  52 of 52        100.0
 ``seq/cmb_seq_pass.v``               170 of 170      100.0  48 of 48        100.0
-``seq/cmb_seq_program.v``            176 of 176      100.0  65 of 65        100.0
+``seq/cmb_seq_program.v``            190 of 190      100.0  73 of 73        100.0
 ``seq/cmb_seq_regs.v``               132 of 132      100.0  62 of 63        98.4
-``top/cmb_ram_group.v``              7 of 13         53.8   6 of 8          75.0
+``top/cmb_ram_group.v``              8 of 8          100.0  6 of 6          100.0
 ``wrappers/cmb_reset_sync.v``        7 of 7          100.0  2 of 2          100.0
 ``wrappers/cmb_rf_1r1w.v``           6 of 6          100.0  4 of 4          100.0
 ``wrappers/cmb_sync_2ff.v``          7 of 7          100.0  2 of 2          100.0
-Total                                3,073 of 3,091  99.4   1,165 of 1,179  98.8
+Total                                3,080 of 3,092  99.6   1,177 of 1,189  99.0
 ==================================== =============== ====== =============== ======
 
 Only these lines and arms were missed:
 
 * ``cmb_flash_engine.v``, erase verify moving on to the next sector and an
   ERASE step without verify that moves on. The erase tests cover one sector.
-* ``cmb_ram_group.v``, the branches for a group of fewer than 16 collars,
-  which no build of the group reaches (the one-collar case runs only in the
-  sequencer's unit bench).
 * ``cmb_tap.v``, Capture-DR or Capture-IR straight to Exit1 (a scan of no
   bits), and Pause-IR with Exit2-IR. No test pauses an instruction scan.
 * ``cmb_flash_regs.v``, the saturation of two 32-bit counters, which takes
