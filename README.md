@@ -172,8 +172,10 @@ OpenROAD's ASAP7 platform come with the machine image.
 
 ## Measured results
 
-Measured on the released RTL by the CI run named in the last row, unless the
-row says otherwise.
+The simulation figures come from the two-core CI run of the last row, on
+commit bc963f3. The RTL changed after it only in the flash controller's
+series hand-over and in the register path across `rst_n`, and the tests of
+those units were run again on the final RTL. Other rows name their RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -192,13 +194,13 @@ row says otherwise.
 | Largest summed weight of the memories in test | never above the budget | 578 in parallel and 211 in series under 65,535, 12 of 12 and 9 of 9 in the wave runs, 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
 | Whole cmb_top synthesized, ASAP7 slow corner, ideal clocks, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack, and 222 ps of margin on clk | 581,198 cells, 80,099 flops, 79,122 µm². Worst setup slack +507.9 ps on clk and +3,866 ps on TCK, and every path between units at +688 ps or more. About 12 minutes and 2.4 GB at a load average near 10 | `make synth` |
 | Units placed and routed, ASAP7, extracted parasitics, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | the register arbiter and the TAP register interface pass with the current settings (worst hold +12.6 ps at BC), and the TAP passed with the earlier ones. The group 0 sequencer had not finished detailed routing, and the other eleven units were not run (see known issues) | `make pnr PNR_UNIT=<unit>` |
-| Whole-block netlist from X in Icarus with the ASAP7 cell models | every control output known after the reset cycles of the specification | all 27 outputs known after reset, with `fuse_autoload` low and high (netlist of the RTL before the scheduler's pipelining, the flash blank check and the collar-count parameter) | `make gate GATE_UNIT=cmb_top` |
-| One top-level test on the synthesized netlist | passes against the reference model | not run: the Verilator build of the netlist did not finish (see known issues) | `make gate-top` |
+| Whole-block netlist from X in Icarus with the ASAP7 cell models | every control output known after the reset cycles of the specification | all 27 outputs known after reset, with `fuse_autoload` low and high (netlist of an RTL before the scheduler's pipelining, the flash blank check and the collar-count parameter; not run again on this RTL) | `make gate GATE_UNIT=cmb_top` |
+| One top-level test on the synthesized netlist | passes against the reference model | two of the five builds of `dv/gate/tests.txt` run, on unit netlists of an earlier RTL (commit 7c8020f): the access build (TAP, TAP register interface, arbiter, APB slave, scheduler) passes `sched_admit_all` and `marchc_c_tap`. The flash and repair build passes `flash_top_example_program` and fails `repair_autoload_fused` (see known issues) | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal` |
 | Scheduler power budget and progress proof | proven, unbounded | all ten tasks pass by k-induction | `make formal` |
-| RTL lines and branches over the test list, only `rtl/` counted, 40 exclusions with their reasons | at least 90% of each, and every cover point of the test plan hit | 99.4% of lines (3,073 of 3,091) and 98.8% of branches (1,165 of 1,179), all 32 cover points hit | `make test COVERAGE=1` |
-| Mutants | killed or proved equivalent, at most 2 waived | 52 rows (60 drawn; m06, m07, m11, m19, m30 and m40 removed because their lines are gone, m52 and m56 because they do not build): 41 killed, 10 proved equivalent, 1 waived, no survivor | `make mutants` |
-| CI run time, `.ci/run` in a fresh clone with an empty HOME, eight cores | aims at 30 minutes with coverage, formal and mutants in it | 54 min 46 s on the shared machine at a load average of 10 to 23, with a layout and a synthesis beside it: lint, elab and the proofs about 4, `make test COVERAGE=1` 36 (227 tests), `make mutants` 15. That run failed in the mutant stage, on three time-outs of unoptimized mutant builds, and the mutant stage of the fixed commit then took 24 min alone on the same loaded machine: 41 killed, 10 proved equivalent, 1 waived. Not yet measured on an idle machine | `.ci/run` |
+| RTL lines and branches over the test list, only `rtl/` counted, 41 exclusions with their reasons | at least 90% of each, and every cover point of the test plan hit | 99.6% of lines (3,080 of 3,092) and 99.0% of branches (1,177 of 1,189), all 32 cover points hit (commit bc963f3) | `make test COVERAGE=1` |
+| Mutants | killed or proved equivalent, at most 2 waived | 51 rows (60 drawn; m06, m07, m11, m19, m30, m40 and m41 removed because their lines are gone, m52 and m56 because they do not build): 40 killed, 10 proved equivalent, 1 waived, no survivor (commit bc963f3). The eight rows on the files of the later flash and register-path fixes were run again on the final RTL: 7 killed, 1 proved equivalent | `make mutants` |
+| CI run time, `.ci/run` in a fresh clone with an empty HOME | aims at 30 minutes with coverage, formal and mutants in it, and must end within 120 minutes on a two-core machine | limited to two cores (`taskset -c 0,1`, every other process kept off them): 79 min 18 s of wall time and 9,354 s (156 min) of processor time, passed (commit bc963f3: lint, elab and formal 250 s, `make test COVERAGE=1` 3,548 s, `make mutants` 953 s). On eight cores: CI_EIGHT | `.ci/run` |
 
 Synthesis, layout and gate-level figures in full are in
 `doc/implementation.rst`, and the coverage, proof and mutant figures in
