@@ -166,34 +166,39 @@ average of 10 to 37.
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== =====================
 Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Hold BC  Wall    Memory Result
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== =====================
-``reg_arbiter``        1,431  60.6% 0        0   +1,062.6  +32.4    +1,338.6  +12.6    82 min  3.2 GB pass
-``tap_regif``          1,917  48.6% 0        0   +1,238.7  +34.5    +1,396.2  +14.7    32 min  3.2 GB pass
-``tap``                325    42.9% 0        0   +3,741    +6.2     +3,882    +5.4     21 min  1.2 GB pass, earlier settings
-``apb_slave``          734    60.7% 0        0   +579.5    +6.0     +734.4    -1.0     23 min  1.2 GB fail, earlier settings
+``reg_arbiter``        1,433  63.4% 0        0   +1,122.4  +27.2    +1,359.4  +11.9    6 min   1.3 GB pass
+``tap_regif``          1,911  48.7% 0        0   +1,199.4  +28.9    +1,394.7  +8.1     7 min   1.6 GB pass
+``tap``                359    45.3% 0        0   +3,740.7  +23.3    +3,881.7  +16.0    6 min   1.2 GB pass
+``apb_slave``          836    65.9% 0        0   +580.0    +30.2    +736.1    +11.1    5 min   1.2 GB pass
+``scheduler``          12,650 43.2% 0        0   +483.3    +95.9    +820.0    +30.7    134 min 4.8 GB pass
 ``collar_g0_a``        10,931 60.7% 0        0   +572.5    +64.6    +742.3    +22.2    111 min 3.6 GB pass
 ``compare_desc_g0_a``  2,343  51.4% 0        0   +669.6    +41.6    +789.2    +19.2    9 min   2.6 GB pass
 ``analyzer_a``         7,637  40.8% 0        0   +289.1    +65.8    +768.2    +23.7    67 min  2.9 GB pass
-``sequencer_g0``       30,378                    +1.6                                                 detailed routing not
-                                                                                                      finished
+``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB pass
+``flash_collar``       1,809  88.7% 0        0   +788.5    +27.1    +843.0    +14.8    9 min   4.1 GB pass
+``sequencer_g0``                                 -47.6                                                routing not finished,
+                                                                                                      setup after global routing
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== =====================
 
-Slacks are in ps. The arbiter and the TAP register interface were laid out
-before the change that lets a landed register write report success across
-``rst_n``, so their rows are of the earlier RTL. The collar and the compare
-line were laid out from the RTL of commit 7c8020f, which is the current RTL
-of both, and the analyser from 806348f, the first commit with its allocation
-module. The TAP and the first APB slave layout ran before the
-hold margin and the buffer limit above. The TAP has no clk port, so its figures are those of
-TCK, and its smallest hold slack is the removal check of ``trst_n`` at the
-state register, which resets asynchronously. The APB slave has not been laid
-out again with the current settings. The group 0 sequencer was laid out from
-the RTL before its collar-count parameter and its abort decode changed. It had
-30,378 cells
-and 3,668 hold buffers after CTS, and its setup slack at the slow corner
-estimated after global routing is +1.6 ps (into ``u_program.user_cfg_reg``),
-so it may well fail once routed. Its first detailed routing was cut off, and
-a second one had not finished when these figures were taken. The other units
-of ``syn/pnr/units.tsv`` have not been laid out.
+Slacks are in ps. The rows are of the current RTL, except the scheduler,
+which was laid out from commit 6915a67 (the RTL has changed since only in a
+comment). The collar and the compare line were laid out from commit 7c8020f,
+whose RTL of these units is the current one. The wall
+times ran from 5 minutes on an idle machine to over an hour on one loaded two
+to three times over its cores, and the scheduler's includes a first run that
+was stopped from outside in detailed routing and then resumed. The TAP has
+no clk port, so its figures are those of TCK, and its smallest hold slack is
+the removal check of ``trst_n`` at the state register, which resets
+asynchronously. The compare line has data outputs only, so its reset check
+(``dv/gate/unknown_outputs.tsv``) has nothing to check.
+
+The group 0 sequencer is the second layout of that unit. Its setup slack at
+the slow corner estimated after global routing is -47.6 ps, on the path from
+``s_reg_wdata`` into ``u_regs.collar_enable``. Hold repair put eleven
+buffers on that input ahead of the register-port decode, which take 433 ps
+of the path. Its detailed routing had not finished when these figures were
+taken. The group 0 diagnosis capture and the flash BIST have not been laid
+out, nor have the syndrome table and the repair controller on the current RTL.
 
 Since that layout the element writes of the sequencer's register port go
 through a write stage before the program store (see the architecture
@@ -214,7 +219,7 @@ Register port into the stage                                          +804.6 ps 
                                                                       ``store_index_reg``)
 =============================== ===================================== =====================================
 
-The sequencer has not been laid out again with the write stage.
+The second layout above has the write stage.
 
 Gate-level checks
 -----------------
