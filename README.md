@@ -193,7 +193,7 @@ those units were run again on the final RTL. Other rows name their RTL.
 | Scheduler launches, ends and aborts at the pins | the cycles of the specification | every start, end and abort equal to the model's cycle in the 16 top-level `sched_*` tests, first start in W + 4 | `make test` (`sched_*`) |
 | Largest summed weight of the memories in test | never above the budget | 578 in parallel and 211 in series under 65,535, 12 of 12 and 9 of 9 in the wave runs, 4,080 of 4,080 with every weight at 255 | `make test` (`sched_admit_all`, `sched_waves`, `sched_weight_edges`) |
 | Whole cmb_top synthesized, ASAP7 slow corner, ideal clocks, before placement | clk 2.222 ns and TCK 20 ns with no negative setup slack, and 222 ps of margin on clk | 581,198 cells, 80,099 flops, 79,122 µm². Worst setup slack +507.9 ps on clk and +3,866 ps on TCK, and every path between units at +688 ps or more. About 12 minutes and 2.4 GB at a load average near 10 | `make synth` |
-| Units placed and routed, ASAP7, extracted parasitics, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | the register arbiter and the TAP register interface pass with the current settings (worst hold +12.6 ps at BC), and the TAP passed with the earlier ones. The group 0 sequencer had not finished detailed routing, and the other eleven units were not run (see known issues) | `make pnr PNR_UNIT=<unit>` |
+| Units placed and routed, ASAP7, extracted parasitics, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | ten of the fifteen units of `syn/pnr/units.tsv` pass: scheduler, type A collar, compare line, type A analyser, type A repair register, flash collar, register arbiter, TAP, TAP register interface and APB slave (worst setup +289.1 ps at WC on the analyser, worst hold +8.1 ps at BC on the TAP register interface). The group 0 sequencer estimates -47.6 ps of setup after global routing, and the diagnosis capture, flash BIST, syndrome table and repair controller have no result on this RTL (see known issues) | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus with the ASAP7 cell models | every control output known after the reset cycles of the specification | all 27 outputs known after reset, with `fuse_autoload` low and high (netlist of an RTL before the scheduler's pipelining, the flash blank check and the collar-count parameter; not run again on this RTL) | `make gate GATE_UNIT=cmb_top` |
 | One top-level test on the synthesized netlist | passes against the reference model | two of the five builds of `dv/gate/tests.txt` run, on unit netlists of an earlier RTL (commit 7c8020f): the access build (TAP, TAP register interface, arbiter, APB slave, scheduler) passes `sched_admit_all` and `marchc_c_tap`. The flash and repair build passes `flash_top_example_program` and fails `repair_autoload_fused` (see known issues) | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal` |
@@ -208,20 +208,18 @@ Synthesis, layout and gate-level figures in full are in
 
 ## Known issues
 
-- **Layout.** Of the units of `syn/pnr/units.tsv`, the type A collar, the
-  type A analyser, the register arbiter and the TAP register interface pass
-  `make pnr` under the current flow settings, and the TAP passed under the
-  earlier ones. The scheduler's first run with its new running-flag clear was
-  stopped from outside in detailed routing (260 violations left in the third
-  repair pass, with +430.4 ps of estimated setup slack after global routing),
-  and a resumed run was still routing when these figures were taken. The
-  group 0
-  sequencer, the group 0 diagnosis capture, the flash BIST, the compare line,
-  the repair register, the syndrome table, the repair controller, the flash
-  collar and the APB slave have not been laid out on the current RTL, so for
-  them the figures of `make synth`, before placement with ideal clocks, are
-  the only timing. The collar took 111 minutes and the analyser 67 on a
-  machine loaded two to three times over its cores.
+- **Layout.** Ten units of `syn/pnr/units.tsv` pass `make pnr` on this RTL
+  (the table is in `doc/implementation.rst`). The group 0 sequencer, in its
+  second layout, estimates -47.6 ps of setup slack at WC after global
+  routing, from `s_reg_wdata` into the collar enable register, where hold
+  repair put eleven buffers (433 ps) on the input ahead of the register-port
+  decode; its routing had not finished. The next step is a registered write
+  in the sequencer's register window, as the program store now has, or hold
+  margins on the input ports that do not cost the setup path. The group 0
+  diagnosis capture and the flash BIST have not been laid out, and the
+  syndrome table and repair controller not on this RTL, so for them the
+  figures of `make synth`, before placement with ideal clocks, are the only
+  timing.
 - **Top-level tests on unit netlists.** `make gate-top` has run two of its
   five builds, on netlists of the RTL before this version's scheduler,
   sequencer, analyser, flash and register-path changes. The access build
