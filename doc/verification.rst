@@ -889,6 +889,12 @@ an older table gave, because sby's per-task figures overlap within one call.
 Since that run the ``top`` build moved to ``-O1``, which took 1,300 s of
 processor time against 1,556 s at ``-Os`` in a run at three jobs.
 
+On eight cores, beside two layout runs at a load average of 10 to 13,
+``.ci/run`` of commit 98d74ba (the final RTL, with ``-O1``) passed in 27 min
+8 s of wall time and 9,296 s of processor time: lint, elab and formal 147 s,
+``make test COVERAGE=1`` 1,104 s with 240 tests passed, 99.6% of lines and
+99.0% of branches, and ``make mutants`` 371 s with 51 rows passed.
+
 
 Fault coverage of the default programs
 --------------------------------------

@@ -174,8 +174,9 @@ OpenROAD's ASAP7 platform come with the machine image.
 
 The simulation figures come from the two-core CI run of the last row, on
 commit bc963f3. The RTL changed after it only in the flash controller's
-series hand-over and in the register path across `rst_n`, and the tests of
-those units were run again on the final RTL. Other rows name their RTL.
+series hand-over and in the register path across `rst_n`, and the
+eight-core CI run of the same row passed every test on the final RTL. Other
+rows name their RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -200,7 +201,7 @@ those units were run again on the final RTL. Other rows name their RTL.
 | Scheduler power budget and progress proof | proven, unbounded | all ten tasks pass by k-induction | `make formal` |
 | RTL lines and branches over the test list, only `rtl/` counted, 41 exclusions with their reasons | at least 90% of each, and every cover point of the test plan hit | 99.6% of lines (3,080 of 3,092) and 99.0% of branches (1,177 of 1,189), all 32 cover points hit (commit bc963f3) | `make test COVERAGE=1` |
 | Mutants | killed or proved equivalent, at most 2 waived | 51 rows (60 drawn; m06, m07, m11, m19, m30, m40 and m41 removed because their lines are gone, m52 and m56 because they do not build): 40 killed, 10 proved equivalent, 1 waived, no survivor (commit bc963f3). The eight rows on the files of the later flash and register-path fixes were run again on the final RTL: 7 killed, 1 proved equivalent | `make mutants` |
-| CI run time, `.ci/run` in a fresh clone with an empty HOME | aims at 30 minutes with coverage, formal and mutants in it, and must end within 120 minutes on a two-core machine | limited to two cores (`taskset -c 0,1`, every other process kept off them): 79 min 18 s of wall time and 9,354 s (156 min) of processor time, passed (commit bc963f3: lint, elab and formal 250 s, `make test COVERAGE=1` 3,548 s, `make mutants` 953 s). On eight cores: CI_EIGHT | `.ci/run` |
+| CI run time, `.ci/run` in a fresh clone with an empty HOME | aims at 30 minutes with coverage, formal and mutants in it, and must end within 120 minutes on a two-core machine | limited to two cores (`taskset -c 0,1`, every other process kept off them): 79 min 18 s of wall time and 9,354 s (156 min) of processor time, passed (commit bc963f3: lint, elab and formal 250 s, `make test COVERAGE=1` 3,548 s, `make mutants` 953 s). On eight cores, beside two layout runs (load average 10 to 13): 27 min 8 s of wall time and 9,296 s (155 min) of processor time, passed, 240 tests and 51 mutant rows (commit 98d74ba, the final RTL: lint, elab and formal 147 s, `make test COVERAGE=1` 1,104 s, `make mutants` 371 s) | `.ci/run` |
 
 Synthesis, layout and gate-level figures in full are in
 `doc/implementation.rst`, and the coverage, proof and mutant figures in
