@@ -199,8 +199,8 @@ rows name their RTL.
 | One top-level test on the synthesized netlist | passes against the reference model | two of the five builds of `dv/gate/tests.txt` run, on unit netlists of an earlier RTL (commit 7c8020f): the access build (TAP, TAP register interface, arbiter, APB slave, scheduler) passes `sched_admit_all` and `marchc_c_tap`. The flash and repair build passes `flash_top_example_program` and fails `repair_autoload_fused` (see known issues) | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0, stall policy | proven, unbounded | k-induction passes | `make formal` |
 | Scheduler power budget and progress proof | proven, unbounded | all ten tasks pass by k-induction | `make formal` |
-| RTL lines and branches over the test list, only `rtl/` counted, 41 exclusions with their reasons | at least 90% of each, and every cover point of the test plan hit | 99.6% of lines (3,080 of 3,092) and 99.0% of branches (1,177 of 1,189), all 32 cover points hit (commit bc963f3) | `make test COVERAGE=1` |
-| Mutants | killed or proved equivalent, at most 2 waived | 51 rows (60 drawn; m06, m07, m11, m19, m30, m40 and m41 removed because their lines are gone, m52 and m56 because they do not build): 40 killed, 10 proved equivalent, 1 waived, no survivor (commit bc963f3). The eight rows on the files of the later flash and register-path fixes were run again on the final RTL: 7 killed, 1 proved equivalent | `make mutants` |
+| RTL lines and branches over the test list, only `rtl/` counted, 41 exclusions with their reasons | at least 90% of each, and every cover point of the test plan hit | 99.6% of lines (3,087 of 3,099) and 99.0% of branches (1,183 of 1,195), all 32 cover points hit (commit 98d74ba) | `make test COVERAGE=1` |
+| Mutants | killed or proved equivalent, at most 2 waived | 51 rows (60 drawn; m06, m07, m11, m19, m30, m40 and m41 removed because their lines are gone, m52 and m56 because they do not build): 40 killed, 10 proved equivalent, 1 waived, no survivor (commit 98d74ba) | `make mutants` |
 | CI run time, `.ci/run` in a fresh clone with an empty HOME | aims at 30 minutes with coverage, formal and mutants in it, and must end within 120 minutes on a two-core machine | limited to two cores (`taskset -c 0,1`, every other process kept off them): 79 min 18 s of wall time and 9,354 s (156 min) of processor time, passed (commit bc963f3: lint, elab and formal 250 s, `make test COVERAGE=1` 3,548 s, `make mutants` 953 s). On eight cores, beside two layout runs (load average 10 to 13): 27 min 8 s of wall time and 9,296 s (155 min) of processor time, passed, 240 tests and 51 mutant rows (commit 98d74ba, the final RTL: lint, elab and formal 147 s, `make test COVERAGE=1` 1,104 s, `make mutants` 371 s) | `.ci/run` |
 
 Synthesis, layout and gate-level figures in full are in
