@@ -19,116 +19,24 @@ module tb_collar #(
   bit finished[ENVS];
   int errors  [ENVS];
 
-  if (ENABLE[0]) begin : g_type_a
-    tb_collar_env #(
-        .GROUP (0),
-        .COLLAR(0)
-    ) u_type_a (
-        .clk(clk),
-        .finished(finished[0]),
-        .errors(errors[0])
-    );
-  end else begin : g_type_a_off
-    assign finished[0] = 1'b1;
-    assign errors[0] = 0;
-  end
+  // Group and collar of each environment's memory type
+  localparam int ENV_GROUP[ENVS] = '{0, 0, 0, 2, 2, 3, 3, 3};
+  localparam int ENV_COLLAR[ENVS] = '{0, 4, 9, 3, 15, 1, 6, 8};
 
-  if (ENABLE[1]) begin : g_type_b
-    tb_collar_env #(
-        .GROUP (0),
-        .COLLAR(4)
-    ) u_type_b (
-        .clk(clk),
-        .finished(finished[1]),
-        .errors(errors[1])
-    );
-  end else begin : g_type_b_off
-    assign finished[1] = 1'b1;
-    assign errors[1] = 0;
-  end
-
-  if (ENABLE[2]) begin : g_type_c
-    tb_collar_env #(
-        .GROUP (0),
-        .COLLAR(9)
-    ) u_type_c (
-        .clk(clk),
-        .finished(finished[2]),
-        .errors(errors[2])
-    );
-  end else begin : g_type_c_off
-    assign finished[2] = 1'b1;
-    assign errors[2] = 0;
-  end
-
-  if (ENABLE[3]) begin : g_type_d
-    tb_collar_env #(
-        .GROUP (2),
-        .COLLAR(3)
-    ) u_type_d (
-        .clk(clk),
-        .finished(finished[3]),
-        .errors(errors[3])
-    );
-  end else begin : g_type_d_off
-    assign finished[3] = 1'b1;
-    assign errors[3] = 0;
-  end
-
-  if (ENABLE[4]) begin : g_type_e_72
-    tb_collar_env #(
-        .GROUP (2),
-        .COLLAR(15)
-    ) u_type_e_72 (
-        .clk(clk),
-        .finished(finished[4]),
-        .errors(errors[4])
-    );
-  end else begin : g_type_e_72_off
-    assign finished[4] = 1'b1;
-    assign errors[4] = 0;
-  end
-
-  if (ENABLE[5]) begin : g_type_f
-    tb_collar_env #(
-        .GROUP (3),
-        .COLLAR(1)
-    ) u_type_f (
-        .clk(clk),
-        .finished(finished[5]),
-        .errors(errors[5])
-    );
-  end else begin : g_type_f_off
-    assign finished[5] = 1'b1;
-    assign errors[5] = 0;
-  end
-
-  if (ENABLE[6]) begin : g_type_e_128
-    tb_collar_env #(
-        .GROUP (3),
-        .COLLAR(6)
-    ) u_type_e_128 (
-        .clk(clk),
-        .finished(finished[6]),
-        .errors(errors[6])
-    );
-  end else begin : g_type_e_128_off
-    assign finished[6] = 1'b1;
-    assign errors[6] = 0;
-  end
-
-  if (ENABLE[7]) begin : g_type_g
-    tb_collar_env #(
-        .GROUP (3),
-        .COLLAR(8)
-    ) u_type_g (
-        .clk(clk),
-        .finished(finished[7]),
-        .errors(errors[7])
-    );
-  end else begin : g_type_g_off
-    assign finished[7] = 1'b1;
-    assign errors[7] = 0;
+  for (genvar env = 0; env < ENVS; env++) begin : g_env
+    if (ENABLE[env]) begin : g_on
+      tb_collar_env #(
+          .GROUP (ENV_GROUP[env]),
+          .COLLAR(ENV_COLLAR[env])
+      ) u_env (
+          .clk(clk),
+          .finished(finished[env]),
+          .errors(errors[env])
+      );
+    end else begin : g_off
+      assign finished[env] = 1'b1;
+      assign errors[env] = 0;
+    end
   end
 
   initial begin
