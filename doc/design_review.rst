@@ -9,9 +9,9 @@ added cases 19 to 24, and the two protocol models added cases 25 to 31. The
 specification carries every fix below.
 
 The last column names the test, proof or run that covers the case. Every
-named test is in ``dv/tests.txt`` and runs in CI. The Murphi models in
-``model/`` run under ``make model`` and ``make synth`` runs the synthesis,
-both outside CI.
+named test is in ``dv/tests.txt`` and runs in CI, and so do the proofs of
+``make formal``. The Murphi models in ``model/`` run under ``make model``,
+and ``make synth`` and ``make pnr`` run outside CI as well.
 
 .. list-table::
    :header-rows: 1
@@ -46,16 +46,20 @@ both outside CI.
      - serious
      - Start, apply and RESOURCE writes are refused while the repair
        controller is busy.
-     - ``repair_autoload_fused``, ``repair_fuse_transfer``
+     - ``repair_autoload_fused``, ``repair_fuse_transfer``,
+       ``sched_repair_busy``
    * - 5
      - After a diagnosis run with drops, the analyser's repair is applied and
        the resume replay reads the spares, so the rest of the log never
        appears.
      - serious
-     - Pending result until an explicit apply; replays keep the original
-       repair state and do not feed the analyser.
-     - ``diag_resume_after_repair`` (the change flag), ``repair_apply_at_end``
-       (no apply in a logging run)
+     - A result stays pending until an explicit APPLY, and apply-at-end has
+       no effect in a logging run. A replay does not feed the analysers, and
+       ``DLOG_STATUS[12]`` flags a replay on a changed repair state.
+     - ``repair_maps_b`` (pending until APPLY), ``repair_apply_at_end`` (no
+       apply in a logging run), ``diag_resume_after_repair`` (the change
+       flag). No test runs a replay with analysis enabled, so the rule that
+       a replay does not feed the analysers is not covered
    * - 6
      - Records c1 to c32 fill the buffer, c33 to c35 drop, a pop frees space,
        c36 to c40 are logged, and resume suppresses all of them.
@@ -77,10 +81,10 @@ both outside CI.
      - The analyser's one-cycle loop estimates 2.65 ns against 2.222 ns.
      - serious
      - A state-free first stage, then a one-cycle decision stage.
-     - ``make synth``, whose worst clk path in the whole block is at
-       +507.9 ps before placement, so every analyser path meets 2.222 ns
-       there. ``make synth-unit-analyzer_a`` synthesizes the type A analyser
-       alone
+     - ``make pnr PNR_UNIT=analyzer_a``, whose routed type A analyser has
+       +289.1 ps of setup slack at the slow corner. ``make synth`` of commit
+       7c8020f, before the allocation stage moved to its own module, has its
+       worst clk path at +507.9 ps before placement
    * - 10
      - 32 records of 208 bits exceed the flop-array limit.
      - serious
@@ -112,9 +116,11 @@ both outside CI.
      - minor
      - Busy is treated as high for a fixed window after every command and
        pulse edge.
-     - ``flash_abort`` and ``flash_pulse_width`` (unit),
-       ``flash_top_abort``, ``flash_top_pulse_widths``, with the
-       no-command-while-busy assertions on
+     - ``flash_pulse_width`` (unit) and ``flash_top_pulse_widths`` with
+       pulses of one cycle, ``flash_abort`` (unit) and ``flash_top_abort``
+       with aborts inside a pulse and in the busy wait after it, all with the
+       no-command-while-busy assertions on. No test aborts in the first cycle
+       of a pulse
    * - 15
      - Reads past the 64th set no syndrome bit, silently.
      - minor
@@ -123,8 +129,8 @@ both outside CI.
    * - 16
      - APB hangs while ``rst_n`` is asserted.
      - minor
-     - Every transfer in reset completes with ``pslverr``; an access phase
-       without setup completes with ``pslverr``.
+     - Every transfer in reset completes with ``pslverr``, and so does an
+       access phase without a setup phase.
      - ``access_apb``, ``apb_reset_window``
    * - 17
      - The test bus carries no repeat index.
@@ -166,13 +172,13 @@ both outside CI.
      - serious
      - ``bist_fail`` includes every rejected, timed-out or aborted
        controller.
-     - ``sched_unit``, ``flash_top_timeout``
+     - ``sched_unit``, ``sched_outcomes``, ``flash_top_timeout``
    * - 23
      - A failure inside an applied spare is masked as covered, so the memory
        fails forever and is never marked unrepairable.
      - serious
-     - Only spares allocated in this run are masked; a failure in an applied
-       spare needs a spare of the other kind or marks the memory
+     - Only spares allocated in this run are masked. A failure in an applied
+       spare needs a spare of the other kind, or marks the memory
        unrepairable.
      - ``repair_defective_spare``
    * - 24
