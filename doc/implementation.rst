@@ -128,6 +128,11 @@ the remaining 3,757. The collars take 34% of the cells and the 24 analysers
 each unit alone, every port at 30% of its clock's period, and ``make
 synth-unit-<row>`` runs one of them.
 
+The whole-block figures above come from the RTL of commit 7c8020f. The
+sequencer's registered program store write, the analyser's allocation
+module and the later scheduler, flash and register-path changes came after
+it.
+
 Place and route by unit
 -----------------------
 

@@ -347,7 +347,7 @@ APB unless the test names the TAP.
    * - ``flash_top_abort_at_handoff``
      - The same program in a series run with neither bank held, aborted through APB one cycle before, in and one cycle after the cycle R0 in which bank 0 is released and bank 1 would start (R0 = 132). The abort one cycle early no longer reaches bank 0, which keeps its release and a clear aborted flag, and bank 1 must never start because the abort came first. From R0 on, bank 1 is in the first busy wait of its segment, sets its aborted flag and is released at R0 + 3. The checks are those of ``flash_top_abort_at_timeout``.
      - series hand-over under an abort
-     - fails in the first run and is a known failure. After the abort in R0 - 1 the RTL still starts bank 1, which holds ``fl_test[1]`` high from 132 to 134 with its aborted flag set and moves the end to FL_CYCLE 135. The runs in R0 and R0 + 1 pass
+     - passes (commit 98d74ba)
    * - ``flash_top_scheduler``
      - Flash weights 3 and 4 (instances 64 and 65) against budgets of 6, 7 and 8, parallel and series banks, beside sequencer 0 in parallel and series scheduling, and two CONFIG_ERROR runs.
      - demand and budget, CONFIG_ERROR
@@ -411,7 +411,7 @@ APB unless the test names the TAP.
    * - ``sched_outcomes``
      - ``bist_done``, ``bist_fail`` and ``irq`` over nine runs: all pass with ``irq`` enabled and disabled, a flash timeout, one failing group and one rejected group each alone, and four rotations in which every sequencer takes pass, fail and rejection and the flash controller also timeout. Together with ``sched_abort`` every outcome of every controller is seen, and each cause raises ``fail`` on its own.
      - summary outputs
-     - fails in one run and is a known failure. In the series run whose flash controller times out last, ``bist_done`` rises one cycle early, because the flash controller still ends a timeout in k0 + T instead of k0 + T + 1
+     - passes
    * - ``sched_same_register``
      - An APB transfer placed on the cycle in which a TAP access reaches the arbiter, and one and two cycles either side, on one register of every window (``BUDGET``, ``PAUSE0`` of each sequencer, ``FL_USER_LOW``, ``REPAIR_MASK``) and an unmapped address. Two writes leave the later one, with the TAP first on a tie, and an APB read returns the value before or after the TAP write accordingly. The same points are run on ``IRQ_ENABLE``, where irq shows when the TAP write was performed.
      - register arbiter
@@ -705,7 +705,7 @@ continuous assignments and instances.
 
 Each line of ``dv/coverage_exclusions.txt`` names one point, or a range of
 lines for a whole function, and gives its reason. One is the default arm of
-the flash register write case, which no offset can select, and the other 39
+the flash register write case, which no offset can select, and the other 40
 are constant functions. Verilator instruments the functions that compute
 tables, widths and offsets for localparams, port widths and generate
 conditions, but it evaluates every such call while it elaborates, so no
@@ -719,7 +719,10 @@ The figures below come from the two-core CI run of commit bc963f3 (``make
 test COVERAGE=1`` inside ``.ci/run``, see "Run time"). All 240 tests ran,
 238 passed and the two known failures of that commit failed as listed, and
 ``dv/coverage_report.py`` passed with all 32 cover points of the test plan
-hit.
+hit. The eight-core CI run of commit 98d74ba, on the RTL after the flash
+hand-over and register-path fixes, gave 99.6% of lines (3,087 of 3,099) and
+99.0% of branches (1,183 of 1,195) with all 32 cover points hit. The
+per-file table below is that of commit bc963f3.
 
 ==================================== =============== ====== =============== ======
 File                                 Lines           %      Branches        %
@@ -837,6 +840,13 @@ what the load changes.
 
 Mutants
 ~~~~~~~
+
+The table has had 60 rows drawn. Nine have left it, each with its reason in
+``dv/mutants/mutants.tsv``: m06, m07, m11, m19, m30, m40 and m41 because
+their lines are gone, and m52 and m56 because they do not build. In the CI
+run of commit 98d74ba, 40 of the remaining 51 rows were killed, 10 were
+proved equivalent (see "Surviving mutants") and m09 is waived, with its
+reason in ``dv/mutants/waivers.txt``. No mutant survived.
 
 Each mutant is compiled in a bench of its own. ``dv/mutants/benches.txt`` can
 narrow a build for the mutant runner by extra Verilator flags, either for
