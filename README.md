@@ -132,7 +132,7 @@ passed every test. Other rows name their RTL. The detail is in
 | Source-line program disturb, solid pattern | caught by the blank check, which a READ sweep before PROGRAM misses | caught on both banks, and the READ sweep logs nothing | `make test` (`flash_top_blank_disturb`) |
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 211 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
-| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 581,198 cells, worst setup slack +507.9 ps on clk and +3,866 ps on TCK | `make synth` |
+| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 581,198 cells, worst setup slack +507.9 ps on clk and +3,866 ps on TCK (commit 7c8020f) | `make synth` |
 | Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | ten of the fifteen units pass (worst setup +289.1 ps, worst hold +8.1 ps). The group 0 sequencer estimates -47.6 ps after global routing, and four units have no layout of this RTL | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high (commit 694c800) | `make gate GATE_UNIT=cmb_top` |
 | Top-level tests on unit netlists | pass against the reference model | two of five builds run (commit 7c8020f). The access build passes both its tests, and the flash and repair build fails `repair_autoload_fused` | `make gate-top GATE_BUILD=<row>` |
