@@ -1,4 +1,4 @@
-/* Corsham-MBIST register map */
+/* Corsham-MBIST register map, release 1.0 */
 #ifndef CMB_REGS_H
 #define CMB_REGS_H
 
