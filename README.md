@@ -75,39 +75,42 @@ register header.
 
 The block has about 580,000 cells, so `make pnr` lays it out unit by unit,
 each unit type at its largest parameters, from one configuration and one SDC.
-Synthesis, layout and the gate targets need `FLOW_HOME` set to the OpenROAD flow.
+Synthesis, layout and the gate targets need `FLOW_HOME` set to the OpenROAD
+flow folder.
 
 `.ci/run` installs the Debian packages it needs and runs lint, elab and the
 proofs side by side, then `make test COVERAGE=1`, then the mutants against
 that run's results. Verilator 5.052, slang, Yosys, SymbiYosys with Yices and
-Bitwuzla, Icarus Verilog and OpenROAD's ASAP7 platform come with the image.
+Bitwuzla, Icarus Verilog and OpenROAD's ASAP7 platform come with the
+machine image.
 
 ## Features
 
 - **Test access.** A 1149.1 TAP and an APB4 slave reach all seven register
   windows through one arbiter, TAP first on a tie. The TAP side crosses to
-  the test clock through a four-phase handshake, model-checked in Murphi.
-- **Scheduler.** Series and parallel runs of the five controllers under a
-  16-bit power budget with an 8-bit weight per memory, with rejection, abort,
-  `bist_done`, `bist_fail` and `irq`, each in its specified cycle.
-- **RAM sequencers.** A 32-element program store beside March C- and the
-  diagnosis sequence, every element field, 24-bit pauses, repeats, skipping
-  of invalid tests, and the collar count of a group as a parameter.
-- **RAM collars.** Test mux, 0 to 3 input and 0 to 2 output stages, the
-  scrambling table of each type, physical backgrounds, a per-bit comparator,
-  a MISR and the ring registers.
-- **Diagnosis capture.** A cycle-exact record of each failing read, credit
-  stalls only between address groups, resume, bitmap mode and an
-  eight-entry March syndrome table.
+  the test clock through a four-phase handshake checked in a Murphi model.
+- **Scheduler.** The five controllers run in series or in parallel under a
+  16-bit power budget, with an 8-bit weight per memory. Every launch,
+  rejection, abort and end falls in the cycle that the specification gives.
+- **RAM sequencers.** Each holds a 32-element user program beside March C-
+  and the diagnosis sequence, with every element field, 24-bit pauses and
+  repeats. Invalid tests are skipped, and a group's collar count is a parameter.
+- **RAM collars.** Each has the test mux, 0 to 3 input and 0 to 2 output
+  stages, the scrambling table of its type, physical backgrounds, a per-bit
+  comparator, a MISR and the ring registers.
+- **Diagnosis capture.** Every failing read gets a cycle-exact record.
+  Credits stall the sequencer only between address groups, and a resume run
+  completes a log after drops. Bitmap mode and March syndromes are included.
 - **Repair.** An analyser on each of the 24 repairable collars allocates 2
   spare rows and 2 spare columns. Soft repair registers drive `mem_repair`
   and are stored to and loaded from fuses as a frame with a CRC.
-- **Flash BIST.** An engine per bank with a 16-step program, program and
-  erase verify, blank check, 24-bit pulse and pause counts, busy timeouts,
-  abort, endurance counters and a failure log.
-- **Testbench.** Bus-functional, memory, flash and fuse models with fault
-  injection, reference models of every controller, and one test that drives
-  the TAP from OpenOCD over remote_bitbang.
+- **Flash BIST.** Each bank has an engine with a 16-step program, program
+  and erase verify, blank check, 24-bit pulse and pause counts, busy
+  timeouts, abort, endurance counters and a failure log.
+- **Testbench.** Bus-functional models drive the TAP and APB, the memory and
+  flash models inject faults, a model stands in for the fuse controller, and
+  reference models predict every controller. One test drives the TAP from
+  OpenOCD over remote_bitbang.
 
 ## Measured results
 
