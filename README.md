@@ -147,9 +147,10 @@ passed every test. Other rows name their RTL. The detail is in
 
 ## Known issues
 
-- **Layout** (open check). The group 0 sequencer misses setup by 47.6 ps
-  after global routing. The diagnosis capture, flash BIST, syndrome table
-  and repair controller have no layout of this RTL.
+- **Layout** (open check). The group 0 sequencer estimates -47.6 ps of setup
+  slack after global routing, and its routing did not finish. The diagnosis
+  capture, flash BIST, syndrome table and repair controller have no layout
+  of this RTL.
 - **Top-level tests on unit netlists** (open check, figure on older RTL).
   Two of five builds ran (commit 7c8020f). `repair_autoload_fused` fails
   with the repair controller as a netlist, although that netlist matches its
@@ -161,9 +162,10 @@ passed every test. Other rows name their RTL. The detail is in
 - **Flash hand-over with a held bank** (limitation). With bank 1 held busy
   from an earlier timeout, an abort in the cycle after its series start does
   not take the start back. No test drives that case.
-- **Specification and RTL** (limitation). The crossing's clk-side result
-  register has no reset in the RTL. The earliest abort at the scheduler
-  (W + 2) arrives in W + 3 through the arbiter, so only its unit bench runs it.
+- **Specification and RTL** (limitation). The specification resets the
+  crossing's clk-side result register on `por_n`, and the RTL does not. The
+  earliest abort at the scheduler (W + 2) arrives in W + 3 through the
+  arbiter, so only the scheduler's unit bench runs it.
 - **Scheduler pending flags** (open check). `pending_reg` is cleared by
   `launch`, a subset of itself. Its netlist showed no unknown after reset,
   but the same shape left the running flags unknown in an earlier netlist.
