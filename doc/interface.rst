@@ -1165,20 +1165,23 @@ The crossing is a four-phase level handshake, and neither one-sided reset
 touches it. ``trst_n`` and Test-Logic-Reset leave the request line alone and
 only mark the outstanding access unwanted, so its result is discarded when its
 acknowledge arrives. ``rst_n`` clears only the ``clk`` side's armed flag. The
-acknowledge, the result register, the snapshot register and the request
-synchronizers reset on ``por_n`` alone. The ``clk`` side performs an access
-only when it is armed, and it arms only after it has seen the request line
-low. A request that is high while the side is unarmed or in reset (stranded by
-a stopped TCK, or from a flop that powered up high) is answered with the error
-bit, the result data unchanged, and performs nothing. So a reset on one side
-alone can neither replay nor invent an access. A Capture-DR reports busy while
-a request is held, while the request line is high, and while the TCK side
-still sees the acknowledge high. The TCK-side handshake flops and the status
-request reset on ``por_n`` only, through a synchronizer on TCK. The ``clk`` side
-arms only once its synchronizers show levels sampled after ``por_n``, because
-their reset value would otherwise read as a low request. After a TAP reset,
-captures report busy, with done, error and data at 0, until an abandoned access
-has completed.
+acknowledge and the request synchronizers reset on ``por_n`` alone. The result
+and snapshot registers have no reset. Each is written in the cycle that raises
+its acknowledge, and the TCK side copies it only once it sees that acknowledge.
+A refused access writes the error bit alone, and the TCK side shows zero data
+with an error, so result data that were never written are never shown. The
+``clk`` side performs an access only when it is armed, and it arms only after
+it has seen the request line low. A request that is high while the side is
+unarmed or in reset (stranded by a stopped TCK, or from a flop that powered up
+high) is answered with the error bit, the result data unchanged, and performs
+nothing. So a reset on one side alone can neither replay nor invent an access.
+A Capture-DR reports busy while a request is held, while the request line is
+high, and while the TCK side still sees the acknowledge high. The TCK-side
+handshake flops and the status request reset on ``por_n`` only, through a
+synchronizer on TCK. The ``clk`` side arms only once its synchronizers show
+levels sampled after ``por_n``, because their reset value would otherwise read
+as a low request. After a TAP reset, captures report busy, with done, error and
+data at 0, until an abandoned access has completed.
 
 A register write lands in the cycle its block acts on it, and only if
 ``rst_n`` is high in that cycle, so a write made during the reset has no effect
@@ -1864,7 +1867,7 @@ Register-access crossing model
 The model fixed these rules:
 
 * The handshake is a plain four-phase level handshake. ``req`` rises only when ``req`` and the TCK side's view of ``ack`` are both low, and falls only after that view has been seen high. ``ack`` rises only on a high view of ``req`` and falls only on a low view.
-* Neither one-sided reset touches the handshake. ``trst_n`` and Test-Logic-Reset leave ``req`` alone and only mark the outstanding access unwanted, so its result is discarded when its ``ack`` arrives. ``rst_n`` clears ``armed`` and leaves ``ack``, the result register, the snapshot register and both ``req`` synchronizers alone. These flops reset on ``por_n`` only.
+* Neither one-sided reset touches the handshake. ``trst_n`` and Test-Logic-Reset leave ``req`` alone and only mark the outstanding access unwanted, so its result is discarded when its ``ack`` arrives. ``rst_n`` clears ``armed`` and leaves ``ack``, the result register, the snapshot register and both ``req`` synchronizers alone. ``ack`` and the synchronizers reset on ``por_n`` only, and the result and snapshot registers have no reset (counterexample 4).
 * The ``clk`` side performs an access only when it is armed and out of reset. A high view of ``req`` while it is unarmed or in reset is answered with ``ack`` and the error bit, and the result data are left unchanged. The error bit is the only result flop that can change while the TCK side may be sampling, and a single bit is safe to sample.
 * The TCK side does not end an access on its own when it sees the ``clk`` side's reset. The access ends through the handshake, and the unarmed rule gives it its error. The model gives the TCK side no view of ``rst_n`` at all, so nothing depends on seeing the pulse.
 * A Capture-DR reports busy when a request is held, ``req`` is high, or the view of ``ack`` is high. A scan whose Capture-DR saw busy issues nothing at its Update-DR, even if the handshake has gone idle by then.

@@ -130,7 +130,8 @@ module cmb_tap_regif_clk (
   // Command and results
   // A refused access sets only the error bit. The TCK side may be
   // sampling the data while an unarmed answer is made, and a single bit is
-  // safe to sample.
+  // safe to sample. The data can then be still unwritten after por_n, which
+  // is harmless because the TCK side shows zero data with an error.
   always @(posedge clk) begin
     if (start) begin
       write_reg <= command_write;
