@@ -1064,13 +1064,18 @@ A controller's end D follows from its pins.
   D = S + 1.
 
 An abort is accepted in cycle A, the cycle in which the register port carries
-the abort write. The register port puts A at W + 2 at the earliest. Through
-APB an abort whose setup phase directly follows the start write's access
-phase (P + 6) arrives at A = W + 6, and one set up n cycles later at
-A = W + 6 + n.
+the abort write. The scheduler's register port takes an abort from W + 2 on.
+In the block every access comes through the register arbiter, which serves
+one access at a time and can present the next one in W + 3 at the earliest,
+so A is at least W + 3. That needs a request from the other master waiting
+behind the start write (a TAP access behind an APB start, for example).
+Through APB alone an abort whose setup phase directly follows the start
+write's access phase (P + 6) arrives at A = W + 6, and one set up n cycles
+later at A = W + 6 + n.
 
 * With A = W + 2 every requested controller is rejected and nothing starts.
-  The demands are still registered.
+  The demands are still registered. Only a master wired straight to the
+  scheduler's port, as in its unit testbench, can abort in W + 2.
 * With A at W + 3 or later, no launch decision is made in A or after it.
   Every controller with S at or before A and D after A sees ``ctrl_abort`` in
   A + 1, so a controller launched by the decision in A - 1 sees its start and
