@@ -414,7 +414,7 @@ module cmb_scheduler_formal #(
   always_ff @(posedge clk) begin
     if (!rst_n || dut.state_reg == STATE_SUM) dropped_reg <= '0;
     else if (dut.abort_request)
-      dropped_reg <= dropped_reg | (dut.state_reg == STATE_DEMAND ? dut.request_reg : dut.pending_reg);
+      dropped_reg <= dropped_reg | (dut.state_reg == STATE_DEMAND ? dut.request_reg : dut.pending);
   end
 
   wire abort_in_flight = outstanding_reg && pending_write_reg && pending_addr_reg == REG_SCHED_CTRL
@@ -641,7 +641,7 @@ module cmb_scheduler_formal #(
         inputs_sampled : assert (dut.collar_enable_reg == seq_collar_enable && dut.sequential_reg == seq_sequential
                                  && dut.bank_enable_reg == flash_bank_enable
                                  && dut.flash_parallel_reg == flash_parallel);
-      pending_not_running : assert ((dut.pending_reg & dut.running_reg) == '0);
+      pending_not_running : assert ((dut.pending & dut.running_reg) == '0);
       done_only_running : assert ((dut.done_reg & ~dut.running_reg) == '0);
       answer_next_cycle : assert (outstanding_reg == s_reg_done);
       if (s_reg_done && pending_addr_reg[1:0] != 2'b00) unaligned_refused : assert (s_reg_error);
@@ -668,10 +668,10 @@ module cmb_scheduler_formal #(
       if (dut.state_reg == STATE_RUN || status_done_rose)
         started_within_budget : assert ((run_started_reg & over_budget) == '0);
       if (dut.state_reg == STATE_RUN || status_done_rose)
-        rejected_over_budget : assert ((run_request_reg & ~run_started_reg & ~dut.pending_reg & ~dut.running_reg
+        rejected_over_budget : assert ((run_request_reg & ~run_started_reg & ~dut.pending & ~dut.running_reg
                                         & ~dropped_reg & ~over_budget) == '0);
 
-      if (dut.state_reg == STATE_RUN) pending_within_budget : assert ((dut.pending_reg & over_budget) == '0);
+      if (dut.state_reg == STATE_RUN) pending_within_budget : assert ((dut.pending & over_budget) == '0);
 
       // Progress
       setup_matches : assert ((setup_reg == 2'd1) == (dut.state_reg == STATE_SUM)
@@ -679,7 +679,7 @@ module cmb_scheduler_formal #(
                               && (setup_reg == 2'd3 && cfg_locked) == (dut.state_reg == STATE_RUN)
                               && (!abort_seen_reg || dut.state_reg == STATE_RUN || dut.state_reg == STATE_IDLE));
       if (dut.state_reg == STATE_RUN)
-        pending_matches : assert (dut.pending_reg == (abort_seen_reg ? '0 : unstarted));
+        pending_matches : assert (dut.pending == (abort_seen_reg ? '0 : unstarted));
       if (launch_check_reg) launch_as_specified : assert (ctrl_start == expected_launch_past);
       launch_wait_bound : assert (passed_over_ok == '1 && (launchable_past_reg & run_started_reg) == '0
                                   && (launchable_past_reg == '0 || launch_check_reg));

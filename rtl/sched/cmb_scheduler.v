@@ -224,9 +224,15 @@ module cmb_scheduler #(
   reg [DEMAND_W:0] finish_demand;
   wire [CONTROLLERS-1:0] finish = done_reg & running_reg;
 
+  // A launched controller leaves pending_reg in the cycle after its start
+  // pulse, and the pulse masks it until then. We clear by the registered
+  // pulse because a clear by launch is gated by pending_reg itself, the
+  // shape that left the running flags unknown in a gate-level run from X.
+  wire [CONTROLLERS-1:0] pending = pending_reg & ~ctrl_start;
+
   always @(*) begin
     for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
-      fits[controller] = pending_reg[controller]
+      fits[controller] = pending[controller]
           && ({1'b0, demand_reg[controller]} <= headroom_reg);
     end
 
@@ -235,7 +241,7 @@ module cmb_scheduler #(
       if (parallel_reg) begin
         launch = fits & ~(fits - 1'b1);
       end else if (running_reg == {CONTROLLERS{1'b0}}) begin
-        launch = pending_reg & ~(pending_reg - 1'b1) & fits;
+        launch = pending & ~(pending - 1'b1) & fits;
       end
     end
 
@@ -397,7 +403,7 @@ module cmb_scheduler #(
 
   // Run control
   wire run_over = (state_reg == STATE_RUN)
-      && (pending_reg == {CONTROLLERS{1'b0}})
+      && (pending == {CONTROLLERS{1'b0}})
       && ((running_reg & ~done_reg) == {CONTROLLERS{1'b0}});
 
   always @(posedge clk) begin
@@ -482,10 +488,10 @@ module cmb_scheduler #(
             pending_reg   <= {CONTROLLERS{1'b0}};
             running_reg   <= running_reg & ~done_reg;
             headroom_reg  <= headroom_reg + finish_demand;
-            run_error_reg <= run_error_reg | pending_reg | (finish & error_reg);
+            run_error_reg <= run_error_reg | pending | (finish & error_reg);
           end else begin
             ctrl_start    <= launch;
-            pending_reg   <= pending_reg & ~launch;
+            pending_reg   <= pending_reg & ~ctrl_start;
             headroom_reg  <= headroom_reg - launch_demand + finish_demand;
             run_error_reg <= run_error_reg | (finish & error_reg);
           end
