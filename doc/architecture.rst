@@ -233,8 +233,10 @@ that hold still while the other side may sample them. The handshake rules were
 settled with the Murphi model in ``model/regaccess.m`` before the RTL, and the
 specification lists what it found. The rule that matters most is that a reset
 on one side alone can neither replay an access nor invent one. For that reason
-``rst_n`` leaves the acknowledge, the result and snapshot registers and the
-request synchronizers alone, and they reset on ``por_n`` only.
+``rst_n`` leaves the acknowledge and the request synchronizers alone, and
+they reset on ``por_n`` only. The result and snapshot registers have no reset
+at all. Each is written before the other side can read it, and a result
+whose error bit is set shows zero data on the TCK side.
 
 Each reset input goes through ``cmb_reset_sync`` (asynchronous assertion,
 synchronous release), and every flop behind it resets synchronously. ``rst_n``

@@ -1408,8 +1408,10 @@ netlist of the current RTL (``make gate GATE_UNIT=scheduler
 GATE_STAGE=1_2_yosys``) the reset check, ``sched_unit`` and
 ``sched_abort_early`` pass. A netlist of the old RTL made the same way with
 the current Yosys also passed, so the old failure was not reproduced here.
-``pending_reg`` is still cleared by ``launch``, a subset of itself, and its
-netlist showed no unknown after reset.
+``pending_reg`` is now cleared by the registered start (``ctrl_start``),
+which masks the launched controller for that one cycle, so the launch choice
+sees the same pending set as before. This netlist has not been checked at
+gate level yet.
 
 Not yet covered
 ---------------

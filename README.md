@@ -162,13 +162,12 @@ passed every test. Other rows name their RTL. The detail is in
 - **Flash hand-over with a held bank** (limitation). With bank 1 held busy
   from an earlier timeout, an abort in the cycle after its series start does
   not take the start back. No test drives that case.
-- **Specification and RTL** (limitation). The specification resets the
-  crossing's clk-side result register on `por_n`, and the RTL does not. The
-  earliest abort at the scheduler (W + 2) arrives in W + 3 through the
-  arbiter, so only the scheduler's unit bench runs it.
-- **Scheduler pending flags** (open check). `pending_reg` is cleared by
-  `launch`, a subset of itself. Its netlist showed no unknown after reset,
-  but the same shape left the running flags unknown in an earlier netlist.
+- **Flops cleared from their own bits** (open check). The analysers'
+  `list_valid_reg` and the sequencers' `remaining_collars_reg` and
+  `remaining_types_reg` are cleared by terms taken from their own bits, the
+  shape that once left the scheduler's running flags unknown in a netlist.
+  The scheduler's `pending_reg` and `running_reg` are now cleared by
+  registered terms.
 - **Group bench** (limitation). Its repair side is tied off, so APPLY, CLEAR
   and a short repair chain are tested only on groups of 16.
 - **Longest pause** (open check). `flash_top_pause_max` has not been seen to
