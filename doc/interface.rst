@@ -1827,6 +1827,8 @@ A read is compared only if its data cycle c + RW is before the abort cycle a. A 
 
 When a bank times out in a parallel run, the other bank is aborted as if the scheduler had aborted it, and its FL_BANK_STATUS aborted flag is set, but the result stays TIMEOUT. A bank still held after a timeout when the next run starts stays held until it sees busy low. If the new run enables it, its segment starts with ``fl_test`` already high and the first busy sample is taken in cycle 2 as usual.
 
+A held bank 1 of a series run starts in the cycle in which ``fl_test[0]`` falls, like any bank 1. An abort or a timeout before that cycle therefore leaves it in its hold, with no command, no flag and no part in done. If it sees busy low while bank 0 is still running, it is released then and starts its own segment at the hand-over as usual. A release counts towards done and sets the released flag only inside a segment that the run has started, so a bank that the run never starts keeps FL_BANK_STATUS at 0.
+
 ``ctrl_done``, ``ctrl_fail`` and ``ctrl_error`` leave flops. An abort seen in a cycle before the one in which done rises makes the result ABORTED, and an abort seen in the done cycle or later has no effect on the run.
 
 An abort in cycle a reaches only the banks that are still running, which are those that have started, are not released by cycle a + 1 and have not timed out before a. Each of them sets its FL_BANK_STATUS aborted flag, also a bank that times out in cycle a itself. A bank released by a + 1 keeps its own release cycle, and a bank that timed out before a goes on waiting for busy low as after any timeout. Neither of them sets the aborted flag, although the result is ABORTED all the same when the abort comes before done. For example, with FL_READ_WAIT = 2, a program of one READ and END on bank 0 releases the bank at cycle 12. An abort at 11 leaves the release at 12 and the aborted flag clear, and an abort at 10 also gives a release at 12 but sets the flag.

@@ -133,28 +133,45 @@ module cmb_flash_bist_checker (
     input logic       ctrl_start,
     input logic       ctrl_abort,
     input logic       ctrl_busy,
+    input logic       ctrl_done,
     input logic       series,
     input logic [1:0] bank_enable,
     input logic [1:0] timeout_event,
+    input logic [1:0] engine_running,
     input logic [1:0] bank_test
 );
 
   // Bank 1 of a series run
   logic stopped;
+  logic stopped_early;
+  logic handed_over;
+  logic bank0_last;
   logic bank1_last;
 
   wire series_run = ctrl_busy && series && (&bank_enable);
   wire stop_now = ctrl_abort || timeout_event[0];
+  wire bank0_fall = bank0_last && !bank_test[0];
   wire bank1_rise = bank_test[1] && !bank1_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stopped    <= 1'b0;
-      bank1_last <= 1'b0;
+      stopped       <= 1'b0;
+      stopped_early <= 1'b0;
+      handed_over   <= 1'b0;
+      bank0_last    <= 1'b0;
+      bank1_last    <= 1'b0;
     end else begin
+      bank0_last <= bank_test[0];
       bank1_last <= bank_test[1];
-      if (ctrl_start) stopped <= 1'b0;
-      else if (series_run && stop_now) stopped <= 1'b1;
+      if (ctrl_start) begin
+        stopped       <= 1'b0;
+        stopped_early <= 1'b0;
+        handed_over   <= 1'b0;
+      end else if (series_run) begin
+        if (stop_now) stopped <= 1'b1;
+        if (stop_now && !handed_over) stopped_early <= 1'b1;
+        if (bank0_fall) handed_over <= 1'b1;
+      end
     end
   end
 
@@ -165,18 +182,33 @@ module cmb_flash_bist_checker (
       series_run && (stopped || stop_now) |-> !bank1_rise)
   else $error("flash controller: bank 1 of a series run starts after an abort or a timeout");
 
+  // Bank 1 starts at the port in the cycle after bank_test[0] falls. A stop
+  // before that must leave its engine idle, also when the bank is held from
+  // an earlier timeout and so shows no rise.
+  a_series_bank1_left_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      series_run && stopped_early |-> !engine_running[1])
+  else $error("flash controller: bank 1 of a series run runs after a stop before its start");
+
+  // Done comes from the port release, two cycles behind the engines
+  a_done_with_engines_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_done |-> engine_running == 2'b00)
+  else $error("flash controller: done while a bank engine still runs");
+
 endmodule
 
 bind cmb_flash_bist cmb_flash_bist_checker u_cmb_flash_bist_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ctrl_start   (ctrl_start),
-    .ctrl_abort   (ctrl_abort),
-    .ctrl_busy    (ctrl_busy),
-    .series       (series),
-    .bank_enable  (bank_enable),
-    .timeout_event(timeout_event),
-    .bank_test    (bank_test)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctrl_start    (ctrl_start),
+    .ctrl_abort    (ctrl_abort),
+    .ctrl_busy     (ctrl_busy),
+    .ctrl_done     (ctrl_done),
+    .series        (series),
+    .bank_enable   (bank_enable),
+    .timeout_event (timeout_event),
+    .engine_running(engine_running),
+    .bank_test     (bank_test)
 );
 
 bind cmb_flash_engine cmb_flash_engine_checker u_cmb_flash_engine_checker (

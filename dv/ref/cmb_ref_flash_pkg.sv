@@ -175,6 +175,7 @@ package cmb_ref_flash_pkg;
 
     flash_event_t events[$];
     flash_failure_t failures[$];
+    bit held = 0;
     bit started = 0;
     bit stopped = 0;
     bit timed_out = 0;
@@ -418,7 +419,9 @@ package cmb_ref_flash_pkg;
       bit erased = 0;
       foreach (jumps[i]) jumps[i] = 0;
       started = 1;
-      add_event(start, EVENT_TEST_RISE);
+      // A held bank whose busy falls early lets go before its segment starts
+      if (held && hold_end() < start) add_event(hold_end(), EVENT_TEST_FALL);
+      if (!held || hold_end() < start) add_event(start, EVENT_TEST_RISE);
       e = wait_busy(start);
       while (!stopped) begin
         bit [31:0] s;
@@ -472,6 +475,16 @@ package cmb_ref_flash_pkg;
         if (failures[k].cycle >= abort_at) failures.delete(k);
     endfunction
 
+    // A bank held from an earlier timeout lets go three cycles after its
+    // first low busy sample
+    function longint hold_end();
+      return first_low(0) + 3;
+    endfunction
+
+    function void let_go();
+      add_event(hold_end(), EVENT_TEST_FALL);
+    endfunction
+
     function bit [31:0] status_word();
       if (!started) return 0;
       return {24'b0, 4'(step), released, aborted, timed_out, failures.size() != 0};
@@ -484,6 +497,8 @@ package cmb_ref_flash_pkg;
     flash_timing_t timing[BANKS];
     flash_cells start_cells[BANKS];
     span_t stuck[BANKS][$];
+    // Banks still held after an earlier run's timeout when this one starts
+    bit held[BANKS];
     longint abort_at = -1;
 
     flash_bank_engine engines[BANKS];
@@ -496,11 +511,13 @@ package cmb_ref_flash_pkg;
       for (int b = 0; b < BANKS; b++) begin
         timing[b] = cmb_tb_flash_pkg::timing[b];
         start_cells[b] = cmb_tb_flash_pkg::banks[b].copy();
+        held[b] = 0;
       end
     endfunction
 
     function flash_bank_engine engine(int b, longint abort_cycle);
       flash_bank_engine e = new(b, cfg, timing[b], start_cells[b], stuck[b], abort_cycle);
+      e.held = held[b];
       return e;
     endfunction
 
@@ -545,6 +562,8 @@ package cmb_ref_flash_pkg;
             engines[1].run(engines[0].release_cycle);
         end
       end
+
+      for (int b = 0; b < BANKS; b++) if (held[b] && !engines[b].started) engines[b].let_go();
 
       done_cycle = 0;
       for (int b = 0; b < BANKS; b++)

@@ -768,13 +768,14 @@
   // model.abort_at: A = W + 6 + gap at the register port, S = W + 4 and
   // a = A + 1 - S
   task automatic flash_abort_drive(string what, flash_config cfg, flash_run_model baseline,
-                                   flash_run_model model);
+                                   flash_run_model model, int held = -1);
     cmb_ref_sched_pkg::weight_table_t ones;
     bit [31:0] status;
     bit error;
     bit abort_error;
     longint start_write;
     longint abort_write;
+    longint free_at;
     int waited = 0;
 
     foreach (ones[i]) ones[i] = 8'd1;
@@ -793,6 +794,8 @@
       cmb_tb_top.wait_cycles(4);
       waited += 4;
     end
+    free_at = longint'(cmb_tb_pkg::cycle) + 20;
+    if (held >= 0) cmb_tb_flash_pkg::stuck_until[held] = free_at;
     while (cmb_tb_top.fl_test !== 2'b00 && waited < 20000) begin
       cmb_tb_top.wait_cycles(4);
       waited += 4;
@@ -800,6 +803,13 @@
     cmb_tb_top.wait_cycles(8);
     cmb_tb_top.u_power.close();
     check({what, ": fl_test low again"}, cmb_tb_top.fl_test, 0);
+
+    // The held bank's busy now has an end, and the model its release
+    if (held >= 0) begin
+      model.stuck[held].delete();
+      model.stuck[held].push_back('{-1000, free_at - 1 - flash_offset()});
+      model.run();
+    end
     if (flash_ctrl_setups.size() != 2) begin
       fail_case({what, ": SCHED_CTRL setup phases"}, "2", $sformatf("%0d", flash_ctrl_setups.size()));
       return;
@@ -855,6 +865,106 @@
 
   task automatic test_flash_abort_at_handoff();
     for (int offset = -1; offset <= 1; offset++) flash_handoff_run(offset);
+  endtask
+
+  // The same hand-over with bank 1 still held after a timeout of the run
+  // before. Bank 1 then starts in R0 with fl_test already high. An abort in
+  // R0 - 1 must leave it in its hold with no command, no flag and no part in
+  // done, so the run ends at R0. From R0 on the abort finds bank 1 in its
+  // first busy wait, which times out at R0 + T while busy is still stuck.
+  localparam longint HELD_FOREVER = 64'sh1000_0000_0000;
+
+  // Earlier run: bank 1 alone times out on its first busy wait and stays held
+  task automatic flash_hold_bank1(string what);
+    flash_config earlier = flash_short_config(3'b010);
+    bit [31:0] status;
+    earlier.busy_timeout = HOLD_TIMEOUT;
+    earlier.steps[0] = flash_step(cmb_ref_flash_pkg::OP_READ, cmb_ref_flash_pkg::PATTERN_ONES);
+    cmb_tb_flash_pkg::stuck_until[1] = HELD_FOREVER;
+    flash_show_timing();
+    flash_write_config(earlier);
+    flash_start(5'h10, 1);
+    flash_wait_done(status);
+    cmb_tb_top.wait_cycles(20);
+    check({what, ": earlier run, fl_test"}, cmb_tb_top.fl_test, 2'b10);
+    check_reg({what, ": earlier run, FL_STATUS"}, cmb_ref_flash_pkg::FL_STATUS,
+              32'h20 | cmb_ref_flash_pkg::RESULT_TIMEOUT);
+  endtask
+
+  task automatic flash_held_handoff_run(int offset);
+    string when = offset < 0 ? "one cycle before" : offset > 0 ? "one cycle after" : "in";
+    string what = $sformatf("series, bank 1 held, abort %s the start of bank 1", when);
+    flash_config cfg = flash_hold_setup(-1, 1);
+    longint handoff = flash_hold_release(2, cmb_tb_flash_pkg::timing[0], cfg);
+    longint timeout = handoff + cfg.busy_timeout;
+    flash_run_model baseline;
+    flash_run_model model;
+
+    flash_hold_bank1(what);
+
+    // Models of the run with bank 1 held throughout, with and without the abort
+    baseline = new(cfg);
+    baseline.held[1] = 1;
+    baseline.stuck[1].push_back('{-1000, HELD_FOREVER});
+    baseline.run();
+    check({what, ": model release of bank 0"}, baseline.engines[0].release_cycle, handoff);
+    check({what, ": model timeout without abort"}, baseline.engines[1].timeout_at, timeout);
+    check({what, ": model result without abort"}, baseline.result,
+          cmb_ref_flash_pkg::RESULT_TIMEOUT);
+    model = new(cfg);
+    model.held[1] = 1;
+    model.stuck[1].push_back('{-1000, HELD_FOREVER});
+    model.abort_at = handoff + offset;
+    model.run();
+    check({what, ": model bank 0 status"}, model.engines[0].status_word(), 32'h0000_0029);
+    check({what, ": model bank 1 started"}, model.engines[1].started, offset >= 0);
+    check({what, ": model bank 1 status"}, model.engines[1].status_word(),
+          offset < 0 ? 32'h0 : 32'h0000_000E);
+    check({what, ": model done cycle"}, model.done_cycle, offset < 0 ? handoff : timeout + 1);
+    check({what, ": model result"}, model.result, cmb_ref_flash_pkg::RESULT_ABORTED);
+    check({what, ": model failures"}, model.failures.size(), 1);
+    $display("flash %s: bank 1 starts at %0d, times out at %0d if started", what, handoff, timeout);
+    flash_abort_drive(what, cfg, baseline, model, 1);
+  endtask
+
+  // Bank 1 held as above, but its busy falls while bank 0 runs. It lets go
+  // then and starts again at R0 like any bank 1, so the run must end at its
+  // second release and not at bank 0's.
+  task automatic flash_held_early_run();
+    string what = "series, bank 1 held until bank 0 runs";
+    flash_config cfg = flash_hold_setup(-1, 1);
+    longint handoff = flash_hold_release(2, cmb_tb_flash_pkg::timing[0], cfg);
+    flash_run_model model;
+    bit [31:0] status;
+    longint free_at;
+    longint offset;
+
+    flash_hold_bank1(what);
+    flash_write_config(cfg);
+    flash_start(5'h10, 1);
+    free_at = longint'(cmb_tb_pkg::cycle) + 40;
+    cmb_tb_flash_pkg::stuck_until[1] = free_at;
+    flash_wait_done(status);
+    cmb_tb_top.wait_cycles(20);
+    offset = flash_offset();
+
+    model = new(cfg);
+    model.held[1] = 1;
+    model.stuck[1].push_back('{-1000, free_at - 1 - offset});
+    model.run();
+    check({what, ": model hold ends before the hand-over"}, model.engines[1].hold_end() < handoff,
+          1);
+    check({what, ": model bank 0 release"}, model.engines[0].release_cycle, handoff);
+    check({what, ": model done at bank 1 release"}, model.done_cycle,
+          model.engines[1].release_cycle);
+    check({what, ": model result"}, model.result, cmb_ref_flash_pkg::RESULT_FAIL);
+    check({what, ": model failures"}, model.failures.size(), 2);
+    flash_check(what, model, status);
+  endtask
+
+  task automatic test_flash_held_handoff();
+    for (int offset = -1; offset <= 1; offset++) flash_held_handoff_run(offset);
+    flash_held_early_run();
   endtask
 
   // Both banks under the scheduler: weights 64 and 65, budget, series and config errors
@@ -1532,6 +1642,7 @@
   `CMB_LISTED_TEST("flash_timeout", begin flash_show_timing(); test_flash_timeout(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_abort_at_timeout", begin flash_show_timing(); test_flash_abort_at_timeout(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_abort_at_handoff", begin flash_show_timing(); test_flash_abort_at_handoff(); flash_check_model(); end)
+  `CMB_LISTED_TEST("flash_held_handoff", begin flash_show_timing(); test_flash_held_handoff(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_scheduler", begin flash_show_timing(); test_flash_scheduler(); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_reset_rst", begin flash_show_timing(); test_flash_reset(0); flash_check_model(); end)
   `CMB_LISTED_TEST("flash_reset_por", begin flash_show_timing(); test_flash_reset(1); flash_check_model(); end)

@@ -79,6 +79,7 @@ module cmb_flash_bist (
   wire [  1:0] timeout_event;
   wire [  1:0] release_event;
   wire [  1:0] engine_running;
+  wire [  1:0] engine_resumed;
   wire [  7:0] current_step;
 
   // Run state
@@ -88,6 +89,7 @@ module cmb_flash_bist (
   reg  [  1:0] finished_reg;
   reg  [  1:0] release_delay_reg;
   reg  [  1:0] released_reg;
+  reg  [  1:0] segment_reg;
   reg          config_run_reg;
   reg          aborted_reg;
   reg          timed_out_reg;
@@ -106,14 +108,20 @@ module cmb_flash_bist (
       || series_bank1;
 
   // Bank 1 is started two cycles ahead of the port, so an abort can still
-  // arrive in the cycle before its fl_test rises. We take the start back and
-  // mask the engine's test output for that cycle, because at the port the
-  // bank has not started yet. A bank still held from an earlier timeout is
-  // left started, since it must not let go before it has seen busy low.
+  // arrive in the cycle before its segment starts there. We take the start
+  // back and mask the engine's test output for that cycle, because at the
+  // port the bank has not started yet. A bank still held from an earlier
+  // timeout is taken back too, but into its hold, so its fl_test stays high
+  // until it has seen busy low.
   wire bank1_withdraw = bank1_started_reg && ctrl_abort;
 
   assign engine_withdraw = {bank1_withdraw, 1'b0};
-  assign bank_test       = engine_test & ~engine_withdraw;
+  assign bank_test       = engine_test & ~(engine_withdraw & ~engine_resumed);
+
+  // Only a release inside a segment that this run started counts. Bank 1 of
+  // a series run can let go of an earlier hold before its own segment, and
+  // that must not finish it.
+  wire [1:0] own_release = release_event & segment_reg & ~engine_withdraw;
 
   // A timeout aborts the other bank in the same cycle
   assign engine_abort[0] = run_reg && (ctrl_abort || timeout_event[1]);
@@ -147,6 +155,7 @@ module cmb_flash_bist (
       run_reg           <= 1'b0;
       bank1_pending_reg <= 1'b0;
       bank1_started_reg <= 1'b0;
+      segment_reg       <= 2'b00;
       finished_reg      <= 2'b11;
       release_delay_reg <= 2'b00;
       released_reg      <= 2'b00;
@@ -160,9 +169,11 @@ module cmb_flash_bist (
       result_reg        <= RESULT_PASS;
     end else begin
       // A held bank that lets go just before a start must not end the new run
-      release_delay_reg <= ctrl_start ? 2'b00 : release_event;
+      release_delay_reg <= ctrl_start ? 2'b00 : own_release;
       released_reg      <= ctrl_start ? 2'b00 : release_delay_reg;
-      bank1_started_reg <= series_bank1 && !engine_test[1];
+      bank1_started_reg <= series_bank1;
+      segment_reg       <= ctrl_start ? engine_start
+          : (segment_reg | engine_start) & ~engine_withdraw;
 
       if (ctrl_start) begin
         run_reg           <= 1'b1;
@@ -287,6 +298,7 @@ module cmb_flash_bist (
           .timeout_event    (timeout_event[bank]),
           .release_event    (release_event[bank]),
           .running          (engine_running[bank]),
+          .resumed          (engine_resumed[bank]),
           .current_step     (current_step[4*bank+:4])
       );
     end

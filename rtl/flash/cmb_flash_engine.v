@@ -50,6 +50,7 @@ module cmb_flash_engine (
     output reg         timeout_event,
     output reg         release_event,
     output wire        running,
+    output wire        resumed,
     output wire [ 3:0] current_step
 );
 
@@ -109,6 +110,7 @@ module cmb_flash_engine (
   reg                aborting_reg;
   reg                erased_reg;
   reg                blank_reg;
+  reg                resumed_reg;
   reg  [       15:0] jumps_reg        [0:15];
 
   reg  [        2:0] state_next;
@@ -516,10 +518,13 @@ module cmb_flash_engine (
       release_event = 1'b0;
     end
 
-    // Start of the cycle before taken back
+    // Start of the cycle before taken back. A bank that the start found
+    // held after a timeout goes back to its hold, or lets go if busy has
+    // fallen meanwhile, as it would have done without the start.
     if (withdraw) begin
-      state_next = STATE_IDLE;
-      test_next  = 1'b0;
+      state_next    = (resumed_reg && bank_busy) ? STATE_STUCK : STATE_IDLE;
+      test_next     = resumed_reg && bank_busy;
+      release_event = resumed_reg && !bank_busy;
     end
   end
 
@@ -538,6 +543,7 @@ module cmb_flash_engine (
       aborting_reg  <= 1'b0;
       erased_reg    <= 1'b0;
       blank_reg     <= 1'b0;
+      resumed_reg   <= 1'b0;
       test_reg      <= 1'b0;
       cmd_valid_reg <= 1'b0;
       cmd_reg       <= CMD_READ;
@@ -558,6 +564,7 @@ module cmb_flash_engine (
       aborting_reg  <= aborting_next;
       erased_reg    <= erased_next;
       blank_reg     <= blank_next;
+      resumed_reg   <= start && state_reg == STATE_STUCK && bank_busy;
       test_reg      <= test_next;
       cmd_valid_reg <= cmd_valid_next;
       cmd_reg       <= cmd_next;
@@ -577,6 +584,7 @@ module cmb_flash_engine (
   end
 
   assign running      = state_reg != STATE_IDLE && state_reg != STATE_STUCK;
+  assign resumed      = resumed_reg;
   assign current_step = past_end ? 4'd15 : step_index;
   assign fail_addr    = word_reg;
   assign fail_bits    = difference;

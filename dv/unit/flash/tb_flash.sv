@@ -1028,6 +1028,76 @@ module tb_flash;
     expect_reg(FL_BANK_STATUS + 12'h010, 32'd0, "bank 1 status after a run without it");
   endtask
 
+  // Series hand-over with bank 1 still held after a timeout of the run
+  // before. An abort one cycle before bank 1 would start leaves it in its
+  // hold with no command and no flag, and the run ends at bank 0's release.
+  // An abort in the hand-over cycle finds it in its first busy wait.
+  task automatic test_series_held();
+    localparam int TIMEOUT_CYCLES = 20;
+    longint handoff;
+    defaults();
+    write_reg(FL_BUSY_TIMEOUT, TIMEOUT_CYCLES);
+    program_steps('{step(OP_READ, ONES), step(OP_END)});
+    start_run();
+    wait_done();
+    handoff = find(0, "RELEASE");
+
+    for (int offset = -1; offset <= 0; offset++) begin
+      string what = $sformatf("held bank 1, abort at hand-over %0d", offset);
+
+      // Bank 1 alone times out and stays held
+      write_reg(FL_CTRL, 32'h2);
+      g_bank[1].u_bank.stuck_busy = 1'b1;
+      start_run();
+      wait_done();
+      expect_result(TIMEOUT, {what, ": earlier run"});
+      if (fl_test[1] !== 1'b1) fail({what, ": bank 1 not held after the earlier run"});
+
+      write_reg(FL_CTRL, 32'h7);
+      start_run();
+      abort_at(handoff + offset);
+      wait_done();
+      check({what, ": bank 0 release"}, find(0, "RELEASE"), handoff);
+      expect_result(ABORTED, what);
+      if (offset < 0) begin
+        check({what, ": done at bank 0 release"}, done_cycle, handoff);
+        expect_reg(FL_BANK_STATUS + 12'h010, 32'd0, {what, ": bank 1 status while held"});
+      end else begin
+        check({what, ": done after bank 1 times out"}, done_cycle, handoff + TIMEOUT_CYCLES + 1);
+        expect_reg(FL_BANK_STATUS + 12'h010, 32'h0000_0006, {what, ": bank 1 status while held"});
+      end
+      if (fl_test[1] !== 1'b1) fail({what, ": bank 1 let go while busy"});
+
+      // Busy falls, and bank 1 lets go three cycles after it
+      g_bank[1].u_bank.stuck_busy = 1'b0;
+      repeat (10) @(posedge clk);
+      check({what, ": bank 1 release after busy falls"},
+            find(1, "RELEASE") - find(1, "BUSY_LOW"), 3);
+      check({what, ": bank 1 commands"}, count(1, "READ") + count(1, "PULSE"), 0);
+      check({what, ": bank 1 test rise"}, count(1, "TEST"), 0);
+      expect_reg(FL_BANK_STATUS + 12'h010, offset < 0 ? 32'd0 : 32'h0000_000E,
+                 {what, ": bank 1 status after its release"});
+    end
+
+    // Busy falls while bank 0 runs, so bank 1 lets go and then starts at the
+    // hand-over as usual. The run ends at its second release.
+    write_reg(FL_CTRL, 32'h2);
+    g_bank[1].u_bank.stuck_busy = 1'b1;
+    start_run();
+    wait_done();
+    write_reg(FL_CTRL, 32'h7);
+    start_run();
+    while (cycle - start_cycle < 10) @(posedge clk);
+    g_bank[1].u_bank.stuck_busy = 1'b0;
+    wait_done();
+    check("held bank 1 lets go during bank 0", find(1, "RELEASE") - find(1, "BUSY_LOW"), 3);
+    check("held bank 1 starts at the hand-over", find(1, "TEST"), handoff);
+    check("held bank 1 reads after the hand-over", find(1, "READ") - handoff, 4);
+    check("done at the second release of bank 1", done_cycle, find(1, "RELEASE", 1));
+    expect_result(PASS, "held bank 1 let go during bank 0");
+    expect_reg(FL_BANK_STATUS + 12'h010, 32'h0000_0018, "bank 1 status after its own run");
+  endtask
+
   task automatic test_registers();
     logic [31:0] value;
     expect_reg(FL_CTRL, 32'h3, "FL_CTRL");
@@ -1153,6 +1223,7 @@ module tb_flash;
       "loops": test_loops();
       "log": test_log();
       "series": test_series();
+      "series_held": test_series_held();
       "registers": test_registers();
       "reset": test_reset();
       "functional": test_functional();
@@ -1168,8 +1239,8 @@ module tb_flash;
   string test_name;
   string all_tests[] = '{"registers", "functional", "program_example", "erase_example",
                          "pulse_width", "pause", "config_error", "timeout", "abort", "loops",
-                         "log", "series", "reset", "blank_example", "blank_log", "blank_disturb",
-                         "blank_abort"};
+                         "log", "series", "series_held", "reset", "blank_example", "blank_log",
+                         "blank_disturb", "blank_abort"};
 
   initial begin
     string run_list[$];
