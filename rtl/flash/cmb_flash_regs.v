@@ -251,7 +251,10 @@ module cmb_flash_regs (
     end
   end
 
-  wire access_error = !listed || (s_reg_write && (!writable || cfg_locked));
+  // The decode above ignores offset[1:0], so an unaligned offset would alias
+  // a listed register
+  wire access_error = !listed || offset[1:0] != 2'b00
+      || (s_reg_write && (!writable || cfg_locked));
   wire write_ok = s_reg_valid && s_reg_write && !access_error;
 
   // Register port answer

@@ -1121,6 +1121,13 @@ module tb_flash;
     read_reg(12'h0B0, value, 1'b1);
     read_reg(12'h180, value, 1'b1);
     read_reg(12'h002, value, 1'b1);
+
+    // Offsets that are not a multiple of four are unlisted everywhere,
+    // also inside the step store, the bank registers and the log
+    write_reg(FL_STEP + 12'h002, 32'h0000_0003, 1'b1);
+    expect_reg(FL_STEP, 32'd0, "FL_STEP[0] after a write to FL_STEP + 2");
+    read_reg(FL_BANK_STATUS + 12'h001, value, 1'b1);
+    read_reg(FL_LOG + 12'h003, value, 1'b1);
     cfg_locked <= 1'b1;
     write_reg(FL_PAUSE, 32'd7, 1'b1);
     write_reg(FL_STEP, 32'd1, 1'b1);
