@@ -423,9 +423,10 @@ then counts as finished at once with a clear status, and done follows bank
 any running bank. For example, with bank 0 released at 132, an abort at 131
 ends the run at 132 with no activity on bank 1, and an abort at 132 releases
 bank 1 at 135. The mask is the only combinational path from ``ctrl_abort`` to
-a collar. A bank 1 that is still held after a timeout in an earlier run is not
-taken back, because it may only let go after a low busy sample. It is started
-and then aborted as before.
+a collar. A bank 1 that is still held after a timeout in an earlier run is taken
+back into its hold, with its test output kept high, because it may only let
+go after a low busy sample. Only a release inside a segment that the run
+started counts towards done.
 
 ====================== =====================================================
 Module                 Job

@@ -347,7 +347,11 @@ APB unless the test names the TAP.
    * - ``flash_top_abort_at_handoff``
      - The same program in a series run with neither bank held, aborted through APB one cycle before, in and one cycle after the cycle R0 in which bank 0 is released and bank 1 would start (R0 = 132). The abort one cycle early no longer reaches bank 0, which keeps its release and a clear aborted flag, and bank 1 must never start because the abort came first. From R0 on, bank 1 is in the first busy wait of its segment, sets its aborted flag and is released at R0 + 3. The checks are those of ``flash_top_abort_at_timeout``.
      - series hand-over under an abort
-     - passes (commit 98d74ba)
+     - passes
+   * - ``flash_top_held_handoff``
+     - The series hand-over with bank 1 still held busy from an earlier run's timeout. An abort one cycle before R0 sends bank 1 back to its hold with no command, no flag and a clear ``FL_BANK_STATUS``. In a second run bank 1's hold lets go while bank 0 is still running, and bank 1 then starts at the hand-over and ends before done.
+     - held bank at the series hand-over
+     - passes
    * - ``flash_top_scheduler``
      - Flash weights 3 and 4 (instances 64 and 65) against budgets of 6, 7 and 8, parallel and series banks, beside sequencer 0 in parallel and series scheduling, and two CONFIG_ERROR runs.
      - demand and budget, CONFIG_ERROR

@@ -159,9 +159,10 @@ passed every test. Other rows name their RTL. The detail is in
   ran on commit 694c800, and it did not build in Verilator.
 - **APB across `rst_n`** (limitation). An APB write that lands in W + 1 and
   meets `rst_n` in W + 2 to W + 4 ends with `pslverr`, so a retry repeats it.
-- **Flash hand-over with a held bank** (limitation). With bank 1 held busy
-  from an earlier timeout, an abort in the cycle after its series start does
-  not take the start back. No test drives that case.
+- **Held flash bank and the budget** (limitation). A bank still held busy
+  from an earlier run's timeout stays in test but is not in the next run's
+  demand, so the power budget does not count it. The specification does not
+  say whether it should.
 - **Flops cleared from their own bits** (open check). The analysers'
   `list_valid_reg` and the sequencers' `remaining_collars_reg` and
   `remaining_types_reg` are cleared by terms taken from their own bits, the
