@@ -1,4 +1,4 @@
-// Replay with analysis on, and flash aborts at the first cycle of a pulse, included in cmb_tb_tests
+// Replay with analysis on, and flash aborts at the first cycle of a pulse, in cmb_tb_tests
 
   // Analyser view of one repair index
   localparam int VIEW_WORDS = 7;
@@ -65,8 +65,8 @@
     check_repair_registers("after the original run", index_bit);
     check_collar_repair("after the original run", 0, 16'h0010);
     read_analyser_view(r, original);
-    $display("RESULT original run: %0d records, %0d dropped, analyser %s", models[0].capture.all.size(),
-             models[0].capture.dropped, repair.analysers[r].text());
+    $display("RESULT original run: %0d records, %0d dropped, analyser %s",
+             models[0].capture.all.size(), models[0].capture.dropped, repair.analysers[r].text());
     if (first_run.size() == 0) begin
       fail_case("records of the original run", "some", "none");
       return;
@@ -88,8 +88,8 @@
     check_collar_repair("after the replay", 0, 16'h0010);
     read_analyser_view(r, replayed);
     foreach (names[k])
-      check($sformatf("%s after the replay, against the original run", names[k]), replayed[32*k+:32],
-            original[32*k+:32]);
+      check($sformatf("%s after the replay, against the original run", names[k]),
+            replayed[32*k+:32], original[32*k+:32]);
 
     // What the analyser would hold had the replay fed it
     table_.build(plan.cfg);
@@ -136,7 +136,8 @@
     foreach (model.engines[bank].events[k]) begin
       flash_event_t e = model.engines[bank].events[k];
       if (e.kind == cmb_tb_flash_pkg::EVENT_PULSE_RISE && e.cycle == rise) fall = 0;
-      else if (e.kind == cmb_tb_flash_pkg::EVENT_PULSE_FALL && fall == 0) return int'(e.cycle - rise);
+      else if (e.kind == cmb_tb_flash_pkg::EVENT_PULSE_FALL && fall == 0)
+        return int'(e.cycle - rise);
     end
     return 0;
   endfunction
@@ -146,9 +147,10 @@
   // the chosen bank's first erase or program pulse. The banks differ in
   // busy latency and setup, so the other bank is at another point then.
   task automatic flash_first_cycle_run(int bank, bit prog, bit one_cycle, int offset);
-    string what = $sformatf("bank %0d, %s pulse of %0d cycles, abort at p%s%0d", bank,
-                            prog ? "program" : "erase", one_cycle ? 1 : prog ? 5 : 12,
-                            offset < 0 ? "" : "+", offset);
+    string kind = prog ? string'("program") : string'("erase");
+    string sign = offset < 0 ? string'("") : string'("+");
+    string what = $sformatf("bank %0d, %s pulse of %0d cycles, abort at p%s%0d", bank, kind,
+                            one_cycle ? 1 : prog ? 5 : 12, sign, offset);
     flash_config cfg = flash_short_config(3'b011);
     flash_timing_t bank_timing[cmb_tb_flash_pkg::BANKS];
     flash_run_model baseline;
@@ -160,7 +162,8 @@
     bank_timing[0] = flash_timing(3, 2, 2, 4, 4, 10);
     bank_timing[1] = flash_timing(2, 1, 0, 6, 4, 10);
     flash_fresh_banks();
-    for (int b = 0; b < cmb_tb_flash_pkg::BANKS; b++) cmb_tb_flash_pkg::set_timing(b, bank_timing[b]);
+    for (int b = 0; b < cmb_tb_flash_pkg::BANKS; b++)
+      cmb_tb_flash_pkg::set_timing(b, bank_timing[b]);
     if (one_cycle) begin
       cfg.prog_pulse = 1;
       cfg.erase_pulse = 1;
