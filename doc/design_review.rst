@@ -58,8 +58,10 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
        ``DLOG_STATUS[12]`` flags a replay on a changed repair state.
      - ``repair_maps_b`` (pending until APPLY), ``repair_apply_at_end`` (no
        apply in a logging run), ``diag_resume_after_repair`` (the change
-       flag). No test runs a replay with analysis enabled, so the rule that
-       a replay does not feed the analysers is not covered
+       flag) and ``diag_resume_replay_analysis`` (a replay with analysis
+       enabled, which reads a failing row that the original run did not
+       see, leaves the analyser view, the pending flag and the repair
+       register as the original run left them)
    * - 6
      - Records c1 to c32 fill the buffer, c33 to c35 drop, a pop frees space,
        c36 to c40 are logged, and resume suppresses all of them.
@@ -118,9 +120,13 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
        pulse edge.
      - ``flash_pulse_width`` (unit) and ``flash_top_pulse_widths`` with
        pulses of one cycle, ``flash_abort`` (unit) and ``flash_top_abort``
-       with aborts inside a pulse and in the busy wait after it, all with the
-       no-command-while-busy assertions on. No test aborts in the first cycle
-       of a pulse
+       with aborts inside a pulse and in the busy wait after it, and
+       ``flash_top_abort_first_cycle`` with aborts from two cycles before to
+       one cycle after the first high cycle of an erase and a program pulse
+       on each bank, also with pulses of one cycle, all with the
+       no-command-while-busy assertions on. ``flash_top_abort_first_cycle``
+       is a known failure on the step field of ``FL_BANK_STATUS``, so no
+       passing test aborts in the first cycle of a pulse yet
    * - 15
      - Reads past the 64th set no syndrome bit, silently.
      - minor
