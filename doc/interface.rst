@@ -1848,7 +1848,7 @@ Register or field   Value
 ==================  ============================================================================
 FL_CYCLE            cycle in which done rose, counted from the start cycle 0
 log word 0 and 1    data cycle c + RW of the failing read, counted the same way
-current step        index of the step in progress. After END it is the END step, and 15 after running past step 15
+current step        index of the step in progress. After END it is the END step, and 15 after running past step 15. An aborted bank enters no step after a + 1, so it keeps the index of the last step it entered
 endurance, pulses   saturate at 0xFFFFFFFF
 ``ctrl_fail``       1 for every result other than PASS
 ``ctrl_error``      1 for TIMEOUT and ABORTED only

@@ -430,7 +430,8 @@ package cmb_ref_flash_pkg;
           if (may_act(e)) stop_at(e);
           break;
         end
-        step = pc;
+        // No step is entered after a + 1
+        if (abort_at < 0 || e <= abort_at + 1) step = pc;
         s = cfg.steps[pc];
         case (int'(s[2:0]))
           OP_END: begin
