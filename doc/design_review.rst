@@ -124,9 +124,7 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
        ``flash_top_abort_first_cycle`` with aborts from two cycles before to
        one cycle after the first high cycle of an erase and a program pulse
        on each bank, also with pulses of one cycle, all with the
-       no-command-while-busy assertions on. ``flash_top_abort_first_cycle``
-       is a known failure on the step field of ``FL_BANK_STATUS``, so no
-       passing test aborts in the first cycle of a pulse yet
+       no-command-while-busy assertions on
    * - 15
      - Reads past the 64th set no syndrome bit, silently.
      - minor
