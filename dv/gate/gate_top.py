@@ -270,7 +270,7 @@ def check(args):
                 failed = True
 
     # The peak is that of the largest process, build or test
-    build = figure(args.dir / "run.log", r"^BUILT \S+ \((\d+) s\)")
+    build = figure(args.dir / "run.log", r"^BUILT \S+ \((\d+) s\b")
     peak = figure(args.dir / "run.time", r"Maximum resident set size \(kbytes\): (\d+)")
     print(f"gate-top {args.dir.name}: build {build or '-'} s, peak resident {int(peak) // 1024 if peak else '-'} MB")
     if failed:
