@@ -272,30 +272,33 @@ The tests check the block against the reference model exactly as they do in
 RTL simulation, with the same seeds, and their time limits are 20 times
 those of ``dv/tests.txt``. The bound checkers are left out of the build
 (``top_units`` in ``dv/builds.txt``), because their target modules are
-replaced. The cells run the PDK's typical-corner models without timing, and
-every flop starts at a random value. Each process of a build and its tests
-is limited to 8 GB of address space, and we built with two compile jobs.
+replaced. The combinational cells run the PDK's typical-corner models
+without timing, the flops run the models of ``dv/gate/asap7_seq.v`` (see
+below), and every flop starts at a random value. Each process of a build
+and its tests is limited to 8 GB of address space, and we built with two
+compile jobs.
 
-The table gives the builds run so far, on the RTL of commit 7c8020f (the last
-commit that changed ``rtl/``) with unit netlists synthesized from it. Cells
-count the cell instances of the chosen types' netlists in the block. Build
-time is that of the Verilator build, and memory is the largest resident size
-of any process of the build and its tests. The machine was shared, with a
-load average of 11 to 37 during these runs.
+The table gives the builds run so far. The access build ran on the RTL of
+commit 7c8020f with the PDK's flop models, and the flash_repair build on the
+RTL of commit 3d5886a (the last commit that changed ``rtl/``) with the flop
+models of ``dv/gate/asap7_seq.v``. In both, the unit netlists were
+synthesized from the same RTL. Cells count the cell instances of the chosen
+types' netlists in the block. Build time is that of the Verilator build, and
+memory is the largest resident size of any process of the build and its
+tests. The machine was shared, with a load average of 11 to 37 during the
+access runs and 8 to 16 during the flash_repair runs.
 
-============ ================================================== ======= ===================== ====== ====== ====== ====
+============ ================================================== ======= ===================== ====== ====== ====== ======
 Build        Types                                              Cells   Test                  Result Build  Memory Run
-============ ================================================== ======= ===================== ====== ====== ====== ====
+============ ================================================== ======= ===================== ====== ====== ====== ======
 access       tap, tap_regif, reg_arbiter, apb_slave, scheduler  11,475  ``sched_admit_all``   pass   38 min 1.3 GB 92 s
 access                                                                  ``marchc_c_tap``      pass                 76 s
-flash_repair flash_bist, flash_collar, repair_ctrl,             36,606  ``flash_top_example_  pass   35 min 2.0 GB 2 s
+flash_repair flash_bist, flash_collar, repair_ctrl,             36,887  ``flash_top_example_  pass   24 min 1.9 GB 1.2 s
              repair_register_a, repair_register_b,                      program``
              repair_register_d
-flash_repair                                                            ``repair_autoload_    fail                 stopped
-                                                                        fused``                                    at 188 s
-custom       repair_ctrl                                        4,777   ``repair_autoload_    fail   24 min 1.2 GB 693 s
+flash_repair                                                            ``repair_autoload_    pass                 25.9 s
                                                                         fused``
-============ ================================================== ======= ===================== ====== ====== ====== ====
+============ ================================================== ======= ===================== ====== ====== ====== ======
 
 In the access build, ``sched_admit_all`` checks the scheduler's admissions,
 start cycles and power budget against the reference model for a parallel
@@ -306,65 +309,30 @@ every register access of a March C- run through the TAP. We first ran
 through the TAP, so every scheduler test needs APB and the TAP path is
 covered by ``marchc_c_tap`` instead.
 
-``repair_autoload_fused`` fails on the netlists. The fuse image is
-preloaded and ``por_n`` pulsed, and the checks during the autoload pass
-(``REPAIR_STATUS`` reads 0x101). At cycle 5,900, when the test expects
-the load to be done, the repair controller is still busy, ``REPAIR_STATUS`` reads 0x101
-instead of 0x102, the fuse model has counted no load, and every repair
-register and ``mem_repair`` word then reads 0 instead of its image value.
-This is seed 1, and we stopped the run after 188 s, once it had reported
-these 44 cases. A run of the same binary with seed 2 reported the same 44
-cases.
+The flops of the PDK's cell models are sequential UDPs, and Verilator 5.052
+turns the edge lines of a UDP table into blocking assignments. A netlist
+flop therefore takes its new value in the middle of the clock edge, and a
+flop or RTL process that the scheduler evaluates after it on the same edge
+reads the new value. In a small Verilator testbench with a chain of two
+``DFFHQx4_ASAP7_75t_R`` cells, for example, both flops took the input on
+the same edge. The order is the scheduler's choice and differs between
+builds. The first flash_repair build, on the RTL of commit 7c8020f, failed
+``repair_autoload_fused`` because the repair controller's netlist never
+completed a fuse transfer, while the same netlist matched its RTL in Icarus
+and passed the repair unit tests in Verilator one at a time.
+``dv/gate/top_units.f`` therefore takes the flops
+from ``dv/gate/asap7_seq.v``, which models each ASAP7 flop with a
+nonblocking assignment, and keeps the PDK's models of the combinational
+cells. The Icarus checks of ``make gate`` still use the PDK models.
 
-The failure follows the repair_ctrl netlist. A build (custom in the table) with repair_ctrl as its only
-netlist (the steps of ``make gate-top GATE_TYPES=repair_ctrl
-TESTS=repair_autoload_fused``, with a monitor of the controller's ports added
-to the generated wrapper) fails in the same way at cycle 5,900 with seed 1,
-and its test then runs into the testbench watchdog after 2,000,000 cycles.
-The build took 24 min and the run 11 min, at 1.2 GB. On the same binary
-``sched_por_autoload`` fails on the autoload as well, and
-``repair_fuse_transfer`` fails on a STORE, where ``REPAIR_STATUS`` stays at
-0x201 (busy, command STORE) and the fuse model counts no store. In that run
-the monitor saw no port of the controller change after the first reset,
-not even ``repair_busy``, while ``REPAIR_STATUS`` read busy. We stopped
-both of these runs after 9 minutes. So
-the controller in this build never completes a fuse transfer, whether the
-autoload strap or a command starts it. In the autoload case the monitor
-shows ``repair_busy`` rising only when ``por_rst_n`` is released, although
-``fuse_autoload`` is high through the whole reset, and ``fuse_req`` never
-rising.
-
-The netlist itself has not shown a fault. These are the checks we ran on the
-netlists of commit 7c8020f, outside ``make``:
-
-============================ ========================================================== ============
-Netlist                      Check                                                      Result
-============================ ========================================================== ============
-repair_ctrl                  Icarus, netlist beside its RTL, 200,000 cycles of random   no mismatch
-                             resets, straps, commands, register accesses and fuse
-                             handshakes, every output compared each cycle (4-state)
-repair_ctrl                  Icarus, ``por_n`` held low for 16 cycles with the strap    no mismatch
-                             high and left high, as in ``repair_autoload_fused``
-repair_ctrl                  Verilator, the same directed case with the resets from     no mismatch
-                             cmb_reset_sync, and again with the strap and ``por_n``
-                             written from another module
-repair_ctrl                  Verilator, the repair unit testbench (``dv/unit/repair``)  8 of 8 pass
-                             with the netlist in place of the RTL, every ``+test``
-repair_register_a, _b, _d    Icarus, each netlist beside its RTL, 20,000 cycles of      no mismatch
-                             random chain, load and reset inputs
-============================ ========================================================== ============
-
-The unit testbench on the netlist, built at the C++ optimization of the
-top-level build instead of the unit builds' ``-O0``, passed ``autoload``,
-``load_store``, ``reset`` and ``timeout`` as well. So the same netlist works
-in Verilator in the unit testbench and fails in
-the top-level build, and the cause is still open. A Verilator scheduling
-problem between the RTL and the non-inlined cells of ``dv/gate/cells.vlt``
-is one candidate we have not ruled out. The next step is a trace of
-``u_repair_ctrl`` in the top-level build around the ``por_n`` release,
-comparing its input ports and ``s_reg_rdata`` with the RTL run of the same
-seed. Nothing under ``rtl/`` or ``dv/gate/`` has been changed for this
-failure.
+With these models the flash_repair build passed both its tests with seed 1
+(table above). On the same binary, ``sched_por_autoload`` and
+``repair_fuse_transfer``, which had failed with the repair controller's
+netlist in the same way, passed as well. We also built the repair unit
+testbench on the repair_ctrl netlist of commit 3d5886a with each set of flop
+models, outside ``make``. With the new models all eight tests and
+``+test=all`` passed with seed 1, and with the PDK's ``+test=refusals``
+failed. The access build has not been run again with the new flop models.
 
 The group 0, collar and group 2 and 3 builds have not run, so the
 sequencers, diagnosis captures, syndrome tables, compare lines, collars and
