@@ -320,10 +320,20 @@ builds. The first flash_repair build, on the RTL of commit 7c8020f, failed
 ``repair_autoload_fused`` because the repair controller's netlist never
 completed a fuse transfer, while the same netlist matched its RTL in Icarus
 and passed the repair unit tests in Verilator one at a time.
-``dv/gate/top_units.f`` therefore takes the flops
-from ``dv/gate/asap7_seq.v``, which models each ASAP7 flop with a
-nonblocking assignment, and keeps the PDK's models of the combinational
-cells. The Icarus checks of ``make gate`` still use the PDK models.
+
+We traced the failure in a build with repair_ctrl as the only netlist, the
+PDK's flops and the RTL of commit 3d5886a, with the controller's RTL placed
+beside the netlist on the same inputs. The netlist's outputs equalled the
+RTL's at every falling clock edge, but the testbench saw ``fuse_req`` rise
+on the same edge that set it. ``sched_por_autoload`` counted that rise 2
+cycles after the ``por_n`` rise instead of 3, and in
+``repair_autoload_fused`` the LOAD ended with header and CRC errors
+(``REPAIR_STATUS`` 0x10C instead of 0x102 at cycle 1,144, seed 1).
+
+``dv/gate/top_units.f`` therefore takes the flops from
+``dv/gate/asap7_seq.v``, which models each ASAP7 flop with a nonblocking
+assignment, and keeps the PDK's models of the combinational cells. The
+Icarus checks of ``make gate`` still use the PDK models.
 
 With these models the flash_repair build passed both its tests with seed 1
 (table above). On the same binary, ``sched_por_autoload`` and
