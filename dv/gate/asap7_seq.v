@@ -93,8 +93,9 @@ module DFFLQx4_ASAP7_75t_R (
 endmodule
 
 // Set wins when both are low, as in the PDK model. Releasing SETN while
-// RESETN is still low leaves QN at 0 until the next clock edge, where the
-// PDK model goes to 1 at once.
+// RESETN is still low leaves QN at 0 until the next clock edge, whereas the
+// PDK model goes to 1 at once. The TAP netlist ties the unused input high,
+// so the case does not arise there.
 module DFFASRHQNx1_ASAP7_75t_R (
     QN,
     D,
