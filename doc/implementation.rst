@@ -278,21 +278,19 @@ below), and every flop starts at a random value. Each process of a build
 and its tests is limited to 8 GB of address space, and we built with two
 compile jobs.
 
-The table gives the builds run so far. The access build ran on the RTL of
-commit 7c8020f with the PDK's flop models, and the flash_repair build on the
-RTL of commit 3d5886a (the last commit that changed ``rtl/``) with the flop
-models of ``dv/gate/asap7_seq.v``. In both, the unit netlists were
-synthesized from the same RTL. Cells count the cell instances of the chosen
-types' netlists in the block. Build time is that of the Verilator build, and
-memory is the largest resident size of any process of the build and its
-tests. The machine was shared, with a load average of 11 to 37 during the
-access runs and 8 to 16 during the flash_repair runs.
+The table gives the builds run so far, on the RTL of commit 3d5886a (the
+last commit that changed ``rtl/``) with unit netlists synthesized from it and
+the flop models of ``dv/gate/asap7_seq.v``. Cells count the cell instances
+of the chosen types' netlists in the block. Build time is that of the
+Verilator build, and memory is the largest resident size of any process of
+the build and its tests. The machine was shared, with a load average of 8 to
+16 during these runs.
 
 ============ ================================================== ======= ===================== ====== ====== ====== ======
 Build        Types                                              Cells   Test                  Result Build  Memory Run
 ============ ================================================== ======= ===================== ====== ====== ====== ======
-access       tap, tap_regif, reg_arbiter, apb_slave, scheduler  11,475  ``sched_admit_all``   pass   38 min 1.3 GB 92 s
-access                                                                  ``marchc_c_tap``      pass                 76 s
+access       tap, tap_regif, reg_arbiter, apb_slave, scheduler  11,322  ``sched_admit_all``   pass   15 min 1.3 GB 25.7 s
+access                                                                  ``marchc_c_tap``      pass                 26.6 s
 flash_repair flash_bist, flash_collar, repair_ctrl,             36,887  ``flash_top_example_  pass   24 min 1.9 GB 1.2 s
              repair_register_a, repair_register_b,                      program``
              repair_register_d
@@ -335,14 +333,16 @@ cycles after the ``por_n`` rise instead of 3, and in
 assignment, and keeps the PDK's models of the combinational cells. The
 Icarus checks of ``make gate`` still use the PDK models.
 
-With these models the flash_repair build passed both its tests with seed 1
-(table above). On the same binary, ``sched_por_autoload`` and
+With these models both builds passed their tests with seed 1 (table above).
+On the flash_repair binary, ``sched_por_autoload`` and
 ``repair_fuse_transfer``, which had failed with the repair controller's
 netlist in the same way, passed as well. We also built the repair unit
 testbench on the repair_ctrl netlist of commit 3d5886a with each set of flop
 models, outside ``make``. With the new models all eight tests and
 ``+test=all`` passed with seed 1, and with the PDK's ``+test=refusals``
-failed. The access build has not been run again with the new flop models.
+failed. On the RTL of commit 7c8020f with the PDK's flops, the access build
+had passed both its tests and the flash_repair build had passed
+``flash_top_example_program``.
 
 The group 0, collar and group 2 and 3 builds have not run, so the
 sequencers, diagnosis captures, syndrome tables, compare lines, collars and
