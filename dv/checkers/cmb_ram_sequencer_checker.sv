@@ -1,7 +1,8 @@
 // Bound checker for cmb_ram_sequencer
 module cmb_ram_sequencer_checker #(
     parameter int CREDIT_DEPTH = 18,
-    parameter int COLLARS = 16
+    parameter int COLLARS = 16,
+    parameter int MAX_LATENCY = 5
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -11,8 +12,10 @@ module cmb_ram_sequencer_checker #(
     input logic        s_reg_write,
     input logic [31:0] s_reg_rdata,
     input logic        ctrl_start,
+    input logic        ctrl_abort,
     input logic        ctrl_busy,
     input logic        ctrl_done,
+    input logic        ctrl_error,
     input logic        run_start,
     input logic        tb_valid,
     input logic [COLLARS-1:0] collar_test,
@@ -99,6 +102,18 @@ module cmb_ram_sequencer_checker #(
 
   no_pass_end_after_done :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) ctrl_done |=> !pass_end);
+
+  // Abort: done in a + 5 + I + O, whatever the analysers do
+  logic aborting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl_done) aborting <= 1'b0;
+    else if (ctrl_abort && ctrl_busy) aborting <= 1'b1;
+  end
+
+  abort_ends_run :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      ctrl_abort && ctrl_busy && !aborting |-> ##(MAX_LATENCY + 5) ctrl_done && ctrl_error);
 
   // Test cycle counts slots, not stalls
   test_cycle_step :
@@ -200,7 +215,8 @@ endmodule
 
 bind cmb_ram_sequencer cmb_ram_sequencer_checker #(
     .CREDIT_DEPTH(CREDIT_DEPTH),
-    .COLLARS     (COLLARS)
+    .COLLARS     (COLLARS),
+    .MAX_LATENCY (cmb_group_max_latency(GROUP))
 ) u_cmb_ram_sequencer_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -210,8 +226,10 @@ bind cmb_ram_sequencer cmb_ram_sequencer_checker #(
     .s_reg_write   (s_reg_write),
     .s_reg_rdata   (s_reg_rdata),
     .ctrl_start    (ctrl_start),
+    .ctrl_abort    (ctrl_abort),
     .ctrl_busy     (ctrl_busy),
     .ctrl_done     (ctrl_done),
+    .ctrl_error    (ctrl_error),
     .run_start     (run_start),
     .tb_valid      (tb_valid),
     .collar_test   (collar_test),

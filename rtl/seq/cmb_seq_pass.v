@@ -176,14 +176,17 @@ module cmb_seq_pass #(
   reg run_apply_end_reg;
 
   // A finished run waits in ST_END while an analyser is busy, and ctrl_done
-  // follows analysis_busy in the same cycle.
-  wire finishing = state_reg == ST_END && !analysis_busy;
+  // follows analysis_busy in the same cycle. An aborted run ends on its own
+  // count and leaves a late walk to finish after ctrl_done.
+  wire finishing = state_reg == ST_END && (!analysis_busy || aborted_reg);
   wire busy = state_reg != ST_IDLE && !finishing;
   wire start_run = ctrl_start && !busy;
-  // Outside ST_END busy is the state alone, so we decode the abort from the
-  // state and keep analysis_busy off the path into the issue stage
-  wire abort_run = ctrl_abort && state_reg != ST_IDLE && state_reg != ST_ABORT
+  // Outside ST_END busy is the state alone, so we decode the abort for the
+  // issue stage from the state and keep analysis_busy off its path. An abort
+  // in ST_END counts only while an analyser holds the run.
+  wire abort_issue = ctrl_abort && state_reg != ST_IDLE && state_reg != ST_ABORT
       && state_reg != ST_END;
+  wire abort_run = abort_issue || (ctrl_abort && state_reg == ST_END && !finishing);
 
   // A resume run tests only the resume collar, whatever COLLAR_EN holds
   wire resume_mode = run_options[OPTION_RESUME] && diagnosis;
@@ -279,7 +282,7 @@ module cmb_seq_pass #(
         ST_IDLE: begin
         end
         ST_END: begin
-          if (!analysis_busy) begin
+          if (finishing) begin
             state_next = ST_IDLE;
             done_next  = 1'b1;
           end
@@ -427,8 +430,8 @@ module cmb_seq_pass #(
   assign seq_collar_enable = {{ENABLE_W - COLLARS{1'b0}}, run_collars};
 
   assign pass_prime = state_reg == ST_SELECT;
-  assign pass_setup = state_reg == ST_SETUP && !abort_run;
-  assign issue_stop = abort_run;
+  assign pass_setup = state_reg == ST_SETUP && !abort_issue;
+  assign issue_stop = abort_issue;
   assign pass_type = pass_type_reg;
   assign pass_collar = pass_collar_reg;
   assign pass_latency = latency[2:0];
