@@ -72,6 +72,62 @@
     check("REPAIR_PENDING[4] after an aborted run", pending[4], 1);
   endtask
 
+  // The same abort on a fault-free collar, where the walk of an empty list
+  // holds ctrl_done for two cycles after pass_end. A first run measures
+  // pass_end from the start write's setup phase, and the second run puts the
+  // abort at the sequencer in its pass_end cycle.
+  task automatic test_release_abort_at_pass_end();
+    run_config cfg = march_run(0, 16'h0010);
+    bit [31:0] status;
+    bit [31:0] seq_status;
+    bit error;
+    bit abort_error;
+    longint unsigned pass_end_offset;
+    longint unsigned pass_end_seen;
+    longint unsigned abort_seen = 0;
+    longint unsigned done_seen = 0;
+    int gap;
+    configure(cfg);
+    write_reg(seq_reg(0, RUN_CFG), cfg.run_cfg_word() | RUN_ANALYSIS);
+
+    sched_ctrl_setups.delete();
+    write_reg(SCHED_CTRL, {19'b0, 5'b00001, 8'h05});
+    do @(negedge cmb_tb_top.clk); while (!release_pass_end);
+    pass_end_offset = cmb_tb_pkg::cycle - sched_ctrl_setups[0];
+    release_wait_idle(status);
+    check("SCHED_STATUS of the fault-free run", status[3:0], 4'b0010);
+
+    // The abort's setup phase comes 6 + gap cycles after the start's, and the
+    // sequencer sees it 3 cycles after its own setup phase
+    gap = int'(pass_end_offset) - 9;
+    sched_ctrl_setups.delete();
+    fork
+      cmb_tb_top.u_apb.write_pair(SCHED_CTRL, {19'b0, 5'b00001, 8'h05}, SCHED_CTRL, 32'h0000_0002,
+                                  gap, error, abort_error);
+      begin
+        do @(negedge cmb_tb_top.clk); while (!release_pass_end);
+        pass_end_seen = cmb_tb_pkg::cycle;
+        for (int k = 0; k < 40; k++) begin
+          if (release_abort && abort_seen == 0) abort_seen = cmb_tb_pkg::cycle;
+          if (release_done && done_seen == 0) done_seen = cmb_tb_pkg::cycle;
+          @(negedge cmb_tb_top.clk);
+        end
+      end
+    join
+    release_wait_idle(status);
+    read_reg(seq_reg(0, SEQ_STATUS), seq_status);
+    $display("RESULT abort at pass_end: start write error %0d, abort write error %0d, pass_end %0d, ctrl_abort %0d, ctrl_done %0d, SEQ_STATUS 0x%08h, SCHED_STATUS 0x%08h",
+             error, abort_error, pass_end_seen, abort_seen, done_seen, seq_status, status);
+    if (error || abort_error || abort_seen != pass_end_seen || done_seen <= abort_seen) begin
+      fail_case("abort in the pass_end cycle, before ctrl_done", "accepted writes, abort first",
+                $sformatf("abort %0d, pass_end %0d, done %0d", abort_seen, pass_end_seen, done_seen));
+      return;
+    end
+    check("SEQ_STATUS.aborted", seq_status[3], 1);
+    check("SCHED_STATUS fail after an accepted abort", status[2], 1);
+    check("SCHED_STATUS ctrl_error of sequencer 0", status[24], 1);
+  endtask
+
   // A RESOURCE write started on the ring just before a run. The start is
   // accepted because the sequencer is idle, but the ring update comes about
   // a hundred cycles later, when the collar is already in test.
@@ -163,3 +219,4 @@
   `CMB_LISTED_TEST("release_ring_write_into_run", begin repair.power_on(); test_release_ring_write_into_run(); end)
   `CMB_LISTED_TEST("release_resume_ring_write", begin repair.power_on(); test_release_resume_ring_write(); end)
   `CMB_LISTED_TEST("release_ring_write_into_store", begin repair.power_on(); test_release_ring_write_into_store(); end)
+  `CMB_LISTED_TEST("release_abort_at_pass_end", begin repair.power_on(); test_release_abort_at_pass_end(); end)
