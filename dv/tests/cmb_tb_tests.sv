@@ -1115,6 +1115,7 @@ module cmb_tb_tests;
   `include "cmb_tb_field_tests.svh"
   `include "cmb_tb_sched_tests.svh"
   `include "cmb_tb_review_tests.svh"
+  `include "cmb_tb_release_tests.svh"
 
   `CMB_LISTED_TEST("sched_admit_all", test_sched_admit_all())
   `CMB_LISTED_TEST("sched_waves", test_sched_waves())
