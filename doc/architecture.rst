@@ -190,14 +190,21 @@ A collar that fails the check is skipped and reads invalid rather than pass or
 fail. The check works from a program summary that is updated as elements are
 written, so it is a few gates per collar and never a scan of the store.
 
-An element write from the register port reaches the store one cycle after the
-access, through a write stage of its own. Decoding the port straight into the
-enables of the 1,792 store flops left too little setup margin after routing.
-A read of the same element in the cycle after the write is answered from the
-write stage. The read count of ``PROG_SUMMARY`` and ``SEQ_STATUS.truncated``
-take the last adder stage in the read path, so the whole summary is current
-from the third cycle after the write, which is the earliest cycle in which the
-arbiter can bring the next access to the window.
+The register block takes the register port's inputs straight into flops and
+decodes the access in the next cycle, from those copies. Layout constrains
+every input with a minimum delay of 0, so hold repair buffers the inputs, and
+ahead of the decode those buffers took the writes' setup margin. The answer
+therefore comes two cycles after the request.
+
+An element write then reaches the store through a write stage of its own, so
+the store holds it from the third cycle after the request. Decoding straight
+into the enables of the 1,792 store flops left too little setup margin after
+routing. A read of the same element decoded in the cycle after the write is
+answered from the write stage. The read count of ``PROG_SUMMARY`` and
+``SEQ_STATUS.truncated`` take the last adder stage in the read path, so the
+whole summary is current from the fourth cycle after the request. That is the
+earliest cycle in which the arbiter can bring the next access to the window,
+and the block decodes that access one cycle later still.
 
 Group size
 ~~~~~~~~~~

@@ -675,6 +675,11 @@ Offset      Register      Access Reset        Fields
 A ``PROG_LENGTH`` write of 0 or above 32, and a ``RUN_CFG`` write with program
 3, complete with an error.
 
+The window answers every access two cycles after its request. A write takes
+effect in the cycle of its answer. The access checks (the lock, the ring's
+busy flag, the sequencer's own run) and a read see the state of the cycle
+after the request.
+
 ``SEQ_STATUS``:
 
 ====== ============ ===========================================================

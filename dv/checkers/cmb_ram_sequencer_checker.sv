@@ -55,16 +55,18 @@ module cmb_ram_sequencer_checker #(
     armed <= 1'b1;
   end
 
-  // Register port: one answer, one cycle after each request
+  // Register port: one answer, two cycles after each request
   register_answer :
-  assert property (@(posedge clk) disable iff (!armed || !rst_n) s_reg_valid |=> s_reg_done);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) s_reg_valid |-> ##2 s_reg_done);
 
   register_no_spurious_answer :
-  assert property (@(posedge clk) disable iff (!armed || !rst_n) s_reg_done |-> $past(s_reg_valid));
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) s_reg_done |-> $past(
+      s_reg_valid, 2
+  ));
 
   register_write_no_data :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) s_reg_done && ($past(
-      s_reg_write
+      s_reg_write, 2
   ) || s_reg_error) |-> s_reg_rdata == 32'd0);
 
   // Test bus only inside a pass, to collars under test

@@ -1,5 +1,6 @@
-// Register block of the sequencer window. Every access is answered one
-// cycle after its request. A refused write changes nothing, except that a
+// Register block of the sequencer window. The port's inputs are registered
+// first, and every access is answered two cycles after its request. A
+// refused write changes nothing, except that a
 // ring start refused because its collar is under test sets RING_CTRL.error.
 // The collar maps keep their 16-bit fields, and the bits of collars the
 // group does not have read as 0.
@@ -132,8 +133,31 @@ module cmb_seq_regs #(
   reg [31:0] rdata_reg;
   reg ring_start_reg;
 
+  // Request register
+  // Every port input goes straight into a flop and the decode works from the
+  // copies. The inputs have a minimum delay of 0, so hold repair pads them,
+  // and that padding ahead of the decode cost the writes their setup.
+  reg request_valid_reg;
+  reg request_write_reg;
+  reg [11:0] request_addr_reg;
+  reg [31:0] request_wdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_valid_reg <= 1'b0;
+      request_write_reg <= 1'b0;
+      request_addr_reg  <= 12'd0;
+      request_wdata_reg <= 32'd0;
+    end else begin
+      request_valid_reg <= s_reg_valid;
+      request_write_reg <= s_reg_write;
+      request_addr_reg  <= s_reg_addr;
+      request_wdata_reg <= s_reg_wdata;
+    end
+  end
+
   // Decode
-  wire [11:0] offset = s_reg_addr;
+  wire [11:0] offset = request_addr_reg;
   wire aligned = offset[1:0] == 2'b00;
   wire locked = cfg_locked || run_busy;
   wire in_elements = offset[11:8] == ELEM_PAGE;
@@ -145,7 +169,7 @@ module cmb_seq_regs #(
   wire in_vector = in_bg_a || in_bg_b || in_mask;
 
   // Write checks
-  wire [31:0] wdata = s_reg_wdata;
+  wire [31:0] wdata = request_wdata_reg;
   wire cfg_bad = wdata[3:0] > OP_COUNT_MAX || wdata[6:5] == ORDER_INVALID
       || wdata[8:7] == MODE_INVALID || wdata[15:14] == 2'b11 || wdata[31:24] != 8'd0;
   reg ops_bad;
@@ -297,10 +321,10 @@ module cmb_seq_regs #(
   end
 
   wire access_ok = mapped && aligned;
-  wire write_accepted = s_reg_valid && s_reg_write && access_ok && writable && write_ok;
-  wire access_error = !access_ok || (s_reg_write && !(writable && write_ok));
-  wire ring_refusal = s_reg_valid && s_reg_write && access_ok && offset == RING_CTRL && writable
-      && ring_request_start && !ring_request_bad && ring_refused;
+  wire write_accepted = request_valid_reg && request_write_reg && access_ok && writable && write_ok;
+  wire access_error = !access_ok || (request_write_reg && !(writable && write_ok));
+  wire ring_refusal = request_valid_reg && request_write_reg && access_ok && offset == RING_CTRL
+      && writable && ring_request_start && !ring_request_bad && ring_refused;
 
   // Word select of the user vector bits
   reg [W-1:0] word_bits;
@@ -380,9 +404,9 @@ module cmb_seq_regs #(
       error_reg <= 1'b0;
       rdata_reg <= 32'd0;
     end else begin
-      done_reg  <= s_reg_valid;
-      error_reg <= s_reg_valid && access_error;
-      rdata_reg <= s_reg_valid && !s_reg_write && access_ok ? read_value : 32'd0;
+      done_reg  <= request_valid_reg;
+      error_reg <= request_valid_reg && access_error;
+      rdata_reg <= request_valid_reg && !request_write_reg && access_ok ? read_value : 32'd0;
     end
   end
 

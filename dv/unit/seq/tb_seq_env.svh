@@ -661,6 +661,8 @@ class tb_seq_env #(
     @(posedge vif.clk);
     vif.s_reg_valid <= 0;
     @(posedge vif.clk);
+    check(!vif.s_reg_done, "first access after reset answered after one cycle");
+    @(posedge vif.clk);
     check(vif.s_reg_done && !vif.s_reg_error && vif.s_reg_rdata == {16'd0, COLLAR_MASK}, $sformatf(
           "first access after reset: done %0d error %0d data %h",
           vif.s_reg_done,
