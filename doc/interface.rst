@@ -727,19 +727,30 @@ Bits   Field     Meaning
 8      write     1 write ``RING_DATA`` to the register, 0 read it
 9      start     write 1 to start; reads 0
 16     busy      RO, an access is in progress
-17     error     RO, the last start was refused
+17     error     RO, the last start was refused or its write was dropped
 ====== ========= ==============================================================
 
 A write to ``RING_CTRL``, ``RING_DATA_LO`` or ``RING_DATA_HI`` while busy
 completes with an error. A start with register 0, 6 or 7 completes with an
 error, and so does a start that writes EXEC_STATUS or DIAGNOSIS, which are
 read only, or one that names a collar the group does not have (see `Groups of
-fewer collars`_). A start that would write STATUS, SIGNATURE or RESOURCE of a collar
-enabled in ``COLLAR_EN`` while the sequencer runs is refused: the register
-write completes with an error, ``RING_CTRL.error`` is set and nothing moves on
-the ring. Reads are allowed at any time. When the access ends, busy falls and,
-for a read, ``RING_DATA`` holds the register right-aligned. A write leaves
-``RING_DATA`` unchanged. The next accepted start clears ``RING_CTRL.error``.
+fewer collars`_). Reads are allowed at any time. When the access ends, busy
+falls and, for a read, ``RING_DATA`` holds the register right-aligned. A write
+leaves ``RING_DATA`` unchanged. The next accepted start clears
+``RING_CTRL.error``.
+
+A start that would write STATUS, SIGNATURE or RESOURCE of a collar enabled in
+``COLLAR_EN`` while the sequencer runs is refused. The register write
+completes with an error, ``RING_CTRL.error`` is set and nothing moves on the
+ring.
+
+Every accepted write either lands or ends with ``RING_CTRL.error`` set. The
+register changes only at the update, at the end of the access, and a run can
+start while the access shifts. If the collar is in test in the update cycle,
+it refuses the update, and the master sets the error bit as busy falls. For
+example, a RESOURCE write of collar 4 started just before a run of collar 4
+reaches its update about a hundred cycles into the run, and ends with the
+error bit set and the repair register as it was.
 
 Collar registers
 ----------------

@@ -2,13 +2,16 @@
 module cmb_ring_master_checker #(
     parameter int COLLARS = 16
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       start,
-    input logic       busy,
-    input logic       done,
-    input logic [1:0] ring_cmd,
-    input logic [2:0] ring_reg
+    input logic               clk,
+    input logic               rst_n,
+    input logic               start,
+    input logic               busy,
+    input logic               done,
+    input logic               write_dropped,
+    input logic [COLLARS-1:0] collar_test,
+    input logic [        3:0] collar_reg,
+    input logic [        1:0] ring_cmd,
+    input logic [        2:0] ring_reg
 );
 
   localparam logic [1:0] CMD_IDLE = 2'd0;
@@ -47,6 +50,21 @@ module cmb_ring_master_checker #(
       busy
   ) |-> ring_cmd == CMD_IDLE);
 
+  // The master reports a drop exactly when the collar refuses its update
+  logic [15:0] test_wide;
+  logic addressed_in_test;
+  assign test_wide = 16'(collar_test);
+  assign addressed_in_test = test_wide[collar_reg];
+
+  dropped_with_done :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) write_dropped |-> done);
+
+  dropped_when_refused :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      ring_cmd == CMD_UPDATE && ring_reg != 3'd0 |=> done && write_dropped == $past(
+      addressed_in_test
+  ));
+
   // Scan lengths: two stages a collar while selecting, then every other
   // collar's select and bypass stage around the addressed register
   int shifts = 0;
@@ -83,11 +101,14 @@ endmodule
 bind cmb_ring_master cmb_ring_master_checker #(
     .COLLARS(COLLARS)
 ) u_cmb_ring_master_checker (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .start   (start),
-    .busy    (busy),
-    .done    (done),
-    .ring_cmd(ring_cmd),
-    .ring_reg(ring_reg)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .busy         (busy),
+    .done         (done),
+    .write_dropped(write_dropped),
+    .collar_test  (collar_test),
+    .collar_reg   (collar_reg),
+    .ring_cmd     (ring_cmd),
+    .ring_reg     (ring_reg)
 );

@@ -156,6 +156,7 @@ module cmb_ram_sequencer #(
   wire [63:0] ring_wdata;
   wire ring_busy;
   wire ring_done;
+  wire ring_dropped;
   wire [63:0] ring_rdata;
 
   cmb_seq_regs #(
@@ -214,6 +215,7 @@ module cmb_ram_sequencer #(
       .ring_wdata     (ring_wdata),
       .ring_busy      (ring_busy),
       .ring_done      (ring_done),
+      .ring_dropped   (ring_dropped),
       .ring_rdata     (ring_rdata)
   );
 
@@ -364,20 +366,22 @@ module cmb_ram_sequencer #(
   cmb_ring_master #(
       .COLLARS(COLLARS)
   ) u_ring_master (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (ring_start),
-      .collar  (ring_collar),
-      .register(ring_register),
-      .write   (ring_write),
-      .wdata   (ring_wdata),
-      .busy    (ring_busy),
-      .done    (ring_done),
-      .rdata   (ring_rdata),
-      .ring_cmd(ring_cmd),
-      .ring_reg(ring_reg),
-      .ring_si (ring_si),
-      .ring_so (ring_so)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (ring_start),
+      .collar         (ring_collar),
+      .register       (ring_register),
+      .write          (ring_write),
+      .wdata          (ring_wdata),
+      .busy           (ring_busy),
+      .done           (ring_done),
+      .write_dropped  (ring_dropped),
+      .rdata          (ring_rdata),
+      .collar_test    (collar_test),
+      .ring_cmd       (ring_cmd),
+      .ring_reg       (ring_reg),
+      .ring_si        (ring_si),
+      .ring_so        (ring_so)
   );
 
   // Register fields and records hold collars 0 to 15, so a larger group

@@ -3,7 +3,8 @@
 // collar's SELECT is set, and the second captures the addressed register,
 // shifts it past the master and, for a write, updates it. The chain position
 // of the addressed collar's data follows from its index alone, because every
-// other collar inserts one bypass bit.
+// other collar inserts one bypass bit. A write that a collar in test
+// refuses at the update ends with write_dropped beside done.
 module cmb_ring_master #(
     parameter integer COLLARS = 16
 ) (
@@ -17,7 +18,10 @@ module cmb_ring_master #(
     input [63:0] wdata,
     output busy,
     output done,
+    output write_dropped,
     output [63:0] rdata,
+
+    input [COLLARS-1:0] collar_test,
 
     output [1:0] ring_cmd,
     output [2:0] ring_reg,
@@ -27,6 +31,7 @@ module cmb_ring_master #(
 
   localparam integer DATA_W = 64;
   localparam integer COUNT_W = 7;
+  localparam integer RING_COLLARS = 16;
   localparam integer SELECT_BITS = 2 * COLLARS;
   localparam [COUNT_W-1:0] SELECT_LENGTH = SELECT_BITS[COUNT_W-1:0];
   localparam [COUNT_W-1:0] OTHER_STAGES = SELECT_LENGTH - 1'b1;
@@ -68,6 +73,8 @@ module cmb_ring_master #(
   reg si_next;
   reg done_reg;
   reg done_next;
+  reg dropped_reg;
+  reg dropped_next;
   reg [DATA_W-1:0] rdata_reg;
   reg [DATA_W-1:0] rdata_next;
 
@@ -94,6 +101,10 @@ module cmb_ring_master #(
   wire [DATA_W-1:0] tx_after = in_window ? tx_reg >> 1 : tx_reg;
   wire [DATA_W-1:0] rx_aligned = rx_reg >> (DATA_W[COUNT_W-1:0] - length);
 
+  // Write outcome
+  wire [RING_COLLARS-1:0] test_wide = {{RING_COLLARS - COLLARS{1'b0}}, collar_test};
+  wire collar_in_test = test_wide[collar_reg];
+
   always @* begin
     state_next = state_reg;
     count_next = count_reg;
@@ -106,6 +117,7 @@ module cmb_ring_master #(
     ring_reg_next = 3'd0;
     si_next = 1'b0;
     done_next = 1'b0;
+    dropped_next = 1'b0;
     rdata_next = rdata_reg;
 
     case (state_reg)
@@ -169,6 +181,11 @@ module cmb_ring_master #(
           end
         end
       end
+      ST_UPDATE: begin
+        state_next   = ST_IDLE;
+        done_next    = 1'b1;
+        dropped_next = collar_in_test;
+      end
       default: begin
         state_next = ST_IDLE;
         done_next  = 1'b1;
@@ -189,6 +206,7 @@ module cmb_ring_master #(
       ring_reg_reg <= 3'd0;
       si_reg <= 1'b0;
       done_reg <= 1'b0;
+      dropped_reg <= 1'b0;
       rdata_reg <= {DATA_W{1'b0}};
     end else begin
       state_reg <= state_next;
@@ -202,12 +220,14 @@ module cmb_ring_master #(
       ring_reg_reg <= ring_reg_next;
       si_reg <= si_next;
       done_reg <= done_next;
+      dropped_reg <= dropped_next;
       rdata_reg <= rdata_next;
     end
   end
 
   assign busy = state_reg != ST_IDLE;
   assign done = done_reg;
+  assign write_dropped = dropped_reg;
   assign rdata = rdata_reg;
   assign ring_cmd = cmd_reg;
   assign ring_reg = ring_reg_reg;

@@ -1,7 +1,8 @@
 // Register block of the sequencer window. The port's inputs are registered
 // first, and every access is answered two cycles after its request. A
 // refused write changes nothing, except that a
-// ring start refused because its collar is under test sets RING_CTRL.error.
+// ring start refused because its collar is under test sets RING_CTRL.error,
+// and so does a ring write that the master drops at its update.
 // The collar maps keep their 16-bit fields, and the bits of collars the
 // group does not have read as 0.
 module cmb_seq_regs #(
@@ -65,6 +66,7 @@ module cmb_seq_regs #(
     output [63:0] ring_wdata,
     input ring_busy,
     input ring_done,
+    input ring_dropped,
     input [63:0] ring_rdata
 );
 
@@ -220,8 +222,11 @@ module cmb_seq_regs #(
     status_done,
     run_busy
   };
+  // Busy falls in the cycle of the master's done, one cycle before a drop
+  // reaches ring_error_reg, so a poll in that cycle must see the drop too
+  wire ring_error = ring_error_reg || (ring_done && ring_dropped);
   wire [31:0] ring_ctrl = {
-    14'd0, ring_error_reg, ring_busy, 7'd0, ring_write_reg, 1'b0, ring_register_reg, ring_collar_reg
+    14'd0, ring_error, ring_busy, 7'd0, ring_write_reg, 1'b0, ring_register_reg, ring_collar_reg
   };
 
   // Access
@@ -360,7 +365,7 @@ module cmb_seq_regs #(
       if (ring_done && !ring_write_reg) begin
         ring_data_reg <= ring_rdata;
       end
-      if (ring_refusal) begin
+      if (ring_refusal || (ring_done && ring_dropped)) begin
         ring_error_reg <= 1'b1;
       end
       if (write_accepted) begin
