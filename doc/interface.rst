@@ -739,10 +739,12 @@ falls and, for a read, ``RING_DATA`` holds the register right-aligned. A write
 leaves ``RING_DATA`` unchanged. The next accepted start clears
 ``RING_CTRL.error``.
 
-A start that would write STATUS, SIGNATURE or RESOURCE of a collar enabled in
-``COLLAR_EN`` while the sequencer runs is refused. The register write
-completes with an error, ``RING_CTRL.error`` is set and nothing moves on the
-ring.
+A start that would write STATUS, SIGNATURE or RESOURCE is refused while its
+collar is in test (its ``collar_test`` bit is set), and while the sequencer
+runs with the collar enabled in ``COLLAR_EN``. In a resume run the collar in
+test is the one named in ``RESUME_CFG``, whether or not ``COLLAR_EN`` has it.
+A refused start completes with an error, sets ``RING_CTRL.error`` and moves
+nothing on the ring.
 
 Every accepted write either lands or ends with ``RING_CTRL.error`` set. The
 register changes only at the update, at the end of the access, and a run can

@@ -190,6 +190,7 @@ module cmb_ram_sequencer #(
       .log_overflow   (log_overflow),
       .syn_overflow   (syn_overflow),
       .repair_busy    (repair_busy),
+      .collar_test    (collar_test),
       .program_select (program_select),
       .sequential_mode(sequential_mode),
       .run_options    (run_options),

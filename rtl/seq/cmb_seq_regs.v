@@ -38,6 +38,7 @@ module cmb_seq_regs #(
     input log_overflow,
     input syn_overflow,
     input repair_busy,
+    input [COLLARS-1:0] collar_test,
 
     output [1:0] program_select,
     output sequential_mode,
@@ -197,8 +198,10 @@ module cmb_seq_regs #(
   wire ring_collar_missing = !COLLAR_PRESENT[ring_request_collar];
   wire ring_request_bad = ring_register_bad || ring_collar_missing;
   wire [RING_COLLARS-1:0] enable_wide = {{RING_COLLARS - COLLARS{1'b0}}, collar_enable_reg};
+  wire [RING_COLLARS-1:0] test_wide = {{RING_COLLARS - COLLARS{1'b0}}, collar_test};
+  // A resume run tests the RESUME_CFG collar, which COLLAR_EN may leave out
   wire ring_refused = ring_request_write && ring_register_writable
-      && ((run_busy && enable_wide[ring_request_collar])
+      && ((run_busy && enable_wide[ring_request_collar]) || test_wide[ring_request_collar]
       || (repair_busy && ring_request_register == REG_RESOURCE));
   wire length_bad = wdata[5:0] == 6'd0 || wdata[5:0] > PROG_LENGTH_MAX;
 
