@@ -743,14 +743,20 @@ A start that would write STATUS, SIGNATURE or RESOURCE is refused while its
 collar is in test (its ``collar_test`` bit is set), and while the sequencer
 runs with the collar enabled in ``COLLAR_EN``. In a resume run the collar in
 test is the one named in ``RESUME_CFG``, whether or not ``COLLAR_EN`` has it.
-A refused start completes with an error, sets ``RING_CTRL.error`` and moves
+A RESOURCE write is also refused while the repair controller is busy. A
+refused start completes with an error, sets ``RING_CTRL.error`` and moves
 nothing on the ring.
 
 Every accepted write either lands or ends with ``RING_CTRL.error`` set. The
-register changes only at the update, at the end of the access, and a run can
-start while the access shifts. If the collar is in test in the update cycle,
-it refuses the update, and the master sets the error bit as busy falls. For
-example, a RESOURCE write of collar 4 started just before a run of collar 4
+register changes only at the update, at the end of the access, and a run or
+a fuse transfer can start while the access shifts. The write is then dropped,
+and the error bit is set as busy falls, in two cases:
+
+* The collar is in test in the update cycle, so it refuses the update.
+* A RESOURCE write finds the repair controller busy in the cycle before its
+  update. The master then sends no update.
+
+For example, a RESOURCE write of collar 4 started just before a run of collar 4
 reaches its update about a hundred cycles into the run, and ends with the
 error bit set and the repair register as it was.
 
@@ -862,7 +868,8 @@ Bits   Field         Access  Meaning
 ====== ============= ======= ==================================================
 
 A RESOURCE write is refused while the repair controller is busy, as for any
-write refused by the ring window.
+write refused by the ring window, and is dropped at its update if a LOAD or
+STORE has started in the meantime (see `Ring window`_).
 
 TAP
 ---
@@ -1472,7 +1479,7 @@ Value  Shown when
 Repair controller registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The repair window is 0x6000 to 0x6FFF. The repair registers, REPAIR_MASK, REPAIR_STATUS and REPAIR_TIMEOUT are reset by ``por_n`` only. The analyser views (REPAIR_PENDING, REPAIR_UNREP, RESULT and ANALYSIS) are also cleared by ``rst_n``. A command is refused with error and no effect while the repair controller is busy, while the scheduler is not idle, or when its code is not listed. A write to a read-only register, or any access to an unlisted offset, completes with error and no effect.
+The repair window is 0x6000 to 0x6FFF. The repair registers, REPAIR_MASK, REPAIR_STATUS and REPAIR_TIMEOUT are reset by ``por_n`` only. The analyser views (REPAIR_PENDING, REPAIR_UNREP, RESULT and ANALYSIS) are also cleared by ``rst_n``. A command is refused with error and no effect while the repair controller is busy, while the scheduler is not idle, or when its code is not listed. LOAD and STORE are also refused in the two cycles in which a ring master commits a RESOURCE update, which are the cycle that finds the controller idle and the update cycle. A STORE therefore never saves a repair register that a ring write is about to change. A write to a read-only register, or any access to an unlisted offset, completes with error and no effect.
 
 =============  ===============  ======  =========  ===========================================
 Offset         Register         Access  Reset      Contents
@@ -1523,7 +1530,7 @@ Bits       ANALYSIS[r]
 
 Analysers, their pending results and ANALYSIS are cleared by ``rst_n`` and ``por_n``. The repair registers, the loaded flag and the repair controller (including a fuse transfer in progress) are not touched by ``rst_n``, so soft repair survives a warm reset under functional traffic.
 
-Start, APPLY and RESOURCE writes are refused while the repair controller is busy. Outside a run, APPLY, CLEAR, a LOAD update and a RESOURCE update can all change a repair register, and the one that lands last wins. APPLY and CLEAR land in the cycle their write completes, a RESOURCE write at its ring update, and a LOAD at the update cycle given below. Should two land in one cycle, a LOAD update beats CLEAR, CLEAR beats a pending result (APPLY or apply-at-end), and a pending result beats a RESOURCE write. Every load of a repair register, even one that leaves its value unchanged, gives one ``repair_written`` pulse.
+Start, APPLY and RESOURCE writes are refused while the repair controller is busy, and a RESOURCE write whose update meets a busy controller is dropped with ``RING_CTRL.error``. Outside a run, APPLY, CLEAR, a LOAD update and a RESOURCE update can all change a repair register, and the one that lands last wins. APPLY and CLEAR land in the cycle their write completes, a RESOURCE write at its ring update, and a LOAD at the update cycle given below. Should two land in one cycle, a LOAD update beats CLEAR, CLEAR beats a pending result (APPLY or apply-at-end), and a pending result beats a RESOURCE write. Every load of a repair register, even one that leaves its value unchanged, gives one ``repair_written`` pulse.
 
 The window answers every access two cycles after its request. REPAIR_MASK and REPAIR_TIMEOUT can be written at any time, and a new timeout applies at once, also to a transfer in progress. Bits 5:2 of REPAIR_STATUS describe the last fuse transfer and are cleared when a LOAD or STORE is accepted. A LOAD sets both bits 2 and 3 when both checks fail, as a blank fuse does. The loaded flag is cleared at the end of a LOAD that does not update the repair registers, whether it failed a check or timed out before its frame was complete.
 

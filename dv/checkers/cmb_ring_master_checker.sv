@@ -10,6 +10,8 @@ module cmb_ring_master_checker #(
     input logic               write_dropped,
     input logic [COLLARS-1:0] collar_test,
     input logic [        3:0] collar_reg,
+    input logic               repair_busy,
+    input logic               resource_update,
     input logic [        1:0] ring_cmd,
     input logic [        2:0] ring_reg
 );
@@ -18,6 +20,7 @@ module cmb_ring_master_checker #(
   localparam logic [1:0] CMD_CAPTURE = 2'd1;
   localparam logic [1:0] CMD_SHIFT = 2'd2;
   localparam logic [1:0] CMD_UPDATE = 2'd3;
+  localparam logic [2:0] REG_RESOURCE = 3'd5;
 
   logic armed = 1'b0;
 
@@ -65,6 +68,20 @@ module cmb_ring_master_checker #(
       addressed_in_test
   ));
 
+  // A RESOURCE update follows an idle repair controller, inside the window
+  // that holds off LOAD and STORE
+  resource_update_after_idle_repair :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      ring_cmd == CMD_UPDATE && ring_reg == REG_RESOURCE |-> !$past(
+      repair_busy
+  ));
+
+  resource_update_held :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      ring_cmd == CMD_UPDATE && ring_reg == REG_RESOURCE |-> resource_update && $past(
+      resource_update
+  ));
+
   // Scan lengths: two stages a collar while selecting, then every other
   // collar's select and bypass stage around the addressed register
   int shifts = 0;
@@ -101,14 +118,16 @@ endmodule
 bind cmb_ring_master cmb_ring_master_checker #(
     .COLLARS(COLLARS)
 ) u_cmb_ring_master_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .start        (start),
-    .busy         (busy),
-    .done         (done),
-    .write_dropped(write_dropped),
-    .collar_test  (collar_test),
-    .collar_reg   (collar_reg),
-    .ring_cmd     (ring_cmd),
-    .ring_reg     (ring_reg)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (start),
+    .busy           (busy),
+    .done           (done),
+    .write_dropped  (write_dropped),
+    .collar_test    (collar_test),
+    .collar_reg     (collar_reg),
+    .repair_busy    (repair_busy),
+    .resource_update(resource_update),
+    .ring_cmd       (ring_cmd),
+    .ring_reg       (ring_reg)
 );

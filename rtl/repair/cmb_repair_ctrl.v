@@ -25,6 +25,7 @@ module cmb_repair_ctrl #(
 
     // Scheduler
     input  wire sched_busy,
+    input  wire resource_update,
     output wire repair_busy,
     output wire repair_loaded,
 
@@ -193,7 +194,10 @@ module cmb_repair_ctrl #(
   wire [3:0] code = request_wdata_reg[3:0];
   wire code_listed = code >= CMD_LOAD && code <= CMD_CLEAR;
   wire cmd_write = request_lands && is_cmd;
-  wire cmd_accept = cmd_write && code_listed && !busy_reg && !sched_busy;
+  // A ring master that has passed repair_busy is about to load a repair
+  // register, so a fuse transfer must wait or a STORE would save the old value
+  wire transfer_blocked = resource_update && (code == CMD_LOAD || code == CMD_STORE);
+  wire cmd_accept = cmd_write && code_listed && !busy_reg && !sched_busy && !transfer_blocked;
   wire start_load = cmd_accept && code == CMD_LOAD;
   wire start_store = cmd_accept && code == CMD_STORE;
   wire mask_write = request_lands && is_mask;

@@ -88,7 +88,8 @@ module cmb_ram_sequencer #(
     output [1:0] ring_cmd,
     output [2:0] ring_reg,
     output ring_si,
-    input ring_so
+    input ring_so,
+    output resource_update
 );
 
   `include "cmb_memory_map.vh"
@@ -379,6 +380,8 @@ module cmb_ram_sequencer #(
       .write_dropped  (ring_dropped),
       .rdata          (ring_rdata),
       .collar_test    (collar_test),
+      .repair_busy    (repair_busy),
+      .resource_update(resource_update),
       .ring_cmd       (ring_cmd),
       .ring_reg       (ring_reg),
       .ring_si        (ring_si),

@@ -4,7 +4,8 @@
 // shifts it past the master and, for a write, updates it. The chain position
 // of the addressed collar's data follows from its index alone, because every
 // other collar inserts one bypass bit. A write that a collar in test
-// refuses at the update ends with write_dropped beside done.
+// refuses at the update, or a RESOURCE write that meets a busy repair
+// controller, ends with write_dropped beside done.
 module cmb_ring_master #(
     parameter integer COLLARS = 16
 ) (
@@ -22,6 +23,8 @@ module cmb_ring_master #(
     output [63:0] rdata,
 
     input [COLLARS-1:0] collar_test,
+    input repair_busy,
+    output resource_update,
 
     output [1:0] ring_cmd,
     output [2:0] ring_reg,
@@ -43,6 +46,7 @@ module cmb_ring_master #(
 
   localparam [2:0] REG_STATUS = 3'd1;
   localparam [2:0] REG_SIGNATURE = 3'd4;
+  localparam [2:0] REG_RESOURCE = 3'd5;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SELECT_SHIFT = 3'd1;
@@ -75,6 +79,8 @@ module cmb_ring_master #(
   reg done_next;
   reg dropped_reg;
   reg dropped_next;
+  reg resource_update_reg;
+  reg resource_update_next;
   reg [DATA_W-1:0] rdata_reg;
   reg [DATA_W-1:0] rdata_next;
 
@@ -104,6 +110,8 @@ module cmb_ring_master #(
   // Write outcome
   wire [RING_COLLARS-1:0] test_wide = {{RING_COLLARS - COLLARS{1'b0}}, collar_test};
   wire collar_in_test = test_wide[collar_reg];
+  wire resource_write = write_reg && register_reg == REG_RESOURCE;
+  wire resource_blocked = resource_write && repair_busy;
 
   always @* begin
     state_next = state_reg;
@@ -161,7 +169,11 @@ module cmb_ring_master #(
         end
         tx_next = tx_after;
         if (count_reg == scan_length) begin
-          if (write_reg) begin
+          if (resource_blocked) begin
+            state_next   = ST_IDLE;
+            done_next    = 1'b1;
+            dropped_next = 1'b1;
+          end else if (write_reg) begin
             state_next = ST_UPDATE;
             cmd_next = CMD_UPDATE;
             ring_reg_next = register_reg;
@@ -193,6 +205,14 @@ module cmb_ring_master #(
     endcase
   end
 
+  // The repair controller refuses LOAD and STORE while this is high, which
+  // is the cycle that judges repair_busy and the update cycle. A STORE
+  // accepted after that captures the repair register once the write landed.
+  always @* begin
+    resource_update_next = resource_write
+        && ((state_reg == ST_SHIFT && count_step == scan_length) || state_next == ST_UPDATE);
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= ST_IDLE;
@@ -207,6 +227,7 @@ module cmb_ring_master #(
       si_reg <= 1'b0;
       done_reg <= 1'b0;
       dropped_reg <= 1'b0;
+      resource_update_reg <= 1'b0;
       rdata_reg <= {DATA_W{1'b0}};
     end else begin
       state_reg <= state_next;
@@ -221,6 +242,7 @@ module cmb_ring_master #(
       si_reg <= si_next;
       done_reg <= done_next;
       dropped_reg <= dropped_next;
+      resource_update_reg <= resource_update_next;
       rdata_reg <= rdata_next;
     end
   end
@@ -228,6 +250,7 @@ module cmb_ring_master #(
   assign busy = state_reg != ST_IDLE;
   assign done = done_reg;
   assign write_dropped = dropped_reg;
+  assign resource_update = resource_update_reg;
   assign rdata = rdata_reg;
   assign ring_cmd = cmd_reg;
   assign ring_reg = ring_reg_reg;

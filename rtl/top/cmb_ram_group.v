@@ -74,6 +74,7 @@ module cmb_ram_group #(
     // Repair, slot s is collar s
     output wire [REPAIR_SLOTS*REPAIR_W-1:0] mem_repair,
     input  wire                             repair_busy,
+    output wire                             resource_update,
     input  wire                             repair_chain_si,
     output wire                             repair_chain_so,
     // verilator lint_off UNUSEDSIGNAL
@@ -285,7 +286,8 @@ module cmb_ram_group #(
       .ring_cmd         (ring_cmd),
       .ring_reg         (ring_reg),
       .ring_si          (ring_chain[0]),
-      .ring_so          (ring_chain[COLLARS])
+      .ring_so          (ring_chain[COLLARS]),
+      .resource_update  (resource_update)
   );
 
   cmb_diag_capture #(

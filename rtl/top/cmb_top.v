@@ -331,6 +331,12 @@ module cmb_top #(
 
   localparam integer REPAIR_BITS = CMB_REPAIRABLE * CMB_REPAIR_W;
 
+  // RESOURCE updates under way, group 3 has no repair register
+  // verilator lint_off UNUSEDSIGNAL
+  wire [CMB_GROUPS-1:0] group_resource_update;
+  // verilator lint_on UNUSEDSIGNAL
+  wire resource_update = |group_resource_update[REPAIR_GROUPS-1:0];
+
   cmb_repair_ctrl #(
       .REPAIRABLE(CMB_REPAIRABLE)
   ) u_repair_ctrl (
@@ -346,6 +352,7 @@ module cmb_top #(
       .s_reg_error          (blk_error[REPAIR]),
       .s_reg_rdata          (blk_rdata[32*REPAIR+:32]),
       .sched_busy           (cfg_locked),
+      .resource_update      (resource_update),
       .repair_busy          (repair_busy),
       .repair_loaded        (repair_loaded),
       .repair_value         (group_repair[REPAIR_BITS-1:0]),
@@ -470,6 +477,7 @@ module cmb_top #(
           .mem_test         (mem_test[FIRST+:CMB_COLLARS]),
           .mem_repair       (group_repair[REPAIR_SLOTS*CMB_REPAIR_W*group+:REPAIR_SLOTS*CMB_REPAIR_W]),
           .repair_busy      (repair_busy),
+          .resource_update  (group_resource_update[group]),
           .repair_chain_si  (group_chain_si),
           .repair_chain_so  (group_chain_so),
           .repair_capture   (repair_capture),

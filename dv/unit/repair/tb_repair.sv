@@ -51,6 +51,7 @@ module tb_repair;
   wire                      s_reg_error;
   wire  [             31:0] s_reg_rdata;
   logic                     sched_busy = 1'b0;
+  logic                     resource_update = 1'b0;
   wire                      repair_busy;
   wire                      repair_loaded;
 
@@ -98,6 +99,7 @@ module tb_repair;
       .s_reg_error          (s_reg_error),
       .s_reg_rdata          (s_reg_rdata),
       .sched_busy           (sched_busy),
+      .resource_update      (resource_update),
       .repair_busy          (repair_busy),
       .repair_loaded        (repair_loaded),
       .repair_value         (repair_value),
@@ -740,6 +742,13 @@ module tb_repair;
     sched_busy = 1'b1;
     for (int command = 1; command <= 4; command++) write_refused(REG_CMD, command);
     sched_busy = 1'b0;
+    expect_status(6'b000000, 4'd0);
+
+    // Fuse transfers while a ring master lands a RESOURCE write
+    resource_update = 1'b1;
+    write_refused(REG_CMD, CMD_LOAD);
+    write_refused(REG_CMD, CMD_STORE);
+    resource_update = 1'b0;
     expect_status(6'b000000, 4'd0);
     if (req_rises != 0) fail("refused command reached the fuse port");
 
