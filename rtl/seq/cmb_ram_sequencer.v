@@ -88,7 +88,8 @@ module cmb_ram_sequencer #(
     output [1:0] ring_cmd,
     output [2:0] ring_reg,
     output ring_si,
-    input ring_so
+    input ring_so,
+    output resource_update
 );
 
   `include "cmb_memory_map.vh"
@@ -156,6 +157,7 @@ module cmb_ram_sequencer #(
   wire [63:0] ring_wdata;
   wire ring_busy;
   wire ring_done;
+  wire ring_dropped;
   wire [63:0] ring_rdata;
 
   cmb_seq_regs #(
@@ -189,6 +191,7 @@ module cmb_ram_sequencer #(
       .log_overflow   (log_overflow),
       .syn_overflow   (syn_overflow),
       .repair_busy    (repair_busy),
+      .collar_test    (collar_test),
       .program_select (program_select),
       .sequential_mode(sequential_mode),
       .run_options    (run_options),
@@ -214,6 +217,7 @@ module cmb_ram_sequencer #(
       .ring_wdata     (ring_wdata),
       .ring_busy      (ring_busy),
       .ring_done      (ring_done),
+      .ring_dropped   (ring_dropped),
       .ring_rdata     (ring_rdata)
   );
 
@@ -364,20 +368,24 @@ module cmb_ram_sequencer #(
   cmb_ring_master #(
       .COLLARS(COLLARS)
   ) u_ring_master (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (ring_start),
-      .collar  (ring_collar),
-      .register(ring_register),
-      .write   (ring_write),
-      .wdata   (ring_wdata),
-      .busy    (ring_busy),
-      .done    (ring_done),
-      .rdata   (ring_rdata),
-      .ring_cmd(ring_cmd),
-      .ring_reg(ring_reg),
-      .ring_si (ring_si),
-      .ring_so (ring_so)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (ring_start),
+      .collar         (ring_collar),
+      .register       (ring_register),
+      .write          (ring_write),
+      .wdata          (ring_wdata),
+      .busy           (ring_busy),
+      .done           (ring_done),
+      .write_dropped  (ring_dropped),
+      .rdata          (ring_rdata),
+      .collar_test    (collar_test),
+      .repair_busy    (repair_busy),
+      .resource_update(resource_update),
+      .ring_cmd       (ring_cmd),
+      .ring_reg       (ring_reg),
+      .ring_si        (ring_si),
+      .ring_so        (ring_so)
   );
 
   // Register fields and records hold collars 0 to 15, so a larger group
