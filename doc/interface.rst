@@ -2105,8 +2105,10 @@ analysis_busy   1     into the sequencer: an analyser of the group is
 
 Each analyser drives its part of ``analysis_busy`` combinationally from
 ``pass_end`` of its own pass, so the sequencer sees it in the cycle it would
-otherwise raise ``ctrl_done``. The sequencer raises ``ctrl_done`` in the
-first cycle in which the run is over and ``analysis_busy`` is low.
+otherwise raise ``ctrl_done``. A run that ends normally raises ``ctrl_done``
+in the first cycle in which it is over and ``analysis_busy`` is low. An
+aborted run ends in a + 5 + I + O whatever the analysers do, and a walk still
+running then finishes after ``ctrl_done``.
 
 Analyser feed
 ~~~~~~~~~~~~~
