@@ -201,25 +201,25 @@ taken. The group 0 diagnosis capture and the flash BIST have not been laid
 out, nor have the syndrome table and the repair controller on the current RTL.
 
 Since that layout the element writes of the sequencer's register port go
-through a write stage before the program store (see the architecture
-document). ``make synth-unit-sequencer_g0 SYNTH_UNIT_STA=1`` gives these
-figures before placement, without and with the stage:
+through a write stage before the program store, and every register-port input
+now goes straight into a flop ahead of the decode (see the architecture
+document). The second layout above has the write stage but not the input
+flops. ``make synth-unit-sequencer_g0 SYNTH_UNIT_STA=1`` gives these figures
+before placement:
 
 =============================== ===================================== =====================================
-Figure                          Without the write stage               With the write stage
+Figure                          Write stage only                      Write stage and input flops
 =============================== ===================================== =====================================
-Cells                           24,660                                24,803
-Flops                           3,944                                 3,983
-Worst setup slack, clk          +300.0 ps (``ctrl_abort`` into the    +324.4 ps (same path)
+Cells                           24,803                                24,500
+Flops                           3,983                                 4,029
+Worst setup slack, clk          +324.4 ps (``ctrl_abort`` into the    +379.1 ps (same path, 22 cells)
                                 test cycle)
-Worst path into the store       +698.2 ps (``s_reg_addr`` into        +1,290.9 ps (``rst_n`` into
-                                ``user_cfg_reg``)                     ``user_cfg_reg``)
-Write stage into the store                                            +1,775.7 ps
-Register port into the stage                                          +804.6 ps (``s_reg_addr`` into
-                                                                      ``store_index_reg``)
+Register port into the stage    +804.6 ps (``s_reg_addr`` into        none among the 20 worst paths
+                                ``store_index_reg``)
 =============================== ===================================== =====================================
 
-The second layout above has the write stage.
+With the input flops, the 20 worst setup paths all start at ``ctrl_abort``,
+``analysis_busy`` or ``resume_collar``. This RTL has not been laid out yet.
 
 Gate-level checks
 -----------------
