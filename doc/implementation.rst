@@ -276,26 +276,36 @@ replaced. The cells run the PDK's typical-corner models without timing, and
 every flop starts at a random value. Each process of a build and its tests
 is limited to 8 GB of address space, and we built with two compile jobs.
 
-The table gives the builds run so far, on the RTL of commit 7c8020f (the last
-commit that changed ``rtl/``) with unit netlists synthesized from it. Cells
-count the cell instances of the chosen types' netlists in the block. Build
-time is that of the Verilator build, and memory is the largest resident size
-of any process of the build and its tests. The machine was shared, with a
-load average of 11 to 37 during these runs.
+The table gives the builds run so far. The unit netlists of each build were
+synthesized from the RTL of the commit in the RTL column (the last commit
+that changed ``rtl/`` when the build ran). Cells count the cell instances of
+the chosen types' netlists in the block. Build time is that of the Verilator
+build, and memory is the largest resident size of any process of the build
+and its tests. The machine was shared, with a load average of 10 to 37
+during these runs.
 
-============ ================================================== ======= ===================== ====== ====== ====== ====
-Build        Types                                              Cells   Test                  Result Build  Memory Run
-============ ================================================== ======= ===================== ====== ====== ====== ====
-access       tap, tap_regif, reg_arbiter, apb_slave, scheduler  11,475  ``sched_admit_all``   pass   38 min 1.3 GB 92 s
-access                                                                  ``marchc_c_tap``      pass                 76 s
-flash_repair flash_bist, flash_collar, repair_ctrl,             36,606  ``flash_top_example_  pass   35 min 2.0 GB 2 s
-             repair_register_a, repair_register_b,                      program``
+============ ================================================= ======= ===================== ====== ====== ====== ======== =======
+Build        Types                                             Cells   Test                  Result Build  Memory Run      RTL
+============ ================================================= ======= ===================== ====== ====== ====== ======== =======
+access       tap, tap_regif, reg_arbiter, apb_slave, scheduler 11,475  ``sched_admit_all``   pass   38 min 1.3 GB 92 s     7c8020f
+access                                                                 ``marchc_c_tap``      pass                 76 s     7c8020f
+flash_repair flash_bist, flash_collar, repair_ctrl,            36,606  ``flash_top_example_  pass   35 min 2.0 GB 2 s      7c8020f
+             repair_register_a, repair_register_b,                     program``
              repair_register_d
-flash_repair                                                            ``repair_autoload_    fail                 stopped
-                                                                        fused``                                    at 188 s
-custom       repair_ctrl                                        4,777   ``repair_autoload_    fail   24 min 1.2 GB 693 s
-                                                                        fused``
-============ ================================================== ======= ===================== ====== ====== ====== ====
+flash_repair                                                           ``repair_autoload_    fail                 stopped  7c8020f
+                                                                       fused``                                    at 188 s
+custom       repair_ctrl                                       4,777   ``repair_autoload_    fail   24 min 1.2 GB 693 s    7c8020f
+                                                                       fused``
+collars      collar_g0_a, collar_g0_b, collar_g0_c,            199,932 ``fault_free_marchc`` fail   killed 6.1 GB none     3d5886a
+             collar_g2_d, collar_g2_e, collar_g3_f,                                                 at 44
+             collar_g3_e, collar_g3_g                                                               min
+============ ================================================= ======= ===================== ====== ====== ====== ======== =======
+
+The collars build never finished. Verilator was still in its front end
+after 44 minutes, at 6.1 GB resident, when the kernel killed it because the
+shared machine had run out of memory. No test ran, and the build counts as
+failed. Its types are now split into the rows ``collars_g0`` (103,096 cell
+instances) and ``collars_g23`` (96,836).
 
 In the access build, ``sched_admit_all`` checks the scheduler's admissions,
 start cycles and power budget against the reference model for a parallel
