@@ -301,12 +301,6 @@ collars      collar_g0_a, collar_g0_b, collar_g0_c,            199,932 ``fault_f
              collar_g3_e, collar_g3_g                                                               min
 ============ ================================================= ======= ===================== ====== ====== ====== ======== =======
 
-The collars build never finished. Verilator was still in its front end
-after 44 minutes, at 6.1 GB resident, when the kernel killed it because the
-shared machine had run out of memory. No test ran, and the build counts as
-failed. Its types are now split into the rows ``collars_g0`` (103,096 cell
-instances) and ``collars_g23`` (96,836).
-
 In the access build, ``sched_admit_all`` checks the scheduler's admissions,
 start cycles and power budget against the reference model for a parallel
 and a series run over APB, and ``marchc_c_tap`` reads the IDCODE and makes
@@ -376,11 +370,15 @@ comparing its input ports and ``s_reg_rdata`` with the RTL run of the same
 seed. Nothing under ``rtl/`` or ``dv/gate/`` has been changed for this
 failure.
 
-The group 0, collar and group 2 and 3 builds have not run, so the
-sequencers, diagnosis captures, syndrome tables, compare lines, collars and
-analysers have not been simulated as netlists in a top-level test. A first
+No test has run yet with the netlists of the sequencers, diagnosis
+captures, syndrome tables, compare lines, collars or analysers. A first
 build that held group 0 together with the flash and repair types (242,214
 cell instances) was still in Verilator's front end after 15 minutes, at
 3.3 GB resident, and we stopped it to run the smaller builds. The rows of
 ``dv/gate/tests.txt`` split the types so that no build holds more than about
-206,000 cell instances, against 577,441 in the whole block.
+206,000 cell instances, against 577,441 in the whole block. The collars
+build of the table (199,932 instances) then ran 44 minutes without leaving
+the front end, and the kernel killed it at 6.1 GB resident when the shared
+machine ran out of memory. No test ran, so the build counts as failed. Its
+types are now split into the rows ``collars_g0`` (103,096 instances) and
+``collars_g23`` (96,836). The group0 and groups23 builds have not run.
