@@ -283,25 +283,29 @@ below), and every flop starts at a random value. Each process of a build
 and its tests is limited to 8 GB of address space, and we built with two
 compile jobs.
 
-The table gives the builds run so far, on the RTL of commit 3d5886a (the
-last commit that changed ``rtl/``) with unit netlists synthesized from it and
-the flop models of ``dv/gate/asap7_seq.v``. Cells count the cell instances
-of the chosen types' netlists in the block. Build time is that of the
-Verilator build, and memory is the largest resident size of any process of
-the build and its tests. The machine was shared, with a load average of 8 to
-16 during these runs.
+The table gives the builds run so far. The unit netlists of each build were
+synthesized from the RTL of the commit in the RTL column (the last commit
+that changed ``rtl/`` when the build ran), and the flops run on the models
+of ``dv/gate/asap7_seq.v``. Cells count the cell instances of the chosen
+types' netlists in the block. Build time is that of the Verilator build, and
+memory is the largest resident size of any process of the build and its
+tests. The machine was shared, with a load average of 8 to 19 during these
+runs.
 
-============ ================================================== ======= ===================== ====== ====== ====== ======
-Build        Types                                              Cells   Test                  Result Build  Memory Run
-============ ================================================== ======= ===================== ====== ====== ====== ======
-access       tap, tap_regif, reg_arbiter, apb_slave, scheduler  11,322  ``sched_admit_all``   pass   15 min 1.3 GB 25.7 s
-access                                                                  ``marchc_c_tap``      pass                 26.6 s
-flash_repair flash_bist, flash_collar, repair_ctrl,             36,887  ``flash_top_example_  pass   24 min 1.9 GB 1.2 s
-             repair_register_a, repair_register_b,                      program``
+============ ================================================= ======= ===================== ====== ====== ====== ======== =======
+Build        Types                                             Cells   Test                  Result Build  Memory Run      RTL
+============ ================================================= ======= ===================== ====== ====== ====== ======== =======
+access       tap, tap_regif, reg_arbiter, apb_slave, scheduler 11,322  ``sched_admit_all``   pass   15 min 1.3 GB 25.7 s   3d5886a
+access                                                                 ``marchc_c_tap``      pass                 26.6 s   3d5886a
+flash_repair flash_bist, flash_collar, repair_ctrl,            36,887  ``flash_top_example_  pass   24 min 1.9 GB 1.2 s    3d5886a
+             repair_register_a, repair_register_b,                     program``
              repair_register_d
-flash_repair                                                            ``repair_autoload_    pass                 25.9 s
-                                                                        fused``
-============ ================================================== ======= ===================== ====== ====== ====== ======
+flash_repair                                                           ``repair_autoload_    pass                 25.9 s   3d5886a
+                                                                       fused``
+collars      collar_g0_a, collar_g0_b, collar_g0_c,            199,932 ``fault_free_marchc`` fail   killed 6.1 GB none     3d5886a
+             collar_g2_d, collar_g2_e, collar_g3_f,                                                 at 44
+             collar_g3_e, collar_g3_g                                                               min
+============ ================================================= ======= ===================== ====== ====== ====== ======== =======
 
 In the access build, ``sched_admit_all`` checks the scheduler's admissions,
 start cycles and power budget against the reference model for a parallel
@@ -349,11 +353,15 @@ failed. On the RTL of commit 7c8020f with the PDK's flops, the access build
 had passed both its tests and the flash_repair build had passed
 ``flash_top_example_program``.
 
-The group 0, collar and group 2 and 3 builds have not run, so the
-sequencers, diagnosis captures, syndrome tables, compare lines, collars and
-analysers have not been simulated as netlists in a top-level test. A first
+No test has run yet with the netlists of the sequencers, diagnosis
+captures, syndrome tables, compare lines, collars or analysers. A first
 build that held group 0 together with the flash and repair types (242,214
 cell instances) was still in Verilator's front end after 15 minutes, at
 3.3 GB resident, and we stopped it to run the smaller builds. The rows of
 ``dv/gate/tests.txt`` split the types so that no build holds more than about
-206,000 cell instances, against 577,441 in the whole block.
+206,000 cell instances, against 577,441 in the whole block. The collars
+build of the table (199,932 instances) then ran 44 minutes without leaving
+the front end, and the kernel killed it at 6.1 GB resident when the shared
+machine ran out of memory. No test ran, so the build counts as failed. Its
+types are now split into the rows ``collars_g0`` (103,096 instances) and
+``collars_g23`` (96,836). The group0 and groups23 builds have not run.
