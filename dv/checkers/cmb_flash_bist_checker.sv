@@ -19,6 +19,15 @@ module cmb_flash_engine_checker (
   localparam logic [2:0] CMD_ERASE = 3'd2;
   localparam logic [1:0] KIND_BLANK = 2'd3;
 
+  // Flops are undefined until an edge has seen rst_n low. The reset
+  // synchronizer can power up with rst_n high for the first edge, so we
+  // check nothing until a reset has been seen.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Busy as the engine may know it. After a PROGRAM or ERASE_SECTOR command
   // or a pulse edge leaves the engine, the bank can be busy until a busy
   // sample taken from the fourth cycle on reads low. A new segment allows
@@ -60,23 +69,25 @@ module cmb_flash_engine_checker (
   end
 
   a_command_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid_reg |-> cleared)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cmd_valid_reg |-> cleared)
   else $error("flash engine: command while the bank may be busy");
 
   a_pulse_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rise |-> cleared)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rise |-> cleared)
   else $error("flash engine: pulse rises while the bank may be busy");
 
   a_command_not_in_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cmd_valid_reg && pulse_reg))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(cmd_valid_reg && pulse_reg))
   else $error("flash engine: command while the pulse is high");
 
   a_pulse_width :
-  assert property (@(posedge clk) disable iff (!rst_n) (fall && !cut) |-> width == expected)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      (fall && !cut) |-> width == expected)
   else $error("flash engine: pulse of %0d cycles, expected %0d", width, expected);
 
   a_quiet_outside_test :
-  assert property (@(posedge clk) disable iff (!rst_n) !test_reg |-> !cmd_valid_reg && !pulse_reg)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      !test_reg |-> !cmd_valid_reg && !pulse_reg)
   else $error("flash engine: command or pulse without the bank in test");
 
   // Cover points of the test plan. The command register keeps the armed
@@ -85,17 +96,19 @@ module cmb_flash_engine_checker (
 
   // Customer corner case
   cover_abort_in_erase_pulse :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_request && pulse_reg && erase_armed);
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      abort_request && pulse_reg && erase_armed);
 
   cover_abort_in_erase_busy :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       abort_request && !pulse_reg && erase_armed && bank_busy);
 
   cover_blank_check_failure :
-  cover property (@(posedge clk) disable iff (!rst_n) fail_valid && fail_kind == KIND_BLANK);
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      fail_valid && fail_kind == KIND_BLANK);
 
   cover_reset_in_pulse :
-  cover property (@(posedge clk) rst_n && pulse_reg ##1 !rst_n);
+  cover property (@(posedge clk) disable iff (!reset_seen) rst_n && pulse_reg ##1 !rst_n);
 
 endmodule
 
@@ -141,6 +154,13 @@ module cmb_flash_bist_checker (
     input logic [1:0] bank_test
 );
 
+  // Nothing is checked before the first reset, as in the engine checker
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Bank 1 of a series run
   logic stopped;
   logic stopped_early;
@@ -178,7 +198,7 @@ module cmb_flash_bist_checker (
   // bank_test leads fl_test by a cycle, so a rise in the abort cycle itself
   // would still start bank 1 at the port after the abort
   a_series_bank1_stays_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       series_run && (stopped || stop_now) |-> !bank1_rise)
   else $error("flash controller: bank 1 of a series run starts after an abort or a timeout");
 
@@ -186,13 +206,14 @@ module cmb_flash_bist_checker (
   // before that must leave its engine idle, also when the bank is held from
   // an earlier timeout and so shows no rise.
   a_series_bank1_left_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       series_run && stopped_early |-> !engine_running[1])
   else $error("flash controller: bank 1 of a series run runs after a stop before its start");
 
   // Done comes from the port release, two cycles behind the engines
   a_done_with_engines_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_done |-> engine_running == 2'b00)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      ctrl_done |-> engine_running == 2'b00)
   else $error("flash controller: done while a bank engine still runs");
 
 endmodule
