@@ -43,17 +43,16 @@ clocks and every port of cmb_top at 30% of its clock's period.
 =========================== =========================================================
 Figure                      ``make synth``
 =========================== =========================================================
-Cells                       581,198
-Flops                       80,099
-Area                        79,121.9 µm²
-Worst setup slack, clk      +507.9 ps (flash controller's failing step into its fail
-                            counter, 31 cells)
+Cells                       580,411
+Flops                       80,450
+Area                        79,159.8 µm²
+Worst setup slack, clk      +505.7 ps (flash engine's timer into the fail
+                            counter, 27 cells)
 Worst setup slack, TCK      +3,866.1 ps (``tdo_en`` to its port)
 Worst hold slack            -17.4 ps, from ports with a minimum delay of 0 straight
                             into a flop, which hold repair fixes at placement
-Run time and memory         units 6 min 26 s at 386 MB each, glue 2 min 4 s at
-                            1.4 GB, OpenSTA 3 min 45 s at 2.4 GB, at a load
-                            average near 10 (39 minutes in all at about 20)
+Run time                    24 minutes in all with two unit syntheses at a
+                            time, at a load average of 7 to 12
 =========================== =========================================================
 
 Every clk path holds more than the 222 ps (10% of the period) that we keep as
@@ -128,10 +127,12 @@ the remaining 3,757. The collars take 34% of the cells and the 24 analysers
 each unit alone, every port at 30% of its clock's period, and ``make
 synth-unit-<row>`` runs one of them.
 
-The whole-block figures above come from the RTL of commit 7c8020f. The
-sequencer's registered program store write, the analyser's allocation
-module and the later scheduler, flash and register-path changes came after
-it.
+The figures of the first table come from the release RTL (commit 0b2a41a,
+the last that changed ``rtl/``). The table of paths between units and the
+cell counts of each unit type come from an earlier run, on the RTL of commit
+7c8020f. In the release run the least slack between two units is +594.2 ps,
+from the warm reset into a sequencer's ring write data, and every other
+pair keeps more than +700 ps.
 
 Place and route by unit
 -----------------------
@@ -160,7 +161,7 @@ first APB slave layout came out of routing at -1.0 ps hold at BC without it.
 
 A unit passes when every net is routed, the router leaves no DRC violation,
 every port carries both delays and no setup or hold slack is negative at
-either corner. Each flow run is limited to 10 GB of address space, and the
+either corner. Each flow run is limited to 16 GB of address space, and the
 results go to ``build/pnr/<unit>``. Cells count every cell of the routed
 unit except fillers, taps and end caps, so they include the clock tree, the
 hold buffers and the tie cells. Utilization is that cell area over the core
@@ -168,52 +169,63 @@ area. The RTL column names the last commit that changed ``rtl/`` before the
 run. Wall time and memory were measured on a shared machine at a load
 average of 10 to 37.
 
-====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== =====================
-Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Hold BC  Wall    Memory Result
-====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== =====================
-``reg_arbiter``        1,433  63.4% 0        0   +1,122.4  +27.2    +1,359.4  +11.9    6 min   1.3 GB pass
-``tap_regif``          1,911  48.7% 0        0   +1,199.4  +28.9    +1,394.7  +8.1     7 min   1.6 GB pass
-``tap``                359    45.3% 0        0   +3,740.7  +23.3    +3,881.7  +16.0    6 min   1.2 GB pass
-``apb_slave``          836    65.9% 0        0   +580.0    +30.2    +736.1    +11.1    5 min   1.2 GB pass
-``scheduler``          12,650 43.2% 0        0   +483.3    +95.9    +820.0    +30.7    134 min 4.8 GB pass
-``collar_g0_a``        10,931 60.7% 0        0   +572.5    +64.6    +742.3    +22.2    111 min 3.6 GB pass
-``compare_desc_g0_a``  2,343  51.4% 0        0   +669.6    +41.6    +789.2    +19.2    9 min   2.6 GB pass
-``analyzer_a``         7,637  40.8% 0        0   +289.1    +65.8    +768.2    +23.7    67 min  2.9 GB pass
-``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB pass
-``flash_collar``       1,809  88.7% 0        0   +788.5    +27.1    +843.0    +14.8    9 min   4.1 GB pass
-``sequencer_g0``                                 -47.6                                                routing not finished,
-                                                                                                      setup after global routing
-====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== =====================
+====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
+Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Hold BC  Wall    Memory RTL     Result
+====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
+``reg_arbiter``        1,433  63.4% 0        0   +1,122.4  +27.2    +1,359.4  +11.9    6 min   1.3 GB 3d5886a pass
+``tap_regif``          1,911  48.7% 0        0   +1,199.4  +28.9    +1,394.7  +8.1     7 min   1.6 GB 3d5886a pass
+``tap``                359    45.3% 0        0   +3,740.7  +23.3    +3,881.7  +16.0    6 min   1.2 GB 3d5886a pass
+``apb_slave``          836    65.9% 0        0   +580.0    +30.2    +736.1    +11.1    5 min   1.2 GB 3d5886a pass
+``scheduler``          12,553 43.4% 0        0   +457.6    +89.1    +824.4    +24.8    48 min  4.2 GB a16bf94 pass
+``collar_g0_a``        10,931 60.7% 0        0   +572.5    +64.6    +742.3    +22.2    111 min 3.6 GB 7c8020f pass
+``compare_desc_g0_a``  2,343  51.4% 0        0   +669.6    +41.6    +789.2    +19.2    9 min   2.6 GB 7c8020f pass
+``analyzer_a``         7,637  40.8% 0        0   +289.1    +65.8    +768.2    +23.7    67 min  2.9 GB 806348f pass
+``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB 7c8020f pass
+``flash_collar``       1,809  88.7% 0        0   +788.5    +27.1    +843.0    +14.8    9 min   4.1 GB 3d5886a pass
+``diag_capture_g0``    26,825 45.0% 0        0   +36.6     +101.9   +494.2    +50.2    112 min 8.2 GB 3d5886a pass
+``diag_syndrome``      5,193  41.5% 0        0   +901.1    +65.5    +1,275.3  +25.2    40 min  2.5 GB 3d5886a pass
+``repair_ctrl``        9,122  19.8% 0        0   +985.4    +51.0    +1,321.1  +13.0    31 min  3.9 GB 0b2a41a pass
+``flash_bist``         22,797 42.8% 0        0   +370.5    +102.0   +668.9    +42.4    123 min 7.3 GB 3d5886a pass
+``sequencer_g0``       -      -     -        -   +62.4     -        -         -        -       -      b1794d0 none
+====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
-Slacks are in ps. The rows are of the current RTL, except the scheduler,
-which was laid out from commit 6915a67 (the RTL has changed since only in a
-comment). The collar and the compare line were laid out from commit 7c8020f,
-whose RTL of these units is the current one. The wall
-times ran from 5 minutes on an idle machine to over an hour on one loaded two
-to three times over its cores, and the scheduler's includes a first run that
-was stopped from outside in detailed routing and then resumed. The TAP has
-no clk port, so its figures are those of TCK, and its smallest hold slack is
-the removal check of ``trst_n`` at the state register, which resets
-asynchronously. The compare line has data outputs only, so its reset check
-(``dv/gate/unknown_outputs.tsv``) has nothing to check.
+Slacks are in ps. The RTL column names the last commit that had changed
+``rtl/`` when the unit was laid out. Every unit's RTL is that of the release
+except the flash BIST and the group 0 sequencer. The flash BIST was laid out
+before its series hand-over fix (the held bank 1) and its window's check of
+the offset alignment. The group 0 sequencer has no result. Its third layout, of commit b1794d0,
+estimated +62.4 ps of setup at WC after global routing (the Setup WC figure
+above), but its detailed routing had not finished when this table was
+written, and its RTL has changed since in the abort decode and the ring
+write checks. The wall times ran from 5 minutes on an
+idle machine to two hours on one loaded one and a half to two times over its
+cores. The TAP has no clk port, so its figures are those of TCK, and its
+smallest hold slack is the removal check of ``trst_n`` at the state
+register, which resets asynchronously. The compare line has data outputs
+only, so its reset check (``dv/gate/unknown_outputs.tsv``) has nothing to
+check. Every routed netlist of the table passed the reset check of ``make
+gate``, and the scheduler's netlist passed ``sched_unit`` and
+``sched_abort_early`` as well.
 
-The group 0 sequencer is the second layout of that unit. Its setup slack at
-the slow corner estimated after global routing is -47.6 ps, on the path from
-``s_reg_wdata`` into ``u_regs.collar_enable``. Hold repair put eleven
-buffers on that input ahead of the register-port decode, which take 433 ps
-of the path. Its detailed routing had not finished when these figures were
-taken. The group 0 diagnosis capture and the flash BIST have not been laid
-out, nor have the syndrome table and the repair controller on the current RTL.
+The repair controller has 2,668 ports, and at 40% utilization the die
+perimeter could not place them, so ``syn/pnr/units.tsv`` gives it 15%. The
+diagnosis capture has the least setup margin. Its worst path runs from the
+input port ``shadow_cycle`` through the record compare to the output port
+``credit_return``, which is combinational inside the unit and so has only
+40% of the period between the two port delays, and hold repair added about
+460 ps of buffers on the input.
 
-Since that layout the element writes of the sequencer's register port go
-through a write stage before the program store, and every register-port input
-now goes straight into a flop ahead of the decode (see the architecture
-document). The second layout above has the write stage but not the input
-flops. ``make synth-unit-sequencer_g0 SYNTH_UNIT_STA=1`` gives these figures
-before placement:
+The group 0 sequencer needed three layouts. The first two missed setup on
+the register port, where hold repair put eleven buffers (433 ps) on
+``s_reg_wdata`` ahead of the decode, and the second estimated -47.6 ps at
+WC after global routing into ``u_regs.collar_enable``. Every register-port
+input now goes straight into a flop ahead of the decode, and the window
+answers one cycle later (see the specification). ``make
+synth-unit-sequencer_g0 SYNTH_UNIT_STA=1`` gives these figures before
+placement:
 
 =============================== ===================================== =====================================
-Figure                          Write stage only                      Write stage and input flops
+Figure                          Second layout's RTL                   Input flops (commit b1794d0)
 =============================== ===================================== =====================================
 Cells                           24,803                                24,500
 Flops                           3,983                                 4,029
@@ -224,7 +236,12 @@ Register port into the stage    +804.6 ps (``s_reg_addr`` into        none among
 =============================== ===================================== =====================================
 
 With the input flops, the 20 worst setup paths all start at ``ctrl_abort``,
-``analysis_busy`` or ``resume_collar``. This RTL has not been laid out yet.
+``analysis_busy`` or ``resume_collar``. The third layout, of commit
+b1794d0, estimates +62.4 ps of setup at WC after global routing. Its first detailed routing stopped at 9.5 GB, at the 10 GB
+address-space limit that ``make pnr`` then had, with 5,955 violations at
+70% of the first iteration. A second run from global routing with 15 GB
+left 13,297 violations after its first iteration and had not finished when
+these figures were taken. ``make pnr`` now allows 16 GB (``PNR_MEMORY``).
 
 Gate-level checks
 -----------------
@@ -305,6 +322,8 @@ flash_repair                                                           ``repair_
 collars      collar_g0_a, collar_g0_b, collar_g0_c,            199,932 ``fault_free_marchc`` fail   killed 6.1 GB none     3d5886a
              collar_g2_d, collar_g2_e, collar_g3_f,                                                 at 44
              collar_g3_e, collar_g3_g                                                               min
+collars_g0   collar_g0_a, collar_g0_b, collar_g0_c             103,096 ``fault_free_marchc`` none   not    3.6 GB none     3d5886a
+                                                                                                    done
 ============ ================================================= ======= ===================== ====== ====== ====== ======== =======
 
 In the access build, ``sched_admit_all`` checks the scheduler's admissions,
@@ -364,4 +383,10 @@ build of the table (199,932 instances) then ran 44 minutes without leaving
 the front end, and the kernel killed it at 6.1 GB resident when the shared
 machine ran out of memory. No test ran, so the build counts as failed. Its
 types are now split into the rows ``collars_g0`` (103,096 instances) and
-``collars_g23`` (96,836). The group0 and groups23 builds have not run.
+``collars_g23`` (96,836). The ``collars_g0`` build left Verilator's front
+end after about 14 minutes at 3.6 GB, but its C++ compile had built 5 of
+807 objects after 37 more minutes, with single files still compiling at
+the top build's ``-O1``, and we stopped it to give the machine to the CI
+run and the layouts. ``collars_g23``, ``group0`` and ``groups23`` have not
+run. A build of this size needs a machine of its own, or the C++ of the
+cell netlists compiled at a lower optimization.

@@ -1372,8 +1372,8 @@ Unrepairable by the solver, marked         757 of 757
 Gate-level checks
 -----------------
 
-The whole-block netlist of ``make synth`` (579,251 ASAP7 RVT cells,
-synthesized from the RTL of commit 694c800) is simulated with the PDK's
+The whole-block netlist of ``make synth`` (580,411 ASAP7 RVT cells,
+synthesized from the release RTL, commit 0b2a41a) is simulated with the PDK's
 typical-corner cell models and no timing, because Icarus and Verilator both
 skip the models' specify blocks. Every flop starts unknown in Icarus and at a
 random value in Verilator.
@@ -1387,7 +1387,7 @@ idle cycle. The run is made once with ``fuse_autoload`` low and once high
 (``+fuse_autoload=1``), and both passed with every output known, so
 ``cmb_top`` needs no row in ``dv/gate/unknown_outputs.tsv``. The memory and
 flash outputs follow their functional inputs in reset, which are held at 0
-here. The Icarus build took 3 minutes and 5.4 GB, and each run 1.5 minutes.
+here. The Icarus build took 2 minutes and 5.4 GB, and each run 1.5 minutes.
 
 The top-level testbench did not build in Verilator on the whole-block
 netlist. With Verilator's default inlining the build failed with
@@ -1399,9 +1399,9 @@ row of ``dv/gate/tests.txt`` at a time. Its builds and results are in the
 gate-level section of ``doc/implementation.rst``.
 
 The unit netlists of ``make pnr`` get the same reset check. It passed on
-the routed register arbiter, and on the synthesized netlists
-(``GATE_STAGE=1_2_yosys``) of the APB slave, the group 0 sequencer and the
-TAP register interface. The sequencer's issue shadow fields and the TAP
+every routed netlist of the layout table in ``doc/implementation.rst``, and
+on the synthesized netlists (``GATE_STAGE=1_2_yosys``) of the APB slave, the
+group 0 sequencer and the TAP register interface. The sequencer's issue shadow fields and the TAP
 register interface's request fields are not reset and may stay unknown while
 ``shadow_valid`` or ``m_reg_valid`` is low (``dv/gate/unknown_outputs.tsv``).
 The scheduler's running flags are cleared by the registered done instead of

@@ -103,7 +103,10 @@ machine image.
   completes a log after drops. Bitmap mode and March syndromes are included.
 - **Repair.** An analyser on each of the 24 repairable collars allocates 2
   spare rows and 2 spare columns. Soft repair registers drive `mem_repair`
-  and are stored to and loaded from fuses as a frame with a CRC.
+  and are stored to and loaded from fuses as a frame with a CRC. A ring
+  register write either lands or sets `RING_CTRL.error`, and a fuse STORE
+  or LOAD is refused while a RESOURCE write is on its way to a repair
+  register.
 - **Flash BIST.** Each bank has an engine with a 16-step program, program
   and erase verify, blank check, 24-bit pulse and pause counts, busy
   timeouts, abort, endurance counters and a failure log.
@@ -114,11 +117,10 @@ machine image.
 
 ## Measured results
 
-The simulation figures come from the two-core CI run on commit bc963f3. The
-RTL changed after it only in the flash controller's series hand-over and the
-register path across `rst_n`, and the eight-core CI run of commit 98d74ba
-passed every test. Other rows name their RTL. The detail is in
-`doc/implementation.rst` and `doc/verification.rst`.
+The simulation figures are checked by the tests of the CI run of the release
+commit, and the synthesis and netlist rows are of the release RTL (commit
+0b2a41a, the last that changed `rtl/`) unless a row names another. The
+detail is in `doc/implementation.rst` and `doc/verification.rst`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -135,10 +137,10 @@ passed every test. Other rows name their RTL. The detail is in
 | Source-line program disturb, solid pattern | caught by the blank check, which a READ sweep before PROGRAM misses | caught on both banks, and the READ sweep logs nothing | `make test` (`flash_top_blank_disturb`) |
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 211 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
-| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 581,198 cells, worst setup slack +507.9 ps on clk and +3,866 ps on TCK (commit 7c8020f) | `make synth` |
-| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | ten of the fifteen units pass (worst setup +289.1 ps, worst hold +8.1 ps). The group 0 sequencer estimates -47.6 ps after global routing, and four units have no layout of this RTL | `make pnr PNR_UNIT=<unit>` |
-| Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high (commit 694c800) | `make gate GATE_UNIT=cmb_top` |
-| Top-level tests on unit netlists | pass against the reference model | two of five builds run (commit 7c8020f). The access build passes both its tests, and the flash and repair build fails `repair_autoload_fused` | `make gate-top GATE_BUILD=<row>` |
+| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 580,411 cells, worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +594 ps between units | `make synth` |
+| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | fourteen of the fifteen units pass (worst setup +36.6 ps on the diagnosis capture, worst hold +8.1 ps at BC on the TAP register interface), the flash BIST on the RTL before its hand-over fix. The group 0 sequencer (third layout, RTL before the review fixes) estimates +62.4 ps after global routing, and its detailed routing did not finish | `make pnr PNR_UNIT=<unit>` |
+| Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high | `make gate GATE_UNIT=cmb_top` |
+| Top-level tests on unit netlists | pass against the reference model | the access build (TAP, TAP register interface, arbiter, APB slave, scheduler) and the flash and repair build pass their tests (netlists of commit 3d5886a). The collar, group 0 and group 2 and 3 builds have no result | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines, 99.0% of branches and all 32 cover points (commit 98d74ba) | `make test COVERAGE=1` |
@@ -147,16 +149,29 @@ passed every test. Other rows name their RTL. The detail is in
 
 ## Known issues
 
-- **Layout** (open check). The group 0 sequencer estimates -47.6 ps of setup
-  slack after global routing, and its routing did not finish. The diagnosis
-  capture, flash BIST, syndrome table and repair controller have no layout
-  of this RTL.
-- **Top-level tests on unit netlists** (open check, figure on older RTL).
-  Two of five builds ran (commit 7c8020f). `repair_autoload_fused` fails
-  with the repair controller as a netlist, although that netlist matches its
-  RTL in Icarus and passes the repair unit tests. The cause is not known.
-- **Whole-block netlist** (figure on older RTL). Its reset check in Icarus
-  ran on commit 694c800, and it did not build in Verilator.
+- **Layout** (open check). The group 0 sequencer's third layout, with its
+  register-port inputs flopped, estimates +62.4 ps of setup slack at WC
+  after global routing, but its detailed routing needed more than the 10 GB
+  then allowed and had not finished when resumed with 15 GB. Its first
+  routing iteration left 13,297 violations at 40% utilization, so a lower
+  utilization is the next step. Its RTL has changed since (the abort and
+  ring-write fixes). The flash BIST was laid out, and passes, on the RTL
+  before its series hand-over fix and its check of offset alignment.
+- **Top-level tests on unit netlists** (open check). The access and the
+  flash and repair builds pass. The collars build did not finish (the
+  machine ran out of memory), so it was split in two, and neither half nor
+  the group 0 and group 2 and 3 builds has a result. The sequencers,
+  diagnosis captures, syndrome tables, compare lines, collars and analysers
+  have therefore not run a top-level test as netlists. The whole-block
+  netlist does not build in Verilator, and its reset check runs in Icarus.
+- **Ring write at a run's start** (limitation). A RESOURCE write reaches
+  the repair register one cycle after its ring update, so a run that starts
+  in the cycle after the update sees the register change in its first
+  cycle, and that change counts as during the run for `DLOG_STATUS[12]`.
+- **Analyser walk after an abort** (limitation). An aborted run ends
+  without waiting for the analysers, and a walk still running finishes up
+  to about 17 cycles later. A run with no passes started in that window
+  ends only when the walk has ended, later than S + 2.
 - **APB across `rst_n`** (limitation). An APB write that lands in W + 1 and
   meets `rst_n` in W + 2 to W + 4 ends with `pslverr`, so a retry repeats it.
 - **Held flash bank and the budget** (limitation). A bank still held busy
