@@ -138,14 +138,14 @@ detail is in `doc/implementation.rst` and `doc/verification.rst`.
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 211 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 580,411 cells, worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +594 ps between units | `make synth` |
-| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | fourteen of the fifteen units pass (worst setup +36.6 ps on the diagnosis capture, worst hold +8.1 ps at BC on the TAP register interface), the flash BIST on the RTL before its hand-over fix. The group 0 sequencer (third layout, RTL before the review fixes) estimates +62.4 ps after global routing, and its detailed routing did not finish | `make pnr PNR_UNIT=<unit>` |
+| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | fourteen of the fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The flash BIST's layout is of the RTL before its hand-over fix. The group 0 sequencer (third layout, RTL before the review fixes) estimates +62.4 ps after global routing, and its detailed routing did not finish | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high | `make gate GATE_UNIT=cmb_top` |
 | Top-level tests on unit netlists | pass against the reference model | the access build (TAP, TAP register interface, arbiter, APB slave, scheduler) and the flash and repair build pass their tests (netlists of commit 3d5886a). The collar, group 0 and group 2 and 3 builds have no result | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
-| RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines, 99.0% of branches and all 32 cover points (commit 98d74ba) | `make test COVERAGE=1` |
-| Mutants | killed or proved equivalent, at most 2 waived | 51 rows: 40 killed, 10 proved equivalent, 1 waived (commit 98d74ba) | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | passed in 79 min 18 s on two cores (commit bc963f3), and in 27 min 8 s on eight cores beside two layout runs (commit 98d74ba) | `.ci/run` |
+| RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,120 of 3,132), 99.0% of branches (1,191 of 1,203) and all 32 cover points, over 249 tests | `make test COVERAGE=1` |
+| Mutants | killed or proved equivalent, at most 2 waived | 51 rows: 40 killed, 10 proved equivalent, 1 waived | `make mutants` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | passed in 24 min 18 s on eight cores beside a layout run, with 8,547 s (142 min) of processor time. On two cores it passed in 79 min 18 s with 9,354 s of processor time on commit bc963f3, and that run has not been repeated on the release commit | `.ci/run` |
 
 ## Known issues
 
