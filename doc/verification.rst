@@ -723,7 +723,7 @@ The figures below come from the two-core CI run of commit bc963f3 (``make
 test COVERAGE=1`` inside ``.ci/run``, see "Run time"). All 240 tests ran,
 238 passed and the two known failures of that commit failed as listed, and
 ``dv/coverage_report.py`` passed with all 32 cover points of the test plan
-hit. The eight-core CI run of the release commit, over 249 tests, gave
+hit. The eight-core CI run of commit 5c8def9, over 249 tests, gave
 99.6% of lines (3,120 of 3,132) and 99.0% of branches (1,191 of 1,203) with
 all 32 cover points hit. The per-file table below is that of commit
 bc963f3.
@@ -848,7 +848,7 @@ Mutants
 The table has had 60 rows drawn. Nine have left it, each with its reason in
 ``dv/mutants/mutants.tsv``: m06, m07, m11, m19, m30, m40 and m41 because
 their lines are gone, and m52 and m56 because they do not build. In the CI
-run of the release commit, 40 of the remaining 51 rows were killed, 10 were
+run of commit 5c8def9, 40 of the remaining 51 rows were killed, 10 were
 proved equivalent (see "Surviving mutants") and m09 is waived, with its
 reason in ``dv/mutants/waivers.txt``. No mutant survived.
 
@@ -903,11 +903,12 @@ an older table gave, because sby's per-task figures overlap within one call.
 Since that run the ``top`` build moved to ``-O1``, which took 1,300 s of
 processor time against 1,556 s at ``-Os`` in a run at three jobs.
 
-On eight cores, beside one layout run, ``.ci/run`` of the release commit
+On eight cores, beside one layout run, ``.ci/run`` of commit 5c8def9
+(the commits after it change only documents and the layout's memory limit)
 passed in 24 min 18 s of wall time and 8,547 s of processor time: lint, elab
 and formal 122 s, ``make test COVERAGE=1`` 997 s with 249 tests passed,
 99.6% of lines and 99.0% of branches, and ``make mutants`` 334 s with 51 rows
-passed. The two-core run has not been repeated on the release commit.
+passed. The two-core run has not been repeated on this commit.
 
 
 Fault coverage of the default programs

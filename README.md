@@ -117,8 +117,8 @@ machine image.
 
 ## Measured results
 
-The simulation figures are checked by the tests of the CI run of the release
-commit, and the synthesis and netlist rows are of the release RTL (commit
+The simulation figures are checked by the tests of the CI run of commit
+5c8def9 (later commits change only documents and the layout's memory limit), and the synthesis and netlist rows are of the release RTL (commit
 0b2a41a, the last that changed `rtl/`) unless a row names another. The
 detail is in `doc/implementation.rst` and `doc/verification.rst`.
 
@@ -145,7 +145,7 @@ detail is in `doc/implementation.rst` and `doc/verification.rst`.
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,120 of 3,132), 99.0% of branches (1,191 of 1,203) and all 32 cover points, over 249 tests | `make test COVERAGE=1` |
 | Mutants | killed or proved equivalent, at most 2 waived | 51 rows: 40 killed, 10 proved equivalent, 1 waived | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | passed in 24 min 18 s on eight cores beside a layout run, with 8,547 s (142 min) of processor time. On two cores it passed in 79 min 18 s with 9,354 s of processor time on commit bc963f3, and that run has not been repeated on the release commit | `.ci/run` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | passed in 24 min 18 s on eight cores beside a layout run, with 8,547 s (142 min) of processor time. On two cores it passed in 79 min 18 s with 9,354 s of processor time on commit bc963f3, and that run has not been repeated since | `.ci/run` |
 
 ## Known issues
 
