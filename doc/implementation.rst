@@ -128,7 +128,7 @@ each unit alone, every port at 30% of its clock's period, and ``make
 synth-unit-<row>`` runs one of them.
 
 The figures of the first table come from the release RTL (commit 0b2a41a,
-the last that changed ``rtl/``). The table of paths between units and the
+the last that changed logic in ``rtl/``). The table of paths between units and the
 cell counts of each unit type come from an earlier run, on the RTL of commit
 7c8020f. In the release run the least slack between two units is +594.2 ps,
 from the warm reset into a sequencer's ring write data, and every other

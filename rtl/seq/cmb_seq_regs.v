@@ -1,8 +1,8 @@
 // Register block of the sequencer window. The port's inputs are registered
 // first, and every access is answered two cycles after its request. A
-// refused write changes nothing, except that a
-// ring start refused because its collar is under test sets RING_CTRL.error,
-// and so does a ring write that the master drops at its update.
+// refused write changes nothing, except that a ring start refused because
+// its collar is under test sets RING_CTRL.error, and so does a ring write
+// that the master drops at its update.
 // The collar maps keep their 16-bit fields, and the bits of collars the
 // group does not have read as 0.
 module cmb_seq_regs #(

@@ -118,10 +118,11 @@ machine image.
 ## Measured results
 
 The simulation figures are checked by the tests of the CI run of commit
-5c8def9 (later commits change only documents and the layout's memory limit),
-and the synthesis and netlist rows are of the release RTL (commit 0b2a41a,
-the last that changed `rtl/`) unless a row names another. The detail is in
-`doc/implementation.rst` and `doc/verification.rst`.
+5c8def9 (later commits change only documents, a comment and the layout's
+memory limit), and the synthesis and netlist rows are of the release RTL
+(commit 0b2a41a, the last that changed logic in `rtl/`) unless a row names
+another. The detail is in `doc/implementation.rst` and
+`doc/verification.rst`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
