@@ -181,7 +181,7 @@ APB unless the test names the TAP.
      - invalid type in a parallel run
      - passes
    * - ``parallel_group0_faults``
-     - Parallel March C- on group 0 with faults in A bank 2 and B row 1000. Both collars fail, and each pass spans exactly ``10 * N`` cycles at the pins.
+     - Parallel March C- on one collar each of types A, B and C in group 0, with faults in A bank 2 and B row 1000. The A and B collars fail, the C collar passes, and each pass spans exactly ``10 * N`` cycles at the pins.
      - finding 1
      - passes
    * - ``random_programs_1`` to ``random_programs_3``
@@ -227,11 +227,11 @@ APB unless the test names the TAP.
    * - ``diag_stall_mid_element``
      - Both reads of ``r1 w1 r0`` fail at every address of a type C memory, so the buffer fills. The test pops one record (still stalled), then a few at a time. Every stall and the pin stream follow the credit model with the test's pops, and ``DLOG_STALLS`` equals the model's count.
      - stall policy, credits
-     - passes (99,524 stall cycles over 1,024 records, all predicted)
+     - passes (99,526 stall cycles over 1,024 records, all predicted)
    * - ``diag_stall_pass_boundary``
      - The last 18 words of one type C collar fail once each in a single write-and-read diagnosis element, so the buffer is full when the next collar's pass starts and its first group waits for the test's pops. The stall before the first group of the second pass must be nonzero and equal the model's.
      - credits kept across a pass boundary
-     - passes (811 stall cycles, 399 of them before the first group of the second pass)
+     - passes (813 stall cycles, 400 of them before the first group of the second pass)
    * - ``diag_drop_resume``
      - The diagnosis sequence under the drop policy over four stuck-at-1 cells (28 records). The buffer fills, ten records are dropped, pops in mid-pass log nothing more, and a resume run from the last record held logs the rest. Both runs together give the full predicted log once each, and both give the same syndromes.
      - drop policy, resume suppression
@@ -263,7 +263,7 @@ APB unless the test names the TAP.
    * - ``diag_tap_drain``
      - The diagnosis sequence on collars 8 and 9 of group 0 (type C) with three stuck-at cells on neighbouring rows of collar 8 and one in collar 9, under the stall policy, with every register access of the test through the TAP and no APB transfer. The TAP drains the buffer during the run, far slower than the cells fail, so the run stalls on the credits that its pops return. Every record drained, their order and count, ``DLOG_PUSHED``, ``DLOG_DROPPED``, ``DLOG_STATUS``, the syndrome table and the pin stream equal the model. A TAP pop has no cycle at the ports, so the stalls are taken from the pins, and ``DLOG_STALLS`` must equal the stall cycles seen there.
      - datalog read and popped through the TAP, credits returned by TAP pops
-     - passes on the design before the scheduler launch timing and after it, 28 records read through the TAP and 161,791 stall cycles at the pins, all in ``DLOG_STALLS``
+     - passes, 28 records read through the TAP and 161,791 stall cycles at the pins, all in ``DLOG_STALLS``
    * - ``syndrome_range``
      - A bit line of a type B memory broken from row 992 fails 32 words through two diagnosis reads and one normal read each. Runs over halved ``SYN_RANGE`` pieces, under the drop policy, give every failing word its syndrome 3'b111 exactly once. Every run's table, ``SYN_OVERFLOW`` and ``SYN_OUTSIDE`` equal the model.
      - syndrome table, range and overflow
@@ -343,7 +343,7 @@ APB unless the test names the TAP.
    * - ``flash_top_abort_at_timeout``
      - A bank stays busy for 30 cycles past a timeout of 40 after its erase pulse, so it times out in step 0, and an APB abort reaches the flash controller in the timeout cycle k0 + T or one cycle either side. The abort cycle is computed from the timing rules and the launch timing, not measured. Each bank is held in turn, in a parallel run beside the other bank, which is reading, and in a series run, which makes twelve runs. Each is checked against the flash model at the pins and in every flash register, and against the scheduler model for ``SCHED_STATUS`` and the cycles of the ``bist_done`` rise and ``bist_busy`` fall. The held bank sets its aborted flag for the early abort and the one in its timeout cycle. The late abort leaves a bank alone at TIMEOUT, because the abort arrives in the done cycle, but gives ABORTED in the parallel run, where the other bank is released one cycle later. The TAP is not used, because the specification leaves its latency to the register port open, so a scan cannot be aimed at one ``clk`` cycle.
      - aborted flag of a bank that times out in the abort cycle
-     - passes (twelve runs, 5.6 s)
+     - passes (twelve runs, 5.5 s)
    * - ``flash_top_abort_at_handoff``
      - The same program in a series run with neither bank held, aborted through APB one cycle before, in and one cycle after the cycle R0 in which bank 0 is released and bank 1 would start (R0 = 132). The abort one cycle early no longer reaches bank 0, which keeps its release and a clear aborted flag, and bank 1 must never start because the abort came first. From R0 on, bank 1 is in the first busy wait of its segment, sets its aborted flag and is released at R0 + 3. The checks are those of ``flash_top_abort_at_timeout``.
      - series hand-over under an abort
@@ -395,7 +395,7 @@ APB unless the test names the TAP.
    * - ``sched_admit_all``
      - All five controllers with full March C- (groups 0 and 1 on the type C collars, group 2 on type E, group 3 on types E and G) and both flash banks, random weights of 1 to 40 and the full budget, in parallel and in series. Every launch against the scheduler model, the demands, ``SCHED_STATUS``, ``bist_done``, ``bist_fail``, ``irq`` and the summed weight at the pins.
      - demand rules, series order
-     - passes, largest summed weight 578 in parallel (772 counting every memory with ``mem_test`` high) and 211 in series
+     - passes, largest summed weight 578 in parallel (772 counting every memory with ``mem_test`` high) and 215 in series
    * - ``sched_waves``
      - Demands of 6, 5, 4, 7 and 3 against a budget of 12, so the parallel scheduler launches in three waves and controller 4 passes controller 3, which does not fit. A second run checks the sequential, per-type and series-flash demand rules in waves. Budget, weight, start, start-with-abort and sequencer configuration writes are refused while busy.
      - launch order, locking
@@ -478,16 +478,14 @@ pin activity for a rejected controller, and the rise of ``bist_done`` and
 (or A + 2). A flash run that times out ends in k0 + T + 1 of its first busy
 wait, although its bank keeps ``fl_test`` high after that. The abort writes
 go out with ``write_pair`` of the APB driver, which can place the abort's
-setup phase directly behind the start's access phase. The status of the
-scheduler tests below is that of a run on the design with this launch
-timing.
+setup phase directly behind the start's access phase.
 
-The status of the tests up to ``pause_repeat16`` is that of ``make test`` on
-the integrated design. The diagnosis tests run with ``+no_datalog``, which
-skips the datalog check and says so in the log, and their ``_log`` variants
-keep it. The tests from ``diag_last_address`` on were run with the diagnosis
-capture and syndrome table merged. Tests that fail there are listed in
-``dv/known_failures.txt`` with their reason.
+The status column and the figures in it are those of the eight-core CI run
+of commit 5c8def9 (see "Run time"), in which all 249 tests of
+``dv/tests.txt`` passed with their listed seeds and ``dv/known_failures.txt``
+listed none. ``flash_top_pause_max`` is not in that list. The diagnosis tests
+run with ``+no_datalog``, which skips the datalog check and says so in the
+log, and their ``_log`` variants keep it.
 
 Groups of fewer collars
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -585,8 +583,9 @@ With coverage, ``dv/coverage_report.py`` over these ten tests alone gives
 ``cmb_ram_group.v`` 8 of 14 lines (57.1%) and 6 of 8 branches (75.0%). The
 report fails its gate, as it must over a few tests. Every point of the file
 was hit except the six lines and two arms of the constant function
-``has_type``, which Verilator evaluates only while it elaborates and which
-``dv/coverage_exclusions.txt`` does not list.
+``has_type``, which Verilator evaluates only while it elaborates. That run
+came before ``dv/coverage_exclusions.txt`` listed ``has_type``, and with the
+exclusion the file shows 8 of 8 lines and 6 of 6 branches in "Results".
 
 Cover points
 ------------
@@ -623,7 +622,7 @@ test COVERAGE=1`` prints its hits. Fault detection and the memory types under
 each program are judged by the tests themselves and have no cover property.
 Every checker of ``dv/checkers/top.f`` is bound in the top-level testbench as
 well as in its unit testbench, so its assertions run in every top-level test
-and its points count there too. The hits below come from the run of
+and its points count there too. The hits below come from the CI run of
 "Results" under "Code coverage".
 
 ======================================== ========================= =========
@@ -631,33 +630,34 @@ Cover property                           Checker                   Hits
 ======================================== ========================= =========
 ``cover_setup_after_reset``              cmb_apb_slave_checker     11
 ``cover_drop_after_pop``                 cmb_diag_capture_checker  9
-``cover_drop_when_full``                 cmb_diag_capture_checker  783
-``cover_fail_last_address_pipelined``    cmb_diag_capture_checker  12
-``cover_fail_last_slot_of_pass``         cmb_diag_capture_checker  5
-``cover_full_stall_mid_element``         cmb_diag_capture_checker  59,863
-``cover_records_in_two_passes``          cmb_diag_capture_checker  45
+``cover_drop_when_full``                 cmb_diag_capture_checker  789
+``cover_fail_last_address_pipelined``    cmb_diag_capture_checker  15
+``cover_fail_last_slot_of_pass``         cmb_diag_capture_checker  8
+``cover_full_stall_mid_element``         cmb_diag_capture_checker  93,986
+``cover_records_in_two_passes``          cmb_diag_capture_checker  61
 ``cover_reset_in_run``                   cmb_diag_capture_checker  28
-``cover_resume_suppressed``              cmb_diag_capture_checker  18
-``cover_stall_before_first_group``       cmb_diag_capture_checker  399
-``cover_stall_outlasts_pop``             cmb_diag_capture_checker  504
-``cover_abort_in_erase_busy``            cmb_flash_bist_checker    4
-``cover_abort_in_erase_pulse``           cmb_flash_bist_checker    4
+``cover_resume_suppressed``              cmb_diag_capture_checker  42
+``cover_stall_before_first_group``       cmb_diag_capture_checker  400
+``cover_stall_outlasts_pop``             cmb_diag_capture_checker  508
+``cover_abort_in_erase_busy``            cmb_flash_bist_checker    22
+``cover_abort_in_erase_pulse``           cmb_flash_bist_checker    18
+``cover_blank_check_failure``            cmb_flash_bist_checker    16
 ``cover_reset_in_pulse``                 cmb_flash_bist_checker    8
-``cover_background_checkerboard``        cmb_ram_sequencer_checker 619,520
-``cover_background_column_stripe``       cmb_ram_sequencer_checker 1,434,624
+``cover_background_checkerboard``        cmb_ram_sequencer_checker 701,440
+``cover_background_column_stripe``       cmb_ram_sequencer_checker 1,565,696
 ``cover_background_row_stripe``          cmb_ram_sequencer_checker 873,472
-``cover_background_solid``               cmb_ram_sequencer_checker 19,740,035
-``cover_background_user_a``              cmb_ram_sequencer_checker 572,928
-``cover_background_user_b``              cmb_ram_sequencer_checker 1,583,104
-``cover_bank_fast``                      cmb_ram_sequencer_checker 1,122,304
-``cover_column_fast``                    cmb_ram_sequencer_checker 2,622,976
-``cover_complement``                     cmb_ram_sequencer_checker 2,387,456
+``cover_background_solid``               cmb_ram_sequencer_checker 23,192,380
+``cover_background_user_a``              cmb_ram_sequencer_checker 899,584
+``cover_background_user_b``              cmb_ram_sequencer_checker 1,596,416
+``cover_bank_fast``                      cmb_ram_sequencer_checker 1,253,376
+``cover_column_fast``                    cmb_ram_sequencer_checker 2,975,232
+``cover_complement``                     cmb_ram_sequencer_checker 2,673,152
 ``cover_masked_read_after_masked_write`` cmb_ram_sequencer_checker 273,408
-``cover_one_collar_invalid_sequential``  cmb_ram_sequencer_checker 7
+``cover_one_collar_invalid_sequential``  cmb_ram_sequencer_checker 8
 ``cover_pass_skipped_parallel``          cmb_ram_sequencer_checker 16
-``cover_pure_pause``                     cmb_ram_sequencer_checker 461,693
-``cover_repeat``                         cmb_ram_sequencer_checker 710,513
-``cover_stride``                         cmb_ram_sequencer_checker 1,469,440
+``cover_pure_pause``                     cmb_ram_sequencer_checker 463,586
+``cover_repeat``                         cmb_ram_sequencer_checker 938,863
+``cover_stride``                         cmb_ram_sequencer_checker 1,584,128
 ``cover_tms_reset_in_shift``             cmb_tap_checker           11
 ``cover_trst_in_shift``                  cmb_tap_checker           4
 ======================================== ========================= =========
@@ -719,20 +719,17 @@ simulation, by the loops of the scheduler's demand sum, so it is counted.
 Results
 ~~~~~~~
 
-The figures below come from the two-core CI run of commit bc963f3 (``make
-test COVERAGE=1`` inside ``.ci/run``, see "Run time"). All 240 tests ran,
-238 passed and the two known failures of that commit failed as listed, and
-``dv/coverage_report.py`` passed with all 32 cover points of the test plan
-hit. The eight-core CI run of commit 5c8def9, over 249 tests, gave
-99.6% of lines (3,120 of 3,132) and 99.0% of branches (1,191 of 1,203) with
-all 32 cover points hit. The per-file table below is that of commit
-bc963f3.
+The figures below come from the eight-core CI run of commit 5c8def9 (``make
+test COVERAGE=1`` inside ``.ci/run``, see "Run time"). All 249 tests passed,
+and ``dv/coverage_report.py`` passed with the 41 exclusions and all 32 cover
+points of the test plan hit. The two-core CI run of commit bc963f3 gave the
+same percentages over 240 tests.
 
 ==================================== =============== ====== =============== ======
 File                                 Lines           %      Branches        %
 ==================================== =============== ====== =============== ======
 ``access/cmb_apb_slave.v``           57 of 57        100.0  14 of 14        100.0
-``access/cmb_reg_arbiter.v``         84 of 84        100.0  23 of 23        100.0
+``access/cmb_reg_arbiter.v``         86 of 86        100.0  27 of 27        100.0
 ``access/cmb_tap.v``                 72 of 73        98.6   64 of 71        90.1
 ``access/cmb_tap_regif.v``           92 of 92        100.0  33 of 33        100.0
 ``access/cmb_tap_regif_clk.v``       47 of 47        100.0  23 of 23        100.0
@@ -742,9 +739,9 @@ File                                 Lines           %      Branches        %
 ``collar/cmb_ring_node.v``           200 of 200      100.0  50 of 50        100.0
 ``diag/cmb_diag_capture.v``          120 of 120      100.0  61 of 61        100.0
 ``diag/cmb_diag_syndrome.v``         97 of 97        100.0  43 of 43        100.0
-``flash/cmb_flash_bist.v``           50 of 50        100.0  30 of 30        100.0
+``flash/cmb_flash_bist.v``           55 of 55        100.0  32 of 32        100.0
 ``flash/cmb_flash_collar.v``         27 of 27        100.0  14 of 14        100.0
-``flash/cmb_flash_engine.v``         307 of 318      96.5   116 of 118      98.3
+``flash/cmb_flash_engine.v``         313 of 324      96.6   120 of 122      98.4
 ``flash/cmb_flash_regs.v``           176 of 176      100.0  82 of 84        97.6
 ``include/cmb_memory_map.vh``        6 of 6          100.0  13 of 13        100.0
 ``repair/cmb_analyzer_alloc.v``      41 of 41        100.0  31 of 31        100.0
@@ -754,16 +751,16 @@ File                                 Lines           %      Branches        %
 ``repair/cmb_repair_register.v``     30 of 30        100.0  13 of 13        100.0
 ``sched/cmb_scheduler.v``            202 of 202      100.0  81 of 81        100.0
 ``seq/cmb_addr_gen.v``               49 of 49        100.0  16 of 16        100.0
-``seq/cmb_ring_master.v``            99 of 99        100.0  27 of 27        100.0
+``seq/cmb_ring_master.v``            115 of 115      100.0  29 of 29        100.0
 ``seq/cmb_seq_issue.v``              197 of 197      100.0  52 of 52        100.0
 ``seq/cmb_seq_pass.v``               170 of 170      100.0  48 of 48        100.0
 ``seq/cmb_seq_program.v``            190 of 190      100.0  73 of 73        100.0
-``seq/cmb_seq_regs.v``               132 of 132      100.0  62 of 63        98.4
+``seq/cmb_seq_regs.v``               143 of 143      100.0  64 of 65        98.5
 ``top/cmb_ram_group.v``              8 of 8          100.0  6 of 6          100.0
 ``wrappers/cmb_reset_sync.v``        7 of 7          100.0  2 of 2          100.0
 ``wrappers/cmb_rf_1r1w.v``           6 of 6          100.0  4 of 4          100.0
 ``wrappers/cmb_sync_2ff.v``          7 of 7          100.0  2 of 2          100.0
-Total                                3,080 of 3,092  99.6   1,177 of 1,189  99.0
+Total                                3,120 of 3,132  99.6   1,191 of 1,203  99.0
 ==================================== =============== ====== =============== ======
 
 Only these lines and arms were missed:
@@ -903,10 +900,10 @@ an older table gave, because sby's per-task figures overlap within one call.
 Since that run the ``top`` build moved to ``-O1``, which took 1,300 s of
 processor time against 1,556 s at ``-Os`` in a run at three jobs.
 
-On eight cores, beside one layout run, ``.ci/run`` of commit 5c8def9
-(the commits after it change only documents and the layout's memory limit)
-passed in 24 min 18 s of wall time and 8,547 s of processor time: lint, elab
-and formal 122 s, ``make test COVERAGE=1`` 997 s with 249 tests passed,
+On eight cores, beside one layout run, ``.ci/run`` of commit 5c8def9 (the
+commits after it change only documents, one comment in ``rtl/`` and the
+layout settings) passed in 24 min 18 s of wall time and 8,547 s of processor
+time: lint, elab and formal 122 s, ``make test COVERAGE=1`` 997 s with 249 tests passed,
 99.6% of lines and 99.0% of branches, and ``make mutants`` 334 s with 51 rows
 passed. The two-core run has not been repeated on this commit.
 
@@ -1409,14 +1406,16 @@ The scheduler's running flags are cleared by the registered done instead of
 a term gated by the flags themselves, which an earlier netlist from the
 flow's synthesis had turned into ``Q & ~Q`` in the reset cycle, so that
 ``sched_abort_early`` went unknown in Icarus. On the flow's synthesized
-netlist of the current RTL (``make gate GATE_UNIT=scheduler
+netlist of that RTL (``make gate GATE_UNIT=scheduler
 GATE_STAGE=1_2_yosys``) the reset check, ``sched_unit`` and
 ``sched_abort_early`` pass. A netlist of the old RTL made the same way with
 the current Yosys also passed, so the old failure was not reproduced here.
 ``pending_reg`` is now cleared by the registered start (``ctrl_start``),
 which masks the launched controller for that one cycle, so the launch choice
-sees the same pending set as before. This netlist has not been checked at
-gate level yet.
+sees the same pending set as before. The routed netlist of that change
+(commit a16bf94, in the layout table of ``doc/implementation.rst``) passed
+the reset check, ``sched_unit`` and ``sched_abort_early`` under ``make gate
+GATE_UNIT=scheduler``.
 
 Not yet covered
 ---------------
@@ -1425,11 +1424,11 @@ The datalog tests run their logging runs on APB, because the credit model
 needs the cycle of each pop and the TAP driver does not show it. The one
 exception, ``diag_tap_drain``, drains the datalog through the TAP alone and
 checks every record, the order and the count, but takes the stalls from the
-pins instead of predicting them. No test
-breaks the flash bank protocol on purpose to show that the bank model reports
-it. The longest pause (2^24 - 1 cycles) is measured in CI by the unit test
-``flash_pause_max`` (about 2 to 5 minutes, depending on the load). The same pause through the whole chip,
-``flash_top_pause_max``, is in ``dv/tests_long.txt``, which ``make test-long``
+pins instead of predicting them. No test breaks the flash bank protocol on
+purpose to show that the bank model reports it. The longest pause (2^24 - 1
+cycles) is measured in CI by the unit test ``flash_pause_max``, which took
+272 to 365 s with coverage in the CI runs. The same pause through the whole
+chip, ``flash_top_pause_max``, is in ``dv/tests_long.txt``, which ``make test-long``
 runs outside CI, and it has not been seen to finish. No test holds a pulse of
 2^24 - 1 cycles. The ``syndrome_range`` test breaks a bit line over 32
 words, not the 1,024 of a whole type B bit line, because each range piece is
