@@ -121,11 +121,12 @@ TAP register interface   1         1,489    383     240.4
 APB slave                1         423      87      61.3
 ======================== ========= ======== ======= ==========
 
-The units come to 577,441 cells and the glue of cmb_top and the groups to
-the remaining 3,757. The collars take 34% of the cells and the 24 analysers
-23%. ``make synth-units`` runs the same unit syntheses with a timing run of
-each unit alone, every port at 30% of its clock's period, and ``make
-synth-unit-<row>`` runs one of them.
+In that run, on the RTL of commit 7c8020f, the units came to 577,441 cells
+and the glue of cmb_top and the groups to 3,757 more, 581,198 in all. The
+collars took 34% of the cells and the 24 analysers 23%. ``make synth-units``
+runs the same unit syntheses with a timing run of each unit alone, every
+port at 30% of its clock's period, and ``make synth-unit-<row>`` runs one of
+them.
 
 The figures of the first table come from the release RTL (commit 0b2a41a,
 the last that changed logic in ``rtl/``). The table of paths between units and the
@@ -180,7 +181,7 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``collar_g0_a``        10,931 60.7% 0        0   +572.5    +64.6    +742.3    +22.2    111 min 3.6 GB 7c8020f pass
 ``compare_desc_g0_a``  2,343  51.4% 0        0   +669.6    +41.6    +789.2    +19.2    9 min   2.6 GB 7c8020f pass
 ``analyzer_a``         7,637  40.8% 0        0   +289.1    +65.8    +768.2    +23.7    67 min  2.9 GB 806348f pass
-``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB 7c8020f pass
+``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB 3d5886a pass
 ``flash_collar``       1,809  88.7% 0        0   +788.5    +27.1    +843.0    +14.8    9 min   4.1 GB 3d5886a pass
 ``diag_capture_g0``    26,825 45.0% 0        0   +36.6     +101.9   +494.2    +50.2    112 min 8.2 GB 3d5886a pass
 ``diag_syndrome``      5,193  41.5% 0        0   +901.1    +65.5    +1,275.3  +25.2    40 min  2.5 GB 3d5886a pass
@@ -241,7 +242,9 @@ b1794d0, estimates +62.4 ps of setup at WC after global routing. Its first detai
 address-space limit that ``make pnr`` then had, with 5,955 violations at
 70% of the first iteration. A second run from global routing with 15 GB
 left 13,297 violations after its first iteration and had not finished when
-these figures were taken. ``make pnr`` now allows 16 GB (``PNR_MEMORY``).
+these figures were taken. ``make pnr`` now allows 16 GB (``PNR_MEMORY``), and
+``syn/pnr/units.tsv`` now lays the sequencer out at 30% utilization. That
+layout has no result yet.
 
 Gate-level checks
 -----------------
