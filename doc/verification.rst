@@ -452,6 +452,30 @@ APB unless the test names the TAP.
      - Four rounds of ``trst_n`` at a random point, each followed by an IDCODE read and, after a second pulse, a ``REG_ACCESS`` read of ``ID``. The driver releases ``trst_n`` while TCK is high, so the first TMS sample of each scan is the first rising TCK after the release, and the test checks that it is.
      - TAP reset release
      - passes
+   * - ``tap_repair_write_rst``
+     - TAP writes to the repair window with ``rst_n`` asserted one or two cycles after the window's request cycle: ``REPAIR_TIMEOUT`` at both delays, a STORE and an APPLY. The TAP must report an error exactly when the write had no effect, which is read back from the register or from the last accepted command in ``REPAIR_STATUS``.
+     - warm reset behind a landed access
+     - passes
+   * - ``release_abort_in_walk``
+     - March C- with analysis and apply at end on collars 4 and 5 of group 0, with an abort that reaches the sequencer after its last ``pass_end`` while collar 5's analyser still walks a list that no order covers. ``ctrl_done`` must come in A + 8 (A + 5 + I + O), with ``SEQ_STATUS.aborted`` and ``ctrl_error`` set, and the aborted run must leave repair register 4 at 0 and its result pending.
+     - abort during the allocation walk
+     - passes, ``ctrl_done`` 8 cycles after ``ctrl_abort``
+   * - ``release_abort_at_pass_end``
+     - The same abort on a fault-free collar, placed at the sequencer in its last ``pass_end`` cycle. The run must end aborted, with fail and ``ctrl_error`` in ``SCHED_STATUS``.
+     - abort in the last ``pass_end`` cycle
+     - passes
+   * - ``release_ring_write_into_run``
+     - A RESOURCE write to collar 4 accepted while the sequencer is idle, with a run started behind it, so the ring update reaches the collar in test. The write must either land or set ``RING_CTRL.error``.
+     - ring write that meets a run
+     - passes, update in the run and ``RING_CTRL.error`` set
+   * - ``release_resume_ring_write``
+     - A RESOURCE write to the collar of a resume run that ``COLLAR_EN`` leaves out, made in mid-run. It must be refused, set ``RING_CTRL.error`` or land.
+     - ring write to a resume collar
+     - passes, refused at the ``RING_CTRL`` write
+   * - ``release_ring_write_into_store``
+     - A STORE accepted while a RESOURCE ring write is still shifting. The stored image of repair register 4 must equal the register after both complete.
+     - ring write that meets a fuse STORE
+     - passes
 
 Every scheduler test runs with the power monitor of the testbench on, and
 each run prints its largest summed weight, its launches against the
