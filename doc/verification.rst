@@ -809,10 +809,10 @@ clean-RTL baseline. Every stage ends with a line that gives its wall time and
 the processor time of everything it ran, and the jobs of each stage follow
 the cores that the run may use (``nproc``, which honours ``taskset``).
 
-A CI run must end within 120 minutes, and the machine may have only two
-cores, so we budget processor time rather than wall time. On two cores a
-stage takes about half its processor time, plus the parts that run on one
-core. The test runner writes the wall and processor seconds of each build to
+CI aims at half an hour. A run must also end within 120 minutes on a
+machine that may have only two cores, so we budget processor time rather
+than wall time. On two cores a stage takes about half its processor time,
+plus the parts that run on one core. The test runner writes the wall and processor seconds of each build to
 ``build/sim/builds.tsv`` and of each test to ``build/sim/results.tsv``, and
 the mutant runner prints them for every row.
 
