@@ -38,20 +38,13 @@ module cmb_ring_node_checker #(
 
   // Repair hook
   resource_write_legal :
-  assert property (@(posedge clk) disable iff (!armed || !rst_n)
-    resource_write |-> REPAIRABLE != 0 && $past(
-      ring_cmd
-  ) == CMD_UPDATE && $past(
-      ring_reg
-  ) == REG_RESOURCE && $past(
-      select_hold_reg
-  ) && !$past(
-      test_mode
-  ));
+  assert property (@(posedge clk) disable iff (!armed)
+    resource_write |-> rst_n && REPAIRABLE != 0 && ring_cmd == CMD_UPDATE
+        && ring_reg == REG_RESOURCE && select_hold_reg && !test_mode);
 
   no_write_in_test :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
-    test_mode && ring_cmd == CMD_UPDATE && ring_reg != REG_SELECT |=> !resource_write);
+    test_mode && ring_cmd == CMD_UPDATE && ring_reg != REG_SELECT |-> !resource_write);
 
 endmodule
 

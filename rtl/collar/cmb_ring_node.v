@@ -159,10 +159,6 @@ module cmb_ring_node (
   reg [BIT_INDEX_W-1:0] bit_count_next;
   reg [SIGNATURE_W-1:0] signature_reg;
   reg [SIGNATURE_W-1:0] signature_next;
-  reg resource_write_reg;
-  reg resource_write_next;
-  reg [CMB_REPAIR_W-1:0] resource_data_reg;
-  reg [CMB_REPAIR_W-1:0] resource_data_next;
 
   // Fail summary pipeline
   reg summary_start_reg;
@@ -455,17 +451,11 @@ module cmb_ring_node (
     summary_ready_next = summary_start_reg && !clear;
   end
 
-  // Repair hook
-  always @(*) begin
-    resource_write_next = write_resource;
-    resource_data_next  = resource_data_reg;
-    if (write_resource) begin
-      resource_data_next = shift_reg[REPAIR_LSB+:CMB_REPAIR_W];
-    end
-  end
-
-  assign resource_write = resource_write_reg;
-  assign resource_data  = resource_data_reg;
+  // A RESOURCE update lands in the repair register at the update itself, so
+  // a run that starts in the next cycle already sees it. An update that
+  // meets rst_n is dropped.
+  assign resource_write = write_resource && rst_n;
+  assign resource_data  = shift_reg[REPAIR_LSB+:CMB_REPAIR_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -488,8 +478,6 @@ module cmb_ring_node (
       low_bit_reg <= {BIT_INDEX_W{1'b0}};
       bit_count_reg <= {BIT_INDEX_W{1'b0}};
       signature_reg <= {SIGNATURE_W{1'b0}};
-      resource_write_reg <= 1'b0;
-      resource_data_reg <= {CMB_REPAIR_W{1'b0}};
       summary_start_reg <= 1'b0;
       summary_ready_reg <= 1'b0;
       chunk_count_reg <= {(CHUNK_SLOTS * CHUNK_COUNT_W) {1'b0}};
@@ -515,8 +503,6 @@ module cmb_ring_node (
       low_bit_reg <= low_bit_next;
       bit_count_reg <= bit_count_next;
       signature_reg <= signature_next;
-      resource_write_reg <= resource_write_next;
-      resource_data_reg <= resource_data_next;
       summary_start_reg <= summary_start_next;
       summary_ready_reg <= summary_ready_next;
       chunk_count_reg <= chunk_count_next;

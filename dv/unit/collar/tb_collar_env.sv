@@ -494,7 +494,10 @@ module tb_collar_env #(
       fail($sformatf("fail flag %0b bits %h, expected %h", fail_flag, fail_bits, expect_bits[W-1:0]
            ));
 
-    // Repair hook
+    // Repair hook, at the update itself
+    expect_resource_write = rst_n && ring_cmd == 2'd3 && model_hold && !collar_test
+        && ring_reg == 3'd5 && SPEC_REPAIRABLE[T];
+    expect_resource_data = update_value[57:16];
     if (resource_write !== expect_resource_write) fail("resource_write wrong");
     if (expect_resource_write && resource_data !== expect_resource_data)
       fail("resource_data wrong");
@@ -506,7 +509,6 @@ module tb_collar_env #(
     bit clear;
     bit write_allowed;
 
-    expect_resource_write = 0;
     if (!rst_n) begin
       clear_model();
       model_hold = 0;
@@ -564,10 +566,6 @@ module tb_collar_env #(
 
     if (ring_cmd == 2'd3) begin
       if (write_allowed && ring_reg == 3'd4) model_signature = update_value[31:0];
-      if (write_allowed && ring_reg == 3'd5 && SPEC_REPAIRABLE[T]) begin
-        expect_resource_write = 1;
-        expect_resource_data  = update_value[57:16];
-      end
       model_hold = update_select;
     end
   endtask
