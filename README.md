@@ -118,11 +118,11 @@ machine image.
 ## Measured results
 
 The simulation figures are checked by the tests of the CI run of commit
-5c8def9 (later commits change only documents, a comment and the layout's
-memory limit), and the synthesis and netlist rows are of the release RTL
-(commit 0b2a41a, the last that changed logic in `rtl/`) unless a row names
-another. The detail is in `doc/implementation.rst` and
-`doc/verification.rst`.
+5c8def9 (later commits change only documents, a comment, the layout's
+memory limit and the group 0 sequencer's layout utilization), and the
+synthesis and netlist rows are of the release RTL (commit 0b2a41a, the last
+that changed logic in `rtl/`) unless a row names another. The detail is
+in `doc/implementation.rst` and `doc/verification.rst`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -155,10 +155,11 @@ another. The detail is in `doc/implementation.rst` and
   register-port inputs flopped, estimates +62.4 ps of setup slack at WC
   after global routing, but its detailed routing needed more than the 10 GB
   then allowed and had not finished when resumed with 15 GB. Its first
-  routing iteration left 13,297 violations at 40% utilization, so a lower
-  utilization is the next step. Its RTL has changed since (the abort and
-  ring-write fixes). The flash BIST was laid out, and passes, on the RTL
-  before its series hand-over fix and its check of offset alignment.
+  routing iteration left 13,297 violations at 40% utilization, so
+  `syn/pnr/units.tsv` now lays it out at 30%, which has no result yet. Its
+  RTL has changed since (the abort and ring-write fixes). The flash BIST
+  was laid out, and passes, on the RTL before its series hand-over fix and
+  its check of offset alignment.
 - **Top-level tests on unit netlists** (open check). The access and the
   flash and repair builds pass. The collars build did not finish (the
   machine ran out of memory), so it was split in two, and neither half nor
