@@ -317,9 +317,9 @@ APB unless the test names the TAP.
      - pulse and pause counts
      - passes
    * - ``flash_top_pause_max``
-     - The same program with a pause of 2^24 - 1 cycles (about 37 ms at 450 MHz). The whole chip is simulated through the pause, which takes most of an hour, so the test is in ``dv/tests_long.txt`` (``make test-long``, outside CI) with a timeout of two hours.
+     - The same program with a pause of 2^24 - 1 cycles (about 37 ms at 450 MHz). The whole chip is simulated through the pause, which took 3,201 s of wall time at about 5,200 cycles a second, so the test is in ``dv/tests_long.txt`` (``make test-long``, outside CI) with a timeout of two hours.
      - longest pause
-     - not yet run to the end; the same program passes with pauses of 1, 2 and 1,000
+     - passes, with 16,777,215 pause cycles at the pins (commit 7fcb678)
    * - ``flash_top_example_program``, ``flash_top_example_erase``
      - The program-verify and erase-verify examples of the specification, cycle by cycle at the pins, with the bank parameters of the examples.
      - timing rules
@@ -1430,7 +1430,7 @@ breaks the flash bank protocol on purpose to show that the bank model reports
 it. The longest pause (2^24 - 1 cycles) is measured in CI by the unit test
 ``flash_pause_max`` (about 2 to 5 minutes, depending on the load). The same pause through the whole chip,
 ``flash_top_pause_max``, is in ``dv/tests_long.txt``, which ``make test-long``
-runs outside CI, and it has not been seen to finish. No test holds a pulse of
+runs outside CI. It has passed once, on commit 7fcb678. No test holds a pulse of
 2^24 - 1 cycles. The ``syndrome_range`` test breaks a bit line over 32
 words, not the 1,024 of a whole type B bit line, because each range piece is
 one more run. Every test has been run with its listed seed only.

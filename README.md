@@ -134,7 +134,7 @@ another. The detail is in `doc/implementation.rst` and
 | Datalog drained through the TAP alone | every record equal to the model's | 28 records, in order and equal to the model's | `make test` (`diag_tap_drain`) |
 | Redundancy analysis, 2,000 random type B fault maps | at least 98% of the maps an exhaustive solver finds repairable | 1,243 of 1,243 (100%), and all 757 unrepairable maps marked | `make ra` (`analyzer_ra_maps`) |
 | Flash pulse widths and pauses at the pins | equal to the programmed counts | pulses and pauses of 1, 2, 37 and 1,000 cycles, all exact | `make test` (`flash_top_pulse_widths`) |
-| Longest flash pause, 2^24 - 1 cycles | exact to the cycle | 16,777,223 cycles from READ to READ, which is FL_READ_WAIT + 6 + FL_PAUSE (unit level) | `make test` (`flash_pause_max`) |
+| Longest flash pause, 2^24 - 1 cycles | exact to the cycle | 16,777,223 cycles from READ to READ at unit level, which is FL_READ_WAIT + 6 + FL_PAUSE. Through the whole block, 16,777,215 pause cycles at the pins and every flash pin event in the model's cycle, in 3,201 s of wall time (commit 7fcb678) | `make test` (`flash_pause_max`), `make test-long` (`flash_top_pause_max`) |
 | Program-verify, erase-verify and blank-check examples | cycle by cycle as specified | every command and pulse edge in its specified cycle | `make test` (`flash_top_example_*`) |
 | Source-line program disturb, solid pattern | caught by the blank check, which a READ sweep before PROGRAM misses | caught on both banks, and the READ sweep logs nothing | `make test` (`flash_top_blank_disturb`) |
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
@@ -188,9 +188,10 @@ another. The detail is in `doc/implementation.rst` and
   registered terms.
 - **Group bench** (limitation). Its repair side is tied off, so APPLY, CLEAR
   and a short repair chain are tested only on groups of 16.
-- **Longest pause** (open check). `flash_top_pause_max` has not been seen to
-  finish, so 2^24 - 1 cycles is measured at unit level only. No test holds a
-  pulse that long.
+- **Longest pause** (limitation). The whole block takes about 55 minutes to
+  simulate through 2^24 - 1 pause cycles, so `flash_top_pause_max` runs in
+  `make test-long` and CI checks that pause at unit level only. No test holds
+  a pulse that long.
 - **Crossing model** (limitation). It starts with settled synchronizers, so
   the RTL's wait for sampled levels after `por_n` is not model-checked.
 - **Layout synthesis** (limitation). The flow's `-noabc` synthesis gives more
