@@ -8,6 +8,8 @@
   wire [15:0] release_active = cmb_tb_top.u_dut.g_group[0].u_group.u_sequencer.collar_active;
   wire [1:0] release_ring_cmd = cmb_tb_top.u_dut.g_group[0].u_group.u_sequencer.ring_cmd;
   wire [2:0] release_ring_reg = cmb_tb_top.u_dut.g_group[0].u_group.u_sequencer.ring_reg;
+  wire release_run_start = cmb_tb_top.u_dut.g_group[0].u_group.u_sequencer.run_start;
+  wire [15:0] release_collar_test = cmb_tb_top.u_dut.g_group[0].u_group.u_sequencer.collar_test;
 
   // Repair registers of group 0 collars 4 and 5 at the pins
   wire [41:0] release_repair4 = cmb_tb_top.mem_repair[42*4+:42];
@@ -215,8 +217,126 @@
           release_repair4);
   endtask
 
+  function automatic bit release_covers_row(bit [41:0] value, int row);
+    return value[0] && row_field(value, 0) == row || value[1] && row_field(value, 1) == row;
+  endfunction
+
+  // Sweep range in cycles from the ring update
+  localparam int RELEASE_FIRST_OFFSET = -3;
+  localparam int RELEASE_LAST_OFFSET = 3;
+
+  // A RESOURCE write of collar 4 that puts spare row 1 over its stuck cell in
+  // row 100, with the start of a March C- run of collar 4 (analysis and apply
+  // at end) moved across the write's ring update one cycle at a time. The
+  // offset is the first cycle with collar 4 in test minus the update cycle.
+  // The first point starts the run right behind the RING_CTRL write, far
+  // ahead of the update, and its offset gives the gap for every other point.
+  task automatic test_release_ring_write_at_start();
+    run_config cfg = march_run(0, 16'h0010);
+    run_plan plan;
+    bit [41:0] value = bundle(2'b10, 0, 100, 2'b00, 0, 0);
+    bit [63:0] resource = {6'b0, value, 16'b0};
+    longint probe_offset = 0;
+    bit seen_dropped = 0;
+    bit seen_landed = 0;
+    bit seen_next = 0;
+    int gap;
+    int target;
+    longint unsigned update_at;
+    longint unsigned test_at;
+    longint unsigned start_at;
+    longint offset;
+    bit ring_error;
+    bit start_error;
+    bit dropped;
+    bit covered;
+    bit [31:0] status;
+    bit [31:0] ring_ctrl;
+    string label;
+    cmb_tb_pkg::add_fault_text("4 saf 0 100 12 1");
+    configure(cfg);
+
+    for (int point = 0; point <= RELEASE_LAST_OFFSET - RELEASE_FIRST_OFFSET + 1; point++) begin
+      target = RELEASE_FIRST_OFFSET + point - 1;
+      gap = point == 0 ? 0 : int'(target - probe_offset);
+      if (gap < 0) begin
+        fail_case($sformatf("gap for offset %0d", target), "0 or more", $sformatf("%0d", gap));
+        return;
+      end
+      plan = new(cfg);
+      update_at = 0;
+      test_at = 0;
+      start_at = 0;
+
+      // Fresh repair register and run setup
+      command(CMD_CLEAR);
+      write_reg(seq_reg(0, RUN_CFG), cfg.run_cfg_word() | RUN_ANALYSIS | RUN_APPLY_END);
+      write_reg(seq_reg(0, RING_DATA_LO), resource[31:0]);
+      write_reg(seq_reg(0, RING_DATA_HI), resource[63:32]);
+      cmb_tb_pkg::clear_pin_log();
+
+      // Ring write, then the run start gap cycles behind it
+      fork
+        cmb_tb_top.u_apb.write_pair(seq_reg(0, RING_CTRL), {22'b0, 1'b1, 1'b1, 1'b0, 3'd5, 4'd4},
+                                    SCHED_CTRL, {19'b0, 5'b00001, 8'h05}, gap, ring_error,
+                                    start_error);
+        for (int k = 0; k < 2000 && (update_at == 0 || test_at == 0 || start_at == 0); k++) begin
+          @(negedge cmb_tb_top.clk);
+          if (release_ring_cmd == 2'd3 && release_ring_reg == 3'd5 && update_at == 0)
+            update_at = cmb_tb_pkg::cycle;
+          if (release_collar_test[4] && test_at == 0) test_at = cmb_tb_pkg::cycle;
+          if (release_run_start && start_at == 0) start_at = cmb_tb_pkg::cycle;
+        end
+      join
+      release_wait_idle(status);
+      read_reg(seq_reg(0, RING_CTRL), ring_ctrl);
+      if (ring_error || start_error || update_at == 0 || test_at == 0 || start_at == 0) begin
+        fail_case($sformatf("ring write and run start %0d cycles apart", gap),
+                  "both accepted, RESOURCE update and run start seen",
+                  $sformatf("write error %0d, start error %0d, update %0d, in test %0d, run_start %0d",
+                            ring_error, start_error, update_at, test_at, start_at));
+        return;
+      end
+      offset = longint'(test_at) - longint'(update_at);
+      label = $sformatf("offset %0d", offset);
+      if (point == 0) probe_offset = offset;
+      else if (offset != target)
+        fail_case($sformatf("offset at gap %0d", gap), $sformatf("%0d", target),
+                  $sformatf("%0d", offset));
+
+      // The model takes the write only if the collar was out of test at the update
+      dropped = offset <= 0;
+      if (!dropped) repair.resource_write(4, value);
+      covered = release_covers_row(repair.registers[4], 100);
+      check_run(plan, RUN_ANALYSIS | RUN_APPLY_END, status);
+      check({label, ": RING_CTRL error and busy"}, ring_ctrl[17:16], {dropped, 1'b0});
+      check({label, ": collar 4 failed"}, models[0].collars[4].fail, !covered);
+      check_repair_registers(label, 24'h00_0010);
+      check_collar_repair(label, 0, 16'h0010);
+      $display("RESULT ring write at start: gap %0d, update %0d, run_start %0d, in test from %0d, offset %0d, RING_CTRL 0x%08h, collar 4 %s, repair register 4 0x%011h",
+               gap, update_at, start_at, test_at, offset, ring_ctrl,
+               models[0].collars[4].fail ? "failed" : "passed", release_repair4);
+
+      // Rerun on the repair that the run left
+      covered = release_covers_row(repair.registers[4], 100);
+      repair_run(cfg, 0, plan);
+      check({label, ": collar 4 failed in the rerun"}, models[0].collars[4].fail, !covered);
+      $display("RESULT ring write at start: offset %0d, rerun %s", offset,
+               models[0].collars[4].fail ? "failed" : "passed");
+
+      if (dropped) seen_dropped = 1;
+      else seen_landed = 1;
+      if (offset == 1) seen_next = 1;
+    end
+
+    check_true("a write dropped at a run's start", seen_dropped);
+    check_true("a write landed before a run's start", seen_landed);
+    check_true("collar in test from the cycle after the update", seen_next);
+  endtask
+
   `CMB_LISTED_TEST("release_abort_in_walk", begin repair.power_on(); test_release_abort_in_walk(); end)
   `CMB_LISTED_TEST("release_ring_write_into_run", begin repair.power_on(); test_release_ring_write_into_run(); end)
   `CMB_LISTED_TEST("release_resume_ring_write", begin repair.power_on(); test_release_resume_ring_write(); end)
   `CMB_LISTED_TEST("release_ring_write_into_store", begin repair.power_on(); test_release_ring_write_into_store(); end)
   `CMB_LISTED_TEST("release_abort_at_pass_end", begin repair.power_on(); test_release_abort_at_pass_end(); end)
+  `CMB_LISTED_TEST("release_ring_write_at_start", begin repair.power_on(); test_release_ring_write_at_start(); end)
