@@ -245,7 +245,11 @@
     longint unsigned update_at;
     longint unsigned test_at;
     longint unsigned start_at;
+    longint unsigned changed_at;
     longint offset;
+    bit done_seen;
+    bit [41:0] at_start;
+    bit [41:0] changed_to;
     bit ring_error;
     bit start_error;
     bit dropped;
@@ -267,6 +271,8 @@
       update_at = 0;
       test_at = 0;
       start_at = 0;
+      changed_at = 0;
+      done_seen = 0;
 
       // Fresh repair register and run setup
       command(CMD_CLEAR);
@@ -275,26 +281,37 @@
       write_reg(seq_reg(0, RING_DATA_HI), resource[63:32]);
       cmb_tb_pkg::clear_pin_log();
 
-      // Ring write, then the run start gap cycles behind it
+      // Ring write, then the run start gap cycles behind it. Apply at end
+      // loads the register in the ctrl_done cycle, so we watch the pins for a
+      // change only up to the cycle before it.
       fork
         cmb_tb_top.u_apb.write_pair(seq_reg(0, RING_CTRL), {22'b0, 1'b1, 1'b1, 1'b0, 3'd5, 4'd4},
                                     SCHED_CTRL, {19'b0, 5'b00001, 8'h05}, gap, ring_error,
                                     start_error);
-        for (int k = 0; k < 2000 && (update_at == 0 || test_at == 0 || start_at == 0); k++) begin
+        for (int k = 0; k < 200000 && !done_seen; k++) begin
           @(negedge cmb_tb_top.clk);
           if (release_ring_cmd == 2'd3 && release_ring_reg == 3'd5 && update_at == 0)
             update_at = cmb_tb_pkg::cycle;
           if (release_collar_test[4] && test_at == 0) test_at = cmb_tb_pkg::cycle;
-          if (release_run_start && start_at == 0) start_at = cmb_tb_pkg::cycle;
+          if (release_run_start && start_at == 0) begin
+            start_at = cmb_tb_pkg::cycle;
+            at_start = release_repair4;
+          end
+          if (start_at != 0 && release_done) done_seen = 1;
+          else if (start_at != 0 && release_repair4 != at_start && changed_at == 0) begin
+            changed_at = cmb_tb_pkg::cycle;
+            changed_to = release_repair4;
+          end
         end
       join
       release_wait_idle(status);
       read_reg(seq_reg(0, RING_CTRL), ring_ctrl);
-      if (ring_error || start_error || update_at == 0 || test_at == 0 || start_at == 0) begin
+      if (ring_error || start_error || update_at == 0 || test_at == 0 || start_at == 0
+          || !done_seen) begin
         fail_case($sformatf("ring write and run start %0d cycles apart", gap),
-                  "both accepted, RESOURCE update and run start seen",
-                  $sformatf("write error %0d, start error %0d, update %0d, in test %0d, run_start %0d",
-                            ring_error, start_error, update_at, test_at, start_at));
+                  "both accepted, RESOURCE update, run start and end seen",
+                  $sformatf("write error %0d, start error %0d, update %0d, in test %0d, run_start %0d, done %0d",
+                            ring_error, start_error, update_at, test_at, start_at, done_seen));
         return;
       end
       offset = longint'(test_at) - longint'(update_at);
@@ -308,6 +325,10 @@
       dropped = offset <= 0;
       if (!dropped) repair.resource_write(4, value);
       covered = release_covers_row(repair.registers[4], 100);
+      check({label, ": repair register 4 at run_start"}, at_start, repair.registers[4]);
+      if (changed_at != 0)
+        fail_case({label, ": repair register 4 in the run"}, $sformatf("'h%0h until ctrl_done", at_start),
+                  $sformatf("'h%0h from cycle %0d", changed_to, changed_at));
       check_run(plan, RUN_ANALYSIS | RUN_APPLY_END, status);
       check({label, ": RING_CTRL error and busy"}, ring_ctrl[17:16], {dropped, 1'b0});
       check({label, ": collar 4 failed"}, models[0].collars[4].fail, !covered);
