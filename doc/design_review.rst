@@ -6,7 +6,8 @@ The plan was worked through by reviewers who had no part in it and were given
 only the requirements and the plan. They ran concrete cases through it step by
 step and reported only faults they could show. A second look at the plan
 added cases 19 to 24, and the two protocol models added cases 25 to 31. The
-specification carries every fix below.
+specification carries the fixes of cases 1 to 31. Case 32 is a fault of the
+RTL against a rule that the specification already had.
 
 The last column names the test, proof or run that covers the case. Every
 named test is in ``dv/tests.txt`` and runs in CI, and so do the proofs of
@@ -233,3 +234,15 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
      - serious
      - A passing result returns its credit in its capture cycle.
      - ``model/credit.m``, ``diag_no_stall``, ``fault_free_diagnosis_log``
+   * - 32
+     - A RESOURCE write reaches the repair register one cycle after its ring
+       update. A run whose collar goes into test in the cycle after the
+       update shows the old repair on ``mem_repair`` at ``run_start`` and the
+       new one a cycle later, although the register must not change during a
+       run.
+     - minor
+     - The write lands in the repair register in its update cycle.
+     - ``release_ring_write_at_start``, which starts the run at each cycle
+       from three before to three after the update and once 120 cycles
+       ahead of it, and the ring node checker, whose assertion allows a
+       RESOURCE write only in an update cycle with the collar out of test
