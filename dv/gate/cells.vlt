@@ -1,5 +1,6 @@
 `verilator_config
 
-// Keep every cell a module of its own. Inlining the 579,251 cells of the
-// whole-block netlist ran its build past 10 GB.
-no_inline -module "*_ASAP7_75t_R"
+// Inline every cell into its unit netlist. A cell kept as a module of its
+// own costs one C++ object and one function per instance, which left a
+// 100,000-cell build with 807 files that took hours to compile.
+inline -module "*_ASAP7_75t_R"
