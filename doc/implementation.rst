@@ -296,44 +296,86 @@ those of ``dv/tests.txt``. The bound checkers are left out of the build
 (``top_units`` in ``dv/builds.txt``), because their target modules are
 replaced. The combinational cells run the PDK's typical-corner models
 without timing, the flops run the models of ``dv/gate/asap7_seq.v`` (see
-below), and every flop starts at a random value. Each process of a build
-and its tests is limited to 8 GB of address space, and we built with two
-compile jobs.
+below), and every flop starts at a random value. ``dv/gate/cells.vlt``
+inlines every cell into its unit netlist, and the C++ is compiled at
+``-O0``. Each process of a build and its tests is limited to 8 GB of
+address space, and we built with two compile jobs, one build at a time.
 
-The table gives the builds run so far. The unit netlists of each build were
-synthesized from the RTL of the commit in the RTL column (the last commit
-that changed ``rtl/`` when the build ran), and the flops run on the models
-of ``dv/gate/asap7_seq.v``. Cells count the cell instances of the chosen
-types' netlists in the block. Build time is that of the Verilator build, and
-memory is the largest resident size of any process of the build and its
-tests. The machine was shared, with a load average of 8 to 19 during these
-runs.
+The table gives the builds. The unit netlists were synthesized by
+``make synth`` from the RTL of commit 0b2a41a, the last commit that changed
+logic in ``rtl/``, except those of the flash_repair build. That row is an
+earlier run on the netlists of commit 3d5886a, with every cell a module of
+its own and the C++ compiled at ``-Os``. Cells count the cell instances of the chosen types'
+netlists in the block. Build time is the wall time of the Verilator build
+and its C++ compile, and memory is the largest resident size of any process
+of the build and its tests. Run is the wall time of each test. The machine
+was shared with layouts, other simulations and a CI run, with a load average
+of 10 to 14 during these builds.
 
-============ ================================================= ======= ===================== ====== ====== ====== ======== =======
-Build        Types                                             Cells   Test                  Result Build  Memory Run      RTL
-============ ================================================= ======= ===================== ====== ====== ====== ======== =======
-access       tap, tap_regif, reg_arbiter, apb_slave, scheduler 11,322  ``sched_admit_all``   pass   15 min 1.3 GB 25.7 s   3d5886a
-access                                                                 ``marchc_c_tap``      pass                 26.6 s   3d5886a
-flash_repair flash_bist, flash_collar, repair_ctrl,            36,887  ``flash_top_example_  pass   24 min 1.9 GB 1.2 s    3d5886a
-             repair_register_a, repair_register_b,                     program``
+============ ============================================ ======= ============================= ====== ========== ====== =======
+Build        Types                                        Cells   Test                          Result Build time Memory Run
+============ ============================================ ======= ============================= ====== ========== ====== =======
+access       tap, tap_regif, reg_arbiter, apb_slave,      11,306  ``sched_admit_all``           pass   291 s      1.3 GB 87.6 s
+             scheduler
+access                                                            ``marchc_c_tap``              pass                     83.5 s
+flash_repair flash_bist, flash_collar, repair_ctrl,       36,631  ``flash_top_example_program`` pass   24 min     1.9 GB 1.2 s
+             repair_register_a, repair_register_b,
              repair_register_d
-flash_repair                                                           ``repair_autoload_    pass                 25.9 s   3d5886a
-                                                                       fused``
-collars      collar_g0_a, collar_g0_b, collar_g0_c,            199,932 ``fault_free_marchc`` fail   killed 6.1 GB none     3d5886a
-             collar_g2_d, collar_g2_e, collar_g3_f,                                                 at 44
-             collar_g3_e, collar_g3_g                                                               min
-collars_g0   collar_g0_a, collar_g0_b, collar_g0_c             103,096 ``fault_free_marchc`` none   not    3.6 GB none     3d5886a
-                                                                                                    done
-============ ================================================= ======= ===================== ====== ====== ====== ======== =======
+flash_repair                                                      ``repair_autoload_fused``     pass                     25.9 s
+group0       sequencer_g0, diag_capture_g0,               205,264 ``parallel_group0_faults``    pass   654 s      3.6 GB 459.7 s
+             diag_syndrome, compare_desc_g0_a,
+             compare_desc_g0_b, compare_desc_g0_c,
+             analyzer_a, analyzer_b
+collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        103,096 ``fault_free_marchc``         pass   399 s      2.6 GB 402.6 s
+collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       96,836  ``fault_free_marchc``         pass   500 s      2.5 GB 333.2 s
+             collar_g3_e, collar_g3_g
+groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 123,520 ``faults_diagnosis_log``      pass   528 s      2.8 GB 209.4 s
+             diag_capture_g3, compare_desc_g2_d,
+             compare_desc_g2_e, compare_desc_g3_f,
+             compare_desc_g3_e, compare_desc_g3_g,
+             analyzer_d
+groups23                                                          ``repair_maps_d``             pass                     230.6 s
+============ ============================================ ======= ============================= ====== ========== ====== =======
 
-In the access build, ``sched_admit_all`` checks the scheduler's admissions,
-start cycles and power budget against the reference model for a parallel
-and a series run over APB, and ``marchc_c_tap`` reads the IDCODE and makes
-every register access of a March C- run through the TAP. We first ran
-``sched_admit_all`` with ``+tap`` as well. It failed only on its count of
-``SCHED_CTRL`` writes at the APB pins, which is zero when the writes go
+Every test passed with seed 1, and every test log showed the expected
+number of netlist instances of each chosen type. Between them the six
+builds put every unit type of ``syn/units.tsv`` into a top-level test as a
+netlist. In the access build, ``sched_admit_all`` checks the scheduler's
+admissions, start cycles and power budget against the reference model for a
+parallel and a series run over APB, and ``marchc_c_tap`` reads the IDCODE
+and makes every register access of a March C- run through the TAP. We first
+ran ``sched_admit_all`` with ``+tap`` as well. It failed only on its count
+of ``SCHED_CTRL`` writes at the APB pins, which is zero when the writes go
 through the TAP, so every scheduler test needs APB and the TAP path is
-covered by ``marchc_c_tap`` instead.
+covered by ``marchc_c_tap`` instead. In the group 0 build,
+``parallel_group0_faults`` measured exactly 10 x N cycles at the pins for
+each parallel pass on types A, B and C, as it does on the RTL.
+
+Build size
+^^^^^^^^^^
+
+The first builds kept every cell a module of its own, as the whole-block
+build had needed. Verilator then gave every cell instance a C++ sub-object
+and functions of its own. One build of all eight collar types (199,932 cell
+instances, netlists of commit 3d5886a) was still in Verilator's front end
+after 44 minutes, and the kernel killed it at 6.1 GB resident when the
+shared machine ran out of memory. The ``collars_g0`` half wrote 807 C++
+files (453 MB), and at Verilator's default ``-Os`` its compile had built 5
+of them after 51 minutes.
+
+``dv/gate/cells.vlt`` now inlines every cell into its unit netlist, and
+``top_units`` compiles its C++ at ``-O0``. With both, ``collars_g0`` writes
+257 files (180 MB) and builds in 399 s. The access build took 15 minutes
+before, 714 s with the cells inlined at ``-Os``, and 291 s at ``-O0``.
+Its tests paid for that, taking about 85 s at ``-O0`` against 24 s at
+``-Os`` and 26 s on the RTL build of ``make test``. In the access build
+the slowdown therefore comes from the unoptimized testbench and reference
+models, not from the netlists. The other tests ran 4 to 8 times longer than on the RTL build
+(``fault_free_marchc`` took 333 s and 403 s against 62 s), which is well
+inside their time limits.
+
+Flop models
+^^^^^^^^^^^
 
 The flops of the PDK's cell models are sequential UDPs, and Verilator 5.052
 turns the edge lines of a UDP table into blocking assignments. A netlist
@@ -361,8 +403,9 @@ cycles after the ``por_n`` rise instead of 3, and in
 assignment, and keeps the PDK's models of the combinational cells. The
 Icarus checks of ``make gate`` still use the PDK models.
 
-With these models both builds passed their tests with seed 1 (table above).
-On the flash_repair binary, ``sched_por_autoload`` and
+With these models the access and flash_repair builds passed their tests
+with seed 1 on the netlists of commit 3d5886a (15 and 24 minutes to build,
+at 1.3 and 1.9 GB). On that flash_repair binary, ``sched_por_autoload`` and
 ``repair_fuse_transfer``, which had failed with the repair controller's
 netlist in the same way, passed as well. We also built the repair unit
 testbench on the repair_ctrl netlist of commit 3d5886a with each set of flop
@@ -371,22 +414,3 @@ models, outside ``make``. With the new models all eight tests and
 failed. On the RTL of commit 7c8020f with the PDK's flops, the access build
 had passed both its tests and the flash_repair build had passed
 ``flash_top_example_program``.
-
-No test has run yet with the netlists of the sequencers, diagnosis
-captures, syndrome tables, compare lines, collars or analysers. A first
-build that held group 0 together with the flash and repair types (242,214
-cell instances) was still in Verilator's front end after 15 minutes, at
-3.3 GB resident, and we stopped it to run the smaller builds. The rows of
-``dv/gate/tests.txt`` split the types so that no build holds more than about
-206,000 cell instances, against 577,441 in the whole block. The collars
-build of the table (199,932 instances) then ran 44 minutes without leaving
-the front end, and the kernel killed it at 6.1 GB resident when the shared
-machine ran out of memory. No test ran, so the build counts as failed. Its
-types are now split into the rows ``collars_g0`` (103,096 instances) and
-``collars_g23`` (96,836). The ``collars_g0`` build left Verilator's front
-end after about 14 minutes at 3.6 GB, but its C++ compile had built 5 of
-807 objects after 37 more minutes, with single files still compiling at
-the top build's ``-O1``, and we stopped it to give the machine to the CI
-run and the layouts. ``collars_g23``, ``group0`` and ``groups23`` have not
-run. A build of this size needs a machine of its own, or the C++ of the
-cell netlists compiled at a lower optimization.

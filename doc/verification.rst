@@ -1393,10 +1393,14 @@ here. The Icarus build took 2 minutes and 5.4 GB, and each run 1.5 minutes.
 The top-level testbench did not build in Verilator on the whole-block
 netlist. With Verilator's default inlining the build failed with
 ``std::bad_alloc`` at 9.7 GB after 28 minutes, and with every cell kept a
-module of its own (``dv/gate/cells.vlt``) it stayed in one Verilator pass at
-5.8 GB for more than 20 minutes. ``make gate-top`` therefore builds the
-testbench with the netlists of a few unit types in place of their RTL, one
-row of ``dv/gate/tests.txt`` at a time. Its builds and results are in the
+module of its own it stayed in one Verilator pass at 5.8 GB for more than
+20 minutes. ``make gate-top`` therefore builds the testbench with the
+netlists of a few unit types in place of their RTL, one row of
+``dv/gate/tests.txt`` at a time, with the cells inlined into each unit
+netlist. The six rows together put every unit type of ``syn/units.tsv`` into
+a top-level test as a netlist, and all nine of their tests passed with seed
+1 on the netlists of commit 0b2a41a (those of the flash and repair build
+are of commit 3d5886a). The builds and results are in the
 gate-level section of ``doc/implementation.rst``.
 
 The unit netlists of ``make pnr`` get the same reset check. It passed on
