@@ -305,10 +305,10 @@ The table gives the builds. The unit netlists were synthesized by
 ``make synth`` from the RTL of commit 0b2a41a, the last commit that changed
 logic in ``rtl/``, except those of the flash_repair build. That row is an
 earlier run on the netlists of commit 3d5886a, with every cell a module of
-its own and the C++ compiled at ``-Os``. Cells count the cell instances of the chosen types'
-netlists in the block. Build time is the wall time of the Verilator build
-and its C++ compile, and memory is the largest resident size of any process
-of the build and its tests. Run is the wall time of each test. The machine
+its own and the C++ compiled at ``-Os``. Cells count the cell instances of
+the chosen types' netlists in the block. Build time is the wall time of the
+Verilator build and its C++ compile, and memory is the largest resident
+size of any process of the build and its tests. Run is the wall time of each test. The machine
 was shared with layouts, other simulations and a CI run, with a load average
 of 10 to 14 during these builds.
 
@@ -318,7 +318,7 @@ Build        Types                                        Cells   Test          
 access       tap, tap_regif, reg_arbiter, apb_slave,      11,306  ``sched_admit_all``           pass   291 s      1.3 GB 87.6 s
              scheduler
 access                                                            ``marchc_c_tap``              pass                     83.5 s
-flash_repair flash_bist, flash_collar, repair_ctrl,       36,631  ``flash_top_example_program`` pass   24 min     1.9 GB 1.2 s
+flash_repair flash_bist, flash_collar, repair_ctrl,       36,887  ``flash_top_example_program`` pass   24 min     1.9 GB 1.2 s
              repair_register_a, repair_register_b,
              repair_register_d
 flash_repair                                                      ``repair_autoload_fused``     pass                     25.9 s
@@ -370,9 +370,9 @@ before, 714 s with the cells inlined at ``-Os``, and 291 s at ``-O0``.
 Its tests paid for that, taking about 85 s at ``-O0`` against 24 s at
 ``-Os`` and 26 s on the RTL build of ``make test``. In the access build
 the slowdown therefore comes from the unoptimized testbench and reference
-models, not from the netlists. The other tests ran 4 to 8 times longer than on the RTL build
-(``fault_free_marchc`` took 333 s and 403 s against 62 s), which is well
-inside their time limits.
+models, not from the netlists. The other tests ran 4 to 8 times longer
+than on the RTL build (``fault_free_marchc`` took 333 s and 403 s against
+62 s), which is well inside their time limits.
 
 Flop models
 ^^^^^^^^^^^
