@@ -307,35 +307,36 @@ logic in ``rtl/``, except those of the flash_repair build. That row is an
 earlier run on the netlists of commit 3d5886a, with every cell a module of
 its own and the C++ compiled at ``-Os``. Cells count the cell instances of
 the chosen types' netlists in the block. Build time is the wall time of the
-Verilator build and its C++ compile, and memory is the largest resident
-size of any process of the build and its tests. Run is the wall time of each test. The machine
+Verilator build and its C++ compile, processor is the processor time of
+that build, and memory is the largest resident size of any process of the
+build and its tests. Run is the wall time of each test. The machine
 was shared with layouts, other simulations and a CI run, with a load average
 of 10 to 14 during these builds.
 
-============ ============================================ ======= ============================= ====== ========== ====== =======
-Build        Types                                        Cells   Test                          Result Build time Memory Run
-============ ============================================ ======= ============================= ====== ========== ====== =======
-access       tap, tap_regif, reg_arbiter, apb_slave,      11,306  ``sched_admit_all``           pass   291 s      1.3 GB 87.6 s
+============ ============================================ ======= ============================= ====== ========== ========= ====== =======
+Build        Types                                        Cells   Test                          Result Build time Processor Memory Run
+============ ============================================ ======= ============================= ====== ========== ========= ====== =======
+access       tap, tap_regif, reg_arbiter, apb_slave,      11,306  ``sched_admit_all``           pass   291 s      343 s     1.3 GB 87.6 s
              scheduler
-access                                                            ``marchc_c_tap``              pass                     83.5 s
-flash_repair flash_bist, flash_collar, repair_ctrl,       36,887  ``flash_top_example_program`` pass   24 min     1.9 GB 1.2 s
+access                                                            ``marchc_c_tap``              pass                               83.5 s
+flash_repair flash_bist, flash_collar, repair_ctrl,       36,887  ``flash_top_example_program`` pass   24 min     not kept  1.9 GB 1.2 s
              repair_register_a, repair_register_b,
              repair_register_d
-flash_repair                                                      ``repair_autoload_fused``     pass                     25.9 s
-group0       sequencer_g0, diag_capture_g0,               205,264 ``parallel_group0_faults``    pass   654 s      3.6 GB 459.7 s
+flash_repair                                                      ``repair_autoload_fused``     pass                               25.9 s
+group0       sequencer_g0, diag_capture_g0,               205,264 ``parallel_group0_faults``    pass   654 s      735 s     3.6 GB 459.7 s
              diag_syndrome, compare_desc_g0_a,
              compare_desc_g0_b, compare_desc_g0_c,
              analyzer_a, analyzer_b
-collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        103,096 ``fault_free_marchc``         pass   399 s      2.6 GB 402.6 s
-collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       96,836  ``fault_free_marchc``         pass   500 s      2.5 GB 333.2 s
+collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        103,096 ``fault_free_marchc``         pass   399 s      515 s     2.6 GB 402.6 s
+collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       96,836  ``fault_free_marchc``         pass   500 s      635 s     2.5 GB 333.2 s
              collar_g3_e, collar_g3_g
-groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 123,520 ``faults_diagnosis_log``      pass   528 s      2.8 GB 209.4 s
+groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 123,520 ``faults_diagnosis_log``      pass   528 s      636 s     2.8 GB 209.4 s
              diag_capture_g3, compare_desc_g2_d,
              compare_desc_g2_e, compare_desc_g3_f,
              compare_desc_g3_e, compare_desc_g3_g,
              analyzer_d
-groups23                                                          ``repair_maps_d``             pass                     230.6 s
-============ ============================================ ======= ============================= ====== ========== ====== =======
+groups23                                                          ``repair_maps_d``             pass                               230.6 s
+============ ============================================ ======= ============================= ====== ========== ========= ====== =======
 
 Every test passed with seed 1, and every test log showed the expected
 number of netlist instances of each chosen type. Between them the six
