@@ -303,15 +303,13 @@ address space, and we built with two compile jobs, one build at a time.
 
 The table gives the builds. The unit netlists were synthesized by
 ``make synth`` from the RTL of commit 0b2a41a, the last commit that changed
-logic in ``rtl/``, except those of the flash_repair build. That row is an
-earlier run on the netlists of commit 3d5886a, with every cell a module of
-its own and the C++ compiled at ``-Os``. Cells count the cell instances of
-the chosen types' netlists in the block. Build time is the wall time of the
-Verilator build and its C++ compile, processor is the processor time of
-that build, and memory is the largest resident size of any process of the
-build and its tests. Run is the wall time of each test. The machine
-was shared with layouts, other simulations and a CI run, with a load average
-of 10 to 14 during these builds.
+logic in ``rtl/``. Cells count the cell instances of the chosen types'
+netlists in the block. Build time is the wall time of the Verilator build
+and its C++ compile, processor is the processor time of that build, and
+memory is the largest resident size of any process of the build and its
+tests. Run is the wall time of each test. The machine was shared with
+layouts, other simulations and a CI run, with a load average of 10 to 14
+during these builds except the flash_repair build (1 to 4).
 
 ============ ============================================ ======= ============================= ====== ========== ========= ====== =======
 Build        Types                                        Cells   Test                          Result Build time Processor Memory Run
@@ -319,10 +317,10 @@ Build        Types                                        Cells   Test          
 access       tap, tap_regif, reg_arbiter, apb_slave,      11,306  ``sched_admit_all``           pass   291 s      343 s     1.3 GB 87.6 s
              scheduler
 access                                                            ``marchc_c_tap``              pass                               83.5 s
-flash_repair flash_bist, flash_collar, repair_ctrl,       36,887  ``flash_top_example_program`` pass   24 min     not kept  1.9 GB 1.2 s
+flash_repair flash_bist, flash_collar, repair_ctrl,       36,631  ``flash_top_example_program`` pass   247 s      402 s     1.7 GB 3.1 s
              repair_register_a, repair_register_b,
              repair_register_d
-flash_repair                                                      ``repair_autoload_fused``     pass                               25.9 s
+flash_repair                                                      ``repair_autoload_fused``     pass                               44.2 s
 group0       sequencer_g0, diag_capture_g0,               205,264 ``parallel_group0_faults``    pass   654 s      735 s     3.6 GB 459.7 s
              diag_syndrome, compare_desc_g0_a,
              compare_desc_g0_b, compare_desc_g0_c,

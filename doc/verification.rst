@@ -1399,8 +1399,7 @@ netlists of a few unit types in place of their RTL, one row of
 ``dv/gate/tests.txt`` at a time, with the cells inlined into each unit
 netlist. The six rows together put every unit type of ``syn/units.tsv`` into
 a top-level test as a netlist, and all nine of their tests passed with seed
-1 on the netlists of commit 0b2a41a (those of the flash and repair build
-are of commit 3d5886a). The builds and results are in the
+1 on the netlists of commit 0b2a41a. The builds and results are in the
 gate-level section of ``doc/implementation.rst``.
 
 The unit netlists of ``make pnr`` get the same reset check. It passed on

@@ -142,7 +142,7 @@ another. The detail is in `doc/implementation.rst` and
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 580,411 cells, worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +594 ps between units | `make synth` |
 | Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | fourteen of the fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The flash BIST's layout is of the RTL before its hand-over fix. The group 0 sequencer (third layout, RTL before the review fixes) estimates +62.4 ps after global routing, and its detailed routing did not finish | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high | `make gate GATE_UNIT=cmb_top` |
-| Top-level tests on unit netlists | pass against the reference model | all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test (the flash and repair build on netlists of commit 3d5886a). The largest build (group 0, 205,264 cell instances) took 654 s and 3.6 GB, the most of any build | `make gate-top GATE_BUILD=<row>` |
+| Top-level tests on unit netlists | pass against the reference model | all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test. The largest build (group 0, 205,264 cell instances) took 654 s and 3.6 GB, the most of any build | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,120 of 3,132), 99.0% of branches (1,191 of 1,203) and all 32 cover points, over 249 tests | `make test COVERAGE=1` |
