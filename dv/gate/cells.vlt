@@ -1,5 +1,6 @@
 `verilator_config
 
-// Keep every cell a module of its own. Inlining the 579,251 cells of the
-// whole-block netlist ran its build past 10 GB.
-no_inline -module "*_ASAP7_75t_R"
+// Inline every cell into its unit netlist. A cell kept as a module of its
+// own gets a C++ sub-object and functions for every instance, and a build of
+// 100,000 cells then wrote 807 C++ files that compiled far too slowly.
+inline -module "*_ASAP7_75t_R"
