@@ -476,6 +476,10 @@ APB unless the test names the TAP.
      - A STORE accepted while a RESOURCE ring write is still shifting. The stored image of repair register 4 must equal the register after both complete.
      - ring write that meets a fuse STORE
      - passes
+   * - ``release_ring_write_at_start``
+     - A RESOURCE write to collar 4 of group 0 applies a spare row over a stuck cell, and a March C- run with analysis and apply at end starts at each cycle from three before to three after its ring update (and once far before it). At every offset ``RING_CTRL``, the repair register after the run, ``RESULT``, ``ANALYSIS``, the collar's STATUS and RESOURCE and a rerun are checked against the model, and ``mem_repair`` must hold its ``run_start`` value until ``ctrl_done``. Both outcomes (dropped and landed) and the run that starts in the cycle after the update must be seen.
+     - ring update next to a run's start
+     - passes, dropped at offsets -3 to 0 and landed at +1 to +3
 
 Every scheduler test runs with the power monitor of the testbench on, and
 each run prints its largest summed weight, its launches against the
