@@ -178,13 +178,24 @@ module cmb_seq_program #(
     end
   end
 
+  // Store reset stage
+  // The store clears one cycle behind rst_n, from a flop of its own. The
+  // reset port straight into the enables of every store flop, behind the
+  // port's hold buffers, left no setup margin after routing. The write stage
+  // above is empty in the first cycle after reset, so no write is lost.
+  reg store_clear_reg;
+
+  always @(posedge clk) begin
+    store_clear_reg <= !rst_n;
+  end
+
   // User store
   reg [ELEMENTS*CFG_W-1:0] user_cfg_reg;
   reg [ELEMENTS*OPS_W-1:0] user_ops_reg;
   integer store_element;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (store_clear_reg) begin
       user_cfg_reg <= {ELEMENTS * CFG_W{1'b0}};
       user_ops_reg <= {ELEMENTS * OPS_W{1'b0}};
     end else if (store_write_reg) begin
