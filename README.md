@@ -90,8 +90,9 @@ machine image.
   windows through one arbiter, TAP first on a tie. The TAP side crosses to
   the test clock through a four-phase handshake checked in a Murphi model.
 - **Scheduler.** The five controllers run in series or in parallel under a
-  16-bit power budget, with an 8-bit weight per memory. Every launch,
-  rejection, abort and end falls in the cycle that the specification gives.
+  16-bit power budget, with an 8-bit weight per memory. In every scheduler
+  test, each launch, rejection, abort and end falls in the cycle that the
+  specification gives.
 - **RAM sequencers.** Each holds a 32-element user program beside March C-
   and the diagnosis sequence, with every element field, 24-bit pauses and
   repeats. Invalid tests are skipped, and a group's collar count is a parameter.
@@ -142,11 +143,11 @@ in `doc/implementation.rst` and `doc/verification.rst`.
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 580,411 cells, worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +594 ps between units | `make synth` |
 | Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | fourteen of the fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The flash BIST's layout is of the RTL before its hand-over fix. The group 0 sequencer (third layout, RTL before the review fixes) estimates +62.4 ps after global routing, and its detailed routing did not finish | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high | `make gate GATE_UNIT=cmb_top` |
-| Top-level tests on unit netlists | pass against the reference model | all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test. The largest build (group 0, 205,264 cell instances) took 654 s and 3.6 GB, the most of any build | `make gate-top GATE_BUILD=<row>` |
+| Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist does not build in Verilator (see the known issues). In its place, all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test. The largest build (group 0, 205,264 cell instances) took 654 s and 3.6 GB, the most of any build | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,120 of 3,132), 99.0% of branches (1,191 of 1,203) and all 32 cover points, over 249 tests | `make test COVERAGE=1` |
-| Mutants | killed or proved equivalent, at most 2 waived | 51 rows: 40 killed, 10 proved equivalent, 1 waived | `make mutants` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 51 rows: 40 killed, 10 proved equivalent, 1 waived | `make mutants` |
 | CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | passed in 24 min 18 s on eight cores beside a layout run, with 8,547 s (142 min) of processor time. On two cores it passed in 79 min 18 s with 9,354 s of processor time on commit bc963f3, and that run has not been repeated since | `.ci/run` |
 
 ## Known issues
@@ -164,10 +165,6 @@ in `doc/implementation.rst` and `doc/verification.rst`.
   run as a netlist in one or two top-level tests, with seed 1, the typical
   corner and no timing. The whole-block netlist does not build in
   Verilator, and its reset check runs in Icarus.
-- **Ring write at a run's start** (limitation). A RESOURCE write reaches
-  the repair register one cycle after its ring update, so a run that starts
-  in the cycle after the update sees the register change in its first
-  cycle, and that change counts as during the run for `DLOG_STATUS[12]`.
 - **Analyser walk after an abort** (limitation). An aborted run ends
   without waiting for the analysers, and a walk still running finishes up
   to about 17 cycles later. A run with no passes started in that window
@@ -178,12 +175,16 @@ in `doc/implementation.rst` and `doc/verification.rst`.
   from an earlier run's timeout stays in test but is not in the next run's
   demand, so the power budget does not count it. The specification does not
   say whether it should.
-- **Flops cleared from their own bits** (open check). The analysers'
+- **Flops cleared from their own bits** (limitation). The analysers'
   `list_valid_reg` and the sequencers' `remaining_collars_reg` and
   `remaining_types_reg` are cleared by terms taken from their own bits, the
   shape that once left the scheduler's running flags unknown in a netlist.
-  The scheduler's `pending_reg` and `running_reg` are now cleared by
-  registered terms.
+  The routed netlists of the analyser and the group 0 sequencer leave reset
+  with every output known (`make gate`), so the shape did no harm there.
+- **Mutant proofs** (limitation). The requirements name eqy or mcy for the
+  equivalent mutants. The ten proofs are SymbiYosys miters and, for three
+  rows, Yosys's equivalence passes, because eqy's partitioner had not
+  finished after ten minutes on the 4,352-bit buses of their scope.
 - **Group bench** (limitation). Its repair side is tied off, so APPLY, CLEAR
   and a short repair chain are tested only on groups of 16.
 - **Longest pause** (limitation). The whole block takes about 55 minutes to
