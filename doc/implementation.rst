@@ -43,16 +43,16 @@ clocks and every port of cmb_top at 30% of its clock's period.
 =========================== =========================================================
 Figure                      ``make synth``
 =========================== =========================================================
-Cells                       580,411
-Flops                       80,450
-Area                        79,159.8 µm²
+Cells                       575,213
+Flops                       79,423
+Area                        78,426.0 µm²
 Worst setup slack, clk      +505.7 ps (flash engine's timer into the fail
                             counter, 27 cells)
 Worst setup slack, TCK      +3,866.1 ps (``tdo_en`` to its port)
 Worst hold slack            -17.4 ps, from ports with a minimum delay of 0 straight
                             into a flop, which hold repair fixes at placement
-Run time                    24 minutes in all with two unit syntheses at a
-                            time, at a load average of 7 to 12
+Run time                    8 minutes in all with two unit syntheses at a
+                            time, at a load average of 6 to 7
 =========================== =========================================================
 
 Every clk path holds more than the 222 ps (10% of the period) that we keep as
@@ -128,12 +128,13 @@ runs the same unit syntheses with a timing run of each unit alone, every
 port at 30% of its clock's period, and ``make synth-unit-<row>`` runs one of
 them.
 
-The figures of the first table come from the release RTL (commit 0b2a41a,
+The figures of the first table come from the release RTL (commit 4f7c193,
 the last that changed logic in ``rtl/``). The table of paths between units and the
 cell counts of each unit type come from an earlier run, on the RTL of commit
-7c8020f. In the release run the least slack between two units is +594.2 ps,
-from the warm reset into a sequencer's ring write data, and every other
-pair keeps more than +700 ps.
+7c8020f. In the release run the least slack between two units is +548.9 ps,
+from the warm reset into a sequencer's background register, and every other
+pair keeps more than +700 ps. The new path from the ring master's command
+through a collar's ring node into its repair register keeps +1,445.0 ps.
 
 Place and route by unit
 -----------------------
@@ -178,7 +179,7 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``tap``                359    45.3% 0        0   +3,740.7  +23.3    +3,881.7  +16.0    6 min   1.2 GB 3d5886a pass
 ``apb_slave``          836    65.9% 0        0   +580.0    +30.2    +736.1    +11.1    5 min   1.2 GB 3d5886a pass
 ``scheduler``          12,553 43.4% 0        0   +457.6    +89.1    +824.4    +24.8    48 min  4.2 GB a16bf94 pass
-``collar_g0_a``        10,931 60.7% 0        0   +572.5    +64.6    +742.3    +22.2    111 min 3.6 GB 7c8020f pass
+``collar_g0_a``        10,500 60.2% 0        0   +519.2    +64.2    +721.4    +24.2    46 min  3.4 GB 901c31c pass
 ``compare_desc_g0_a``  2,343  51.4% 0        0   +669.6    +41.6    +789.2    +19.2    9 min   2.6 GB 7c8020f pass
 ``analyzer_a``         7,637  40.8% 0        0   +289.1    +65.8    +768.2    +23.7    67 min  2.9 GB 806348f pass
 ``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB 3d5886a pass
@@ -305,8 +306,11 @@ inlines every cell into its unit netlist, and the C++ is compiled at
 address space, and we built with two compile jobs, one build at a time.
 
 The table gives the builds. The unit netlists were synthesized by
-``make synth`` from the RTL of commit 0b2a41a, the last commit that changed
-logic in ``rtl/``. Cells count the cell instances of the chosen types'
+``make synth``. The two collar rows ran on the release RTL's collars, whose
+ring node lands a RESOURCE write at its update (commit 901c31c). The other
+rows ran on netlists of commit 0b2a41a. Of their unit types only the
+sequencers have changed since, in commit 4f7c193, which clears the program
+store from a reset flop of its own. Cells count the cell instances of the chosen types'
 netlists in the block. Build time is the wall time of the Verilator build
 and its C++ compile, processor is the processor time of that build, and
 memory is the largest resident size of any process of the build and its
@@ -328,8 +332,8 @@ group0       sequencer_g0, diag_capture_g0,               205,264 ``parallel_gro
              diag_syndrome, compare_desc_g0_a,
              compare_desc_g0_b, compare_desc_g0_c,
              analyzer_a, analyzer_b
-collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        103,096 ``fault_free_marchc``         pass   399 s      515 s     2.6 GB 402.6 s
-collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       96,836  ``fault_free_marchc``         pass   500 s      635 s     2.5 GB 333.2 s
+collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        100,648 ``fault_free_marchc``         pass   307 s      440 s     2.5 GB 264.6 s
+collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       94,312  ``fault_free_marchc``         pass   302 s      486 s     2.4 GB 268.3 s
              collar_g3_e, collar_g3_g
 groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 123,520 ``faults_diagnosis_log``      pass   528 s      636 s     2.8 GB 209.4 s
              diag_capture_g3, compare_desc_g2_d,

@@ -509,7 +509,7 @@ go out with ``write_pair`` of the APB driver, which can place the abort's
 setup phase directly behind the start's access phase.
 
 The status column and the figures in it are those of the eight-core CI run
-of commit 5c8def9 (see "Run time"), in which all 249 tests of
+of commit e4d94ab (see "Run time"), in which all 250 tests of
 ``dv/tests.txt`` passed with their listed seeds and ``dv/known_failures.txt``
 listed none. ``flash_top_pause_max`` is not in that list. The diagnosis tests
 run with ``+no_datalog``, which skips the datalog check and says so in the
@@ -747,11 +747,11 @@ simulation, by the loops of the scheduler's demand sum, so it is counted.
 Results
 ~~~~~~~
 
-The figures below come from the eight-core CI run of commit 5c8def9 (``make
-test COVERAGE=1`` inside ``.ci/run``, see "Run time"). All 249 tests passed,
+The figures below come from the eight-core CI run of commit e4d94ab (``make
+test COVERAGE=1`` inside ``.ci/run``, see "Run time"). All 250 tests passed,
 and ``dv/coverage_report.py`` passed with the 41 exclusions and all 32 cover
-points of the test plan hit. The two-core CI run of commit bc963f3 gave the
-same percentages over 240 tests.
+points of the test plan hit. The two-core CI run of commit 7fcb678 gave the
+same percentages over 249 tests.
 
 ==================================== =============== ====== =============== ======
 File                                 Lines           %      Branches        %
@@ -764,7 +764,7 @@ File                                 Lines           %      Branches        %
 ``collar/cmb_compare_desc.v``        12 of 12        100.0  6 of 6          100.0
 ``collar/cmb_data_gen.v``            9 of 9          100.0  7 of 7          100.0
 ``collar/cmb_ram_collar.v``          41 of 41        100.0  28 of 28        100.0
-``collar/cmb_ring_node.v``           200 of 200      100.0  50 of 50        100.0
+``collar/cmb_ring_node.v``           191 of 191      100.0  48 of 48        100.0
 ``diag/cmb_diag_capture.v``          120 of 120      100.0  61 of 61        100.0
 ``diag/cmb_diag_syndrome.v``         97 of 97        100.0  43 of 43        100.0
 ``flash/cmb_flash_bist.v``           55 of 55        100.0  32 of 32        100.0
@@ -782,13 +782,13 @@ File                                 Lines           %      Branches        %
 ``seq/cmb_ring_master.v``            115 of 115      100.0  29 of 29        100.0
 ``seq/cmb_seq_issue.v``              197 of 197      100.0  52 of 52        100.0
 ``seq/cmb_seq_pass.v``               170 of 170      100.0  48 of 48        100.0
-``seq/cmb_seq_program.v``            190 of 190      100.0  73 of 73        100.0
+``seq/cmb_seq_program.v``            192 of 192      100.0  73 of 73        100.0
 ``seq/cmb_seq_regs.v``               143 of 143      100.0  64 of 65        98.5
 ``top/cmb_ram_group.v``              8 of 8          100.0  6 of 6          100.0
 ``wrappers/cmb_reset_sync.v``        7 of 7          100.0  2 of 2          100.0
 ``wrappers/cmb_rf_1r1w.v``           6 of 6          100.0  4 of 4          100.0
 ``wrappers/cmb_sync_2ff.v``          7 of 7          100.0  2 of 2          100.0
-Total                                3,120 of 3,132  99.6   1,191 of 1,203  99.0
+Total                                3,113 of 3,125  99.6   1,189 of 1,201  99.0
 ==================================== =============== ====== =============== ======
 
 Only these lines and arms were missed:
@@ -873,7 +873,7 @@ Mutants
 The table has had 60 rows drawn. Nine have left it, each with its reason in
 ``dv/mutants/mutants.tsv``: m06, m07, m11, m19, m30, m40 and m41 because
 their lines are gone, and m52 and m56 because they do not build. In the CI
-run of commit 5c8def9, 40 of the remaining 51 rows were killed, 10 were
+run of commit e4d94ab, 40 of the remaining 51 rows were killed, 10 were
 proved equivalent (see "Surviving mutants") and m09 is waived, with its
 reason in ``dv/mutants/waivers.txt``. No mutant survived.
 
@@ -903,37 +903,39 @@ so the sequencer builds keep ``-Os``.
 Run time
 ~~~~~~~~
 
-One ``.ci/run`` in a fresh clone with an empty HOME, limited to two cores
-with ``taskset -c 0,1`` while every other process of the machine was kept on
-the other six, passed in 79 min 18 s of wall time and 9,354 s (156 min) of
-processor time. It ran commit bc963f3, before the ``top`` and group builds
-moved to ``-O1`` and before the flash hand-over and register-path fixes.
+One ``.ci/run`` in a fresh clone with an empty HOME, limited to cores 6 and 7
+with ``taskset``, passed in 68 min 47 s of wall time and 7,660 s (128 min)
+of processor time. Layouts and other builds ran on the machine at the same
+time, not kept off those two cores, at a load average of 4 to 14. It ran
+commit 7fcb678, before the collar ring node's RESOURCE write and the
+sequencer's store reset changed, and before ``release_ring_write_at_start``
+was added.
 
 ========================= ========= ============= ==================================
 Stage                     Wall      Processor     Note
 ========================= ========= ============= ==================================
-lint, elab and formal     250 s     485 s         all eleven proof tasks pass
-``make test COVERAGE=1``  3,548 s   7,055 s       builds 3,086 s (``top`` at ``-Os``),
-                                                  tests 3,945 s, 238 passed, 2 known
-                                                  failures
-``make mutants``          953 s     1,807 s       51 rows pass, 377 of 835
+lint, elab and formal     227 s     427 s         all eleven proof tasks pass
+``make test COVERAGE=1``  3,228 s   6,075 s       builds 2,277 s, tests 3,775 s,
+                                                  249 passed
+``make mutants``          666 s     1,150 s       51 rows pass, 375 of 829
                                                   compilations from ccache
 ========================= ========= ============= ==================================
 
-Before these changes a run took about 309 minutes of processor time on eight
-cores. The mutant stage gave the largest saving. Each of the eight collar
-rows rebuilt the whole collar bench for about 430 s, and they now take about
-120 s together. The scheduler proof costs about 320 s, not the 2,863 s that
-an older table gave, because sby's per-task figures overlap within one call.
-Since that run the ``top`` build moved to ``-O1``, which took 1,300 s of
-processor time against 1,556 s at ``-Os`` in a run at three jobs.
+An earlier two-core run, of commit bc963f3 with every other process kept off
+its cores, took 79 min 18 s and 9,354 s, with the ``top`` and group builds
+still at ``-Os``. Before that work a run took about 309 minutes of processor
+time on eight cores. The mutant stage gave the largest saving. Each of the
+eight collar rows rebuilt the whole collar bench for about 430 s, and they
+now take about 120 s together. The scheduler proof costs about 320 s, not
+the 2,863 s that an older table gave, because sby's per-task figures overlap
+within one call.
 
-On eight cores, beside one layout run, ``.ci/run`` of commit 5c8def9 (the
-commits after it change only documents, one comment in ``rtl/`` and the
-layout settings) passed in 24 min 18 s of wall time and 8,547 s of processor
-time: lint, elab and formal 122 s, ``make test COVERAGE=1`` 997 s with 249 tests passed,
-99.6% of lines and 99.0% of branches, and ``make mutants`` 334 s with 51 rows
-passed. The two-core run has not been repeated on this commit.
+On eight cores, beside one layout run and two netlist checks (a load average
+of 8 to 24), ``.ci/run`` of commit e4d94ab (the
+release RTL, commit 4f7c193, with later changes to documents only) passed in
+20 min 45 s of wall time and 6,804 s of processor time: lint, elab and formal
+127 s, ``make test COVERAGE=1`` 863 s with 250 tests passed, 99.6% of lines
+and 99.0% of branches, and ``make mutants`` 252 s with 51 rows passed.
 
 
 Fault coverage of the default programs
@@ -1398,8 +1400,8 @@ Unrepairable by the solver, marked         757 of 757
 Gate-level checks
 -----------------
 
-The whole-block netlist of ``make synth`` (580,411 ASAP7 RVT cells,
-synthesized from the release RTL, commit 0b2a41a) is simulated with the PDK's
+The whole-block netlist of ``make synth`` (575,213 ASAP7 RVT cells,
+synthesized from the release RTL, commit 4f7c193) is simulated with the PDK's
 typical-corner cell models and no timing, because Icarus and Verilator both
 skip the models' specify blocks. Every flop starts unknown in Icarus and at a
 random value in Verilator.
@@ -1424,7 +1426,8 @@ netlists of a few unit types in place of their RTL, one row of
 ``dv/gate/tests.txt`` at a time, with the cells inlined into each unit
 netlist. The six rows together put every unit type of ``syn/units.tsv`` into
 a top-level test as a netlist, and all nine of their tests passed with seed
-1 on the netlists of commit 0b2a41a. The builds and results are in the
+1, the collar rows on the release netlists and the others on netlists of
+commit 0b2a41a. The builds and results are in the
 gate-level section of ``doc/implementation.rst``.
 
 The unit netlists of ``make pnr`` get the same reset check. It passed on

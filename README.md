@@ -73,7 +73,7 @@ register header.
 | `make gate GATE_UNIT=<unit>` | a netlist of `make pnr` (or of `make synth` with `GATE_UNIT=cmb_top`) in Icarus with the ASAP7 cell models, from X through reset, then the unit test if it has one (outside CI) |
 | `make gate-top GATE_BUILD=<row>` | top-level tests of one row of `dv/gate/tests.txt` in Verilator, with unit netlists in place of their RTL (outside CI) |
 
-The block has about 580,000 cells, so `make pnr` lays it out unit by unit,
+The block has about 575,000 cells, so `make pnr` lays it out unit by unit,
 each unit type at its largest parameters, from one configuration and one SDC.
 Synthesis, layout and the gate targets need `FLOW_HOME` set to the OpenROAD
 flow folder.
@@ -119,11 +119,10 @@ machine image.
 ## Measured results
 
 The simulation figures are checked by the tests of the CI run of commit
-5c8def9 (later commits change only documents, a comment, the layout's
-memory limit and the group 0 sequencer's layout utilization), and the
-synthesis and netlist rows are of the release RTL (commit 0b2a41a, the last
-that changed logic in `rtl/`) unless a row names another. The detail is
-in `doc/implementation.rst` and `doc/verification.rst`.
+e4d94ab (later commits change only documents), and the synthesis and
+netlist rows are of the release RTL (commit 4f7c193, the last that changed
+logic in `rtl/`) unless a row names another. The detail is in
+`doc/implementation.rst` and `doc/verification.rst`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -131,7 +130,7 @@ in `doc/implementation.rst` and `doc/verification.rst`.
 | Parallel March C- of group 0, each pass at the pins | 10 x N cycles, no idle cycle | exactly 10 x N on types A, B and C (163,840, 40,960 and 5,120 cycles) | `make test` (`parallel_group0_faults`) |
 | Pure-pause element, 16 repeats of a 37-cycle pause | exact to the cycle | 592 pause cycles | `make test` (`pause_repeat16`) |
 | Datalog of the diagnosis sequence over the fault primitives | every record as the reference model predicts | 33 records over three groups, each equal to the model's in every field | `make test` (`faults_diagnosis_log`) |
-| Full datalog buffer in mid-element | stall only between address groups, resume at the next operation | 1,024 records and 99,524 stall cycles, every stall where the credit model puts it | `make test` (`diag_stall_mid_element`) |
+| Full datalog buffer in mid-element | stall only between address groups, resume at the next operation | 1,024 records and 99,526 stall cycles, every stall where the credit model puts it | `make test` (`diag_stall_mid_element`) |
 | Datalog drained through the TAP alone | every record equal to the model's | 28 records, in order and equal to the model's | `make test` (`diag_tap_drain`) |
 | Redundancy analysis, 2,000 random type B fault maps | at least 98% of the maps an exhaustive solver finds repairable | 1,243 of 1,243 (100%), and all 757 unrepairable maps marked | `make ra` (`analyzer_ra_maps`) |
 | Flash pulse widths and pauses at the pins | equal to the programmed counts | pulses and pauses of 1, 2, 37 and 1,000 cycles, all exact | `make test` (`flash_top_pulse_widths`) |
@@ -139,16 +138,16 @@ in `doc/implementation.rst` and `doc/verification.rst`.
 | Program-verify, erase-verify and blank-check examples | cycle by cycle as specified | every command and pulse edge in its specified cycle | `make test` (`flash_top_example_*`) |
 | Source-line program disturb, solid pattern | caught by the blank check, which a READ sweep before PROGRAM misses | caught on both banks, and the READ sweep logs nothing | `make test` (`flash_top_blank_disturb`) |
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
-| Summed weight of the memories in test | never above the budget | at most 578 in parallel and 211 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
-| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 580,411 cells, worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +594 ps between units | `make synth` |
+| Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
+| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 575,213 cells, worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +549 ps between units | `make synth` |
 | Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | fourteen of the fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The flash BIST's layout is of the RTL before its hand-over fix. The group 0 sequencer (third layout, RTL before the review fixes) estimates +62.4 ps after global routing, and its detailed routing did not finish | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high | `make gate GATE_UNIT=cmb_top` |
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist does not build in Verilator (see the known issues). In its place, all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test. The largest build (group 0, 205,264 cell instances) took 654 s and 3.6 GB, the most of any build | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
-| RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,120 of 3,132), 99.0% of branches (1,191 of 1,203) and all 32 cover points, over 249 tests | `make test COVERAGE=1` |
+| RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,113 of 3,125), 99.0% of branches (1,189 of 1,201) and all 32 cover points, over 250 tests | `make test COVERAGE=1` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 51 rows: 40 killed, 10 proved equivalent, 1 waived | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | passed in 24 min 18 s on eight cores beside a layout run, with 8,547 s (142 min) of processor time. On two cores it passed in 79 min 18 s with 9,354 s of processor time on commit bc963f3, and that run has not been repeated since | `.ci/run` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | passed in 20 min 45 s on eight cores beside a layout run, with 6,804 s (113 min) of processor time. On two cores it passed in 68 min 47 s with 7,660 s of processor time, on commit 7fcb678 (before the last two RTL changes and one test) | `.ci/run` |
 
 ## Known issues
 
@@ -161,10 +160,13 @@ in `doc/implementation.rst` and `doc/verification.rst`.
   RTL has changed since (the abort and ring-write fixes). The flash BIST
   was laid out, and passes, on the RTL before its series hand-over fix and
   its check of offset alignment.
-- **Top-level tests on unit netlists** (limitation). Each unit type has
-  run as a netlist in one or two top-level tests, with seed 1, the typical
-  corner and no timing. The whole-block netlist does not build in
-  Verilator, and its reset check runs in Icarus.
+- **Top-level test on the whole netlist** (missed target). The whole-block
+  netlist does not build in Verilator on this machine (9.7 GB and 28
+  minutes when it gave up), so it runs only its reset check, in Icarus. In
+  its place every unit type has run as a netlist in one or two top-level
+  tests (`make gate-top`), with seed 1, the typical corner and no timing.
+  The group builds ran on sequencer netlists from before the program
+  store's reset flop.
 - **Analyser walk after an abort** (limitation). An aborted run ends
   without waiting for the analysers, and a walk still running finishes up
   to about 17 cycles later. A run with no passes started in that window
