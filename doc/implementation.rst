@@ -5,7 +5,7 @@ Implementation
 We take the block to gates with Yosys and OpenSTA at the ASAP7 slow corner
 (``make synth``), and lay out every unit type at its largest parameter set
 with the stock OpenROAD flow for ASAP7 (``make pnr``). The whole block has
-about 580,000 cells, far more than the machine can place and route in one
+about 575,000 cells, far more than the machine can place and route in one
 run, so the layout goes unit by unit. Both flows use the test clock at
 2.222 ns (450 MHz) and TCK at 20 ns (50 MHz).
 
