@@ -188,18 +188,13 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``diag_syndrome``      5,193  41.5% 0        0   +901.1    +65.5    +1,275.3  +25.2    40 min  2.5 GB 3d5886a pass
 ``repair_ctrl``        9,122  19.8% 0        0   +985.4    +51.0    +1,321.1  +13.0    31 min  3.9 GB 0b2a41a pass
 ``flash_bist``         22,797 42.8% 0        0   +370.5    +102.0   +668.9    +42.4    123 min 7.3 GB 3d5886a pass
-``sequencer_g0``       -      -     -        -   +62.4     -        -         -        -       -      b1794d0 none
+``sequencer_g0``       34,247 32.8% 0        0   +254.3    +59.0    +606.1    +23.8    58 min  13.0 GB 4f7c193 pass
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
 Slacks are in ps. The RTL column names the last commit that had changed
 ``rtl/`` when the unit was laid out. Every unit's RTL is that of the release
-except the flash BIST and the group 0 sequencer. The flash BIST was laid out
-before its series hand-over fix (the held bank 1) and its window's check of
-the offset alignment. The group 0 sequencer has no result. Its third layout, of commit b1794d0,
-estimated +62.4 ps of setup at WC after global routing (the Setup WC figure
-above), but its detailed routing had not finished when this table was
-written, and its RTL has changed since in the abort decode and the ring
-write checks. The wall times ran from 5 minutes on an
+except the flash BIST's, which was laid out before its series hand-over fix
+(the held bank 1) and its window's check of the offset alignment. The wall times ran from 5 minutes on an
 idle machine to two hours on one loaded one and a half to two times over its
 cores. The TAP has no clk port, so its figures are those of TCK, and its
 smallest hold slack is the removal check of ``trst_n`` at the state
@@ -217,7 +212,7 @@ input port ``shadow_cycle`` through the record compare to the output port
 40% of the period between the two port delays, and hold repair added about
 460 ps of buffers on the input.
 
-The group 0 sequencer needed three layouts. The first two missed setup on
+The group 0 sequencer needed five layouts. The first two missed setup on
 the register port, where hold repair put eleven buffers (433 ps) on
 ``s_reg_wdata`` ahead of the decode, and the second estimated -47.6 ps at
 WC after global routing into ``u_regs.collar_enable``. Every register-port
@@ -237,15 +232,18 @@ Register port into the stage    +804.6 ps (``s_reg_addr`` into        none among
                                 ``store_index_reg``)
 =============================== ===================================== =====================================
 
-With the input flops, the 20 worst setup paths all start at ``ctrl_abort``,
-``analysis_busy`` or ``resume_collar``. The third layout, of commit
-b1794d0, estimates +62.4 ps of setup at WC after global routing. Its first detailed routing stopped at 9.5 GB, at the 10 GB
-address-space limit that ``make pnr`` then had, with 5,955 violations at
-70% of the first iteration. A second run from global routing with 15 GB
-left 13,297 violations after its first iteration and had not finished when
-these figures were taken. ``make pnr`` now allows 16 GB (``PNR_MEMORY``), and
-``syn/pnr/units.tsv`` now lays the sequencer out at 30% utilization. That
-layout has no result yet.
+The third layout, of commit b1794d0 at 40% utilization, estimated +62.4 ps
+of setup at WC after global routing, but its detailed routing needed more
+than the 10 GB that ``make pnr`` then allowed, and a second try with 15 GB
+left 13,297 violations after its first iteration. ``make pnr`` now allows
+16 GB (``PNR_MEMORY``), and ``syn/pnr/units.tsv`` lays the sequencer out at
+30%. The fourth layout, of commit 7fcb678, routed every net with no DRC
+violation in 113 minutes and 13.3 GB, but missed setup at WC by 16.7 ps
+from ``rst_n`` into the program store. The reset port went through about
+380 ps of input and hold buffers and then a buffer tree to the store's
+1,792 flops. The store now clears from a reset flop of its own, one cycle behind
+``rst_n``, and the fifth layout (the table's row) passes with +254.3 ps,
+whose worst path runs from ``ctrl_abort`` into the issue stage.
 
 Gate-level checks
 -----------------
@@ -306,17 +304,16 @@ inlines every cell into its unit netlist, and the C++ is compiled at
 address space, and we built with two compile jobs, one build at a time.
 
 The table gives the builds. The unit netlists were synthesized by
-``make synth``. The two collar rows ran on the release RTL's collars, whose
-ring node lands a RESOURCE write at its update (commit 901c31c). The other
-rows ran on netlists of commit 0b2a41a. Of their unit types only the
-sequencers have changed since, in commit 4f7c193, which clears the program
-store from a reset flop of its own. Cells count the cell instances of the chosen types'
+``make synth``. The collar and group rows ran on netlists of the release
+RTL (commit 4f7c193). The access and flash_repair rows ran on netlists of
+commit 0b2a41a, and none of their unit types has changed since. Cells count the cell instances of the chosen types'
 netlists in the block. Build time is the wall time of the Verilator build
 and its C++ compile, processor is the processor time of that build, and
 memory is the largest resident size of any process of the build and its
 tests. Run is the wall time of each test. The machine was shared with
-layouts, other simulations and a CI run, with a load average of 10 to 14
-during these builds except the flash_repair build (1 to 4).
+layouts, other simulations and CI runs, with a load average of 10 to 14
+during the access build, 1 to 4 during the flash_repair build, and 1 to 24
+during the collar and group builds.
 
 ============ ============================================ ======= ============================= ====== ========== ========= ====== =======
 Build        Types                                        Cells   Test                          Result Build time Processor Memory Run
@@ -328,19 +325,19 @@ flash_repair flash_bist, flash_collar, repair_ctrl,       36,631  ``flash_top_ex
              repair_register_a, repair_register_b,
              repair_register_d
 flash_repair                                                      ``repair_autoload_fused``     pass                               44.2 s
-group0       sequencer_g0, diag_capture_g0,               205,264 ``parallel_group0_faults``    pass   654 s      735 s     3.6 GB 459.7 s
+group0       sequencer_g0, diag_capture_g0,               204,506 ``parallel_group0_faults``    pass   431 s      608 s     3.6 GB 302.6 s
              diag_syndrome, compare_desc_g0_a,
              compare_desc_g0_b, compare_desc_g0_c,
              analyzer_a, analyzer_b
 collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        100,648 ``fault_free_marchc``         pass   307 s      440 s     2.5 GB 264.6 s
 collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       94,312  ``fault_free_marchc``         pass   302 s      486 s     2.4 GB 268.3 s
              collar_g3_e, collar_g3_g
-groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 123,520 ``faults_diagnosis_log``      pass   528 s      636 s     2.8 GB 209.4 s
+groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 124,052 ``faults_diagnosis_log``      pass   387 s      538 s     2.7 GB 198.0 s
              diag_capture_g3, compare_desc_g2_d,
              compare_desc_g2_e, compare_desc_g3_f,
              compare_desc_g3_e, compare_desc_g3_g,
              analyzer_d
-groups23                                                          ``repair_maps_d``             pass                               230.6 s
+groups23                                                          ``repair_maps_d``             pass                               214.0 s
 ============ ============================================ ======= ============================= ====== ========== ========= ====== =======
 
 Every test passed with seed 1, and every test log showed the expected

@@ -1426,8 +1426,8 @@ netlists of a few unit types in place of their RTL, one row of
 ``dv/gate/tests.txt`` at a time, with the cells inlined into each unit
 netlist. The six rows together put every unit type of ``syn/units.tsv`` into
 a top-level test as a netlist, and all nine of their tests passed with seed
-1, the collar rows on the release netlists and the others on netlists of
-commit 0b2a41a. The builds and results are in the
+1, the collar and group rows on netlists of the release RTL and the others
+on netlists of commit 0b2a41a, whose units are unchanged since. The builds and results are in the
 gate-level section of ``doc/implementation.rst``.
 
 The unit netlists of ``make pnr`` get the same reset check. It passed on

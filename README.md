@@ -140,9 +140,9 @@ logic in `rtl/`) unless a row names another. The detail is in
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 575,213 cells, worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +549 ps between units | `make synth` |
-| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | fourteen of the fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The flash BIST's layout is of the RTL before its hand-over fix. The group 0 sequencer (third layout, RTL before the review fixes) estimates +62.4 ps after global routing, and its detailed routing did not finish | `make pnr PNR_UNIT=<unit>` |
+| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The flash BIST's layout is of the RTL before its hand-over fix | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high | `make gate GATE_UNIT=cmb_top` |
-| Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist does not build in Verilator (see the known issues). In its place, all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test. The largest build (group 0, 205,264 cell instances) took 654 s and 3.6 GB, the most of any build | `make gate-top GATE_BUILD=<row>` |
+| Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test (the access and flash and repair builds on netlists of commit 0b2a41a, whose units are unchanged since). The largest build (group 0, 204,506 cell instances) took 431 s and 3.6 GB | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,113 of 3,125), 99.0% of branches (1,189 of 1,201) and all 32 cover points, over 250 tests | `make test COVERAGE=1` |
@@ -151,22 +151,14 @@ logic in `rtl/`) unless a row names another. The detail is in
 
 ## Known issues
 
-- **Layout** (open check). The group 0 sequencer's third layout, with its
-  register-port inputs flopped, estimates +62.4 ps of setup slack at WC
-  after global routing, but its detailed routing needed more than the 10 GB
-  then allowed and had not finished when resumed with 15 GB. Its first
-  routing iteration left 13,297 violations at 40% utilization, so
-  `syn/pnr/units.tsv` now lays it out at 30%, which has no result yet. Its
-  RTL has changed since (the abort and ring-write fixes). The flash BIST
-  was laid out, and passes, on the RTL before its series hand-over fix and
-  its check of offset alignment.
+- **Flash BIST layout** (open check). The flash BIST was laid out, and
+  passes, on the RTL before its series hand-over fix and its check of offset
+  alignment. It has not been laid out again since.
 - **Top-level test on the whole netlist** (missed target). The whole-block
-  netlist does not build in Verilator on this machine (9.7 GB and 28
-  minutes when it gave up), so it runs only its reset check, in Icarus. In
-  its place every unit type has run as a netlist in one or two top-level
+  netlist did not build in Verilator on this machine (it ran out of memory
+  at 9.7 GB after 28 minutes), so it runs only its reset check, in Icarus.
+  In its place every unit type has run as a netlist in one or two top-level
   tests (`make gate-top`), with seed 1, the typical corner and no timing.
-  The group builds ran on sequencer netlists from before the program
-  store's reset flop.
 - **Analyser walk after an abort** (limitation). An aborted run ends
   without waiting for the analysers, and a walk still running finishes up
   to about 17 cycles later. A run with no passes started in that window
