@@ -188,7 +188,7 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``diag_syndrome``      5,193  41.5% 0        0   +901.1    +65.5    +1,275.3  +25.2    40 min  2.5 GB 3d5886a pass
 ``repair_ctrl``        9,122  19.8% 0        0   +985.4    +51.0    +1,321.1  +13.0    31 min  3.9 GB 0b2a41a pass
 ``flash_bist``         22,797 42.8% 0        0   +370.5    +102.0   +668.9    +42.4    123 min 7.3 GB 3d5886a pass
-``sequencer_g0``       34,247 32.8% 0        0   +254.3    +59.0    +606.1    +23.8    58 min  13.0 GB 4f7c193 pass
+``sequencer_g0``       34,247 32.8% 0        0   +254.3    +59.0    +606.1    +23.8    58 min  13 GB  4f7c193 pass
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
 Slacks are in ps. The RTL column names the last commit that had changed
