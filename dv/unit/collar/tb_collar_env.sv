@@ -355,8 +355,6 @@ module tb_collar_env #(
   logic [      7:0] model_low_bit;
   logic [      7:0] model_bit_count;
   logic [     31:0] model_signature;
-  bit               expect_resource_write;
-  logic [     41:0] expect_resource_data;
   int               compares_seen;
   int               fails_seen;
 
@@ -439,9 +437,15 @@ module tb_collar_env #(
     model_bit_count = '0;
   endtask
 
+  // A register update that the collar takes in this cycle
+  function automatic bit update_allowed();
+    return ring_cmd == 2'd3 && model_hold && (!collar_test || ring_reg == 3'd0);
+  endfunction
+
   // Outputs of the cycle that ends at this edge
   task automatic check_outputs(int m);
     op_t op;
+    bit expect_resource_write;
     bit expect_test = history_rst[(m-1)%HISTORY] && history_test[(m-1)%HISTORY];
     int issue = m - 3 - LATENCY;
     logic [MAX_W-1:0] expect_bits = '0;
@@ -495,11 +499,9 @@ module tb_collar_env #(
            ));
 
     // Repair hook, at the update itself
-    expect_resource_write = rst_n && ring_cmd == 2'd3 && model_hold && !collar_test
-        && ring_reg == 3'd5 && SPEC_REPAIRABLE[T];
-    expect_resource_data = update_value[57:16];
+    expect_resource_write = rst_n && update_allowed() && ring_reg == 3'd5 && SPEC_REPAIRABLE[T];
     if (resource_write !== expect_resource_write) fail("resource_write wrong");
-    if (expect_resource_write && resource_data !== expect_resource_data)
+    if (expect_resource_write && resource_data !== update_value[57:16])
       fail("resource_data wrong");
   endtask
 
@@ -516,7 +518,7 @@ module tb_collar_env #(
       return;
     end
 
-    write_allowed = ring_cmd == 2'd3 && model_hold && (!collar_test || ring_reg == 3'd0);
+    write_allowed = update_allowed();
     clear = (run_start && (collar_test || collar_invalid))
         || (write_allowed && ring_reg == 3'd1 && update_value[6]);
     if (clear) clear_model();
