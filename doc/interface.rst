@@ -325,7 +325,8 @@ Schedule within a pass
 The test cycle is the index of the issue slot within the pass. Each operation
 takes one slot and each pause cycle takes one slot. Slots follow one another
 in consecutive cycles, across address, element and repeat boundaries, with no
-idle cycle. A stall of the issue credit (diagnosis runs only) holds the next
+idle cycle. A transparent run adds empty slots and a signature check slot,
+given in `Transparent runs`_. A stall of the issue credit (diagnosis runs only) holds the next
 slot and stops the test cycle, so a stall is not a slot.
 
 The slots of a pass are generated as follows.
@@ -446,6 +447,9 @@ The test is invalid for a collar when any element with operations has:
 3. stride mode with an exponent at least ``log2`` of the fast dimension's size,
 4. a masked operation on a memory without a bit mask (types C and F).
 
+A transparent run adds the rules of `Program check`_, which make the test
+invalid for every enabled collar.
+
 An invalid collar is skipped. It receives no operation and stays on its
 functional port. Its ``STATUS`` reads done and invalid, not pass or fail, and
 its ``EXEC_STATUS`` reads skipped. The sequencer sets its bit in
@@ -546,6 +550,221 @@ The diagnosis sequence numbers its reads 0 to 13, element 1 holding reads 0 to
 2. A program with more than 64 compare-enabled reads sets
 ``SEQ_STATUS.truncated``.
 
+Transparent runs
+----------------
+
+A transparent run tests a memory in the field and leaves every word as it
+found it, so the safety processor can run it periodically without reloading
+the memory. It is selected by ``RUN_CFG.transparent`` and applies to March C-
+(program 0) and to the user program (program 2). The memory is offline for
+the run exactly as in an ordinary run, and software must keep functional
+traffic off it. The scheduler, the power budget, parallel and sequential
+passes, directions, address orders, strides, pause elements and repeats all
+work as in an ordinary run.
+
+In a transparent run a data value of 0 means the word as found at the
+address, and 1 its complement. The element background is ignored.
+
+Transparent March C-
+~~~~~~~~~~~~~~~~~~~~
+
+March C- with ``RUN_CFG.transparent`` set skips its initializing element 0 and
+runs elements 1 to 5 of the table in `Default programs`_ unchanged, which is
+⇑(r0,w1) ⇑(r1,w0) ⇓(r0,w1) ⇓(r1,w0) ⇑(r0). The elements keep their indices 1
+to 5 on the test bus, in EXEC_STATUS and in DIAGNOSIS.
+
+Base word
+~~~~~~~~~
+
+Every collar holds a base register at its own word width. Within an element
+and repeat, the first operation at each address is a read (the program check
+below enforces it), and we call it the first read. The sequencer marks it
+with ``tb_first``. When the first read's data reaches the collar's compare
+stage, the collar loads
+
+.. code-block:: text
+
+   base = mem_rdata ^ {DW{polarity}}
+
+on the clock edge that loads the compare register, where ``polarity`` is the
+read's ``tb_polarity``. A first read is never compared, whatever its compare
+bit, and it changes no fail field.
+
+Every later operation of the element at that address uses the base in place
+of the background:
+
+* a write drives ``base ^ {DW{polarity}}`` on the data pins with an all-ones
+  mask;
+* a read with its compare bit set expects ``base ^ {DW{polarity}}`` and is
+  compared bit by bit, setting the fail fields as in an ordinary run. A read
+  without the compare bit compares nothing.
+
+A read issued in the slot right after the first read compares in the first
+cycle in which the base holds the new word. The base register's output feeds
+that compare directly, so the back-to-back read needs no other forward path.
+The base of one address is replaced only by the next first read, which is
+issued after every operation of the address.
+
+Issue schedule of a transparent element
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write needs the base in front of the collar's input register in its issue
+cycle, and the base holds the word from cycle ``s + D`` on, where ``s`` is the
+issue cycle of the first read and
+
+.. code-block:: text
+
+   D = 3 + I + O
+
+for the pass's memory type. The first write at an address is therefore
+issued no earlier than slot ``s + D``. With ``j`` the operation index of the
+element's first write, the sequencer leaves
+
+.. code-block:: text
+
+   g = max(0, D - j)
+
+empty slots before that write at every address. Elements without a write
+have ``g = 0``, and no other slot of the test pass is left empty. An empty
+slot issues nothing and counts in the test cycle like a pause cycle.
+
+=========== === === ===== ===========================================
+Type        I   O   D     ``g`` for (r0,w1), slots per address
+=========== === === ===== ===========================================
+A           2   1   6     5, 7
+B           1   1   5     4, 6
+C           0   0   3     2, 4
+D           1   0   4     3, 5
+E           0   1   4     3, 5
+F           3   2   8     7, 9
+G           0   0   3     2, 4
+=========== === === ===== ===========================================
+
+The slots of one repeat of a transparent element in the test pass are:
+
+.. code-block:: text
+
+   pause_count(e) pause slots
+   for each address a in the element's address sequence:
+     for each operation j in 0 .. op_count(e)-1:
+       if j is the element's first write: g empty slots
+       one slot for operation j
+
+So an element of ``k`` operations over ``N`` words takes ``(k + g) * N``
+slots per repeat besides its pause, and on type A it spans ``(k + g) * N + 6``
+cycles from its first issue to its last compare register. A type A
+(r0,w1) element over 16,384 words takes 7 x 16,384 + 6 = 114,694 cycles,
+against 2 x 16,384 + 6 for the same element in an ordinary run.
+
+The gap cannot be filled by reading the next addresses ahead, because that
+would put a neighbour's read between this address's read and write and hide
+the coupling faults that the element is there to sensitize. Ordinary elements
+keep the ``k * N + 6`` figure and their issue with no idle cycle.
+
+Prediction and test passes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each pass of an ordinary run becomes two passes in a transparent run, with
+the same active collars: a prediction pass and then a test pass. Both follow
+`Pass timing`_, so the test pass begins in the cycle after the fail return
+register of the prediction pass's last slot, and the test cycle restarts at 0
+in each. ``pass_predict`` is high for the prediction pass.
+
+The prediction pass is the program with its writes removed and every compare
+off. It keeps every element, repeat, pause and address in order, and issues
+the element's reads back to back at each address with their own operation
+indices and ``tb_first`` on operation 0. Each read feeds
+``mem_rdata ^ {DW{polarity}}`` into the collar's signature.
+
+The test pass issues the program as described above and feeds every read word
+unchanged into the signature, so a fault-free memory feeds the same sequence
+of words in both passes. After its last operation slot the sequencer issues
+one signature check (``tb_sigcheck``) in the next slot, the last slot of the
+pass. Each active collar compares SIGNATURE with PREDICTION at the check's
+compare stage and returns the result on ``fail_flag`` in that slot's compare
+register, with ``fail_bits`` at 0. A mismatch sets the collar's STATUS
+``fail`` and ``signature_fail``, its bit in ``FAIL_MAP`` and
+``SEQ_STATUS.fail``, and the group's ``ctrl_fail`` at the end of the run.
+
+For a pass of memory type with ``N`` words, and element ``e`` with ``R(e)``
+repeats, ``P(e)`` pause slots per repeat, ``k(e)`` operations of which
+``r(e)`` are reads, and gap ``g(e)``:
+
+.. code-block:: text
+
+   prediction pass slots = sum over e of R(e) * (P(e) + N * r(e))
+   test pass slots       = sum over e of R(e) * (P(e) + N * (k(e) + g(e))) + 1
+
+Transparent March C- on type A therefore takes 5N = 81,920 prediction slots
+and 4 x 7N + N + 1 = 475,137 test slots.
+
+Signature flow
+~~~~~~~~~~~~~~
+
+At ``run_start`` of a transparent run, every enabled collar clears SIGNATURE
+and PREDICTION to 0. At the ``pass_end`` of a prediction pass, each active
+collar copies SIGNATURE into PREDICTION and clears SIGNATURE. The prediction
+pass's ``pass_end`` does not set ``done``, ``pass`` or ``DONE_MAP``. The test
+pass ends like an ordinary pass.
+
+Program check
+~~~~~~~~~~~~~
+
+The base is taken again at every element's first read, so the contents end
+as found only if every read expects the polarity that the previous write
+left. Beside the existing rules of `Test validity`_, a transparent run is
+invalid for every enabled collar when the program breaks any of these rules.
+The polarity starts at 0 (the contents as found), and every write sets it to
+the write's polarity (element polarity XOR data value), in program order.
+
+1. An element with operations begins with a write.
+2. A read expects a polarity (element polarity XOR data value) other than the
+   current one, whatever its compare bit.
+3. An element with more than one repeat ends its operations at a polarity
+   other than the one it began with.
+4. The program ends at polarity 1.
+5. The program holds a masked operation.
+6. The program holds a diagnosis element.
+
+Pure pause elements are allowed anywhere and do not change the polarity.
+For example, ⇑(r0,w1) ⇑(r0,w0) breaks rule 2, ⇑(r0,w1) with two repeats
+followed by ⇑(r1,w0) breaks rules 2 and 3, ⇑(r0,w1) alone breaks rule 4, and
+March C- with its element 0 would break rule 1. Program 1 always breaks rule 6.
+
+An invalid run writes nothing. Every enabled collar reads done and invalid,
+its bit is set in ``INVALID_MAP`` and ``SEQ_STATUS.invalid`` is set, as for
+any invalid test. ``PROG_SUMMARY.transparent_ok`` shows the outcome of rules 1
+to 6 for the selected program (for program 0, its transparent form) and is
+kept up to date as elements are written, so the check costs a few gates at
+run start.
+
+Run details
+~~~~~~~~~~~
+
+A transparent run does not log, does not feed the analysers and leaves their
+pending results alone, ignores ``RUN_CFG`` apply-at-end and resume, and runs
+no replay. It behaves as a run with ``RUN_CFG[7:5]`` at 0, so
+``run_logging``, ``run_resume``, ``run_analysis`` and ``run_apply_end`` are
+0. ``RUN_CFG.sequential`` chooses parallel or sequential passes as usual.
+
+STATUS ``altered`` reads 1 while the contents of the collar may differ from
+what it found: it is set when the collar takes a write of a transparent run,
+and cleared when the collar's test pass ends, when a run starts with the
+collar enabled, and by the STATUS clear.
+
+An abort in cycle ``A`` follows `Abort`_. Operations already issued complete,
+and the run ends in ``A + 5 + I + O`` with ``SEQ_STATUS.aborted``. A collar
+whose test pass had taken a write keeps ``altered`` at 1, so software knows
+that its contents are partly complemented. A collar aborted in its prediction
+pass, or before its passes, keeps ``altered`` at 0, because nothing was
+written. No aborted collar sets ``done``, and no signature check is made.
+
+A ``rst_n`` or ``por_n`` in the middle of a transparent run returns every
+collar to its functional port and clears every collar register, ``altered``
+included, as in `Resets`_. The contents of the collars in test are then left
+partly complemented, and software sees this as the reset itself (the run
+never reports ``done``). A ``trst_n`` has no effect on the run.
+
 Register map
 ------------
 
@@ -578,8 +797,8 @@ Global window
 ====== ============= ====== ============ =========================================
 Offset Register      Access Reset        Fields
 ====== ============= ====== ============ =========================================
-0x000  ID            RO     32'hC3B10100 [31:16] part number 16'hC3B1,
-                                         [15:8] major 1, [7:0] minor 0
+0x000  ID            RO     32'hC3B10101 [31:16] part number 16'hC3B1,
+                                         [15:8] major 1, [7:0] minor 1
 0x004  SCHED_CTRL    RW     32'h00001F00 [0] start (W), [1] abort (W), [2] parallel,
                                          [12:8] request mask (sequencers 0 to 3,
                                          flash)
@@ -647,7 +866,8 @@ Offset      Register      Access Reset        Fields
                                               [2] sequential, [3] log drop
                                               policy, [4] bitmap, [5] resume,
                                               [6] apply at end, [7] analyser
-                                              enable; locked
+                                              enable, [8] transparent (see
+                                              `Transparent runs`_); locked
 0x008       COLLAR_EN     RW     32'h0000FFFF [15:0] enabled collars; locked
 0x00C       PROG_LENGTH   RW     1            [5:0] user elements, 1 to 32;
                                               locked
@@ -707,8 +927,9 @@ current pass while running, and the count of slots of the last pass after it.
 ``PROG_SUMMARY`` follows the selected program: [0] column-fast used, [1]
 bank-fast used, [2] masked operation used, [3] diagnosis element present, [7:4]
 largest stride exponent used in stride mode, [15:8] compare-enabled read count
-saturated at 255.
-The reset value is that of March C-: 32'h0000_0500.
+saturated at 255, [16] transparent_ok, the program passes the check of
+`Program check`_ (for March C-, its transparent form).
+The reset value is that of March C-: 32'h0001_0500.
 
 Ring window
 ~~~~~~~~~~~
@@ -723,7 +944,8 @@ because it takes about a hundred cycles.
 Bits   Field     Meaning
 ====== ========= ==============================================================
 3:0    collar    collar index
-6:4    register  1 STATUS, 2 EXEC_STATUS, 3 DIAGNOSIS, 4 SIGNATURE, 5 RESOURCE
+6:4    register  1 STATUS, 2 EXEC_STATUS, 3 DIAGNOSIS, 4 SIGNATURE, 5 RESOURCE,
+                 6 PREDICTION
 8      write     1 write ``RING_DATA`` to the register, 0 read it
 9      start     write 1 to start; reads 0
 16     busy      RO, an access is in progress
@@ -731,9 +953,9 @@ Bits   Field     Meaning
 ====== ========= ==============================================================
 
 A write to ``RING_CTRL``, ``RING_DATA_LO`` or ``RING_DATA_HI`` while busy
-completes with an error. A start with register 0, 6 or 7 completes with an
-error, and so does a start that writes EXEC_STATUS or DIAGNOSIS, which are
-read only, or one that names a collar the group does not have (see `Groups of
+completes with an error. A start with register 0 or 7 completes with an
+error, and so does a start that writes EXEC_STATUS, DIAGNOSIS or PREDICTION,
+which are read only, or one that names a collar the group does not have (see `Groups of
 fewer collars`_). Reads are allowed at any time. When the access ends, busy
 falls and, for a read, ``RING_DATA`` holds the register right-aligned. A write
 leaves ``RING_DATA`` unchanged. The next accepted start clears
@@ -774,30 +996,38 @@ operation for the collar, ``me`` and ``we`` are 0 and the address and data
 pins hold their last values. A two-port collar drives ``addr`` and ``waddr``
 from one address register in test.
 
-STATUS ``fail``, the EXEC_STATUS fail fields, the DIAGNOSIS element, operation,
-repeat and address, and SIGNATURE change on the clock edge that loads the
-compare register. DIAGNOSIS ``low_bit`` and ``bit_count`` follow two cycles
+STATUS ``fail`` and ``signature_fail``, the EXEC_STATUS fail fields, the
+DIAGNOSIS element, operation, repeat and address, and SIGNATURE change on the
+clock edge that loads the compare register. ``altered`` is set on the edge
+that loads the input register with a write. DIAGNOSIS ``low_bit`` and ``bit_count`` follow two cycles
 later. A STATUS clear and an event in the same cycle apply the clear first and
 keep the event.
 
-STATUS (8 bits)
-~~~~~~~~~~~~~~~
+STATUS (16 bits)
+~~~~~~~~~~~~~~~~
 
-==== ============ ======= =====================================================
-Bits Field        Access  Meaning
-==== ============ ======= =====================================================
-0    done         RO      the collar's pass completed, or it was invalid
-1    pass         RO      done, not invalid and no compare failed
-2    fail         RO      a compare failed in this run
-3    invalid      RO      the test was invalid for this collar
-5:4  repair       RO      0 none, 1 result pending, 2 applied, 3 unrepairable
-6    clear        W       write 1 to clear bits 3:0, EXEC_STATUS and DIAGNOSIS
-7                         reserved
-==== ============ ======= =====================================================
+===== ============== ======= ===================================================
+Bits  Field          Access  Meaning
+===== ============== ======= ===================================================
+0     done           RO      the collar's pass completed, or it was invalid
+1     pass           RO      done, not invalid and no compare or signature
+                             check failed
+2     fail           RO      a compare or a signature check failed in this run
+3     invalid        RO      the test was invalid for this collar
+5:4   repair         RO      0 none, 1 result pending, 2 applied, 3 unrepairable
+6     clear          W       write 1 to clear bits 3:0, 8:7, EXEC_STATUS and
+                             DIAGNOSIS
+7     signature_fail RO      the signature check of a transparent run failed
+8     altered        RO      the contents may differ from those found by a
+                             transparent run (see `Run details`_)
+15:9                         reserved
+===== ============== ======= ===================================================
 
-Bits 3:0, EXEC_STATUS and DIAGNOSIS are cleared when a run starts with the
-collar enabled. In a resume run only the resume collar counts as enabled. ``fail`` is set at the compare register of the first failing
-read, and ``done`` and ``pass`` at the end of the collar's pass.
+Bits 3:0, 8:7, EXEC_STATUS and DIAGNOSIS are cleared when a run starts with
+the collar enabled. In a resume run only the resume collar counts as enabled.
+``fail`` is set at the compare register of the first failing read or of a
+failing signature check, and ``done`` and ``pass`` at the end of the collar's
+pass (the test pass in a transparent run).
 
 EXEC_STATUS (64 bits, read only)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -837,16 +1067,37 @@ Bits   Field        Meaning
 SIGNATURE (32 bits)
 ~~~~~~~~~~~~~~~~~~~
 
-A 32-bit MISR over every compared read word. The read word is folded to 32
-bits by XOR of its 32-bit slices (the last one zero-extended), and then
+A 32-bit CRC over the whole read word, with no fold. In an ordinary run every
+compare-enabled read feeds it, and in a transparent run every read, as
+`Prediction and test passes`_ gives. A word ``d`` of the collar's width ``DW``
+enters in one cycle as ``DW`` steps of the serial CRC, from bit ``DW - 1``
+down to bit 0:
 
 .. code-block:: text
 
-   signature = {signature[30:0], 1'b0} ^ (signature[31] ? 32'h0040_0007 : 0) ^ folded
+   for i = DW-1 downto 0:
+     feedback  = signature[31] ^ d[i]
+     signature = {signature[30:0], 1'b0} ^ (feedback ? 32'h04C1_1DB7 : 0)
 
-which is the polynomial x^32 + x^22 + x^2 + x + 1. A write seeds the
-signature. A run does not reset it, and rst_n sets it to 0, so software seeds
-it before a run whose signature it checks.
+This is the CRC-32 polynomial of IEEE 802.3, x^32 + x^26 + x^23 + x^22 +
+x^16 + x^12 + x^11 + x^10 + x^8 + x^7 + x^5 + x^4 + x^2 + x + 1, with no
+reflection, inversion or final XOR. An error ``e`` in one word changes the
+signature by ``e(x) * x^32 mod p(x)``, and later words only multiply that
+difference by the invertible ``x^DW``. The polynomial has a Hamming distance
+of at least 4 for every word width of the chip (up to 176 bits with the
+state), so every error of up to three bits within one word changes the
+signature for good.
+
+A write seeds the signature. An ordinary run does not reset it, and rst_n
+sets it to 0, so software seeds it before an ordinary run whose signature it
+checks. A transparent run clears it at its start.
+
+PREDICTION (32 bits, read only)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The signature of the last completed prediction pass, copied at its
+``pass_end``. It is cleared at ``run_start`` of a transparent run with the
+collar enabled and by rst_n, and an ordinary run leaves it alone.
 
 RESOURCE (64 bits)
 ~~~~~~~~~~~~~~~~~~
@@ -2040,10 +2291,16 @@ tb_polarity    1     cycle    element polarity XOR the operation's data value
 tb_element     5     cycle
 tb_operation   3     cycle
 tb_repeat      4     cycle
+tb_first       1     cycle    the read is the first operation at its address in
+                              its element and repeat of a transparent run
+tb_sigcheck    1     cycle    signature check of a transparent test pass; comes
+                              with ``tb_valid`` low and is not an operation
 run_start      1     pulse    a run starts: enabled collars clear their status
 collar_test    16    run      collars in test mode (enabled and valid)
 collar_invalid 16    run      enabled collars for which the test is invalid
 collar_active  16    pass     collars that execute this pass's operations
+run_transparent 1    run      ``RUN_CFG.transparent`` of the run
+pass_predict   1     pass     the pass is a prediction pass
 pass_end       1     pulse    cycle after the pass's last fail return register;
                               active collars set done and pass
 user_bg_a      W     run      ``USER_BG_A``
@@ -2053,13 +2310,18 @@ user_mask      W     run      ``USER_MASK``
 
 ``W`` is the group's widest word. Coordinates are right-aligned at the pass's
 type, and a collar uses only its own low bits. A collar acts on an operation
-when ``tb_valid`` and its ``collar_active`` bit are set.
+when ``tb_valid`` and its ``collar_active`` bit are set, and on a signature
+check when ``tb_sigcheck`` and its ``collar_active`` bit are set. In a
+transparent run ``tb_compare`` is 0 in the prediction pass and on every first
+read, and the other fields of a signature check slot hold their last values.
 
 Fail return
 ~~~~~~~~~~~
 
 Each collar drives ``fail_flag`` and ``fail_bits[W-1:0]`` from its compare
-register (cycle ``3 + I + O``), both 0 when no compare is made. The group ORs
+register (cycle ``3 + I + O``), both 0 when no compare is made. For a
+signature check the compare register holds ``fail_flag`` high when SIGNATURE
+differs from PREDICTION, and ``fail_bits`` at 0. The group ORs
 them over its collars into the sequencer's fail return register (cycle
 ``4 + I + O``). Only one type runs at a time, so the OR always combines
 results of one issue cycle.
@@ -2093,12 +2355,13 @@ analysers. Every flag is taken from ``RUN_CFG`` and the program at
 =============== ===== ==================================================
 Signal          Width Meaning
 =============== ===== ==================================================
-run_logging     1     the program has a diagnosis element
+run_logging     1     the program has a diagnosis element and the run is
+                      not transparent
 run_drop        1     ``RUN_CFG[3]``, the drop policy
 run_bitmap      1     ``RUN_CFG[4]``
 run_resume      1     ``RUN_CFG[5]`` and ``run_logging``
-run_analysis    1     ``RUN_CFG[7]`` and not a resume run
-run_apply_end   1     ``RUN_CFG[6]`` and not a logging run
+run_analysis    1     ``RUN_CFG[7]``, not a resume run and not transparent
+run_apply_end   1     ``RUN_CFG[6]``, not a logging run and not transparent
 analysis_busy   1     into the sequencer: an analyser of the group is
                       still working, so ``ctrl_done`` waits
 =============== ===== ==================================================
@@ -2141,7 +2404,7 @@ on the chain is a flop.
 
 Each collar's segment holds a select stage followed by a data path. The data
 path is the addressed register's shift stage when the collar's SELECT holding
-bit is 1 and ``ring_reg`` is 1 to 5, and the one-bit BYPASS stage otherwise.
+bit is 1 and ``ring_reg`` is 1 to 6, and the one-bit BYPASS stage otherwise.
 Bits leave least significant first.
 
 ========= =====================================================================
@@ -2157,8 +2420,8 @@ update    SELECT holding bit takes the select stage; if the holding bit was 1
           is not SELECT
 ========= =====================================================================
 
-Register lengths are fixed for every collar (STATUS 8, EXEC_STATUS 64,
-DIAGNOSIS 64, SIGNATURE 32, RESOURCE 64), so the chain length follows from the
+Register lengths are fixed for every collar (STATUS 16, EXEC_STATUS 64,
+DIAGNOSIS 64, SIGNATURE 32, RESOURCE 64, PREDICTION 32), so the chain length follows from the
 SELECT pattern alone. One access of collar ``j`` takes two scans. The first,
 with ``ring_reg`` 0, shifts 32 bits that leave only collar ``j``'s SELECT set.
 The second, with the addressed register, captures and shifts

@@ -74,7 +74,7 @@
 #define CMB_WEIGHT_WORDS        17u
 
 /* ID */
-#define CMB_ID_VALUE            0xC3B10100u
+#define CMB_ID_VALUE            0xC3B10101u
 #define CMB_ID_PART_SHIFT       16
 #define CMB_ID_PART_MASK        0xFFFF0000u
 #define CMB_ID_VERSION_SHIFT    0
@@ -190,6 +190,7 @@
 #define CMB_RUN_CFG_RESUME              (1u << 5)
 #define CMB_RUN_CFG_APPLY_AT_END        (1u << 6)
 #define CMB_RUN_CFG_ANALYSER_ENABLE     (1u << 7)
+#define CMB_RUN_CFG_TRANSPARENT         (1u << 8)
 
 #define CMB_PROGRAM_MARCH_C_MINUS       0u
 #define CMB_PROGRAM_DIAGNOSIS           1u
@@ -215,7 +216,8 @@
 #define CMB_PROG_SUMMARY_STRIDE_MASK    0x000000F0u
 #define CMB_PROG_SUMMARY_READS_SHIFT    8
 #define CMB_PROG_SUMMARY_READS_MASK     0x0000FF00u
-#define CMB_PROG_SUMMARY_RESET          0x00000500u
+#define CMB_PROG_SUMMARY_TRANSPARENT_OK (1u << 16)
+#define CMB_PROG_SUMMARY_RESET          0x00010500u
 
 /* PAUSE0 to PAUSE2 */
 #define CMB_PAUSE_MASK                  0x00FFFFFFu
@@ -237,12 +239,14 @@
 #define CMB_RING_REG_DIAGNOSIS          3u
 #define CMB_RING_REG_SIGNATURE          4u
 #define CMB_RING_REG_RESOURCE           5u
+#define CMB_RING_REG_PREDICTION         6u
 
-#define CMB_RING_LEN_STATUS             8u
+#define CMB_RING_LEN_STATUS             16u
 #define CMB_RING_LEN_EXEC_STATUS        64u
 #define CMB_RING_LEN_DIAGNOSIS          64u
 #define CMB_RING_LEN_SIGNATURE          32u
 #define CMB_RING_LEN_RESOURCE           64u
+#define CMB_RING_LEN_PREDICTION         32u
 
 /* DLOG_STATUS */
 #define CMB_DLOG_STATUS_COUNT_SHIFT     0
@@ -368,7 +372,7 @@
  * Collar registers, reached through the ring window
  */
 
-/* STATUS, 8 bits */
+/* STATUS, 16 bits */
 #define CMB_COLLAR_STATUS_DONE          (1u << 0)
 #define CMB_COLLAR_STATUS_PASS          (1u << 1)
 #define CMB_COLLAR_STATUS_FAIL          (1u << 2)
@@ -376,6 +380,8 @@
 #define CMB_COLLAR_STATUS_REPAIR_SHIFT  4
 #define CMB_COLLAR_STATUS_REPAIR_MASK   0x30u
 #define CMB_COLLAR_STATUS_CLEAR         (1u << 6)
+#define CMB_COLLAR_STATUS_SIGNATURE_FAIL (1u << 7)
+#define CMB_COLLAR_STATUS_ALTERED       (1u << 8)
 
 #define CMB_REPAIR_STATE_NONE           0u
 #define CMB_REPAIR_STATE_PENDING        1u
@@ -413,8 +419,8 @@
 #define CMB_DIAG_BIT_COUNT_SHIFT        37
 #define CMB_DIAG_BIT_COUNT_MASK         0x00001FE000000000ull
 
-/* SIGNATURE, x^32 + x^22 + x^2 + x + 1 */
-#define CMB_MISR_POLY                   0x00400007u
+/* SIGNATURE, CRC-32 of IEEE 802.3, whole word, no reflection */
+#define CMB_SIGNATURE_POLY              0x04C11DB7u
 
 /* RESOURCE, 64 bits */
 #define CMB_RES_TYPE_SHIFT              0
