@@ -215,8 +215,30 @@ Function                                            Result
 ``mem_poke(inst, addr, data)``                      writes a word through repair, with no fault
                                                     triggered except stuck-at
 ``mem_fill(inst, data)``                            every word and every spare cell
+``mem_fill_random(inst)``                           every word to a random value, through
+                                                    ``mem_poke``
+``mem_dump(inst, contents)``                        every word by logical address, as
+                                                    ``mem_peek`` reads it, into a dynamic array
+``mem_load(inst, contents)``                        every word from such an array, through
+                                                    ``mem_poke``
+``mem_compare(inst, expected, text)``               the number of words that differ from
+                                                    ``expected`` outside the excluded bits,
+                                                    with the first of them described in
+                                                    ``text``
+``mem_exclude_bits(inst, addr, bits)``              leaves bits of one word out of
+                                                    ``mem_compare``
+``mem_exclude_cell(inst, bank, row, pcol)``         leaves one physical cell out
+``mem_exclude_faults(inst)``                        leaves out the victim cell of every fault of
+                                                    the main array, and both words of an
+                                                    address decoder fault
+``mem_clear_exclusions()``                          empties the exclusions of every instance
 ``clear_pin_log()``                                 empties the pin log of every instance
 =================================================== ===========================================
+
+A transparent run should leave every word as it found it. A test dumps the
+contents before the run and compares them after it, and a fault test first
+excludes the cells its faults may change. Spare cells are never excluded by
+``mem_exclude_faults``, because the word they belong to follows the repair.
 
 Pin log
 ~~~~~~~

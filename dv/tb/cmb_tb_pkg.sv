@@ -115,6 +115,9 @@ package cmb_tb_pkg;
 
   spare_fault_t spare_faults[CMB_INSTANCES][$];
 
+  // Bits left out of mem_compare, by logical address
+  word_t excluded_bits[CMB_INSTANCES][int unsigned];
+
   // Array and fault engine. Verilator inlines a package function at every
   // call site, so the bodies live in a class, whose methods it keeps as
   // C++ functions, and the package exports thin wrappers.
@@ -625,6 +628,90 @@ package cmb_tb_pkg;
       end
     endfunction
 
+    // Whole contents by logical address
+    static function void mem_dump(input int inst, output word_t contents[]);
+      contents = new[inst_words(inst)];
+      for (int addr = 0; addr < inst_words(inst); addr++) contents[addr] = mem_peek(inst, addr);
+    endfunction
+
+    static function void mem_load(int inst, const ref word_t contents[]);
+      if (contents.size() != inst_words(inst)) begin
+        fault_error("mem_load", $sformatf("instance %0d takes %0d words, given %0d", inst,
+                                          inst_words(inst), contents.size()));
+        return;
+      end
+      for (int addr = 0; addr < inst_words(inst); addr++) mem_poke(inst, addr, contents[addr]);
+    endfunction
+
+    static function void mem_fill_random(int inst);
+      for (int addr = 0; addr < inst_words(inst); addr++) mem_poke(inst, addr, random_word(inst));
+    endfunction
+
+    // Exclusions
+    static function void exclude_bits(int inst, int unsigned addr, word_t bits);
+      if (excluded_bits[inst].exists(addr)) excluded_bits[inst][addr] |= bits;
+      else excluded_bits[inst][addr] = bits;
+    endfunction
+
+    static function void exclude_cell(int inst, int bank, int row, int line);
+      int bit_index, col;
+      word_t bits = '0;
+      pcol_to_bit(inst, line, bit_index, col);
+      bits[bit_index] = 1'b1;
+      exclude_bits(inst, phys_to_log(inst, bank, row, col), bits);
+    endfunction
+
+    static function int unsigned index_to_log(int inst, int index);
+      int mux = inst_mux(inst);
+      int rows = inst_rows(inst);
+      return phys_to_log(inst, index / (mux * rows), (index / mux) % rows, index % mux);
+    endfunction
+
+    // The victim cell of every fault of the main array, and both words of
+    // an address decoder fault. Spare cells are left to exclude_bits,
+    // because their address follows the repair.
+    static function void exclude_faults(int inst);
+      foreach (faults[inst][k]) begin
+        word_t bits = '0;
+        if (faults[inst][k].kind == FAULT_AF) begin
+          exclude_bits(inst, faults[inst][k].addr, width_mask(inst));
+          exclude_bits(inst, faults[inst][k].other_addr, width_mask(inst));
+          continue;
+        end
+        bits[faults[inst][k].bit_index] = 1'b1;
+        exclude_bits(inst, index_to_log(inst, faults[inst][k].index), bits);
+      end
+    endfunction
+
+    static function void clear_exclusions();
+      for (int inst = 0; inst < CMB_INSTANCES; inst++) excluded_bits[inst].delete();
+    endfunction
+
+    // Number of words that differ outside the excluded bits, and the first
+    // of them in address order
+    static function int mem_compare(input int inst, const ref word_t expected[],
+                                    output string first_difference);
+      int count = 0;
+      first_difference = "";
+      if (expected.size() != inst_words(inst)) begin
+        first_difference = $sformatf("mem %0d: %0d words expected, the instance has %0d", inst,
+                                     expected.size(), inst_words(inst));
+        return inst_words(inst);
+      end
+      for (int addr = 0; addr < inst_words(inst); addr++) begin
+        word_t care = width_mask(inst);
+        word_t seen = mem_peek(inst, addr);
+        if (excluded_bits[inst].exists(addr)) care &= ~excluded_bits[inst][addr];
+        if (((seen ^ expected[addr]) & care) == '0) continue;
+        if (count == 0)
+          first_difference = $sformatf("mem %0d address 'h%0h: expected 'h%0h, seen 'h%0h, bits 'h%0h",
+                                       inst, addr, expected[addr] & care, seen & care,
+                                       (seen ^ expected[addr]) & care);
+        count++;
+      end
+      return count;
+    endfunction
+
     // Fault file
     static function bit is_space(byte ch);
       return ch == " " || ch == "\t" || ch == "\n" || ch == "\r";
@@ -987,6 +1074,39 @@ package cmb_tb_pkg;
 
   function automatic void clear_faults();
     memory_engine::clear_faults();
+  endfunction
+
+  function automatic void mem_dump(input int inst, output word_t contents[]);
+    memory_engine::mem_dump(inst, contents);
+  endfunction
+
+  function automatic void mem_load(int inst, const ref word_t contents[]);
+    memory_engine::mem_load(inst, contents);
+  endfunction
+
+  function automatic void mem_fill_random(int inst);
+    memory_engine::mem_fill_random(inst);
+  endfunction
+
+  function automatic void mem_exclude_bits(int inst, int unsigned addr, word_t bits);
+    memory_engine::exclude_bits(inst, addr, bits);
+  endfunction
+
+  function automatic void mem_exclude_cell(int inst, int bank, int row, int line);
+    memory_engine::exclude_cell(inst, bank, row, line);
+  endfunction
+
+  function automatic void mem_exclude_faults(int inst);
+    memory_engine::exclude_faults(inst);
+  endfunction
+
+  function automatic void mem_clear_exclusions();
+    memory_engine::clear_exclusions();
+  endfunction
+
+  function automatic int mem_compare(input int inst, const ref word_t expected[],
+                                     output string first_difference);
+    return memory_engine::mem_compare(inst, expected, first_difference);
   endfunction
 
   function automatic int fault_count();

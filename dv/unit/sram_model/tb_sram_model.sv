@@ -497,6 +497,69 @@ module tb_sram_model;
     clear_faults();
   endtask
 
+  // Back door: dump, compare with exclusions, load and random fill
+  task automatic test_backdoor();
+    foreach (inst_list[k]) begin
+      int inst = inst_list[k];
+      int unsigned addr = $urandom_range(inst_words(inst) - 1);
+      int bank, row, col, line;
+      word_t found[];
+      word_t other[];
+      word_t data;
+      string difference;
+      int count;
+
+      clear_faults();
+      mem_clear_exclusions();
+      mem_fill_random(inst);
+      mem_dump(inst, found);
+      check(found.size() == inst_words(inst), $sformatf("mem %0d dump size", inst));
+      check(mem_compare(inst, found, difference) == 0, $sformatf("mem %0d dump compares", inst));
+
+      // One word written at the pins shows as the only difference
+      data = found[addr] ^ (word_t'(1) << (inst_width(inst) - 1));
+      mem_write(inst, addr, data);
+      count = mem_compare(inst, found, difference);
+      check(count == 1, $sformatf("mem %0d one word differs, %0d found", inst, count));
+      check(difference == $sformatf("mem %0d address 'h%0h: expected 'h%0h, seen 'h%0h, bits 'h%0h",
+                                    inst, addr, found[addr], data,
+                                    word_t'(1) << (inst_width(inst) - 1)),
+            $sformatf("mem %0d difference text: %s", inst, difference));
+      log_to_phys(inst, addr, bank, row, col);
+      line = pcol(inst, inst_width(inst) - 1, col);
+      mem_exclude_cell(inst, bank, row, line);
+      check(mem_compare(inst, found, difference) == 0,
+            $sformatf("mem %0d excluded cell compares: %s", inst, difference));
+      mem_clear_exclusions();
+
+      // Load puts the dump back, and a random fill changes nearly every word
+      mem_load(inst, found);
+      check(mem_compare(inst, found, difference) == 0,
+            $sformatf("mem %0d load restores: %s", inst, difference));
+      mem_fill_random(inst);
+      count = mem_compare(inst, found, difference);
+      check(count > inst_words(inst) - 4, $sformatf("mem %0d random fill, %0d words differ", inst,
+                                                   count));
+      mem_dump(inst, other);
+      mem_load(inst, found);
+
+      // A stuck cell is left out by its fault, an address fault by both words
+      data = mem_peek(inst, addr);
+      add_fault_text($sformatf("%0d saf %0d %0d %0d %0d", inst, bank, row, line,
+                               !(data[inst_width(inst)-1] ^ inverted(inst, row, line))));
+      add_fault_text($sformatf("%0d af %0d %0d also", inst, addr ^ 1, addr ^ 2));
+      mem_write(inst, addr ^ 1, ~found[addr ^ 1]);
+      count = mem_compare(inst, found, difference);
+      check(count == 3, $sformatf("mem %0d stuck cell and address fault, %0d words differ", inst,
+                                  count));
+      mem_exclude_faults(inst);
+      check(mem_compare(inst, found, difference) == 0,
+            $sformatf("mem %0d faults excluded: %s", inst, difference));
+      clear_faults();
+      mem_clear_exclusions();
+    end
+  endtask
+
   initial begin
     string test_name = "all";
     void'($value$plusargs("test=%s", test_name));
@@ -511,6 +574,7 @@ module tb_sram_model;
     if (test_name == "all" || test_name == "faults") test_faults();
     if (test_name == "all" || test_name == "repair") test_repair();
     if (test_name == "all" || test_name == "fault_file") test_fault_file();
+    if (test_name == "all" || test_name == "backdoor") test_backdoor();
     errors += u_a.errors + u_b.errors + u_c.errors + u_d.errors + u_e.errors + u_f.errors
         + u_g.errors;
     $display("%0d checks", checks);
