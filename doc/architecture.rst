@@ -85,7 +85,7 @@ Module                      Count Job
 ``cmb_addr_gen``            4     bank, row and column order, validity flags
 ``cmb_ring_master``         4     one collar register access at a time
 ``cmb_diag_capture``        4     datalog, drop and resume, syndromes
-``cmb_ram_collar``          64    test mux, compare, MISR
+``cmb_ram_collar``          64    test mux, compare, CRC
 ``cmb_compare_desc``        11    compare descriptor line of one memory type
 ``cmb_addr_scramble``       75    physical to logical address
 ``cmb_data_gen``            75    background, mask and expected data
@@ -221,6 +221,65 @@ at 0. The product builds only 16-collar groups. The unit build
 its tests in ``dv/tests.txt`` run March C-, the diagnosis program and every
 ring register on it.
 
+Transparent runs
+~~~~~~~~~~~~~~~~
+
+A transparent run lets the safety processor test a memory in the car and find
+every word as it left it, without reloading anything. It is a bit of
+``RUN_CFG`` and works with March C- (whose initializing write element is then
+skipped) and with the user program. A data value of 0 now means the word as
+found and 1 its complement, so the collar has to learn each word before it
+can write it.
+
+Every collar holds a base register at its own width. The first operation at
+an address in an element must be a read, and when its data reaches the
+compare stage the collar loads the read word XOR the read's polarity into the
+base, on the same edge as the compare register. Later writes at that address
+write the base XOR their polarity, and later reads expect it. A read right
+behind the first read compares in the first cycle the base holds the new word,
+so it reads the base register directly and we need no bypass.
+
+A write, however, needs the base in front of the input register, which is
+``D = 3 + I + O`` cycles after the first read issued. The sequencer therefore
+leaves ``max(0, D - j)`` empty slots before the element's first write (at
+index ``j``) at every address, 5 on type A for an (r0,w1) element. We could
+fill the hole by reading the next addresses ahead, but then a neighbour's read
+would sit between this address's read and write and mask the coupling faults
+the element is meant to sensitize. So a transparent element with a write
+misses the ``k x N + 6`` figure by design, while every ordinary element still
+meets it.
+
+The compare alone cannot see a word that was already wrong when its element
+first read it, because that read defines the expected value. We catch those
+with a signature. Each pass runs twice over the same collars. The prediction
+pass issues only the reads, with no compare, and feeds each read word XOR its
+polarity into the collar's CRC. At its end the collar moves the signature into
+a PREDICTION register and restarts it. The test pass then runs the real
+program and feeds every read word as it is, so a good memory produces the same
+word sequence. One extra slot at the end of the test pass carries a signature
+check down the fail path, and each collar reports a mismatch in that slot's
+compare register with a STATUS bit of its own.
+
+The signature is a CRC-32 over the whole word in one cycle, with no fold, so
+any error of up to three bits in one word changes it for good. The ordinary
+SIGNATURE uses the same CRC now.
+
+A program that does not bring every word back would quietly corrupt the
+memory, so the sequencer checks it first. The program summary tracks the
+polarity that writes leave in program order and refuses a program in which an
+element starts with a write, a read expects anything but the current
+polarity, a repeated element does not come back to its entry polarity, the
+end polarity is 1, or a masked operation or a diagnosis element appears. The
+check is a tree over per-element entry and exit polarities, kept up to date as
+elements are written. A refused program writes nothing, and every enabled
+collar reads invalid.
+
+A transparent run never logs, never feeds the analysers and never applies
+repair, because a spare swapped in would lose the contents. An abort leaves
+the words of the collar in test partly complemented, and its STATUS
+``altered`` bit stays set to say so. A reset in mid-run clears the status
+along with everything else, and software sees the reset itself.
+
 Clocking and resets
 -------------------
 
@@ -332,7 +391,7 @@ pass.
 The same logging runs fill an eight-entry March syndrome table keyed by collar
 and logical address. Independently of logging, each collar's own registers
 (reached over the ring) hold its first failure, per-element fail flags and a
-MISR signature.
+CRC signature of the words read.
 
 Repair
 ------
