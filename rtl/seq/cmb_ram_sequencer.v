@@ -46,6 +46,8 @@ module cmb_ram_sequencer #(
     output [4:0] tb_element,
     output [2:0] tb_operation,
     output [3:0] tb_repeat,
+    output tb_first,
+    output tb_sigcheck,
     output run_start,
     output [COLLARS-1:0] collar_test,
     output [COLLARS-1:0] collar_invalid,
@@ -57,6 +59,8 @@ module cmb_ram_sequencer #(
     output run_resume,
     output run_analysis,
     output run_apply_end,
+    output run_transparent,
+    output pass_predict,
     output program_long,
     output [cmb_group_width(GROUP)-1:0] user_bg_a,
     output [cmb_group_width(GROUP)-1:0] user_bg_b,
@@ -395,6 +399,31 @@ module cmb_ram_sequencer #(
       cmb_ram_sequencer_collar_count_out_of_range u_out_of_range ();
     end
   endgenerate
+
+  // Transparent run outputs
+  reg tb_first_reg;
+  reg tb_sigcheck_reg;
+  reg run_transparent_reg;
+  reg pass_predict_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tb_first_reg        <= 1'b0;
+      tb_sigcheck_reg     <= 1'b0;
+      run_transparent_reg <= 1'b0;
+      pass_predict_reg    <= 1'b0;
+    end else begin
+      tb_first_reg        <= 1'b0;
+      tb_sigcheck_reg     <= 1'b0;
+      run_transparent_reg <= 1'b0;
+      pass_predict_reg    <= 1'b0;
+    end
+  end
+
+  assign tb_first = tb_first_reg;
+  assign tb_sigcheck = tb_sigcheck_reg;
+  assign run_transparent = run_transparent_reg;
+  assign pass_predict = pass_predict_reg;
 
   assign program_long = truncated && run_logging;
   assign credit_stall = status_stalled;
