@@ -1,9 +1,10 @@
 // Compare descriptor line of one memory type in a group. Every collar of the
 // type takes the same operation in the same cycle, so we align the
 // descriptor of a compared read once for all of them, 2 + I + O stages, and
-// regenerate the expected word and logical address at the last stage. Each
-// collar keeps its own valid line and reads these outputs only when its own
-// compare is valid.
+// regenerate the expected word and logical address at the last stage. In a
+// transparent run every read loads the line, because the collars need its
+// polarity for the base and the signature. Each collar keeps its own valid
+// line and reads these outputs only when its own read is valid.
 module cmb_compare_desc (
     clk,
     rst_n,
@@ -19,6 +20,8 @@ module cmb_compare_desc (
     tb_element,
     tb_operation,
     tb_repeat,
+    tb_first,
+    run_transparent,
     type_test,
     user_bg_a,
     user_bg_b,
@@ -27,7 +30,10 @@ module cmb_compare_desc (
     compare_address,
     compare_element,
     compare_operation,
-    compare_repeat
+    compare_repeat,
+    compare_polarity,
+    compare_first,
+    compare_enabled
 );
 
   parameter integer GROUP = 0;
@@ -62,7 +68,9 @@ module cmb_compare_desc (
   localparam integer D_ELEMENT = D_BANK + CMB_BANK_W;
   localparam integer D_OPERATION = D_ELEMENT + ELEMENT_W;
   localparam integer D_REPEAT = D_OPERATION + OPERATION_W;
-  localparam integer DESC_W = D_REPEAT + REPEAT_W;
+  localparam integer D_FIRST = D_REPEAT + REPEAT_W;
+  localparam integer D_COMPARE = D_FIRST + 1;
+  localparam integer DESC_W = D_COMPARE + 1;
 
   input clk;
   input rst_n;
@@ -80,6 +88,8 @@ module cmb_compare_desc (
   input [ELEMENT_W-1:0] tb_element;
   input [OPERATION_W-1:0] tb_operation;
   input [REPEAT_W-1:0] tb_repeat;
+  input tb_first;
+  input run_transparent;
 
   // Some collar of this type is active and in test
   input type_test;
@@ -95,14 +105,19 @@ module cmb_compare_desc (
   output [ELEMENT_W-1:0] compare_element;
   output [OPERATION_W-1:0] compare_operation;
   output [REPEAT_W-1:0] compare_repeat;
+  output compare_polarity;
+  output compare_first;
+  output compare_enabled;
 
   reg [LAST-1:0] load_pipe_reg;
   reg [DESC_W-1:0] desc_pipe_reg[0:LAST];
 
-  wire take_compare = tb_valid && type_test && !tb_write && tb_compare;
-  wire [LAST:0] load_line = {load_pipe_reg, take_compare};
+  wire take_read = tb_valid && type_test && !tb_write && (tb_compare || run_transparent);
+  wire [LAST:0] load_line = {load_pipe_reg, take_read};
 
   wire [DESC_W-1:0] issue_desc = {
+    tb_compare,
+    tb_first,
     tb_repeat,
     tb_operation,
     tb_element,
@@ -124,7 +139,7 @@ module cmb_compare_desc (
   end
 
   always @(posedge clk) begin
-    if (take_compare) begin
+    if (take_read) begin
       desc_pipe_reg[0] <= issue_desc;
     end
   end
@@ -176,5 +191,8 @@ module cmb_compare_desc (
   assign compare_element = compare_desc[D_ELEMENT+:ELEMENT_W];
   assign compare_operation = compare_desc[D_OPERATION+:OPERATION_W];
   assign compare_repeat = compare_desc[D_REPEAT+:REPEAT_W];
+  assign compare_polarity = compare_desc[D_POLARITY];
+  assign compare_first = compare_desc[D_FIRST];
+  assign compare_enabled = compare_desc[D_COMPARE];
 
 endmodule

@@ -4,6 +4,10 @@
 // A valid bit travels 2 + I + O stages to meet the read data, where the
 // expected word from the group's descriptor line of this memory type is
 // compared and the compare register holds the fail flag and failing bits.
+// In a transparent run the first read at an address loads the base register,
+// and later writes and compares of the address use the base in place of the
+// background. A signature check travels a line of its own and returns the
+// SIGNATURE and PREDICTION mismatch in the compare register.
 module cmb_ram_collar (
     clk,
     rst_n,
@@ -19,10 +23,13 @@ module cmb_ram_collar (
     tb_element,
     tb_operation,
     tb_repeat,
+    tb_sigcheck,
     run_start,
     collar_test,
     collar_invalid,
     collar_active,
+    run_transparent,
+    pass_predict,
     pass_end,
     user_bg_a,
     user_bg_b,
@@ -32,6 +39,9 @@ module cmb_ram_collar (
     compare_element,
     compare_operation,
     compare_repeat,
+    compare_polarity,
+    compare_first,
+    compare_enabled,
     fail_flag,
     fail_bits,
     ring_cmd,
@@ -102,10 +112,13 @@ module cmb_ram_collar (
   input [ELEMENT_W-1:0] tb_element;
   input [OPERATION_W-1:0] tb_operation;
   input [REPEAT_W-1:0] tb_repeat;
+  input tb_sigcheck;
   input run_start;
   input collar_test;
   input collar_invalid;
   input collar_active;
+  input run_transparent;
+  input pass_predict;
   input pass_end;
   input [W-1:0] user_bg_a;
   input [W-1:0] user_bg_b;
@@ -120,6 +133,9 @@ module cmb_ram_collar (
   input [ELEMENT_W-1:0] compare_element;
   input [OPERATION_W-1:0] compare_operation;
   input [REPEAT_W-1:0] compare_repeat;
+  input compare_polarity;
+  input compare_first;
+  input compare_enabled;
 
   // Fail return
   output fail_flag;
@@ -163,14 +179,20 @@ module cmb_ram_collar (
   reg [AW-1:0] test_addr_reg;
   reg [DW-1:0] test_wdata_reg;
   reg [DW-1:0] test_bmask_reg;
-  reg [STAGES-1:0] compare_pipe_reg;
+  reg [STAGES-1:0] read_pipe_reg;
+  reg [STAGES-1:0] check_pipe_reg;
   reg fail_flag_reg;
   reg [DW-1:0] fail_bits_reg;
+  reg [DW-1:0] base_reg;
 
   // Issue side
   // An operation is taken only in test, so the pins never see it otherwise.
+  // Every read of a transparent run goes down the line, for the base and the
+  // signature.
   wire take = tb_valid && collar_active && collar_test;
-  wire take_compare = take && !tb_write && tb_compare;
+  wire take_write = take && tb_write;
+  wire take_read = take && !tb_write && (tb_compare || run_transparent);
+  wire take_check = tb_sigcheck && collar_active && collar_test;
   wire [AW-1:0] issue_addr;
   wire [DW-1:0] issue_data;
   wire [DW-1:0] issue_bmask;
@@ -199,7 +221,7 @@ module cmb_ram_collar (
 
   generate
     if (BIT_MASK != 0) begin : g_mask
-      assign issue_bmask = tb_masked ? user_mask[DW-1:0] : {DW{1'b1}};
+      assign issue_bmask = tb_masked && !run_transparent ? user_mask[DW-1:0] : {DW{1'b1}};
     end else begin : g_no_mask
       assign issue_bmask = {DW{1'b1}};
     end
@@ -212,7 +234,7 @@ module cmb_ram_collar (
     end else begin
       test_me_next = take;
     end
-    test_we_next = take && tb_write;
+    test_we_next = take_write;
   end
 
   always @(posedge clk) begin
@@ -227,12 +249,15 @@ module cmb_ram_collar (
     end
   end
 
+  // A transparent write puts back the base at its own polarity
+  wire [DW-1:0] base_data = base_reg ^ {DW{tb_polarity}};
+
   always @(posedge clk) begin
     if (take) begin
       test_addr_reg <= issue_addr;
     end
-    if (take && tb_write) begin
-      test_wdata_reg <= issue_data;
+    if (take_write) begin
+      test_wdata_reg <= run_transparent ? base_data : issue_data;
       test_bmask_reg <= issue_bmask;
     end
   end
@@ -250,25 +275,43 @@ module cmb_ram_collar (
   // Compare alignment
   always @(posedge clk) begin
     if (!rst_n) begin
-      compare_pipe_reg <= {STAGES{1'b0}};
+      read_pipe_reg  <= {STAGES{1'b0}};
+      check_pipe_reg <= {STAGES{1'b0}};
     end else begin
-      compare_pipe_reg <= {compare_pipe_reg[STAGES-2:0], take_compare};
+      read_pipe_reg  <= {read_pipe_reg[STAGES-2:0], take_read};
+      check_pipe_reg <= {check_pipe_reg[STAGES-2:0], take_check};
     end
   end
 
   // Compare stage
-  wire compare_valid = compare_pipe_reg[LAST];
+  wire read_valid = read_pipe_reg[LAST];
+  wire check_valid = check_pipe_reg[LAST];
+  wire first_read = read_valid && run_transparent && compare_first;
+  wire compare_valid = read_valid && compare_enabled && !first_read;
+  wire signature_mismatch;
 
-  wire [DW-1:0] compare_diff = compare_valid ? (mem_rdata ^ compare_expected) : {DW{1'b0}};
+  // The base feeds a read right behind the first read directly, in the
+  // cycle it is loaded, so the transparent choice sits in front of the XOR.
+  wire [DW-1:0] base_expected = base_reg ^ {DW{compare_polarity}};
+  wire [DW-1:0] expected = run_transparent ? base_expected : compare_expected;
+  wire [DW-1:0] compare_diff = compare_valid ? (mem_rdata ^ expected) : {DW{1'b0}};
   wire compare_fail = |compare_diff;
+  wire check_fail = check_valid && signature_mismatch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fail_flag_reg <= 1'b0;
       fail_bits_reg <= {DW{1'b0}};
     end else begin
-      fail_flag_reg <= compare_fail;
+      fail_flag_reg <= compare_fail || check_fail;
       fail_bits_reg <= compare_diff;
+    end
+  end
+
+  // Base word
+  always @(posedge clk) begin
+    if (first_read) begin
+      base_reg <= mem_rdata ^ {DW{compare_polarity}};
     end
   end
 
@@ -288,32 +331,38 @@ module cmb_ram_collar (
   cmb_ring_node #(
       .MEM_TYPE(MEM_TYPE)
   ) u_ring_node (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ring_cmd         (ring_cmd),
-      .ring_reg         (ring_reg),
-      .ring_si          (ring_si),
-      .ring_so          (ring_so),
-      .test_mode        (collar_test),
-      .run_clear        (run_start && enabled),
-      .run_invalid      (collar_invalid),
-      .pass_done        (pass_end && collar_active),
-      .op_received      (take),
-      .op_element       (tb_element),
-      .op_operation     (tb_operation),
-      .op_repeat        (tb_repeat),
-      .compare_valid    (compare_valid),
-      .compare_fail     (compare_fail),
-      .compare_data     (mem_rdata),
-      .compare_element  (compare_element),
-      .compare_operation(compare_operation),
-      .compare_repeat   (compare_repeat),
-      .compare_address  ({{(CMB_LADDR_W - AW) {1'b0}}, compare_address}),
-      .fail_bits        (fail_bits_reg),
-      .repair_bundle    (repair_bundle),
-      .repair_state     (repair_state),
-      .resource_write   (resource_write),
-      .resource_data    (resource_data)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ring_cmd          (ring_cmd),
+      .ring_reg          (ring_reg),
+      .ring_si           (ring_si),
+      .ring_so           (ring_so),
+      .test_mode         (collar_test),
+      .run_clear         (run_start && enabled),
+      .run_invalid       (collar_invalid),
+      .run_transparent   (run_transparent),
+      .pass_done         (pass_end && collar_active),
+      .pass_predict      (pass_predict),
+      .op_received       (take),
+      .op_element        (tb_element),
+      .op_operation      (tb_operation),
+      .op_repeat         (tb_repeat),
+      .write_received    (take_write && run_transparent),
+      .compare_fail      (compare_fail),
+      .check_fail        (check_fail),
+      .signature_feed    (read_valid),
+      .signature_flip    (pass_predict && compare_polarity),
+      .signature_data    (mem_rdata),
+      .signature_mismatch(signature_mismatch),
+      .compare_element   (compare_element),
+      .compare_operation (compare_operation),
+      .compare_repeat    (compare_repeat),
+      .compare_address   ({{(CMB_LADDR_W - AW) {1'b0}}, compare_address}),
+      .fail_bits         (fail_bits_reg),
+      .repair_bundle     (repair_bundle),
+      .repair_state      (repair_state),
+      .resource_write    (resource_write),
+      .resource_data     (resource_data)
   );
 
 endmodule

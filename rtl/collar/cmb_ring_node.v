@@ -4,6 +4,9 @@
 // RESOURCE from the shift stage, except while the collar is in test. The
 // lowest failing bit and the failing-bit count of DIAGNOSIS are derived in
 // two stages behind the compare register of the first failing read.
+// SIGNATURE is a CRC-32 of whole read words. The end of a prediction pass
+// moves it to PREDICTION, and the signature check of the test pass compares
+// the two.
 module cmb_ring_node (
     clk,
     rst_n,
@@ -14,14 +17,20 @@ module cmb_ring_node (
     test_mode,
     run_clear,
     run_invalid,
+    run_transparent,
     pass_done,
+    pass_predict,
     op_received,
     op_element,
     op_operation,
     op_repeat,
-    compare_valid,
+    write_received,
     compare_fail,
-    compare_data,
+    check_fail,
+    signature_feed,
+    signature_flip,
+    signature_data,
+    signature_mismatch,
     compare_element,
     compare_operation,
     compare_repeat,
@@ -51,9 +60,10 @@ module cmb_ring_node (
   localparam [2:0] REG_DIAGNOSIS = 3'd3;
   localparam [2:0] REG_SIGNATURE = 3'd4;
   localparam [2:0] REG_RESOURCE = 3'd5;
+  localparam [2:0] REG_PREDICTION = 3'd6;
 
   localparam integer SHIFT_W = 64;
-  localparam integer STATUS_W = 8;
+  localparam integer STATUS_W = 16;
   localparam integer SIGNATURE_W = 32;
 
   // Register fields
@@ -64,7 +74,6 @@ module cmb_ring_node (
   localparam integer ELEMENTS = 32;
   localparam integer BIT_INDEX_W = 8;
   localparam integer REPAIR_LSB = 16;
-  localparam [31:0] MISR_TAPS = 32'h0040_0007;
 
   // Fail summary chunks
   localparam integer CHUNK_W = 16;
@@ -73,8 +82,6 @@ module cmb_ring_node (
   localparam integer CHUNKS = (DATA_W + CHUNK_W - 1) / CHUNK_W;
   localparam integer CHUNK_SLOTS = 16;
   localparam integer PADDED_W = CHUNKS * CHUNK_W;
-  localparam integer FOLD_SLICES = (DATA_W + SIGNATURE_W - 1) / SIGNATURE_W;
-  localparam integer FOLD_W = FOLD_SLICES * SIGNATURE_W;
 
   // Read-only RESOURCE fields
   localparam integer SHAPE_TWO_PORT = cmb_type_two_port(MEM_TYPE) * 8;
@@ -97,16 +104,22 @@ module cmb_ring_node (
   input test_mode;
   input run_clear;
   input run_invalid;
+  input run_transparent;
   input pass_done;
+  input pass_predict;
 
   input op_received;
   input [ELEMENT_W-1:0] op_element;
   input [OPERATION_W-1:0] op_operation;
   input [REPEAT_W-1:0] op_repeat;
+  input write_received;
 
-  input compare_valid;
   input compare_fail;
-  input [DATA_W-1:0] compare_data;
+  input check_fail;
+  input signature_feed;
+  input signature_flip;
+  input [DATA_W-1:0] signature_data;
+  output signature_mismatch;
   input [ELEMENT_W-1:0] compare_element;
   input [OPERATION_W-1:0] compare_operation;
   input [REPEAT_W-1:0] compare_repeat;
@@ -137,6 +150,10 @@ module cmb_ring_node (
   reg fail_next;
   reg invalid_reg;
   reg invalid_next;
+  reg signature_fail_reg;
+  reg signature_fail_next;
+  reg altered_reg;
+  reg altered_next;
   reg [ELEMENT_W-1:0] element_reg;
   reg [ELEMENT_W-1:0] element_next;
   reg [OPERATION_W-1:0] operation_reg;
@@ -159,6 +176,8 @@ module cmb_ring_node (
   reg [BIT_INDEX_W-1:0] bit_count_next;
   reg [SIGNATURE_W-1:0] signature_reg;
   reg [SIGNATURE_W-1:0] signature_next;
+  reg [SIGNATURE_W-1:0] prediction_reg;
+  reg [SIGNATURE_W-1:0] prediction_next;
 
   // Fail summary pipeline
   reg summary_start_reg;
@@ -176,7 +195,7 @@ module cmb_ring_node (
   wire cmd_capture = ring_cmd == CMD_CAPTURE;
   wire cmd_shift = ring_cmd == CMD_SHIFT;
   wire cmd_update = ring_cmd == CMD_UPDATE;
-  wire reg_addressed = ring_reg >= REG_STATUS && ring_reg <= REG_RESOURCE;
+  wire reg_addressed = ring_reg >= REG_STATUS && ring_reg <= REG_PREDICTION;
   wire path_register = select_hold_reg && reg_addressed;
 
   // A register update needs this collar selected before the update, and is
@@ -189,9 +208,23 @@ module cmb_ring_node (
   wire status_clear = write_status && shift_reg[STATUS_CLEAR];
   wire clear = run_clear || status_clear;
 
+  // Pass ends, the prediction pass only hands over its signature
+  wire test_pass_done = pass_done && !pass_predict;
+  wire prediction_done = pass_done && pass_predict;
+
   // Register images
+  // STATUS fail covers the signature check, while the fail fields of
+  // EXEC_STATUS and DIAGNOSIS keep to failing reads.
   wire [STATUS_W-1:0] status_image = {
-    2'b00, repair_state, invalid_reg, fail_reg, pass_reg, done_reg
+    7'd0,
+    altered_reg,
+    signature_fail_reg,
+    1'b0,
+    repair_state,
+    invalid_reg,
+    fail_reg || signature_fail_reg,
+    pass_reg,
+    done_reg
   };
   wire [SHIFT_W-1:0] exec_image = {
     10'd0,
@@ -224,6 +257,7 @@ module cmb_ring_node (
       REG_EXEC_STATUS: capture_image = exec_image;
       REG_DIAGNOSIS:   capture_image = diagnosis_image;
       REG_SIGNATURE:   capture_image = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, signature_reg};
+      REG_PREDICTION:  capture_image = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, prediction_reg};
       default:         capture_image = resource_image;
     endcase
   end
@@ -234,9 +268,10 @@ module cmb_ring_node (
   always @(*) begin
     shift_image = {1'b0, shift_reg[SHIFT_W-1:1]};
     case (ring_reg)
-      REG_STATUS:    shift_image[STATUS_W-1] = select_stage_reg;
-      REG_SIGNATURE: shift_image[SIGNATURE_W-1] = select_stage_reg;
-      default:       shift_image[SHIFT_W-1] = select_stage_reg;
+      REG_STATUS:     shift_image[STATUS_W-1] = select_stage_reg;
+      REG_SIGNATURE:  shift_image[SIGNATURE_W-1] = select_stage_reg;
+      REG_PREDICTION: shift_image[SIGNATURE_W-1] = select_stage_reg;
+      default:        shift_image[SHIFT_W-1] = select_stage_reg;
     endcase
   end
 
@@ -272,29 +307,37 @@ module cmb_ring_node (
 
   assign ring_so = path_register ? shift_reg[0] : bypass_reg;
 
-  // Signature
-  reg [FOLD_W-1:0] fold_padded;
-  reg [SIGNATURE_W-1:0] fold;
-  integer slice;
+  // Signature and prediction
+  wire [SIGNATURE_W-1:0] signature_step;
+  wire [DATA_W-1:0] signature_word = signature_data ^ {DATA_W{signature_flip}};
+  wire signature_clear = run_clear && run_transparent;
+
+  cmb_signature_crc #(
+      .WIDTH(DATA_W)
+  ) u_signature_crc (
+      .signature     (signature_reg),
+      .word          (signature_word),
+      .signature_next(signature_step)
+  );
 
   always @(*) begin
-    fold_padded = {FOLD_W{1'b0}};
-    fold_padded[DATA_W-1:0] = compare_data;
-    fold = {SIGNATURE_W{1'b0}};
-    for (slice = 0; slice < FOLD_SLICES; slice = slice + 1) begin
-      fold = fold ^ fold_padded[slice*SIGNATURE_W+:SIGNATURE_W];
-    end
-  end
-
-  always @(*) begin
-    signature_next = signature_reg;
+    signature_next  = signature_reg;
+    prediction_next = prediction_reg;
     if (write_signature) begin
       signature_next = shift_reg[SIGNATURE_W-1:0];
-    end else if (compare_valid) begin
-      signature_next = {signature_reg[SIGNATURE_W-2:0], 1'b0}
-          ^ (signature_reg[SIGNATURE_W-1] ? MISR_TAPS : 32'd0) ^ fold;
+    end
+    if (signature_clear) begin
+      signature_next  = {SIGNATURE_W{1'b0}};
+      prediction_next = {SIGNATURE_W{1'b0}};
+    end else if (prediction_done) begin
+      signature_next  = {SIGNATURE_W{1'b0}};
+      prediction_next = signature_reg;
+    end else if (signature_feed) begin
+      signature_next = signature_step;
     end
   end
+
+  assign signature_mismatch = signature_reg != prediction_reg;
 
   // Status, execution status and first failure
   wire first_fail = compare_fail && (clear || !fail_reg);
@@ -304,6 +347,8 @@ module cmb_ring_node (
     pass_next = pass_reg;
     fail_next = fail_reg;
     invalid_next = invalid_reg;
+    signature_fail_next = signature_fail_reg;
+    altered_next = altered_reg;
     element_next = element_reg;
     operation_next = operation_reg;
     repeat_next = repeat_reg;
@@ -318,6 +363,8 @@ module cmb_ring_node (
       pass_next = 1'b0;
       fail_next = 1'b0;
       invalid_next = 1'b0;
+      signature_fail_next = 1'b0;
+      altered_next = 1'b0;
       element_next = {ELEMENT_W{1'b0}};
       operation_next = {OPERATION_W{1'b0}};
       repeat_next = {REPEAT_W{1'b0}};
@@ -339,9 +386,17 @@ module cmb_ring_node (
       repeat_next = op_repeat;
     end
 
+    if (write_received) begin
+      altered_next = 1'b1;
+    end
+
     if (compare_fail) begin
       fail_next = 1'b1;
       element_fail_next[compare_element] = 1'b1;
+    end
+
+    if (check_fail) begin
+      signature_fail_next = 1'b1;
     end
 
     if (first_fail) begin
@@ -351,9 +406,10 @@ module cmb_ring_node (
       fail_address_next = compare_address;
     end
 
-    if (pass_done) begin
+    if (test_pass_done) begin
       done_next = 1'b1;
-      pass_next = !fail_next && !invalid_next;
+      pass_next = !fail_next && !signature_fail_next && !invalid_next;
+      altered_next = 1'b0;
     end
   end
 
@@ -467,6 +523,8 @@ module cmb_ring_node (
       pass_reg <= 1'b0;
       fail_reg <= 1'b0;
       invalid_reg <= 1'b0;
+      signature_fail_reg <= 1'b0;
+      altered_reg <= 1'b0;
       element_reg <= {ELEMENT_W{1'b0}};
       operation_reg <= {OPERATION_W{1'b0}};
       repeat_reg <= {REPEAT_W{1'b0}};
@@ -478,6 +536,7 @@ module cmb_ring_node (
       low_bit_reg <= {BIT_INDEX_W{1'b0}};
       bit_count_reg <= {BIT_INDEX_W{1'b0}};
       signature_reg <= {SIGNATURE_W{1'b0}};
+      prediction_reg <= {SIGNATURE_W{1'b0}};
       summary_start_reg <= 1'b0;
       summary_ready_reg <= 1'b0;
       chunk_count_reg <= {(CHUNK_SLOTS * CHUNK_COUNT_W) {1'b0}};
@@ -492,6 +551,8 @@ module cmb_ring_node (
       pass_reg <= pass_next;
       fail_reg <= fail_next;
       invalid_reg <= invalid_next;
+      signature_fail_reg <= signature_fail_next;
+      altered_reg <= altered_next;
       element_reg <= element_next;
       operation_reg <= operation_next;
       repeat_reg <= repeat_next;
@@ -503,6 +564,7 @@ module cmb_ring_node (
       low_bit_reg <= low_bit_next;
       bit_count_reg <= bit_count_next;
       signature_reg <= signature_next;
+      prediction_reg <= prediction_next;
       summary_start_reg <= summary_start_next;
       summary_ready_reg <= summary_ready_next;
       chunk_count_reg <= chunk_count_next;

@@ -12,6 +12,7 @@
 ../../../rtl/diag/cmb_diag_syndrome.v
 ../../../rtl/collar/cmb_addr_scramble.v
 ../../../rtl/collar/cmb_data_gen.v
+../../../rtl/collar/cmb_signature_crc.v
 ../../../rtl/collar/cmb_ring_node.v
 ../../../rtl/collar/cmb_compare_desc.v
 ../../../rtl/collar/cmb_ram_collar.v
