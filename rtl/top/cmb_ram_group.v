@@ -125,10 +125,14 @@ module cmb_ram_group #(
   wire [  4:0] tb_element;
   wire [  2:0] tb_operation;
   wire [  3:0] tb_repeat;
+  wire         tb_first;
+  wire         tb_sigcheck;
   wire         run_start;
   wire [COLLARS-1:0] collar_test;
   wire [COLLARS-1:0] collar_invalid;
   wire [COLLARS-1:0] collar_active;
+  wire         run_transparent;
+  wire         pass_predict;
   wire         pass_end;
   wire [W-1:0] user_bg_a;
   wire [W-1:0] user_bg_b;
@@ -247,6 +251,8 @@ module cmb_ram_group #(
       .tb_element       (tb_element),
       .tb_operation     (tb_operation),
       .tb_repeat        (tb_repeat),
+      .tb_first         (tb_first),
+      .tb_sigcheck      (tb_sigcheck),
       .run_start        (run_start),
       .collar_test      (collar_test),
       .collar_invalid   (collar_invalid),
@@ -258,6 +264,8 @@ module cmb_ram_group #(
       .run_resume       (run_resume),
       .run_analysis     (run_analysis),
       .run_apply_end    (run_apply_end),
+      .run_transparent  (run_transparent),
+      .pass_predict     (pass_predict),
       .program_long     (program_long),
       .user_bg_a        (user_bg_a),
       .user_bg_b        (user_bg_b),
@@ -378,6 +386,9 @@ module cmb_ram_group #(
   wire [CMB_TYPES*5-1:0] type_element;
   wire [CMB_TYPES*3-1:0] type_operation;
   wire [CMB_TYPES*4-1:0] type_repeat;
+  wire [CMB_TYPES-1:0] type_polarity;
+  wire [CMB_TYPES-1:0] type_first;
+  wire [CMB_TYPES-1:0] type_compare;
   // verilator lint_on UNUSEDSIGNAL
 
   genvar mem_type;
@@ -414,6 +425,8 @@ module cmb_ram_group #(
             .tb_element       (tb_element),
             .tb_operation     (tb_operation),
             .tb_repeat        (tb_repeat),
+            .tb_first         (tb_first),
+            .run_transparent  (run_transparent),
             .type_test        (type_test),
             .user_bg_a        (user_bg_a),
             .user_bg_b        (user_bg_b),
@@ -422,7 +435,10 @@ module cmb_ram_group #(
             .compare_address  (type_address[mem_type*CMB_LADDR_W+:AW]),
             .compare_element  (type_element[mem_type*5+:5]),
             .compare_operation(type_operation[mem_type*3+:3]),
-            .compare_repeat   (type_repeat[mem_type*4+:4])
+            .compare_repeat   (type_repeat[mem_type*4+:4]),
+            .compare_polarity (type_polarity[mem_type]),
+            .compare_first    (type_first[mem_type]),
+            .compare_enabled  (type_compare[mem_type])
         );
 
         if (DW < CMB_WORD_W) begin : g_expected_pad
@@ -437,6 +453,9 @@ module cmb_ram_group #(
         assign type_element[mem_type*5+:5] = 5'd0;
         assign type_operation[mem_type*3+:3] = 3'd0;
         assign type_repeat[mem_type*4+:4] = 4'd0;
+        assign type_polarity[mem_type] = 1'b0;
+        assign type_first[mem_type] = 1'b0;
+        assign type_compare[mem_type] = 1'b0;
       end
     end
   endgenerate
@@ -501,10 +520,13 @@ module cmb_ram_group #(
           .tb_element       (tb_element),
           .tb_operation     (tb_operation),
           .tb_repeat        (tb_repeat),
+          .tb_sigcheck      (tb_sigcheck),
           .run_start        (run_start),
           .collar_test      (collar_test[collar]),
           .collar_invalid   (collar_invalid[collar]),
           .collar_active    (collar_active[collar]),
+          .run_transparent  (run_transparent),
+          .pass_predict     (pass_predict),
           .pass_end         (pass_end),
           .user_bg_a        (user_bg_a),
           .user_bg_b        (user_bg_b),
@@ -514,6 +536,9 @@ module cmb_ram_group #(
           .compare_element  (type_element[MEM_TYPE*5+:5]),
           .compare_operation(type_operation[MEM_TYPE*3+:3]),
           .compare_repeat   (type_repeat[MEM_TYPE*4+:4]),
+          .compare_polarity (type_polarity[MEM_TYPE]),
+          .compare_first    (type_first[MEM_TYPE]),
+          .compare_enabled  (type_compare[MEM_TYPE]),
           .fail_flag        (collar_fail_flag[collar]),
           .fail_bits        (collar_fail_bits[collar]),
           .ring_cmd         (ring_cmd),
