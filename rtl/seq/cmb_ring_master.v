@@ -47,6 +47,7 @@ module cmb_ring_master #(
   localparam [2:0] REG_STATUS = 3'd1;
   localparam [2:0] REG_SIGNATURE = 3'd4;
   localparam [2:0] REG_RESOURCE = 3'd5;
+  localparam [2:0] REG_PREDICTION = 3'd6;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SELECT_SHIFT = 3'd1;
@@ -89,8 +90,9 @@ module cmb_ring_master #(
 
   always @* begin
     case (register_reg)
-      REG_STATUS: length = 7'd8;
+      REG_STATUS: length = 7'd16;
       REG_SIGNATURE: length = 7'd32;
+      REG_PREDICTION: length = 7'd32;
       default: length = 7'd64;
     endcase
   end
