@@ -71,11 +71,15 @@ package cmb_ref_pkg;
     return m;
   endfunction
 
-  // Signature register step
-  function automatic bit [31:0] misr_step(bit [31:0] signature, word_t rdata, int width);
-    bit [31:0] folded = '0;
-    for (int i = 0; i < width; i++) folded[i%32] ^= rdata[i];
-    return {signature[30:0], 1'b0} ^ (signature[31] ? 32'h0040_0007 : 32'h0) ^ folded;
+  // Signature register step: the whole word through the serial CRC, top bit first
+  localparam bit [31:0] SIGNATURE_POLY = 32'h04C1_1DB7;
+
+  function automatic bit [31:0] signature_step(bit [31:0] signature, word_t data, int width);
+    for (int i = width - 1; i >= 0; i--) begin
+      bit feedback = signature[31] ^ data[i];
+      signature = {signature[30:0], 1'b0} ^ (feedback ? SIGNATURE_POLY : 32'h0);
+    end
+    return signature;
   endfunction
 
   // Scrambling
@@ -293,6 +297,7 @@ package cmb_ref_pkg;
     bit resume;
     bit apply_end;
     bit analysis;
+    bit transparent;
     int resume_collar;
     bit suppress;
     longint unsigned resume_cycle;
@@ -321,7 +326,8 @@ package cmb_ref_pkg;
     endfunction
 
     function bit [31:0] run_cfg_word();
-      return {24'b0, analysis, apply_end, resume, bitmap, drop, sequential, program_select[1:0]};
+      return {23'b0, transparent, analysis, apply_end, resume, bitmap, drop, sequential,
+              program_select[1:0]};
     endfunction
   endclass
 
@@ -331,9 +337,47 @@ package cmb_ref_pkg;
     return 1'b0;
   endfunction
 
-  // RUN_CFG[5] does nothing in a run that does not log
+  // Run flags. A transparent run never logs, so RUN_CFG[5] does nothing in it.
+  function automatic bit logging_run(run_config cfg, const ref element_t program_elements[$]);
+    return has_diagnosis(program_elements) && !cfg.transparent;
+  endfunction
+
   function automatic bit resume_run(run_config cfg, const ref element_t program_elements[$]);
-    return cfg.resume && has_diagnosis(program_elements);
+    return cfg.resume && logging_run(cfg, program_elements);
+  endfunction
+
+  function automatic bit analysis_run(run_config cfg, const ref element_t program_elements[$]);
+    return cfg.analysis && !resume_run(cfg, program_elements) && !cfg.transparent;
+  endfunction
+
+  function automatic bit apply_end_run(run_config cfg, const ref element_t program_elements[$]);
+    return cfg.apply_end && !logging_run(cfg, program_elements) && !cfg.transparent;
+  endfunction
+
+  // Program check of a transparent run. Program 0 is checked from element 1,
+  // its transparent form.
+  function automatic int transparent_first_element(int program_select);
+    return program_select == 0 ? 1 : 0;
+  endfunction
+
+  function automatic bit transparent_ok(const ref element_t program_elements[$],
+                                        input int first_element = 0);
+    bit polarity = 0;
+    for (int e = first_element; e < program_elements.size(); e++) begin
+      element_t el = program_elements[e];
+      bit start = polarity;
+      if (el.diagnosis) return 1'b0;
+      if (el.op_count == 0) continue;
+      if (!op_read(el.ops[0])) return 1'b0;
+      for (int j = 0; j < el.op_count; j++) begin
+        bit value = el.polarity ^ el.ops[j][1];
+        if (el.ops[j][3]) return 1'b0;
+        if (op_read(el.ops[j]) && value != polarity) return 1'b0;
+        if (!op_read(el.ops[j])) polarity = value;
+      end
+      if (el.repeats > 1 && polarity != start) return 1'b0;
+    end
+    return polarity == 0;
   endfunction
 
   function automatic int compare_read_count(const ref element_t program_elements[$]);
@@ -352,7 +396,8 @@ package cmb_ref_pkg;
     return count;
   endfunction
 
-  function automatic bit [31:0] prog_summary(const ref element_t program_elements[$]);
+  function automatic bit [31:0] prog_summary(const ref element_t program_elements[$],
+                                             input int program_select = 2);
     bit [31:0] summary = '0;
     int reads = compare_read_count(program_elements);
     foreach (program_elements[e]) begin
@@ -365,6 +410,7 @@ package cmb_ref_pkg;
       if (el.mode == 2 && el.stride > summary[7:4]) summary[7:4] = el.stride;
     end
     summary[15:8] = reads > 255 ? 255 : reads;
+    summary[16] = transparent_ok(program_elements, transparent_first_element(program_select));
     return summary;
   endfunction
 
@@ -475,12 +521,19 @@ package cmb_ref_pkg;
     bit polarity;
     bit diagnosis;
     int read_number;
+    // Transparent runs. Empty and signature check slots come as pause slots,
+    // because neither shows at the memory pins.
+    bit first;
+    bit empty;
+    bit sigcheck;
   } slot_t;
 
   typedef struct {
     int mem_type;
     int collar;
     bit [15:0] active;
+    bit transparent;
+    bit predict;
     slot_t slots[$];
     longint unsigned slot_count;
     longint unsigned begin_cycle;
@@ -546,11 +599,103 @@ package cmb_ref_pkg;
     end
   endfunction
 
+  // Transparent elements
+  function automatic int first_write(element_t e);
+    for (int j = 0; j < e.op_count; j++) if (!op_read(e.ops[j])) return j;
+    return -1;
+  endfunction
+
+  function automatic int transparent_gap(int mem_type, element_t e);
+    int j = first_write(e);
+    int gap = 3 + latency(mem_type) - j;
+    if (j < 0 || gap < 0) return 0;
+    return gap;
+  endfunction
+
+  // Prediction pass (reads only, no compare) or test pass (gaps before the
+  // first write at each address, and the signature check last)
+  function automatic void build_transparent_slots(run_config cfg, int mem_type,
+                                                  const ref element_t program_elements[$],
+                                                  input int first_element, input bit predict,
+                                                  ref slot_t slots[$],
+                                                  output longint unsigned slot_count);
+    int n = words(mem_type);
+    slots.delete();
+    slot_count = 0;
+    for (int e = first_element; e < program_elements.size(); e++) begin
+      element_t el = program_elements[e];
+      longint unsigned pause = pause_length(cfg, el);
+      int write_at = first_write(el);
+      int gap = predict ? 0 : transparent_gap(mem_type, el);
+      for (int rep = 0; rep < el.repeats; rep++) begin
+        if (pause > 0) begin
+          slot_t p;
+          p = '{default: 0};
+          p.pause = 1'b1;
+          p.count = pause;
+          p.element = e;
+          p.repeat_index = rep;
+          slots.push_back(p);
+          slot_count += pause;
+        end
+        if (el.op_count == 0) continue;
+        for (int j = 0; j < n; j++) begin
+          int bank, row, col;
+          address_at(mem_type, el, j, bank, row, col);
+          for (int k = 0; k < el.op_count; k++) begin
+            slot_t s;
+            if (predict && !op_read(el.ops[k])) continue;
+            s = '{default: 0};
+            s.element = e;
+            s.operation = k;
+            s.repeat_index = rep;
+            s.bank = bank;
+            s.row = row;
+            s.col = col;
+            s.background = el.background;
+            s.read_number = -1;
+            if (k == write_at && gap > 0) begin
+              s.pause = 1'b1;
+              s.empty = 1'b1;
+              s.count = gap;
+              slots.push_back(s);
+              slot_count += gap;
+              s.pause = 1'b0;
+              s.empty = 1'b0;
+            end
+            s.count = 1;
+            s.write = !op_read(el.ops[k]);
+            s.first = k == 0;
+            s.compare = !predict && k != 0 && op_read(el.ops[k]) && el.ops[k][2];
+            s.polarity = el.polarity ^ el.ops[k][1];
+            slots.push_back(s);
+            slot_count++;
+          end
+        end
+      end
+    end
+    if (!predict) begin
+      slot_t c;
+      c = '{default: 0};
+      c.pause = 1'b1;
+      c.sigcheck = 1'b1;
+      c.count = 1;
+      c.read_number = -1;
+      slots.push_back(c);
+      slot_count++;
+    end
+  endfunction
+
   // Predicted run: passes, schedule and invalid collars
   class run_plan;
     run_config cfg;
     element_t program_elements[$];
     bit sequential;
+    bit logging;
+    bit transparent;
+    // Transparent March C- starts at element 1
+    int first_element;
+    bit program_ok;
     bit [15:0] invalid_map;
     bit [15:0] valid_map;
     pass_t passes[$];
@@ -560,22 +705,40 @@ package cmb_ref_pkg;
       this.cfg = cfg;
       cfg.elements(program_elements);
       sequential = cfg.sequential || has_diagnosis(program_elements);
+      logging = logging_run(cfg, program_elements);
+      transparent = cfg.transparent;
+      first_element = transparent ? transparent_first_element(cfg.program_select) : 0;
+      program_ok = !transparent || transparent_ok(program_elements, first_element);
       for (int c = 0; c < cfg.collars; c++) begin
         if (resume_run(cfg, program_elements) ? c != cfg.resume_collar : !cfg.collar_en[c])
           continue;
-        if (program_valid(collar_type(cfg.group, c), program_elements)) valid_map[c] = 1'b1;
+        if (program_ok && program_valid(collar_type(cfg.group, c), program_elements))
+          valid_map[c] = 1'b1;
         else invalid_map[c] = 1'b1;
       end
       plan_passes();
       schedule();
     endfunction
 
+    // A transparent pass is a prediction pass and a test pass
     function void add_pass(int mem_type, int collar, bit [15:0] active);
       pass_t p;
       p.mem_type = mem_type;
       p.collar = collar;
       p.active = active;
-      build_slots(cfg, mem_type, program_elements, p.slots, p.slot_count);
+      p.transparent = transparent;
+      if (!transparent) begin
+        build_slots(cfg, mem_type, program_elements, p.slots, p.slot_count);
+        passes.push_back(p);
+        return;
+      end
+      p.predict = 1'b1;
+      build_transparent_slots(cfg, mem_type, program_elements, first_element, 1'b1, p.slots,
+                              p.slot_count);
+      passes.push_back(p);
+      p.predict = 1'b0;
+      build_transparent_slots(cfg, mem_type, program_elements, first_element, 1'b0, p.slots,
+                              p.slot_count);
       passes.push_back(p);
     endfunction
 
@@ -604,7 +767,8 @@ package cmb_ref_pkg;
         passes[p].begin_cycle = begin_cycle;
         passes[p].last_op_issue = 0;
         foreach (passes[p].slots[s]) begin
-          if (!passes[p].slots[s].pause) passes[p].last_op_issue = issue;
+          if (!passes[p].slots[s].pause || passes[p].slots[s].sigcheck)
+            passes[p].last_op_issue = issue;
           last_slot = issue + passes[p].slots[s].count - 1;
           issue += passes[p].slots[s].count;
         end
@@ -835,7 +999,7 @@ package cmb_ref_pkg;
 
     function void start_run(run_plan plan);
       clear_run();
-      logging = has_diagnosis(plan.program_elements);
+      logging = plan.logging;
       bitmap = plan.cfg.bitmap;
       resume = resume_run(plan.cfg, plan.program_elements);
 
@@ -1033,6 +1197,11 @@ package cmb_ref_pkg;
     int diag_low_bit;
     int diag_bit_count;
     bit [31:0] signature;
+    bit [31:0] prediction;
+    bit signature_fail;
+    bit altered;
+    // Base word of the current address in a transparent test pass
+    word_t base;
 
     function new(int mem_type);
       this.mem_type = mem_type;
@@ -1060,11 +1229,20 @@ package cmb_ref_pkg;
       diag_addr = 0;
       diag_low_bit = 0;
       diag_bit_count = 0;
+      signature_fail = 0;
+      altered = 0;
     endfunction
 
     function void reset();
       clear();
       signature = '0;
+      prediction = '0;
+      base = '0;
+    endfunction
+
+    function void start_transparent();
+      signature = '0;
+      prediction = '0;
     endfunction
 
     function void set_invalid();
@@ -1073,14 +1251,48 @@ package cmb_ref_pkg;
       skipped = 1;
     endfunction
 
-    function void receive(slot_t s);
+    function void receive(slot_t s, bit transparent = 0);
       element = s.element;
       operation = s.operation;
       repeat_index = s.repeat_index;
+      if (transparent && s.write) altered = 1;
     endfunction
 
-    // Returns the failing bits of a compared read
+    function void feed(word_t data);
+      signature = signature_step(signature, data, width);
+    endfunction
+
+    // An ordinary compared read feeds the signature and compares
     function word_t compare(slot_t s, int unsigned laddr, word_t expected, word_t rdata);
+      feed(rdata);
+      return check_read(s, laddr, expected, rdata);
+    endfunction
+
+    // Transparent data: the base at the operation's polarity
+    function void take_base(bit polarity, word_t rdata);
+      base = (rdata ^ (polarity ? width_mask(width) : '0)) & width_mask(width);
+    endfunction
+
+    function word_t base_word(bit polarity);
+      return (base ^ (polarity ? width_mask(width) : '0)) & width_mask(width);
+    endfunction
+
+    // Prediction pass end
+    function void end_prediction();
+      prediction = signature;
+      signature = '0;
+    endfunction
+
+    // Returns 1 when the check fails
+    function bit signature_check();
+      if (signature == prediction) return 0;
+      fail = 1;
+      signature_fail = 1;
+      return 1;
+    endfunction
+
+    // Returns the failing bits of a compared read, without the signature
+    function word_t check_read(slot_t s, int unsigned laddr, word_t expected, word_t rdata);
       word_t all = width_mask(width);
       word_t diff = '0;
       int count = 0;
@@ -1092,7 +1304,6 @@ package cmb_ref_pkg;
           if (low < 0) low = i;
         end
       end
-      signature = misr_step(signature, rdata, width);
       if (count == 0) return diff;
       fail = 1;
       element_fail[s.element] = 1'b1;
@@ -1114,11 +1325,12 @@ package cmb_ref_pkg;
     function void end_pass();
       done = 1;
       passed = !fail;
+      altered = 0;
     endfunction
 
     // The repair field comes from the repair model
-    function bit [7:0] status_word(int repair_field);
-      return {2'b0, 2'(repair_field), invalid, fail, passed, done};
+    function bit [15:0] status_word(int repair_field);
+      return {7'b0, altered, signature_fail, 1'b0, 2'(repair_field), invalid, fail, passed, done};
     endfunction
 
     function bit [63:0] exec_word();
@@ -1177,7 +1389,7 @@ package cmb_ref_pkg;
     bit [15:0] fail_map;
     bit [15:0] invalid_map;
     longint unsigned cycle_count;
-    bit [31:0] summary = 32'h0000_0500;
+    bit [31:0] summary = 32'h0001_0500;
     capture_model capture;
     cmb_ref_repair_pkg::repair_model repair;
 
@@ -1214,12 +1426,13 @@ package cmb_ref_pkg;
       invalid_map = plan.invalid_map;
       invalid = plan.invalid_map != 0;
       truncated = compare_read_count(plan.program_elements) > SYNDROME_READS;
-      summary = prog_summary(plan.program_elements);
+      summary = prog_summary(plan.program_elements, plan.cfg.program_select);
       capture.start_run(plan);
       // A resume run enables only its own collar, whatever COLLAR_EN holds
       for (int c = 0; c < COLLARS; c++) begin
         if (!plan.valid_map[c] && !plan.invalid_map[c]) continue;
         collars[c].clear();
+        if (plan.transparent) collars[c].start_transparent();
         if (plan.invalid_map[c]) begin
           collars[c].set_invalid();
           done_map[c] = 1'b1;
@@ -1238,9 +1451,39 @@ package cmb_ref_pkg;
       fail = 1;
     endfunction
 
+    // Reads of a transparent run. The prediction pass feeds the word at the
+    // read's polarity; the test pass feeds the word as read, takes the base
+    // at a first read and compares the other compare-enabled reads.
+    function void observe_prediction_read(int collar, slot_t s, word_t rdata);
+      collars[collar].feed(rdata ^ (s.polarity ? width_mask(collars[collar].width) : '0));
+      if (s.first) collars[collar].take_base(s.polarity, rdata);
+    endfunction
+
+    function void observe_test_read(int collar, slot_t s, int unsigned laddr, word_t rdata);
+      word_t bits;
+      collars[collar].feed(rdata);
+      if (s.first) collars[collar].take_base(s.polarity, rdata);
+      if (!s.compare) return;
+      bits = collars[collar].check_read(s, laddr, collars[collar].base_word(s.polarity), rdata);
+      if (bits == 0) return;
+      fail_map[collar] = 1'b1;
+      fail = 1;
+    endfunction
+
+    function void signature_check(int collar);
+      if (!collars[collar].signature_check()) return;
+      fail_map[collar] = 1'b1;
+      fail = 1;
+    endfunction
+
+    // The prediction pass's end sets no done
     function void end_pass(pass_t p);
       for (int c = 0; c < COLLARS; c++)
         if (p.active[c]) begin
+          if (p.predict) begin
+            collars[c].end_prediction();
+            continue;
+          end
           collars[c].end_pass();
           done_map[c] = 1'b1;
         end
@@ -1254,7 +1497,44 @@ package cmb_ref_pkg;
       done = 1;
     endfunction
 
-    function bit [7:0] collar_status(int collar);
+    // Contents that a run leaves in one collar's memory when the memory is
+    // fault-free, from the contents it found, by logical address. Writes issued
+    // in cycle stop_issue or later (cycles of the plan's schedule) are left
+    // out, as after an abort in stop_issue - 1.
+    function void predict_contents(run_plan plan, int collar, word_t found[],
+                                   output word_t contents[], input longint unsigned stop_issue = '1);
+      int mem_type = collar_type(plan.cfg.group, collar);
+      word_t all = width_mask(type_shape(mem_type).width);
+      word_t base = '0;
+      data_table table_ = new();
+      table_.build(plan.cfg);
+      contents = found;
+      foreach (plan.passes[p]) begin
+        longint unsigned issue = plan.passes[p].begin_cycle + 3;
+        if (!plan.passes[p].active[collar] || plan.passes[p].predict) continue;
+        foreach (plan.passes[p].slots[k]) begin
+          slot_t s = plan.passes[p].slots[k];
+          int unsigned addr;
+          word_t flip;
+          if (s.pause) begin
+            issue += s.count;
+            continue;
+          end
+          addr = phys_to_log(mem_type, s.bank, s.row, s.col);
+          flip = s.polarity ? all : '0;
+          if (plan.passes[p].transparent) begin
+            if (s.first) base = (contents[addr] ^ flip) & all;
+            else if (s.write && issue < stop_issue) contents[addr] = base ^ flip;
+          end else if (s.write && issue < stop_issue) begin
+            pin_expect_t x = pin_expect(table_, plan.cfg, mem_type, s);
+            contents[addr] = ((contents[addr] & ~x.mask) | (x.wdata & x.mask)) & all;
+          end
+          issue++;
+        end
+      end
+    endfunction
+
+    function bit [15:0] collar_status(int collar);
       return collars[collar].status_word(repair.collar_field(group, collar));
     endfunction
 

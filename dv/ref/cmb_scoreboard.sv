@@ -86,6 +86,8 @@ package cmb_scoreboard;
         slot_t s = pass.slots[k];
         pin_expect_t x;
         bit group_start;
+        if (s.sigcheck)
+          for (int c = 0; c < COLLARS; c++) if (pass.active[c]) model.signature_check(c);
         if (s.pause) begin
           issue += s.count;
           test_cycle += s.count;
@@ -98,6 +100,13 @@ package cmb_scoreboard;
           longint unsigned want;
           int instance_index = base + c;
           if (!pass.active[c]) continue;
+
+          // Transparent writes and compares take the base in place of the background
+          if (pass.transparent) begin
+            x.wdata = model.collars[c].base_word(s.polarity);
+            x.mask = all;
+            x.expected = x.wdata;
+          end
           if (next[c] >= cmb_tb_pkg::pin_log[instance_index].size()) begin
             report(instance_index, issue + 1 + offset, slot_text(s, x.addr), "no operation");
             return 0;
@@ -139,14 +148,16 @@ package cmb_scoreboard;
                      {"wdata ", word_text(op.wdata & written, shape.width)});
               return 0;
             end
-          end else if (s.compare) begin
+          end else if (s.compare || pass.transparent) begin
             if (!op.has_rdata) begin
               report(instance_index, op.cycle, "read data", "none");
               return 0;
             end
-            model.observe_read(c, s, test_cycle, x.addr, x.expected, op.rdata);
+            if (!pass.transparent) model.observe_read(c, s, test_cycle, x.addr, x.expected, op.rdata);
+            else if (pass.predict) model.observe_prediction_read(c, s, op.rdata);
+            else model.observe_test_read(c, s, x.addr, op.rdata);
           end
-          model.collars[c].receive(s);
+          model.collars[c].receive(s, pass.transparent);
           if (!first_seen) first_pin = op.cycle;
           first_seen = 1;
           last_pin = op.cycle;

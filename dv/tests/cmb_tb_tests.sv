@@ -12,7 +12,7 @@ module cmb_tb_tests;
   localparam bit [15:0] SCHED_STATUS = 16'h0008;
   localparam bit [15:0] IRQ_STATUS = 16'h0010;
   localparam bit [15:0] IRQ_ENABLE = 16'h0014;
-  localparam bit [31:0] ID_VALUE = 32'hC3B1_0100;
+  localparam bit [31:0] ID_VALUE = 32'hC3B1_0101;
   localparam bit [31:0] IDCODE_VALUE = 32'h1C3B_1001;
 
   // Sequencer window
@@ -297,7 +297,7 @@ module cmb_tb_tests;
     int g = plan.cfg.group;
     data_table table_ = new();
     group_model model = models[g];
-    bit logging = has_diagnosis(plan.program_elements);
+    bit logging = plan.logging;
     bit [31:0] data;
     bit [63:0] wide;
     bit [31:0] status_mask = 32'hFFFF_FFFF;
@@ -310,11 +310,11 @@ module cmb_tb_tests;
                 cmb_scoreboard::mismatch);
     if (check_log && !datalog_missing) check_capture_stream(plan, table_);
 
-    if (plan.cfg.analysis && !resume_run(plan.cfg, plan.program_elements))
+    if (analysis_run(plan.cfg, plan.program_elements))
       for (int c = 0; c < 8; c++)
         if (cmb_ref_repair_pkg::repair_index(g, c) >= 0 && plan.valid_map[c])
           analyse_collar(plan, table_, c);
-    if (plan.cfg.apply_end && !logging)
+    if (apply_end_run(plan.cfg, plan.program_elements))
       for (int c = 0; c < 8; c++)
         if (cmb_ref_repair_pkg::repair_index(g, c) >= 0)
           model.repair.load_pending(cmb_ref_repair_pkg::repair_index(g, c));
@@ -393,7 +393,7 @@ module cmb_tb_tests;
       run_plan plan = new(cfgs[k]);
       plans.push_back(plan);
       request[cfgs[k].group] = 1'b1;
-      if (has_diagnosis(plan.program_elements)) logging = 1;
+      if (plan.logging) logging = 1;
       configure(cfgs[k]);
       if (seed_signature) seed_signatures(cfgs[k]);
     end
@@ -401,7 +401,7 @@ module cmb_tb_tests;
     // often as on APB would keep the TAP busy for the whole run
     start_and_wait(cfgs, logging, expect_fail, use_apb ? 500 : 5000, status);
     foreach (plans[k]) begin
-      check_group(plans[k], has_diagnosis(plans[k].program_elements));
+      check_group(plans[k], plans[k].logging);
       if (models[plans[k].cfg.group].fail) failed[plans[k].cfg.group] = 1'b1;
     end
     check("SCHED_STATUS", status & 32'hFFFF_FFCF, sched_status(request, failed));
@@ -553,19 +553,23 @@ module cmb_tb_tests;
     end
 
     default_program(0, program_elements);
-    check("March C- summary", prog_summary(program_elements), 32'h0000_0500);
+    check("March C- summary", prog_summary(program_elements, 0), 32'h0001_0500);
     check("March C- reads", read_count(program_elements), 5);
     default_program(1, program_elements);
     check("diagnosis reads", read_count(program_elements), 14);
-    check("diagnosis summary", prog_summary(program_elements), 32'h0000_0E08);
-    check("MISR of 1 from 0", misr_step(32'h0, 144'h1, 144), 32'h1);
-    check("MISR feedback", misr_step(32'h8000_0000, 144'h0, 144), 32'h0040_0007);
-    check("MISR fold", misr_step(32'h0, {16'hFFFF, 128'h0}, 144), 32'h0000_FFFF);
+    check("diagnosis summary", prog_summary(program_elements, 1), 32'h0000_0E08);
+    check("CRC of 1 from 0", signature_step(32'h0, 144'h1, 144), 32'h04C1_1DB7);
+    check("CRC feedback over one bit", signature_step(32'h8000_0000, 144'h0, 1), 32'h04C1_1DB7);
+    // CRC-32/POSIX checks 123456789 as 32'h765E_7680, which includes a final inversion
+    check("CRC of ASCII 123456789", signature_step(32'h0, 72'h31_3233_3435_3637_3839, 72),
+          32'h89A1_897F);
+    check("CRC of a type A word of ones", signature_step(32'h0, {144{1'b1}}, 144),
+          32'h05B6_735A);
 
     read_reg(ID, data);
     check("ID", data, ID_VALUE);
     read_reg(seq_reg(0, PROG_SUMMARY), data);
-    check("PROG_SUMMARY reset", data, 32'h0000_0500);
+    check("PROG_SUMMARY reset", data, 32'h0001_0500);
   endtask
 
   // March C- on one type C collar, all through the TAP
