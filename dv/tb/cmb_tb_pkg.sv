@@ -634,7 +634,7 @@ package cmb_tb_pkg;
       for (int addr = 0; addr < inst_words(inst); addr++) contents[addr] = mem_peek(inst, addr);
     endfunction
 
-    static function void mem_load(int inst, const ref word_t contents[]);
+    static function void mem_load(int inst, word_t contents[]);
       if (contents.size() != inst_words(inst)) begin
         fault_error("mem_load", $sformatf("instance %0d takes %0d words, given %0d", inst,
                                           inst_words(inst), contents.size()));
@@ -689,7 +689,7 @@ package cmb_tb_pkg;
 
     // Number of words that differ outside the excluded bits, and the first
     // of them in address order
-    static function int mem_compare(input int inst, const ref word_t expected[],
+    static function int mem_compare(input int inst, input word_t expected[],
                                     output string first_difference);
       int count = 0;
       first_difference = "";
@@ -1080,7 +1080,7 @@ package cmb_tb_pkg;
     memory_engine::mem_dump(inst, contents);
   endfunction
 
-  function automatic void mem_load(int inst, const ref word_t contents[]);
+  function automatic void mem_load(int inst, word_t contents[]);
     memory_engine::mem_load(inst, contents);
   endfunction
 
@@ -1104,7 +1104,7 @@ package cmb_tb_pkg;
     memory_engine::clear_exclusions();
   endfunction
 
-  function automatic int mem_compare(input int inst, const ref word_t expected[],
+  function automatic int mem_compare(input int inst, input word_t expected[],
                                      output string first_difference);
     return memory_engine::mem_compare(inst, expected, first_difference);
   endfunction
