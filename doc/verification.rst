@@ -42,6 +42,23 @@ records and the March syndromes. Whether a fault is caught therefore follows
 from the read data, and the coverage table below says what the tests require
 of it.
 
+A transparent run (``run_config.transparent``) makes each pass a prediction
+pass and a test pass (``pass_t.predict``). The prediction pass holds the
+program's reads alone with no compare. The test pass holds empty slots before
+the first write at each address and a signature check slot at its end, both
+kept as pause slots (``slot_t.empty`` and ``slot_t.sigcheck``) because
+neither shows at the pins. ``transparent_gap`` gives the empty slots of an
+element on a type, and ``transparent_ok`` the program check behind
+``PROG_SUMMARY[16]``. When the check fails, the plan makes every enabled
+collar invalid. The collar model takes the base word from the read data of
+each first read, so the scoreboard expects every later write and compare of
+that address from what the memory returned, as the collar does. It feeds
+``SIGNATURE`` as the specification gives for each pass, copies it to
+``PREDICTION`` at the end of the prediction pass and makes the signature
+check. ``group_model.predict_contents`` gives the contents that a run leaves
+in a fault-free memory from the contents it found, optionally cut at an
+abort cycle.
+
 The diagnosis capture has its own model (``capture_model``, one per
 sequencer). It is fed every compared read of a logging run in issue order, at
 its issue cycle, together with the cycles in which the test's ``DLOG_POP``
@@ -149,7 +166,7 @@ APB unless the test names the TAP.
      - Covers
      - Status
    * - ``ref_model_check``
-     - Model scrambling, bit lines and inverted cells against the worked example and the testbench helpers on every instance. Default program summaries, the MISR step, ``ID`` and the reset ``PROG_SUMMARY``.
+     - Model scrambling, bit lines and inverted cells against the worked example and the testbench helpers on every instance. Default program summaries, the CRC step of ``SIGNATURE`` (one value is the CRC-32/POSIX check value without its final inversion), ``ID`` and the reset ``PROG_SUMMARY``.
      - model independence
      - passes
    * - ``marchc_c_tap``
@@ -220,6 +237,22 @@ APB unless the test names the TAP.
      - A pure-pause element of 16 repeats. The gap at the pins is exactly ``16 * P + 1`` cycles.
      - finding 18
      - passes
+   * - ``transparent_model_check``
+     - The model's empty slots for (r0,w1) on every type, the slot counts of transparent March C- on type A (81,920 and 475,137), the gap between its two passes and the program check examples of the specification. ``ID`` and the reset ``PROG_SUMMARY`` of every sequencer.
+     - transparent model against the specification
+     - not yet run on the transparent RTL
+   * - ``transparent_marchc_parallel``, ``transparent_marchc_sequential``
+     - Transparent March C- from random contents on all four groups at once, on every memory type, in parallel runs (two type A collars) and in sequential runs of one or two collars per type. Every collar passes, the stream at the pins equals the model's cycle by cycle, ``STATUS``, ``SIGNATURE``, ``PREDICTION`` and every other register equal the model's, and every word of every memory of the four groups is as found.
+     - transparent runs leave the contents, stream and signatures
+     - not yet run on the transparent RTL
+   * - ``transparent_timing_a``
+     - ⇑(r0,w1) ⇑(r1,w0) as a transparent user program on one type A collar. The span of element 0 in the test pass, measured as in ``element_timing_a``, is exactly ``7 * 16,384 + 6`` cycles.
+     - transparent element timing
+     - not yet run on the transparent RTL
+   * - ``transparent_programs``
+     - Transparent runs of ⇑(r0,w1) ⇑(r0,w0), of ⇑(r0,w1) with two repeats followed by ⇑(r1,w0), of a masked operation, of a diagnosis element, of a program whose first element is a write, and of the diagnosis sequence. Each is refused for every enabled collar (``INVALID_MAP``, ``STATUS`` done and invalid, ``SEQ_STATUS.invalid``, ``PROG_SUMMARY[16]`` at 0) with no pin activity and the contents untouched. Then a valid program with repeats, a pure pause, pause selects, both directions, element polarity, complement and stride modes and reads without compare passes on one collar of each group with the contents unchanged and the stream equal to the model's.
+     - program check and user transparent programs
+     - not yet run on the transparent RTL
    * - ``diag_last_address``
      - A stuck-at-1 cell on the last address of two diagnosis elements, on type A (group 0) and type F (group 3). The second record comes from the last slot of the pass.
      - record timing at the end of an element and a pass
