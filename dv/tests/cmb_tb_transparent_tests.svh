@@ -17,21 +17,14 @@
       end
   endtask
 
-  // PREDICTION of every enabled collar, and the contents of every memory of
-  // the group against the contents found and against the model's
-  task automatic check_transparent_group(run_plan plan);
+  // Every memory of the group against the contents found and against the model's
+  task automatic check_transparent_contents(run_plan plan);
     int g = plan.cfg.group;
     for (int c = 0; c < COLLARS; c++) begin
       int inst = COLLARS * g + c;
       word_t predicted[];
       string difference;
       int count;
-      if (plan.cfg.collar_en[c]) begin
-        bit [63:0] wide;
-        ring_read(g, c, REG_PREDICTION, wide);
-        check($sformatf("PREDICTION group %0d collar %0d", g, c), wide,
-              models[g].collars[c].prediction);
-      end
       count = cmb_tb_pkg::mem_compare(inst, found_contents[inst], difference);
       if (count != 0)
         fail_case($sformatf("contents of instance %0d", inst), "as found",
@@ -42,6 +35,18 @@
         fail_case($sformatf("contents of instance %0d", inst), "as the model predicts",
                   $sformatf("%0d words differ, first %s", count, difference));
     end
+  endtask
+
+  task automatic check_transparent_group(run_plan plan);
+    int g = plan.cfg.group;
+    for (int c = 0; c < COLLARS; c++) begin
+      bit [63:0] wide;
+      if (!plan.cfg.collar_en[c]) continue;
+      ring_read(g, c, REG_PREDICTION, wide);
+      check($sformatf("PREDICTION group %0d collar %0d", g, c), wide,
+            models[g].collars[c].prediction);
+    end
+    check_transparent_contents(plan);
   endtask
 
   task automatic run_transparent(run_config cfgs[$], bit expect_fail, output run_plan plans[$]);
@@ -58,6 +63,79 @@
           check_true($sformatf("group %0d collar %0d passed", plans[k].cfg.group, c),
                      models[plans[k].cfg.group].collars[c].passed);
   endfunction
+
+  // An ideal sequencer and collar in place of the RTL: the plan's operations
+  // go straight into the memory models and the pin logs, so the model can be
+  // checked against itself without a run
+  task automatic play_plan(run_plan plan);
+    data_table table_ = new();
+    word_t base[COLLARS];
+    table_.build(plan.cfg);
+    cmb_tb_pkg::clear_pin_log();
+    foreach (plan.passes[p]) begin
+      longint unsigned issue = plan.passes[p].begin_cycle + 3;
+      int mem_type = plan.passes[p].mem_type;
+      word_t all = width_mask(type_shape(mem_type).width);
+      foreach (plan.passes[p].slots[k]) begin
+        slot_t s = plan.passes[p].slots[k];
+        if (s.pause) begin
+          issue += s.count;
+          continue;
+        end
+        for (int c = 0; c < COLLARS; c++) begin
+          int inst = COLLARS * plan.cfg.group + c;
+          pin_expect_t x = pin_expect(table_, plan.cfg, mem_type, s);
+          cmb_tb_pkg::pin_op_t op;
+          if (!plan.passes[p].active[c]) continue;
+          op = '{default: 0};
+          op.cycle = issue + 1;
+          op.write = s.write;
+          op.addr = x.addr;
+          if (s.write) begin
+            op.wdata = plan.passes[p].transparent ? base[c] ^ (s.polarity ? all : '0) : x.wdata;
+            op.mask = plan.passes[p].transparent ? all : x.mask;
+            cmb_tb_pkg::array_write(inst, op.addr, op.wdata, op.mask, op.cycle);
+          end else begin
+            op.has_rdata = 1;
+            op.rdata = cmb_tb_pkg::array_read(inst, op.addr, op.cycle);
+            if (s.first) base[c] = op.rdata ^ (s.polarity ? all : '0);
+          end
+          cmb_tb_pkg::pin_log[inst].push_back(op);
+        end
+        issue++;
+      end
+    end
+  endtask
+
+  // One transparent run of the ideal design, checked as a real one
+  task automatic play_transparent(string what, run_config cfg, bit expect_fail);
+    run_config cfgs[$];
+    run_plan plan;
+    data_table table_ = new();
+    cfg.transparent = 1;
+    cfgs.push_back(cfg);
+    fill_groups(cfgs);
+    plan = new(cfg);
+    table_.build(cfg);
+    play_plan(plan);
+    cmb_scoreboard::test_name = test_name;
+    cmb_scoreboard::seed = seed;
+    if (!cmb_scoreboard::check_run(plan, models[cfg.group], table_))
+      fail_case({what, ": stream of the ideal design"}, "predicted stream", cmb_scoreboard::mismatch);
+    for (int c = 0; c < COLLARS; c++) begin
+      collar_model collar = models[cfg.group].collars[c];
+      if (!plan.valid_map[c]) continue;
+      check({what, $sformatf(": collar %0d fail", c)}, collar.fail, expect_fail);
+      check({what, $sformatf(": collar %0d signature_fail", c)}, collar.signature_fail, expect_fail);
+      check({what, $sformatf(": collar %0d altered", c)}, collar.altered, 0);
+      if (!expect_fail) check({what, $sformatf(": collar %0d SIGNATURE", c)}, collar.signature,
+                              collar.prediction);
+      $display("%s: collar %0d SIGNATURE 'h%08h PREDICTION 'h%08h STATUS 'h%04h", what, c,
+               collar.signature, collar.prediction, models[cfg.group].collar_status(c));
+    end
+    if (!expect_fail) check_transparent_contents(plan);
+    cmb_tb_pkg::clear_pin_log();
+  endtask
 
   // Model against the figures of the specification, and the reset values
   task automatic test_transparent_model_check();
@@ -94,6 +172,21 @@
     check("(r0,w1) alone", transparent_ok(program_elements), 0);
     program_elements = '{element('{OP_R0, OP_W1}), pause_element(1, 3), element('{OP_R1, OP_W0})};
     check("(r0,w1) pause (r1,w0)", transparent_ok(program_elements), 1);
+
+    // The ideal design on small memories: March C- and a user program pass
+    // and leave the contents, and a stuck cell fails the signature check
+    cfg = new(3, 0);
+    cfg.collar_en = 16'h3000;
+    play_transparent("ideal March C- on G", cfg, 0);
+    cfg = new(0, 2);
+    cfg.collar_en = 16'h0300;
+    valid_user_program(cfg);
+    play_transparent("ideal user program on C", cfg, 0);
+    cfg = new(3, 0);
+    cfg.collar_en = 16'h1000;
+    cmb_tb_pkg::add_fault_text("60 saf 0 17 40 1");
+    play_transparent("ideal March C- on G with a stuck cell", cfg, 1);
+    cmb_tb_pkg::clear_faults();
 
     read_reg(ID, data);
     check("ID", data, 32'hC3B1_0101);
