@@ -253,6 +253,10 @@ APB unless the test names the TAP.
      - Transparent runs of ⇑(r0,w1) ⇑(r0,w0), of ⇑(r0,w1) with two repeats followed by ⇑(r1,w0), of a masked operation, of a diagnosis element, of a program whose first element is a write, and of the diagnosis sequence. Each is refused for every enabled collar (``INVALID_MAP``, ``STATUS`` done and invalid, ``SEQ_STATUS.invalid``, ``PROG_SUMMARY[16]`` at 0) with no pin activity and the contents untouched. Then a valid program with repeats, a pure pause, pause selects, both directions, element polarity, complement and stride modes and reads without compare passes on one collar of each group with the contents unchanged and the stream equal to the model's.
      - program check and user transparent programs
      - not yet run on the transparent RTL
+   * - ``transparent_abort``
+     - Transparent March C- on two type G collars of group 3, sequential, aborted in the first collar's test pass. ``SEQ_STATUS`` shows done and aborted with ``DONE_MAP`` at 0. The first collar reads ``altered`` alone and its contents equal the model's up to the last write at the pins, partly complemented. The second collar reads 0, took no operation and is unchanged. A STATUS clear ends ``altered``.
+     - abort and ``altered``
+     - not yet run on the transparent RTL
    * - ``diag_last_address``
      - A stuck-at-1 cell on the last address of two diagnosis elements, on type A (group 0) and type F (group 3). The second record comes from the last slot of the pass.
      - record timing at the end of an element and a pass

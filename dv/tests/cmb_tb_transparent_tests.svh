@@ -346,8 +346,72 @@
     check_all_passed(plans);
   endtask
 
+  // Abort in the test pass of the first of two collars in a sequential run.
+  // The first collar keeps altered with its contents partly complemented, the
+  // second one never started.
+  task automatic test_transparent_abort();
+    run_config cfg = new(3, 0);
+    run_config cfgs[$];
+    run_plan plan;
+    word_t predicted[];
+    string difference;
+    bit [31:0] status;
+    bit [63:0] wide;
+    longint signed offset;
+    longint unsigned last_issue;
+    int inst = 3 * COLLARS + 12;
+    int n = words(6);
+    int count;
+    cfg.collar_en = 16'h3000;
+    cfg.sequential = 1;
+    cfg.transparent = 1;
+    cfgs.push_back(cfg);
+    fill_groups(cfgs);
+    plan = new(cfg);
+    configure(cfg);
+    cmb_tb_pkg::clear_pin_log();
+    write_reg(SCHED_CTRL, {19'b0, 5'b01000, 8'h05});
+    do cmb_tb_top.wait_cycles(50);
+    while (cmb_tb_pkg::pin_log[inst].size() < 5 * n + 600);
+    write_reg(SCHED_CTRL, 32'h0000_0002);
+    do begin
+      cmb_tb_top.wait_cycles(100);
+      read_reg(SCHED_STATUS, status);
+    end while (!status[1]);
+
+    read_reg(seq_reg(3, SEQ_STATUS), status);
+    check("SEQ_STATUS done and aborted", status[3:0], 4'b1010);
+    check_reg("DONE_MAP", seq_reg(3, DONE_MAP), 0);
+    ring_read(3, 12, REG_STATUS, wide);
+    check("STATUS of the aborted collar", wide, 16'h0100);
+    ring_read(3, 13, REG_STATUS, wide);
+    check("STATUS of the collar that never started", wide, 16'h0000);
+    check("operations of the collar that never started", cmb_tb_pkg::pin_log[inst+1].size(), 0);
+
+    // Writes up to the last operation at the pins, against the model
+    offset = longint'(cmb_tb_pkg::pin_log[inst][0].cycle) - longint'(plan.passes[0].begin_cycle + 4);
+    last_issue = cmb_tb_pkg::pin_log[inst][$].cycle - 1 - offset;
+    $display("abort: %0d operations of collar 12, the last issued in plan cycle %0d",
+             cmb_tb_pkg::pin_log[inst].size(), last_issue);
+    models[3].predict_contents(plan, 12, found_contents[inst], predicted, last_issue + 1);
+    count = cmb_tb_pkg::mem_compare(inst, predicted, difference);
+    if (count != 0)
+      fail_case("contents of the aborted collar", "as the model predicts",
+                $sformatf("%0d words differ, first %s", count, difference));
+    count = cmb_tb_pkg::mem_compare(inst, found_contents[inst], difference);
+    check_true("aborted collar partly complemented", count > 0 && count < n);
+    count = cmb_tb_pkg::mem_compare(inst + 1, found_contents[inst+1], difference);
+    check("words changed in the collar that never started", count, 0);
+
+    // The STATUS clear ends altered
+    ring_write(3, 12, REG_STATUS, 64'h40);
+    ring_read(3, 12, REG_STATUS, wide);
+    check("STATUS after the clear", wide, 16'h0000);
+  endtask
+
   `CMB_LISTED_TEST("transparent_model_check", test_transparent_model_check())
   `CMB_LISTED_TEST("transparent_marchc_parallel", test_transparent_marchc(0))
   `CMB_LISTED_TEST("transparent_marchc_sequential", test_transparent_marchc(1))
   `CMB_LISTED_TEST("transparent_timing_a", test_transparent_timing_a())
   `CMB_LISTED_TEST("transparent_programs", test_transparent_programs())
+  `CMB_LISTED_TEST("transparent_abort", test_transparent_abort())
