@@ -17,21 +17,14 @@
       end
   endtask
 
-  // PREDICTION of every enabled collar, and the contents of every memory of
-  // the group against the contents found and against the model's
-  task automatic check_transparent_group(run_plan plan);
+  // Every memory of the group against the contents found and against the model's
+  task automatic check_transparent_contents(run_plan plan);
     int g = plan.cfg.group;
     for (int c = 0; c < COLLARS; c++) begin
       int inst = COLLARS * g + c;
       word_t predicted[];
       string difference;
       int count;
-      if (plan.cfg.collar_en[c]) begin
-        bit [63:0] wide;
-        ring_read(g, c, REG_PREDICTION, wide);
-        check($sformatf("PREDICTION group %0d collar %0d", g, c), wide,
-              models[g].collars[c].prediction);
-      end
       count = cmb_tb_pkg::mem_compare(inst, found_contents[inst], difference);
       if (count != 0)
         fail_case($sformatf("contents of instance %0d", inst), "as found",
@@ -42,6 +35,18 @@
         fail_case($sformatf("contents of instance %0d", inst), "as the model predicts",
                   $sformatf("%0d words differ, first %s", count, difference));
     end
+  endtask
+
+  task automatic check_transparent_group(run_plan plan);
+    int g = plan.cfg.group;
+    for (int c = 0; c < COLLARS; c++) begin
+      bit [63:0] wide;
+      if (!plan.cfg.collar_en[c]) continue;
+      ring_read(g, c, REG_PREDICTION, wide);
+      check($sformatf("PREDICTION group %0d collar %0d", g, c), wide,
+            models[g].collars[c].prediction);
+    end
+    check_transparent_contents(plan);
   endtask
 
   task automatic run_transparent(run_config cfgs[$], bit expect_fail, output run_plan plans[$]);
@@ -58,6 +63,79 @@
           check_true($sformatf("group %0d collar %0d passed", plans[k].cfg.group, c),
                      models[plans[k].cfg.group].collars[c].passed);
   endfunction
+
+  // An ideal sequencer and collar in place of the RTL: the plan's operations
+  // go straight into the memory models and the pin logs, so the model can be
+  // checked against itself without a run
+  task automatic play_plan(run_plan plan);
+    data_table table_ = new();
+    word_t base[COLLARS];
+    table_.build(plan.cfg);
+    cmb_tb_pkg::clear_pin_log();
+    foreach (plan.passes[p]) begin
+      longint unsigned issue = plan.passes[p].begin_cycle + 3;
+      int mem_type = plan.passes[p].mem_type;
+      word_t all = width_mask(type_shape(mem_type).width);
+      foreach (plan.passes[p].slots[k]) begin
+        slot_t s = plan.passes[p].slots[k];
+        if (s.pause) begin
+          issue += s.count;
+          continue;
+        end
+        for (int c = 0; c < COLLARS; c++) begin
+          int inst = COLLARS * plan.cfg.group + c;
+          pin_expect_t x = pin_expect(table_, plan.cfg, mem_type, s);
+          cmb_tb_pkg::pin_op_t op;
+          if (!plan.passes[p].active[c]) continue;
+          op = '{default: 0};
+          op.cycle = issue + 1;
+          op.write = s.write;
+          op.addr = x.addr;
+          if (s.write) begin
+            op.wdata = plan.passes[p].transparent ? base[c] ^ (s.polarity ? all : '0) : x.wdata;
+            op.mask = plan.passes[p].transparent ? all : x.mask;
+            cmb_tb_pkg::array_write(inst, op.addr, op.wdata, op.mask, op.cycle);
+          end else begin
+            op.has_rdata = 1;
+            op.rdata = cmb_tb_pkg::array_read(inst, op.addr, op.cycle);
+            if (s.first) base[c] = op.rdata ^ (s.polarity ? all : '0);
+          end
+          cmb_tb_pkg::pin_log[inst].push_back(op);
+        end
+        issue++;
+      end
+    end
+  endtask
+
+  // One transparent run of the ideal design, checked as a real one
+  task automatic play_transparent(string what, run_config cfg, bit expect_fail);
+    run_config cfgs[$];
+    run_plan plan;
+    data_table table_ = new();
+    cfg.transparent = 1;
+    cfgs.push_back(cfg);
+    fill_groups(cfgs);
+    plan = new(cfg);
+    table_.build(cfg);
+    play_plan(plan);
+    cmb_scoreboard::test_name = test_name;
+    cmb_scoreboard::seed = seed;
+    if (!cmb_scoreboard::check_run(plan, models[cfg.group], table_))
+      fail_case({what, ": stream of the ideal design"}, "predicted stream", cmb_scoreboard::mismatch);
+    for (int c = 0; c < COLLARS; c++) begin
+      collar_model collar = models[cfg.group].collars[c];
+      if (!plan.valid_map[c]) continue;
+      check({what, $sformatf(": collar %0d fail", c)}, collar.fail, expect_fail);
+      check({what, $sformatf(": collar %0d signature_fail", c)}, collar.signature_fail, expect_fail);
+      check({what, $sformatf(": collar %0d altered", c)}, collar.altered, 0);
+      if (!expect_fail) check({what, $sformatf(": collar %0d SIGNATURE", c)}, collar.signature,
+                              collar.prediction);
+      $display("%s: collar %0d SIGNATURE 'h%08h PREDICTION 'h%08h STATUS 'h%04h", what, c,
+               collar.signature, collar.prediction, models[cfg.group].collar_status(c));
+    end
+    if (!expect_fail) check_transparent_contents(plan);
+    cmb_tb_pkg::clear_pin_log();
+  endtask
 
   // Model against the figures of the specification, and the reset values
   task automatic test_transparent_model_check();
@@ -94,6 +172,21 @@
     check("(r0,w1) alone", transparent_ok(program_elements), 0);
     program_elements = '{element('{OP_R0, OP_W1}), pause_element(1, 3), element('{OP_R1, OP_W0})};
     check("(r0,w1) pause (r1,w0)", transparent_ok(program_elements), 1);
+
+    // The ideal design on small memories: March C- and a user program pass
+    // and leave the contents, and a stuck cell fails the signature check
+    cfg = new(3, 0);
+    cfg.collar_en = 16'h3000;
+    play_transparent("ideal March C- on G", cfg, 0);
+    cfg = new(0, 2);
+    cfg.collar_en = 16'h0300;
+    valid_user_program(cfg);
+    play_transparent("ideal user program on C", cfg, 0);
+    cfg = new(3, 0);
+    cfg.collar_en = 16'h1000;
+    cmb_tb_pkg::add_fault_text("60 saf 0 17 40 1");
+    play_transparent("ideal March C- on G with a stuck cell", cfg, 1);
+    cmb_tb_pkg::clear_faults();
 
     read_reg(ID, data);
     check("ID", data, 32'hC3B1_0101);
@@ -253,8 +346,72 @@
     check_all_passed(plans);
   endtask
 
+  // Abort in the test pass of the first of two collars in a sequential run.
+  // The first collar keeps altered with its contents partly complemented, the
+  // second one never started.
+  task automatic test_transparent_abort();
+    run_config cfg = new(3, 0);
+    run_config cfgs[$];
+    run_plan plan;
+    word_t predicted[];
+    string difference;
+    bit [31:0] status;
+    bit [63:0] wide;
+    longint signed offset;
+    longint unsigned last_issue;
+    int inst = 3 * COLLARS + 12;
+    int n = words(6);
+    int count;
+    cfg.collar_en = 16'h3000;
+    cfg.sequential = 1;
+    cfg.transparent = 1;
+    cfgs.push_back(cfg);
+    fill_groups(cfgs);
+    plan = new(cfg);
+    configure(cfg);
+    cmb_tb_pkg::clear_pin_log();
+    write_reg(SCHED_CTRL, {19'b0, 5'b01000, 8'h05});
+    do cmb_tb_top.wait_cycles(50);
+    while (cmb_tb_pkg::pin_log[inst].size() < 5 * n + 600);
+    write_reg(SCHED_CTRL, 32'h0000_0002);
+    do begin
+      cmb_tb_top.wait_cycles(100);
+      read_reg(SCHED_STATUS, status);
+    end while (!status[1]);
+
+    read_reg(seq_reg(3, SEQ_STATUS), status);
+    check("SEQ_STATUS done and aborted", status[3:0], 4'b1010);
+    check_reg("DONE_MAP", seq_reg(3, DONE_MAP), 0);
+    ring_read(3, 12, REG_STATUS, wide);
+    check("STATUS of the aborted collar", wide, 16'h0100);
+    ring_read(3, 13, REG_STATUS, wide);
+    check("STATUS of the collar that never started", wide, 16'h0000);
+    check("operations of the collar that never started", cmb_tb_pkg::pin_log[inst+1].size(), 0);
+
+    // Writes up to the last operation at the pins, against the model
+    offset = longint'(cmb_tb_pkg::pin_log[inst][0].cycle) - longint'(plan.passes[0].begin_cycle + 4);
+    last_issue = cmb_tb_pkg::pin_log[inst][$].cycle - 1 - offset;
+    $display("abort: %0d operations of collar 12, the last issued in plan cycle %0d",
+             cmb_tb_pkg::pin_log[inst].size(), last_issue);
+    models[3].predict_contents(plan, 12, found_contents[inst], predicted, last_issue + 1);
+    count = cmb_tb_pkg::mem_compare(inst, predicted, difference);
+    if (count != 0)
+      fail_case("contents of the aborted collar", "as the model predicts",
+                $sformatf("%0d words differ, first %s", count, difference));
+    count = cmb_tb_pkg::mem_compare(inst, found_contents[inst], difference);
+    check_true("aborted collar partly complemented", count > 0 && count < n);
+    count = cmb_tb_pkg::mem_compare(inst + 1, found_contents[inst+1], difference);
+    check("words changed in the collar that never started", count, 0);
+
+    // The STATUS clear ends altered
+    ring_write(3, 12, REG_STATUS, 64'h40);
+    ring_read(3, 12, REG_STATUS, wide);
+    check("STATUS after the clear", wide, 16'h0000);
+  endtask
+
   `CMB_LISTED_TEST("transparent_model_check", test_transparent_model_check())
   `CMB_LISTED_TEST("transparent_marchc_parallel", test_transparent_marchc(0))
   `CMB_LISTED_TEST("transparent_marchc_sequential", test_transparent_marchc(1))
   `CMB_LISTED_TEST("transparent_timing_a", test_transparent_timing_a())
   `CMB_LISTED_TEST("transparent_programs", test_transparent_programs())
+  `CMB_LISTED_TEST("transparent_abort", test_transparent_abort())
