@@ -308,17 +308,31 @@ module cmb_ring_node (
   assign ring_so = path_register ? shift_reg[0] : bypass_reg;
 
   // Signature and prediction
-  wire [SIGNATURE_W-1:0] signature_step;
-  wire [DATA_W-1:0] signature_word = signature_data ^ {DATA_W{signature_flip}};
+  // The CRC is linear, so a complemented word moves the step by the CRC of
+  // an all-ones word from a zero state. We add that constant instead of
+  // inverting the word, which keeps the read data path one level shorter.
+  wire [SIGNATURE_W-1:0] signature_crc;
+  wire [SIGNATURE_W-1:0] complement_crc;
   wire signature_clear = run_clear && run_transparent;
 
   cmb_signature_crc #(
       .WIDTH(DATA_W)
   ) u_signature_crc (
       .signature     (signature_reg),
-      .word          (signature_word),
-      .signature_next(signature_step)
+      .word          (signature_data),
+      .signature_next(signature_crc)
   );
+
+  cmb_signature_crc #(
+      .WIDTH(DATA_W)
+  ) u_complement_crc (
+      .signature     ({SIGNATURE_W{1'b0}}),
+      .word          ({DATA_W{1'b1}}),
+      .signature_next(complement_crc)
+  );
+
+  wire [SIGNATURE_W-1:0] signature_step = signature_crc
+      ^ (signature_flip ? complement_crc : {SIGNATURE_W{1'b0}});
 
   always @(*) begin
     signature_next  = signature_reg;
