@@ -15,8 +15,12 @@ module cmb_ram_collar_checker #(
     input logic          tb_masked,
     input logic          collar_test,
     input logic          collar_active,
-    input logic          take_compare,
-    input logic          compare_valid,
+    input logic          tb_sigcheck,
+    input logic          run_transparent,
+    input logic          take_read,
+    input logic          take_check,
+    input logic          read_valid,
+    input logic          check_valid,
     input logic          test_me_reg,
     input logic          test_we_reg,
     input logic          func_me,
@@ -44,12 +48,18 @@ module cmb_ram_collar_checker #(
     if (!rst_n) armed <= 1'b1;
   end
 
-  // Reference alignment line, cleared by reset like the collar's own
-  logic [STAGES-1:0] compare_line;
+  // Reference alignment lines, cleared by reset like the collar's own
+  logic [STAGES-1:0] read_line;
+  logic [STAGES-1:0] check_line;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) compare_line <= '0;
-    else compare_line <= {compare_line[STAGES-2:0], take_compare};
+    if (!rst_n) begin
+      read_line  <= '0;
+      check_line <= '0;
+    end else begin
+      read_line  <= {read_line[STAGES-2:0], take_read};
+      check_line <= {check_line[STAGES-2:0], take_check};
+    end
   end
 
   // Functional pass-through
@@ -84,12 +94,34 @@ module cmb_ram_collar_checker #(
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
     tb_valid && collar_active && tb_masked |-> BIT_MASK != 0);
 
+  check_is_no_operation :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+    tb_sigcheck && collar_active |-> !tb_valid);
+
+  // A transparent write drives every bit
+  transparent_write_unmasked :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+    mem_test && test_we_reg && run_transparent |-> mem_bmask == '1);
+
   // Descriptor alignment and compare register
   descriptor_aligned :
-  assert property (@(posedge clk) disable iff (!armed) compare_valid == compare_line[STAGES-1]);
+  assert property (@(posedge clk) disable iff (!armed) read_valid == read_line[STAGES-1]);
 
-  fail_flag_matches_bits :
-  assert property (@(posedge clk) disable iff (!armed) fail_flag == |fail_bits);
+  check_aligned :
+  assert property (@(posedge clk) disable iff (!armed) check_valid == check_line[STAGES-1]);
+
+  check_apart_from_reads :
+  assert property (@(posedge clk) disable iff (!armed) !(read_valid && check_valid));
+
+  // Failing bits raise the flag, and only a signature check raises it alone
+  fail_flag_covers_bits :
+  assert property (@(posedge clk) disable iff (!armed) |fail_bits |-> fail_flag);
+
+  fail_flag_alone_from_check :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+    fail_flag && fail_bits == '0 |-> $past(
+      check_valid
+  ));
 
   if (W > DW) begin : g_pad
     fail_bits_padded :
@@ -106,31 +138,35 @@ bind cmb_ram_collar cmb_ram_collar_checker #(
     .TWO_PORT(TWO_PORT),
     .BIT_MASK(BIT_MASK)
 ) u_cmb_ram_collar_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .tb_valid     (tb_valid),
-    .tb_write     (tb_write),
-    .tb_compare   (tb_compare),
-    .tb_masked    (tb_masked),
-    .collar_test  (collar_test),
-    .collar_active(collar_active),
-    .take_compare (take_compare),
-    .compare_valid(compare_valid),
-    .test_me_reg  (test_me_reg),
-    .test_we_reg  (test_we_reg),
-    .func_me      (func_me),
-    .func_we      (func_we),
-    .func_addr    (func_addr),
-    .func_waddr   (func_waddr),
-    .func_wdata   (func_wdata),
-    .func_bmask   (func_bmask),
-    .mem_me       (mem_me),
-    .mem_we       (mem_we),
-    .mem_addr     (mem_addr),
-    .mem_waddr    (mem_waddr),
-    .mem_wdata    (mem_wdata),
-    .mem_bmask    (mem_bmask),
-    .mem_test     (mem_test),
-    .fail_flag    (fail_flag),
-    .fail_bits    (fail_bits)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tb_valid       (tb_valid),
+    .tb_write       (tb_write),
+    .tb_compare     (tb_compare),
+    .tb_masked      (tb_masked),
+    .collar_test    (collar_test),
+    .collar_active  (collar_active),
+    .tb_sigcheck    (tb_sigcheck),
+    .run_transparent(run_transparent),
+    .take_read      (take_read),
+    .take_check     (take_check),
+    .read_valid     (read_valid),
+    .check_valid    (check_valid),
+    .test_me_reg    (test_me_reg),
+    .test_we_reg    (test_we_reg),
+    .func_me        (func_me),
+    .func_we        (func_we),
+    .func_addr      (func_addr),
+    .func_waddr     (func_waddr),
+    .func_wdata     (func_wdata),
+    .func_bmask     (func_bmask),
+    .mem_me         (mem_me),
+    .mem_we         (mem_we),
+    .mem_addr       (mem_addr),
+    .mem_waddr      (mem_waddr),
+    .mem_wdata      (mem_wdata),
+    .mem_bmask      (mem_bmask),
+    .mem_test       (mem_test),
+    .fail_flag      (fail_flag),
+    .fail_bits      (fail_bits)
 );

@@ -35,7 +35,7 @@ module cmb_ring_master_checker #(
   assert property (@(posedge clk) disable iff (!armed || !rst_n) done |-> !busy ##1 !done);
 
   register_legal :
-  assert property (@(posedge clk) disable iff (!armed || !rst_n) ring_reg <= 3'd5);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) ring_reg <= 3'd6);
 
   // Commands: a capture names a register, an update ends a shift, and
   // nothing moves while the master is idle
@@ -96,8 +96,8 @@ module cmb_ring_master_checker #(
   function automatic int scan_length(logic [2:0] register);
     case (register)
       3'd0: return 2 * COLLARS;
-      3'd1: return 2 * COLLARS - 1 + 8;
-      3'd4: return 2 * COLLARS - 1 + 32;
+      3'd1: return 2 * COLLARS - 1 + 16;
+      3'd4, 3'd6: return 2 * COLLARS - 1 + 32;
       default: return 2 * COLLARS - 1 + 64;
     endcase
   endfunction

@@ -104,14 +104,17 @@ module tb_collar_env #(
     return word;
   endfunction
 
-  function automatic logic [31:0] misr(logic [31:0] signature, logic [MAX_W-1:0] word);
-    logic [31:0] folded = '0;
-    for (int slice = 0; slice < (SPEC_WIDTH[T] + 31) / 32; slice++) begin
-      for (int i = 0; i < 32; i++) begin
-        if (slice * 32 + i < SPEC_WIDTH[T]) folded[i] ^= word[slice*32+i];
-      end
+  // SIGNATURE: serial CRC-32 over the whole word, top bit first
+  function automatic logic [31:0] crc(logic [31:0] signature, logic [MAX_W-1:0] word);
+    for (int i = SPEC_WIDTH[T] - 1; i >= 0; i--) begin
+      bit feedback = signature[31] ^ word[i];
+      signature = {signature[30:0], 1'b0} ^ (feedback ? 32'h04C1_1DB7 : 32'd0);
     end
-    return {signature[30:0], 1'b0} ^ (signature[31] ? 32'h0040_0007 : 32'd0) ^ folded;
+    return signature;
+  endfunction
+
+  function automatic logic [MAX_W-1:0] ones(bit polarity);
+    return polarity ? (MAX_W'(1) << DW) - 1 : '0;
   endfunction
 
   // Error counting
@@ -135,10 +138,14 @@ module tb_collar_env #(
   logic [             4:0] tb_element;
   logic [             2:0] tb_operation;
   logic [             3:0] tb_repeat;
+  logic                    tb_first;
+  logic                    tb_sigcheck;
   logic                    run_start;
   logic                    collar_test;
   logic                    collar_invalid;
   logic                    collar_active;
+  logic                    run_transparent;
+  logic                    pass_predict;
   logic                    pass_end;
   logic [           W-1:0] user_bg_a;
   logic [           W-1:0] user_bg_b;
@@ -182,6 +189,9 @@ module tb_collar_env #(
         wire [   4:0] compare_element;
         wire [   2:0] compare_operation;
         wire [   3:0] compare_repeat;
+        wire          compare_polarity;
+        wire          compare_first;
+        wire          compare_enabled;
 
         // The group's descriptor line of this type, serving one collar here
         cmb_compare_desc #(
@@ -202,6 +212,8 @@ module tb_collar_env #(
             .tb_element       (tb_element),
             .tb_operation     (tb_operation),
             .tb_repeat        (tb_repeat),
+            .tb_first         (tb_first),
+            .run_transparent  (run_transparent),
             .type_test        (collar_active && collar_test),
             .user_bg_a        (user_bg_a),
             .user_bg_b        (user_bg_b),
@@ -210,7 +222,10 @@ module tb_collar_env #(
             .compare_address  (compare_address),
             .compare_element  (compare_element),
             .compare_operation(compare_operation),
-            .compare_repeat   (compare_repeat)
+            .compare_repeat   (compare_repeat),
+            .compare_polarity (compare_polarity),
+            .compare_first    (compare_first),
+            .compare_enabled  (compare_enabled)
         );
 
         cmb_ram_collar #(
@@ -231,10 +246,13 @@ module tb_collar_env #(
             .tb_element       (tb_element),
             .tb_operation     (tb_operation),
             .tb_repeat        (tb_repeat),
+            .tb_sigcheck      (tb_sigcheck),
             .run_start        (run_start),
             .collar_test      (collar_test),
             .collar_invalid   (collar_invalid),
             .collar_active    (collar_active),
+            .run_transparent  (run_transparent),
+            .pass_predict     (pass_predict),
             .pass_end         (pass_end),
             .user_bg_a        (user_bg_a),
             .user_bg_b        (user_bg_b),
@@ -244,6 +262,9 @@ module tb_collar_env #(
             .compare_element  (compare_element),
             .compare_operation(compare_operation),
             .compare_repeat   (compare_repeat),
+            .compare_polarity (compare_polarity),
+            .compare_first    (compare_first),
+            .compare_enabled  (compare_enabled),
             .fail_flag        (fail_flag),
             .fail_bits        (fail_bits),
             .ring_cmd         (ring_cmd),
@@ -315,6 +336,11 @@ module tb_collar_env #(
     logic [4:0]       element;
     logic [2:0]       operation;
     logic [3:0]       repeat_index;
+    bit               first;
+    bit               check;
+    bit               transparent;
+    bit               predict;
+    logic [MAX_W-1:0] base;
     logic [MAX_W-1:0] flip;
     bit               clean;
     bit               example;
@@ -323,8 +349,6 @@ module tb_collar_env #(
   op_t              history_op            [HISTORY];
   logic             history_rst           [HISTORY];
   logic             history_test          [HISTORY];
-  logic [MAX_W-1:0] history_rdata         [HISTORY];
-  logic [MAX_W-1:0] history_raw           [HISTORY];
 
   // Side information of the operation being driven
   logic [MAX_W-1:0] drive_flip;
@@ -355,8 +379,17 @@ module tb_collar_env #(
   logic [      7:0] model_low_bit;
   logic [      7:0] model_bit_count;
   logic [     31:0] model_signature;
+  logic [     31:0] model_prediction;
+  bit               model_signature_fail;
+  bit               model_altered;
+  logic [MAX_W-1:0] model_base;
+  bit               model_flag;
+  logic [MAX_W-1:0] model_bits;
   int               compares_seen;
   int               fails_seen;
+  int               firsts_seen;
+  int               checks_seen;
+  int               check_fails_seen;
 
   function automatic logic [MAX_W-1:0] wide(logic [W-1:0] value);
     logic [MAX_W-1:0] result = '0;
@@ -372,14 +405,34 @@ module tb_collar_env #(
     return word & ((MAX_W'(1) << DW) - 1);
   endfunction
 
-  function automatic bit compared(int issue);
-    return issue >= 0 && history_op[issue%HISTORY].take && history_op[issue%HISTORY].compare
-        && !history_op[issue%HISTORY].write && last_reset < issue;
+  // A read that reaches the compare stage: compared reads of an ordinary
+  // run, every read of a transparent run
+  function automatic bit read_arrives(int issue);
+    op_t op;
+    if (issue < 0 || last_reset >= issue) return 0;
+    op = history_op[issue%HISTORY];
+    return op.take && !op.write && (op.compare || op.transparent);
+  endfunction
+
+  function automatic bit check_arrives(int issue);
+    return issue >= 0 && last_reset < issue && history_op[issue%HISTORY].check;
   endfunction
 
   function automatic logic [63:0] register_image(logic [2:0] register);
     case (register)
-      3'd1: return {56'd0, 2'b00, repair_state, model_invalid, model_fail, model_pass, model_done};
+      3'd1:
+      return {
+        48'd0,
+        7'd0,
+        model_altered,
+        model_signature_fail,
+        1'b0,
+        repair_state,
+        model_invalid,
+        model_fail || model_signature_fail,
+        model_pass,
+        model_done
+      };
       3'd2:
       return {
         10'd0,
@@ -404,6 +457,7 @@ module tb_collar_env #(
         model_fail
       };
       3'd4: return {32'd0, model_signature};
+      3'd6: return {32'd0, model_prediction};
       default:
       return {
         6'd0,
@@ -435,6 +489,8 @@ module tb_collar_env #(
     model_element_fail = '0;
     model_low_bit = '0;
     model_bit_count = '0;
+    model_signature_fail = 0;
+    model_altered = 0;
   endtask
 
   // A register update that the collar takes in this cycle
@@ -447,8 +503,6 @@ module tb_collar_env #(
     op_t op;
     bit expect_resource_write;
     bit expect_test = history_rst[(m-1)%HISTORY] && history_test[(m-1)%HISTORY];
-    int issue = m - 3 - LATENCY;
-    logic [MAX_W-1:0] expect_bits = '0;
 
     if (mem_test !== expect_test)
       fail($sformatf("mem_test %0b, expected %0b", mem_test, expect_test));
@@ -478,7 +532,8 @@ module tb_collar_env #(
           logic [MAX_W-1:0] data = spec_data(
               op.row, op.col, op.bg, op.pol, wide(user_bg_a), wide(user_bg_b)
           );
-          logic [MAX_W-1:0] mask = op.masked ? wide(user_mask) : '1;
+          logic [MAX_W-1:0] mask = op.masked && !op.transparent ? wide(user_mask) : '1;
+          if (op.transparent) data = op.base ^ ones(op.pol);
           if (mem_wdata !== data[DW-1:0])
             fail($sformatf("write data %h, expected %h", mem_wdata, data[DW-1:0]));
           if (HAS_MASK && mem_bmask !== mask[DW-1:0]) fail("bit mask wrong");
@@ -487,15 +542,14 @@ module tb_collar_env #(
       end
     end
 
-    // Compare register
-    if (compared(issue) && last_reset < issue) begin
-      op = history_op[issue%HISTORY];
-      expect_bits = history_rdata[(m-1)%HISTORY] ^ expected_word(op);
-      if (op.clean && (history_raw[(m-1)%HISTORY] ^ expected_word(op)) != 0)
-        fail("read back differs from the written data");
-    end
-    if (fail_flag !== (expect_bits != 0) || fail_bits !== expect_bits[W-1:0])
-      fail($sformatf("fail flag %0b bits %h, expected %h", fail_flag, fail_bits, expect_bits[W-1:0]
+    // Compare register, as the model loaded it
+    if (fail_flag !== model_flag || fail_bits !== model_bits[W-1:0])
+      fail($sformatf(
+           "fail flag %0b bits %h, expected %0b %h",
+           fail_flag,
+           fail_bits,
+           model_flag,
+           model_bits[W-1:0]
            ));
 
     // Repair hook, at the update itself
@@ -515,6 +569,9 @@ module tb_collar_env #(
       clear_model();
       model_hold = 0;
       model_signature = '0;
+      model_prediction = '0;
+      model_flag = 0;
+      model_bits = '0;
       return;
     end
 
@@ -526,18 +583,39 @@ module tb_collar_env #(
       model_done = 1;
       model_invalid = 1;
     end
+    if (run_start && (collar_test || collar_invalid) && run_transparent) begin
+      model_signature  = '0;
+      model_prediction = '0;
+    end
 
     if (tb_valid && collar_active && collar_test) begin
       model_element = tb_element;
       model_operation = tb_operation;
       model_repeat = tb_repeat;
+      if (tb_write && run_transparent) model_altered = 1;
     end
 
-    if (compared(issue)) begin
+    // Compare stage
+    model_flag = 0;
+    model_bits = '0;
+    if (read_arrives(issue)) begin
       op_t op = history_op[issue%HISTORY];
-      logic [MAX_W-1:0] bits = wide(W'(mem_rdata)) ^ expected_word(op);
-      compares_seen++;
-      model_signature = misr(model_signature, wide(W'(mem_rdata)));
+      logic [MAX_W-1:0] data = wide(W'(mem_rdata));
+      bit first = op.transparent && op.first;
+      bit compare = op.compare && !first;
+      logic [MAX_W-1:0] expected = op.transparent ? model_base ^ ones(op.pol) : expected_word(op);
+      logic [MAX_W-1:0] bits = compare ? data ^ expected : '0;
+      if (compare && op.clean && (wide(W'(model_rdata)) ^ expected) != 0)
+        fail("read back differs from the written data");
+      if (compare) compares_seen++;
+      model_bits = bits;
+      model_flag = bits != 0;
+      if (first) begin
+        model_base = data ^ ones(op.pol);
+        firsts_seen++;
+      end
+      if (op.transparent && op.predict) model_signature = crc(model_signature, data ^ ones(op.pol));
+      else model_signature = crc(model_signature, data);
       if (bits != 0) begin
         fails_seen++;
         if (!model_fail) begin
@@ -561,9 +639,22 @@ module tb_collar_env #(
       end
     end
 
-    if (pass_end && collar_active) begin
+    if (check_arrives(issue)) begin
+      checks_seen++;
+      if (model_signature != model_prediction) begin
+        check_fails_seen++;
+        model_flag = 1;
+        model_signature_fail = 1;
+      end
+    end
+
+    if (pass_end && collar_active && pass_predict) begin
+      model_prediction = model_signature;
+      model_signature  = '0;
+    end else if (pass_end && collar_active) begin
       model_done = 1;
-      model_pass = !model_fail && !model_invalid;
+      model_pass = !model_fail && !model_signature_fail && !model_invalid;
+      model_altered = 0;
     end
 
     if (ring_cmd == 2'd3) begin
@@ -590,14 +681,17 @@ module tb_collar_env #(
     op.element = tb_element;
     op.operation = tb_operation;
     op.repeat_index = tb_repeat;
+    op.first = tb_first;
+    op.check = tb_sigcheck && collar_active && collar_test;
+    op.transparent = run_transparent;
+    op.predict = pass_predict;
+    op.base = model_base;
     op.flip = drive_flip;
     op.clean = drive_clean;
     op.example = drive_example;
     history_op[m%HISTORY] = op;
     history_rst[m%HISTORY] = rst_n;
     history_test[m%HISTORY] = collar_test;
-    history_rdata[m%HISTORY] = wide(W'(mem_rdata));
-    history_raw[m%HISTORY] = wide(W'(model_rdata));
 
     if (armed) check_outputs(m);
     update_model(m);
@@ -668,6 +762,20 @@ module tb_collar_env #(
     tb_element = 5'($urandom);
     tb_operation = 3'($urandom);
     tb_repeat = 4'($urandom);
+    tb_first = 1'($urandom);
+    tb_sigcheck = 0;
+    drive_flip = '0;
+    drive_clean = 0;
+    drive_example = 0;
+    run_start = 0;
+    pass_end = 0;
+  endtask
+
+  // Signature check slot: the other fields keep their values
+  task automatic drive_check();
+    @(negedge clk);
+    tb_valid = 0;
+    tb_sigcheck = 1;
     drive_flip = '0;
     drive_clean = 0;
     drive_example = 0;
@@ -689,6 +797,8 @@ module tb_collar_env #(
     tb_element = op.element;
     tb_operation = op.operation;
     tb_repeat = op.repeat_index;
+    tb_first = op.first;
+    tb_sigcheck = 0;
     drive_flip = op.flip;
     drive_clean = op.clean;
     drive_example = op.example;
@@ -710,6 +820,8 @@ module tb_collar_env #(
     op.element = 5'($urandom);
     op.operation = 3'($urandom);
     op.repeat_index = 4'($urandom);
+    op.first = 0;
+    op.check = 0;
     op.flip = op.compare && $urandom_range(0, 4) == 0 ? random_flip() : '0;
     op.clean = 0;
     op.example = 0;
@@ -717,6 +829,25 @@ module tb_collar_env #(
   endfunction
 
   int last_issue;
+
+  // Distinct words, so every read sees its own write
+  task automatic distinct_words(output op_t coordinate[8]);
+    for (int a = 0; a < 8; a++) begin
+      bit unique_word;
+      do begin
+        coordinate[a] = random_op();
+        unique_word   = 1;
+        for (int b = 0; b < a; b++) begin
+          if (spec_address(
+                  coordinate[a].bank, coordinate[a].row, coordinate[a].col
+              ) == spec_address(
+                  coordinate[b].bank, coordinate[b].row, coordinate[b].col
+              ))
+            unique_word = 0;
+        end
+      end while (!unique_word);
+    end
+  endtask
 
   task automatic start_run(input bit test, input bit invalid);
     user_bg_a = random_word();
@@ -745,14 +876,29 @@ module tb_collar_env #(
     drive_idle();
     collar_test = 0;
     collar_invalid = 0;
+    run_transparent = 0;
+    pass_predict = 0;
+    drive_idle();
+  endtask
+
+  // The prediction pass ends like any pass, and the test pass's slot 0
+  // follows three cycles after its pass_end
+  task automatic end_prediction();
+    while (cycle < last_issue + 4 + LATENCY) drive_idle();
+    @(negedge clk);
+    tb_valid = 0;
+    pass_end = 1;
+    drive_idle();
+    pass_predict = 0;
+    drive_idle();
     drive_idle();
   endtask
 
   // Ring master: chain of 16 collars, this one at position COLLAR
   function automatic int register_length(logic [2:0] register);
     case (register)
-      3'd1: return 8;
-      3'd4: return 32;
+      3'd1: return 16;
+      3'd4, 3'd6: return 32;
       default: return 64;
     endcase
   endfunction
@@ -773,7 +919,7 @@ module tb_collar_env #(
 
     @(negedge clk);
     hold = model_hold;
-    length = hold && register >= 3'd1 && register <= 3'd5 ? register_length(register) : 1;
+    length = hold && register >= 3'd1 && register <= 3'd6 ? register_length(register) : 1;
     snapshot = length > 1 ? register_image(register) : '0;
     ring_cmd = 2'd1;
     ring_reg = register;
@@ -816,7 +962,7 @@ module tb_collar_env #(
       @(negedge clk);
     end
     ring_cmd  = 2'd0;
-    ring_reg  = 3'($urandom_range(0, 5));
+    ring_reg  = 3'($urandom);
 
     value_out = '0;
     for (int p = 0; p < chain; p++) begin
@@ -855,11 +1001,453 @@ module tb_collar_env #(
     ring_scan(register, 1, '0, 0, ignored, what);
   endtask
 
-  // Test sequence
-  initial begin
+  // Ordinary runs
+  task automatic ordinary_tests();
     op_t op;
     logic [63:0] value;
     logic [31:0] signature_before;
+
+      // Registers after reset, shape and repair hook
+      check_register(3'd1, "status after reset");
+      check_register(3'd2, "exec status after reset");
+      check_register(3'd3, "diagnosis after reset");
+      check_register(3'd4, "signature after reset");
+      check_register(3'd5, "resource");
+      ring_write(3'd5, {$urandom, $urandom});
+      repeat (3) drive_idle();
+      check_register(3'd5, "resource after write");
+      ring_write(3'd4, {32'd0, $urandom});
+      check_register(3'd4, "seeded signature");
+
+      // Deselected collar takes the bypass
+      ring_select(0);
+      ring_scan(3'd2, 0, '0, 0, value, "bypass capture");
+
+      // Run 1: another collar's pass, then random operations with failures
+      start_run(1, 0);
+      for (int i = 0; i < 20; i++) begin
+        op = random_op();
+        drive_op(op);
+      end
+      collar_active = 1;
+      fork
+        begin
+          for (int i = 0; i < 500; i++) begin
+            if ($urandom_range(0, 4) == 0) drive_idle();
+            else issue(random_op());
+          end
+        end
+        begin
+          repeat (20) @(negedge clk);
+          check_register(3'd2, "exec status in test");
+          signature_before = model_signature;
+          ring_write(3'd1, 64'h40);
+          ring_write(3'd4, {32'd0, $urandom});
+          ring_write(3'd5, {$urandom, $urandom});
+          check_register(3'd1, "status after refused clear");
+          check_register(3'd2, "exec status in test");
+        end
+      join
+      op = random_op();
+      op.write = 0;
+      op.compare = 1;
+      op.flip = random_flip();
+      issue(op);
+      end_pass();
+      check_register(3'd1, "status after failing run");
+      check_register(3'd2, "exec status after failing run");
+      check_register(3'd3, "diagnosis after failing run");
+      check_register(3'd4, "signature after failing run");
+      if (!model_fail || !model_done || model_pass) fail("failing run did not end failed");
+
+      // Run 2: March-like elements that must pass
+      ring_write(3'd4, {32'd0, $urandom});
+      start_run(1, 0);
+      collar_active = 1;
+      begin
+        op_t coordinate[8];
+        logic [2:0] background;
+        bit polarity;
+        background = 3'($urandom_range(0, 5));
+        polarity   = 1'($urandom);
+        distinct_words(coordinate);
+        if (T == 0) begin
+          coordinate[0].bank = 2'd1;
+          coordinate[0].row  = 10'h1FE;
+          coordinate[0].col  = 3'd1;
+        end
+        for (int element = 0; element < 5; element++) begin
+          if (element == 3 && !HAS_MASK) break;
+          for (int a = 0; a < 8; a++) begin
+            op = coordinate[a];
+            op.bg = background;
+            op.element = 5'(element);
+            op.repeat_index = 4'(element);
+            op.flip = '0;
+            op.clean = 1;
+            op.masked = 0;
+            op.example = 0;
+            case (element)
+              0: begin
+                op.write = 1;
+                op.compare = 0;
+                op.pol = polarity;
+                op.operation = 0;
+                op.example = T == 0 && a == 0 && !polarity && background == 0;
+                issue(op);
+              end
+              1, 2: begin
+                op.write = 0;
+                op.compare = 1;
+                op.pol = element == 1 ? polarity : !polarity;
+                op.operation = 0;
+                issue(op);
+                op.compare   = 0;
+                op.operation = 1;
+                issue(op);
+                if (element == 1) begin
+                  op.write = 1;
+                  op.pol = !polarity;
+                  op.operation = 2;
+                  issue(op);
+                end
+              end
+              3: begin
+                op.write = 1;
+                op.compare = 0;
+                op.masked = 1;
+                op.pol = polarity;
+                issue(op);
+              end
+              default: begin
+                op.write = 0;
+                op.compare = 1;
+                op.masked = 1;
+                op.pol = polarity;
+                issue(op);
+              end
+            endcase
+            if ($urandom_range(0, 5) == 0) drive_idle();
+          end
+        end
+        if (T == 0) begin
+          op = coordinate[0];
+          op.write = 1;
+          op.compare = 0;
+          op.masked = 0;
+          op.bg = 0;
+          op.pol = 0;
+          op.flip = '0;
+          op.clean = 0;
+          op.example = 1;
+          issue(op);
+        end
+      end
+      end_pass();
+      check_register(3'd1, "status after passing run");
+      check_register(3'd2, "exec status after passing run");
+      check_register(3'd3, "diagnosis after passing run");
+      check_register(3'd4, "signature after passing run");
+      if (model_fail || !model_pass) fail("passing run did not pass");
+
+      // Run 3: invalid test
+      start_run(0, 1);
+      repeat (10) drive_idle();
+      end_pass();
+      check_register(3'd1, "status after invalid run");
+      check_register(3'd2, "exec status after invalid run");
+      if (!model_invalid || !model_done) fail("invalid run not reported");
+
+      // Clear out of test, then a run start that does not enable the collar
+      signature_before = model_signature;
+      ring_write(3'd1, 64'h40);
+      check_register(3'd1, "status after clear");
+      check_register(3'd2, "exec status after clear");
+      check_register(3'd3, "diagnosis after clear");
+      check_register(3'd4, "signature after clear");
+      if (model_signature != signature_before) fail("clear changed the signature");
+      start_run(1, 0);
+      collar_active = 1;
+      op = random_op();
+      op.write = 0;
+      op.compare = 1;
+      op.flip = random_flip();
+      issue(op);
+      end_pass();
+      start_run(0, 0);
+      end_pass();
+      check_register(3'd1, "status kept by a run without the collar");
+
+      // Run 4: reset in mid-run, then a short run
+      start_run(1, 0);
+      collar_active = 1;
+      for (int i = 0; i < 40; i++) issue(random_op());
+      rst_n = 0;
+      for (int i = 0; i < 3; i++) issue(random_op());
+      @(negedge clk);
+      rst_n = 1;
+      collar_active = 0;
+      collar_test = 0;
+      repeat (2) drive_idle();
+      for (logic [2:0] register = 1; register <= 5; register++)
+      check_register(register, "after reset");
+      start_run(1, 0);
+      collar_active = 1;
+      for (int i = 0; i < 60; i++) issue(random_op());
+      end_pass();
+      check_register(3'd1, "status after the run following reset");
+      check_register(3'd3, "diagnosis after the run following reset");
+  endtask
+
+  // Transparent runs on the bench's own program, which ends at polarity 0:
+  // up(r0,w1) up(r1,r1',w0) down(r0,r0,w1,r1) down(r1,w0) up(r0), where r1'
+  // is not compared
+  localparam int PROGRAM_ELEMENTS = 5;
+  localparam int PROGRAM_OPS[PROGRAM_ELEMENTS] = '{2, 3, 4, 2, 1};
+  localparam int PROGRAM_FIRST_WRITE[PROGRAM_ELEMENTS] = '{1, 2, 2, 1, -1};
+  localparam bit PROGRAM_DOWN[PROGRAM_ELEMENTS] = '{0, 0, 1, 1, 0};
+  localparam bit [3:0] PROGRAM_WRITE[PROGRAM_ELEMENTS] = '{
+      4'b0010, 4'b0100, 4'b0100, 4'b0010, 4'b0000
+  };
+  localparam bit [3:0] PROGRAM_POLARITY[PROGRAM_ELEMENTS] = '{
+      4'b0010, 4'b0011, 4'b1100, 4'b0001, 4'b0000
+  };
+  localparam bit [3:0] PROGRAM_COMPARE[PROGRAM_ELEMENTS] = '{
+      4'b0000, 4'b0000, 4'b1010, 4'b0000, 4'b0000
+  };
+  localparam int GAP_BASE = 3 + LATENCY;
+
+  // Fault cases of a transparent run
+  localparam int FAULT_NONE = 0;
+  localparam int FAULT_COMPARED = 1;
+  localparam int FAULT_UNCOMPARED = 2;
+  localparam int FAULT_PREDICTION = 3;
+
+  bit transparent_mode;
+
+  function automatic logic [AW-1:0] word_address(op_t op);
+    logic [15:0] address = spec_address(op.bank, op.row, op.col);
+    return address[AW-1:0];
+  endfunction
+
+  function automatic op_t program_op(op_t coordinate, int element, int operation);
+    op_t op = coordinate;
+    op.write = PROGRAM_WRITE[element][operation];
+    op.pol = PROGRAM_POLARITY[element][operation];
+    op.compare = PROGRAM_COMPARE[element][operation];
+    op.first = operation == 0;
+    op.masked = 0;
+    op.element = 5'(element + 1);
+    op.operation = 3'(operation);
+    op.repeat_index = '0;
+    op.bg = 3'($urandom_range(0, 5));
+    op.flip = '0;
+    op.clean = 1;
+    op.example = 0;
+    return op;
+  endfunction
+
+  // One transparent run over eight words. The fault flips one read that
+  // is not a first read, so the words still end as found. A run aborted
+  // after abort_after operations of its test pass ends without pass_end.
+  task automatic transparent_run(input int fault, input int abort_after);
+    op_t coordinate[8];
+    op_t op;
+    logic [DW-1:0] found[8];
+    int operations;
+    bit aborted;
+
+    distinct_words(coordinate);
+    run_transparent = 1;
+    pass_predict = 1;
+    start_run(1, 0);
+    collar_active = 1;
+
+    // The functional side writes until the pins switch, and its last write
+    // reaches the array I cycles later
+    repeat (4) drive_idle();
+    for (int a = 0; a < 8; a++) found[a] = u_sram.array[word_address(coordinate[a])];
+
+    // Prediction pass: the reads alone, back to back
+    for (int element = 0; element < PROGRAM_ELEMENTS; element++) begin
+      for (int n = 0; n < 8; n++) begin
+        int a = PROGRAM_DOWN[element] ? 7 - n : n;
+        for (int operation = 0; operation < PROGRAM_OPS[element]; operation++) begin
+          if (PROGRAM_WRITE[element][operation]) continue;
+          op = program_op(coordinate[a], element, operation);
+          op.compare = 0;
+          if (fault == FAULT_PREDICTION && element == 2 && a == 4 && operation == 1) begin
+            op.flip = random_flip();
+            op.clean = 0;
+          end
+          issue(op);
+        end
+      end
+    end
+    end_prediction();
+    check_register(3'd6, "prediction after the prediction pass");
+    check_register(3'd4, "signature after the prediction pass");
+    check_register(3'd1, "status after the prediction pass");
+    if (model_done || model_altered) fail("prediction pass set done or altered");
+
+    // Test pass, with the gap in front of each first write
+    operations = 0;
+    aborted = 0;
+    for (int element = 0; element < PROGRAM_ELEMENTS && !aborted; element++) begin
+      for (int n = 0; n < 8 && !aborted; n++) begin
+        int a = PROGRAM_DOWN[element] ? 7 - n : n;
+        for (int operation = 0; operation < PROGRAM_OPS[element]; operation++) begin
+          if (abort_after >= 0 && operations == abort_after) begin
+            aborted = 1;
+            break;
+          end
+          if (operation == PROGRAM_FIRST_WRITE[element]) begin
+            repeat (GAP_BASE > operation ? GAP_BASE - operation : 0) drive_idle();
+          end
+          op = program_op(coordinate[a], element, operation);
+          if (fault == FAULT_COMPARED && element == 2 && a == 3 && operation == 1
+              || fault == FAULT_UNCOMPARED && element == 1 && a == 5 && operation == 1) begin
+            op.flip = random_flip();
+            op.clean = 0;
+          end
+          issue(op);
+          operations++;
+        end
+      end
+    end
+
+    if (aborted) begin
+      while (cycle < last_issue + 5 + LATENCY) drive_idle();
+      collar_active = 0;
+      drive_idle();
+      collar_test = 0;
+      run_transparent = 0;
+      drive_idle();
+      return;
+    end
+
+    drive_check();
+    last_issue = cycle;
+    for (int a = 0; a < 8; a++) begin
+      if (u_sram.array[word_address(coordinate[a])] !== found[a])
+        fail($sformatf("transparent run left word %0d changed", a));
+    end
+    end_pass();
+  endtask
+
+  // Random transparent traffic in a prediction and a test pass, with first
+  // reads, signature checks and read faults anywhere
+  task automatic transparent_random(input int length);
+    run_transparent = 1;
+    pass_predict = 1;
+    start_run(1, 0);
+    collar_active = 1;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < length; i++) begin
+        op_t op;
+        case ($urandom_range(0, 9))
+          0: drive_idle();
+          1: begin
+            drive_check();
+            last_issue = cycle;
+          end
+          default: begin
+            op = random_op();
+            if (pass_predict) op.write = 0;
+            if (!op.write) begin
+              op.first = $urandom_range(0, 2) == 0;
+              op.compare = !pass_predict && !op.first && $urandom_range(0, 3) != 0;
+              op.flip = $urandom_range(0, 5) == 0 ? random_flip() : '0;
+            end
+            issue(op);
+          end
+        endcase
+      end
+      if (pass == 0) end_prediction();
+    end
+    drive_check();
+    last_issue = cycle;
+    end_pass();
+  endtask
+
+  task automatic transparent_tests();
+    check_register(3'd1, "status after reset");
+    check_register(3'd6, "prediction after reset");
+    ring_write(3'd4, {32'd0, $urandom});
+
+    // Fault-free run: base, gap, write-back, prediction and a passing check
+    transparent_run(FAULT_NONE, -1);
+    check_register(3'd1, "status after a passing transparent run");
+    check_register(3'd2, "exec status after a passing transparent run");
+    check_register(3'd3, "diagnosis after a passing transparent run");
+    check_register(3'd4, "signature after a passing transparent run");
+    check_register(3'd6, "prediction after a passing transparent run");
+    if (!model_done || !model_pass || model_fail || model_signature_fail || model_altered)
+      fail("passing transparent run did not end passed");
+    if (model_signature != model_prediction || model_prediction == 0)
+      fail("passing transparent run ended with a signature unlike its prediction");
+
+    // PREDICTION is read only
+    ring_write(3'd6, {$urandom, $urandom});
+    check_register(3'd6, "prediction after a refused write");
+
+    // A compared read fails, and so does the signature check
+    transparent_run(FAULT_COMPARED, -1);
+    check_register(3'd1, "status after a failing compare");
+    check_register(3'd2, "exec status after a failing compare");
+    check_register(3'd3, "diagnosis after a failing compare");
+    if (!model_fail || !model_signature_fail || model_pass)
+      fail("failing compare of a transparent run not reported");
+
+    // Faults seen only by the signature leave EXEC_STATUS and DIAGNOSIS alone
+    transparent_run(FAULT_UNCOMPARED, -1);
+    check_register(3'd1, "status after a read fault without compare");
+    check_register(3'd2, "exec status after a read fault without compare");
+    check_register(3'd3, "diagnosis after a read fault without compare");
+    if (model_fail || !model_signature_fail || model_pass)
+      fail("signature-only fault not reported as a signature failure");
+    transparent_run(FAULT_PREDICTION, -1);
+    check_register(3'd1, "status after a prediction pass fault");
+    check_register(3'd6, "prediction after a prediction pass fault");
+    if (model_fail || !model_signature_fail) fail("prediction fault not reported");
+
+    // The STATUS clear takes signature_fail and altered
+    ring_write(3'd1, 64'h40);
+    check_register(3'd1, "status after clear");
+
+    // Aborts: in the test pass after a write, then before any write
+    transparent_run(FAULT_NONE, 12);
+    check_register(3'd1, "status after an abort in the test pass");
+    if (!model_altered || model_done) fail("abort after a write did not leave altered");
+    ring_write(3'd1, 64'h40);
+    check_register(3'd1, "status after clearing altered");
+    transparent_run(FAULT_NONE, 0);
+    check_register(3'd1, "status after an abort before any write");
+    transparent_run(FAULT_NONE, 30);
+    check_register(3'd1, "status after a second abort");
+
+    // A run start with the collar enabled clears altered, and an ordinary
+    // run leaves PREDICTION alone
+    start_run(1, 0);
+    check_register(3'd1, "status at the start of an ordinary run");
+    collar_active = 1;
+    for (int i = 0; i < 200; i++) issue(random_op());
+    end_pass();
+    check_register(3'd1, "status after an ordinary run");
+    check_register(3'd4, "signature after an ordinary run");
+    check_register(3'd6, "prediction after an ordinary run");
+
+    // Random transparent traffic
+    for (int run = 0; run < 4; run++) begin
+      transparent_random(300);
+      for (logic [2:0] register = 1; register <= 6; register++)
+      check_register(register, "after random transparent traffic");
+    end
+  endtask
+
+  // Test sequence
+  initial begin
+    transparent_mode = $test$plusargs("transparent");
     finished = 0;
     errors = 0;
     compares_seen = 0;
@@ -868,6 +1456,8 @@ module tb_collar_env #(
     collar_test = 0;
     collar_invalid = 0;
     collar_active = 0;
+    run_transparent = 0;
+    pass_predict = 0;
     ring_cmd = 0;
     ring_reg = 0;
     ring_si = 0;
@@ -891,216 +1481,20 @@ module tb_collar_env #(
         fail("reference model disagrees with the worked example");
     end
 
-    // Registers after reset, shape and repair hook
-    check_register(3'd1, "status after reset");
-    check_register(3'd2, "exec status after reset");
-    check_register(3'd3, "diagnosis after reset");
-    check_register(3'd4, "signature after reset");
-    check_register(3'd5, "resource");
-    ring_write(3'd5, {$urandom, $urandom});
-    repeat (3) drive_idle();
-    check_register(3'd5, "resource after write");
-    ring_write(3'd4, {32'd0, $urandom});
-    check_register(3'd4, "seeded signature");
-
-    // Deselected collar takes the bypass
-    ring_select(0);
-    ring_scan(3'd2, 0, '0, 0, value, "bypass capture");
-
-    // Run 1: another collar's pass, then random operations with failures
-    start_run(1, 0);
-    for (int i = 0; i < 20; i++) begin
-      op = random_op();
-      drive_op(op);
-    end
-    collar_active = 1;
-    fork
-      begin
-        for (int i = 0; i < 500; i++) begin
-          if ($urandom_range(0, 4) == 0) drive_idle();
-          else issue(random_op());
-        end
-      end
-      begin
-        repeat (20) @(negedge clk);
-        check_register(3'd2, "exec status in test");
-        signature_before = model_signature;
-        ring_write(3'd1, 64'h40);
-        ring_write(3'd4, {32'd0, $urandom});
-        ring_write(3'd5, {$urandom, $urandom});
-        check_register(3'd1, "status after refused clear");
-        check_register(3'd2, "exec status in test");
-      end
-    join
-    op = random_op();
-    op.write = 0;
-    op.compare = 1;
-    op.flip = random_flip();
-    issue(op);
-    end_pass();
-    check_register(3'd1, "status after failing run");
-    check_register(3'd2, "exec status after failing run");
-    check_register(3'd3, "diagnosis after failing run");
-    check_register(3'd4, "signature after failing run");
-    if (!model_fail || !model_done || model_pass) fail("failing run did not end failed");
-
-    // Run 2: March-like elements that must pass
-    ring_write(3'd4, {32'd0, $urandom});
-    start_run(1, 0);
-    collar_active = 1;
-    begin
-      op_t coordinate[8];
-      logic [2:0] background;
-      bit polarity;
-      background = 3'($urandom_range(0, 5));
-      polarity   = 1'($urandom);
-      // Distinct words, so every read sees its own write
-      for (int a = 0; a < 8; a++) begin
-        bit unique_word;
-        do begin
-          coordinate[a] = random_op();
-          unique_word   = 1;
-          for (int b = 0; b < a; b++) begin
-            if (spec_address(
-                    coordinate[a].bank, coordinate[a].row, coordinate[a].col
-                ) == spec_address(
-                    coordinate[b].bank, coordinate[b].row, coordinate[b].col
-                ))
-              unique_word = 0;
-          end
-        end while (!unique_word);
-      end
-      if (T == 0) begin
-        coordinate[0].bank = 2'd1;
-        coordinate[0].row  = 10'h1FE;
-        coordinate[0].col  = 3'd1;
-      end
-      for (int element = 0; element < 5; element++) begin
-        if (element == 3 && !HAS_MASK) break;
-        for (int a = 0; a < 8; a++) begin
-          op = coordinate[a];
-          op.bg = background;
-          op.element = 5'(element);
-          op.repeat_index = 4'(element);
-          op.flip = '0;
-          op.clean = 1;
-          op.masked = 0;
-          op.example = 0;
-          case (element)
-            0: begin
-              op.write = 1;
-              op.compare = 0;
-              op.pol = polarity;
-              op.operation = 0;
-              op.example = T == 0 && a == 0 && !polarity && background == 0;
-              issue(op);
-            end
-            1, 2: begin
-              op.write = 0;
-              op.compare = 1;
-              op.pol = element == 1 ? polarity : !polarity;
-              op.operation = 0;
-              issue(op);
-              op.compare   = 0;
-              op.operation = 1;
-              issue(op);
-              if (element == 1) begin
-                op.write = 1;
-                op.pol = !polarity;
-                op.operation = 2;
-                issue(op);
-              end
-            end
-            3: begin
-              op.write = 1;
-              op.compare = 0;
-              op.masked = 1;
-              op.pol = polarity;
-              issue(op);
-            end
-            default: begin
-              op.write = 0;
-              op.compare = 1;
-              op.masked = 1;
-              op.pol = polarity;
-              issue(op);
-            end
-          endcase
-          if ($urandom_range(0, 5) == 0) drive_idle();
-        end
-      end
-      if (T == 0) begin
-        op = coordinate[0];
-        op.write = 1;
-        op.compare = 0;
-        op.masked = 0;
-        op.bg = 0;
-        op.pol = 0;
-        op.flip = '0;
-        op.clean = 0;
-        op.example = 1;
-        issue(op);
-      end
-    end
-    end_pass();
-    check_register(3'd1, "status after passing run");
-    check_register(3'd2, "exec status after passing run");
-    check_register(3'd3, "diagnosis after passing run");
-    check_register(3'd4, "signature after passing run");
-    if (model_fail || !model_pass) fail("passing run did not pass");
-
-    // Run 3: invalid test
-    start_run(0, 1);
-    repeat (10) drive_idle();
-    end_pass();
-    check_register(3'd1, "status after invalid run");
-    check_register(3'd2, "exec status after invalid run");
-    if (!model_invalid || !model_done) fail("invalid run not reported");
-
-    // Clear out of test, then a run start that does not enable the collar
-    signature_before = model_signature;
-    ring_write(3'd1, 64'h40);
-    check_register(3'd1, "status after clear");
-    check_register(3'd2, "exec status after clear");
-    check_register(3'd3, "diagnosis after clear");
-    check_register(3'd4, "signature after clear");
-    if (model_signature != signature_before) fail("clear changed the signature");
-    start_run(1, 0);
-    collar_active = 1;
-    op = random_op();
-    op.write = 0;
-    op.compare = 1;
-    op.flip = random_flip();
-    issue(op);
-    end_pass();
-    start_run(0, 0);
-    end_pass();
-    check_register(3'd1, "status kept by a run without the collar");
-
-    // Run 4: reset in mid-run, then a short run
-    start_run(1, 0);
-    collar_active = 1;
-    for (int i = 0; i < 40; i++) issue(random_op());
-    rst_n = 0;
-    for (int i = 0; i < 3; i++) issue(random_op());
-    @(negedge clk);
-    rst_n = 1;
-    collar_active = 0;
-    collar_test = 0;
-    repeat (2) drive_idle();
-    for (logic [2:0] register = 1; register <= 5; register++)
-    check_register(register, "after reset");
-    start_run(1, 0);
-    collar_active = 1;
-    for (int i = 0; i < 60; i++) issue(random_op());
-    end_pass();
-    check_register(3'd1, "status after the run following reset");
-    check_register(3'd3, "diagnosis after the run following reset");
+    if (transparent_mode) transparent_tests();
+    else ordinary_tests();
 
     repeat (10) drive_idle();
     errors += sram_errors;
     if (compares_seen < 100 || fails_seen < 10)
       fail($sformatf("too few compares (%0d) or failures (%0d)", compares_seen, fails_seen));
+    if (transparent_mode && (firsts_seen < 100 || checks_seen < 8 || check_fails_seen < 4))
+      fail($sformatf(
+           "too few first reads (%0d), signature checks (%0d) or failing checks (%0d)",
+           firsts_seen,
+           checks_seen,
+           check_fails_seen
+           ));
     $display("type %0d collar %0d.%0d: %0d compares, %0d failing, %0d errors", T, GROUP, COLLAR,
              compares_seen, fails_seen, errors);
     finished = 1;
