@@ -4,5 +4,6 @@ seq/cmb_ring_master.v
 seq/cmb_seq_program.v
 seq/cmb_seq_regs.v
 seq/cmb_seq_pass.v
+seq/cmb_seq_element.v
 seq/cmb_seq_issue.v
 seq/cmb_ram_sequencer.v

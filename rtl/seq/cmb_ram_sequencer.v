@@ -106,6 +106,7 @@ module cmb_ram_sequencer #(
   wire [1:0] program_select;
   wire sequential_mode;
   wire [4:0] run_options;
+  wire transparent_mode;
   wire [COLLARS-1:0] collar_enable;
   wire [5:0] user_length;
   wire [23:0] pause0;
@@ -120,7 +121,7 @@ module cmb_ram_sequencer #(
   wire [COLLARS-1:0] fail_map;
   wire [COLLARS-1:0] collar_invalid_map;
   wire [33:0] test_cycle;
-  wire [15:0] summary;
+  wire [16:0] summary;
   wire truncated;
   wire status_truncated;
   wire diagnosis;
@@ -199,6 +200,7 @@ module cmb_ram_sequencer #(
       .program_select (program_select),
       .sequential_mode(sequential_mode),
       .run_options    (run_options),
+      .transparent_mode(transparent_mode),
       .collar_enable  (collar_enable),
       .user_length    (user_length),
       .pause0         (pause0),
@@ -239,6 +241,7 @@ module cmb_ram_sequencer #(
       .read_cfg        (read_cfg),
       .read_ops        (read_ops),
       .program_select  (program_select),
+      .transparent_mode(transparent_mode),
       .user_length     (user_length),
       .pause0          (pause0),
       .pause1          (pause1),
@@ -272,6 +275,7 @@ module cmb_ram_sequencer #(
       .collar_enable    (collar_enable),
       .collar_valid     (collar_valid),
       .sequential_mode  (sequential_mode),
+      .transparent_mode (transparent_mode),
       .run_options      (run_options),
       .resume_collar    (resume_collar),
       .diagnosis        (diagnosis),
@@ -299,6 +303,8 @@ module cmb_ram_sequencer #(
       .run_resume       (run_resume),
       .run_analysis     (run_analysis),
       .run_apply_end    (run_apply_end),
+      .run_transparent  (run_transparent),
+      .pass_predict     (pass_predict),
       .status_done      (status_done),
       .status_fail      (status_fail),
       .status_aborted   (status_aborted),
@@ -318,6 +324,8 @@ module cmb_ram_sequencer #(
       .clk              (clk),
       .rst_n            (rst_n),
       .run_start        (run_start),
+      .run_transparent  (run_transparent),
+      .pass_predict     (pass_predict),
       .credit_mode      (credit_mode),
       .pass_prime       (pass_prime),
       .pass_setup       (pass_setup),
@@ -350,6 +358,8 @@ module cmb_ram_sequencer #(
       .tb_element       (tb_element),
       .tb_operation     (tb_operation),
       .tb_repeat        (tb_repeat),
+      .tb_first         (tb_first),
+      .tb_sigcheck      (tb_sigcheck),
       .fail_flag        (fail_flag),
       .fail_bits        (fail_bits),
       .credit_return    (credit_return),
@@ -399,31 +409,6 @@ module cmb_ram_sequencer #(
       cmb_ram_sequencer_collar_count_out_of_range u_out_of_range ();
     end
   endgenerate
-
-  // Transparent run outputs
-  reg tb_first_reg;
-  reg tb_sigcheck_reg;
-  reg run_transparent_reg;
-  reg pass_predict_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tb_first_reg        <= 1'b0;
-      tb_sigcheck_reg     <= 1'b0;
-      run_transparent_reg <= 1'b0;
-      pass_predict_reg    <= 1'b0;
-    end else begin
-      tb_first_reg        <= 1'b0;
-      tb_sigcheck_reg     <= 1'b0;
-      run_transparent_reg <= 1'b0;
-      pass_predict_reg    <= 1'b0;
-    end
-  end
-
-  assign tb_first = tb_first_reg;
-  assign tb_sigcheck = tb_sigcheck_reg;
-  assign run_transparent = run_transparent_reg;
-  assign pass_predict = pass_predict_reg;
 
   assign program_long = truncated && run_logging;
   assign credit_stall = status_stalled;

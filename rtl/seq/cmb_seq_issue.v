@@ -5,6 +5,9 @@
 // at any boundary. The issue register drives the test bus, and a shadow of
 // every issued operation is delayed to the fail return register of the
 // pass's memory type. Diagnosis elements take datalog credits per address.
+// A transparent run issues each pass twice: the prediction pass keeps only
+// the reads, and the test pass puts empty slots before each address's first
+// write and ends with a signature check slot.
 module cmb_seq_issue #(
     parameter integer GROUP = 0,
     parameter integer CREDIT_DEPTH = 18
@@ -13,6 +16,8 @@ module cmb_seq_issue #(
     input rst_n,
 
     input run_start,
+    input run_transparent,
+    input pass_predict,
     input credit_mode,
     input pass_prime,
     input pass_setup,
@@ -47,6 +52,8 @@ module cmb_seq_issue #(
     output [4:0] tb_element,
     output [2:0] tb_operation,
     output [3:0] tb_repeat,
+    output tb_first,
+    output tb_sigcheck,
 
     input fail_flag,
     input [cmb_group_width(GROUP)-1:0] fail_bits,
@@ -83,9 +90,11 @@ module cmb_seq_issue #(
   // bank, row, col
   localparam integer SHADOW_W = 1 + CYCLE_W + 5 + 3 + 4 + INDEX_W + 2 + 10 + 3;
 
-  localparam [1:0] G_IDLE = 2'd0;
-  localparam [1:0] G_PAUSE = 2'd1;
-  localparam [1:0] G_OPS = 2'd2;
+  localparam [2:0] G_IDLE = 3'd0;
+  localparam [2:0] G_PAUSE = 3'd1;
+  localparam [2:0] G_OPS = 3'd2;
+  localparam [2:0] G_GAP = 3'd3;
+  localparam [2:0] G_CHECK = 3'd4;
 
   localparam integer OP_READ = 0;
   localparam integer OP_VALUE = 1;
@@ -102,6 +111,9 @@ module cmb_seq_issue #(
   reg [PAUSE_W-1:0] cur_pause_last_reg;
   reg cur_pause_one_reg;
   reg cur_has_pause_reg;
+  reg [23:0] cur_operations_reg;
+  reg [2:0] cur_gap_operation_reg;
+  reg [3:0] cur_gap_length_reg;
   reg [21:0] next_cfg_reg;
   reg [31:0] next_ops_reg;
   reg [3:0] next_log_reg;
@@ -110,8 +122,8 @@ module cmb_seq_issue #(
   reg next_found_reg;
 
   // Slot position
-  reg [1:0] state_reg;
-  reg [1:0] state_next;
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
   reg [3:0] repeat_reg;
   reg [3:0] repeat_next;
   reg repeat_last_reg;
@@ -124,6 +136,10 @@ module cmb_seq_issue #(
   reg [2:0] op_next;
   reg op_last_reg;
   reg op_last_next;
+  reg [3:0] gap_reg;
+  reg [3:0] gap_next;
+  reg gap_last_reg;
+  reg gap_last_next;
   reg [CYCLE_W-1:0] cycle_reg;
   reg [CYCLE_W-1:0] cycle_next;
   reg [CREDIT_W-1:0] credits_reg;
@@ -143,8 +159,28 @@ module cmb_seq_issue #(
   wire cur_diagnosis = cur_cfg_reg[21];
   wire cur_has_ops = cur_op_count != 4'd0;
 
+  // Next element as this pass issues it
+  wire test_pass = run_transparent && !pass_predict;
+  wire [3:0] next_op_count;
+  wire [31:0] next_slot_ops;
+  wire [23:0] next_operations;
+  wire [2:0] next_gap_operation;
+  wire [3:0] next_gap_length;
+
+  cmb_seq_element u_element (
+      .op_count       (next_cfg_reg[3:0]),
+      .ops            (next_ops_reg),
+      .predict        (pass_predict),
+      .test           (test_pass),
+      .latency        (pass_latency),
+      .slot_count     (next_op_count),
+      .slot_ops       (next_slot_ops),
+      .slot_operations(next_operations),
+      .gap_operation  (next_gap_operation),
+      .gap_length     (next_gap_length)
+  );
+
   // Next element fields
-  wire [3:0] next_op_count = next_cfg_reg[3:0];
   wire next_has_pause = next_pause_reg != {PAUSE_W{1'b0}};
   wire [PAUSE_W-1:0] next_pause_last = next_pause_reg - 1'b1;
   wire next_pause_one = next_pause_reg == {{PAUSE_W - 1{1'b0}}, 1'b1};
@@ -153,9 +189,11 @@ module cmb_seq_issue #(
   wire address_last;
   wire in_ops = state_reg == G_OPS;
   wire in_pause = state_reg == G_PAUSE;
+  wire in_gap = state_reg == G_GAP;
+  wire in_check = state_reg == G_CHECK;
   wire group_head = in_ops && op_reg == 3'd0;
   wire stall = credit_mode && group_head && {4'd0, cur_log_reg} > credits_reg;
-  wire slot = (in_ops || in_pause) && !stall && !issue_stop;
+  wire slot = (in_ops || in_pause || in_gap || in_check) && !stall && !issue_stop;
   wire [3:0] nibble = cur_ops_reg[op_reg*4+:4];
 
   // Read index in program order
@@ -183,8 +221,11 @@ module cmb_seq_issue #(
   wire pause_to_ops = slot && in_pause && pause_last_reg && cur_has_ops;
   wire element_end = repeat_end && repeat_last_reg;
   wire load_element = !issue_stop && (pass_setup || element_end) && next_found_reg;
-  wire pass_finished = !issue_stop && (pass_setup || element_end) && !next_found_reg;
+  wire slots_end = !issue_stop && (pass_setup || element_end) && !next_found_reg;
+  wire pass_finished = test_pass ? slot && in_check : slots_end;
   wire address_advance = slot && in_ops && op_last_reg && !address_last;
+  wire gap_start = slot && in_ops && !op_last_reg && cur_gap_length_reg != 4'd0
+      && {1'b0, op_reg} + 4'd1 == {1'b0, cur_gap_operation_reg};
 
   always @* begin
     state_next = state_reg;
@@ -194,10 +235,14 @@ module cmb_seq_issue #(
     pause_last_next = pause_last_reg;
     op_next = op_reg;
     op_last_next = op_last_reg;
+    gap_next = gap_reg;
+    gap_last_next = gap_last_reg;
     address_restart = 1'b0;
 
     if (issue_stop || pass_finished) begin
       state_next = G_IDLE;
+    end else if (slots_end) begin
+      state_next = G_CHECK;
     end else if (load_element) begin
       repeat_next = 4'd0;
       repeat_last_next = next_cfg_reg[20:17] == 4'd0;
@@ -232,7 +277,16 @@ module cmb_seq_issue #(
     end else if (slot && in_pause) begin
       pause_next = pause_reg - 1'b1;
       pause_last_next = pause_reg == {{PAUSE_W - 1{1'b0}}, 1'b1};
+    end else if (slot && in_gap) begin
+      gap_next = gap_reg - 1'b1;
+      gap_last_next = gap_reg == 4'd2;
+      if (gap_last_reg) state_next = G_OPS;
     end else if (slot && in_ops) begin
+      if (gap_start) begin
+        state_next = G_GAP;
+        gap_next = cur_gap_length_reg;
+        gap_last_next = cur_gap_length_reg == 4'd1;
+      end
       if (op_last_reg) begin
         op_next = 3'd0;
         op_last_next = cur_op_count == 4'd1;
@@ -299,6 +353,9 @@ module cmb_seq_issue #(
       cur_pause_last_reg <= {PAUSE_W{1'b0}};
       cur_pause_one_reg <= 1'b0;
       cur_has_pause_reg <= 1'b0;
+      cur_operations_reg <= 24'd0;
+      cur_gap_operation_reg <= 3'd0;
+      cur_gap_length_reg <= 4'd0;
       next_cfg_reg <= 22'd0;
       next_ops_reg <= 32'd0;
       next_log_reg <= 4'd0;
@@ -307,14 +364,17 @@ module cmb_seq_issue #(
       next_found_reg <= 1'b0;
     end else begin
       if (load_element) begin
-        cur_cfg_reg <= next_cfg_reg;
-        cur_ops_reg <= next_ops_reg;
+        cur_cfg_reg <= {next_cfg_reg[21:4], next_op_count};
+        cur_ops_reg <= next_slot_ops;
         cur_log_reg <= next_log_reg;
         cur_index_reg <= next_index_reg;
         cur_read_base_reg <= pass_setup ? {INDEX_W{1'b0}} : cur_read_base_reg + cur_compare_count;
         cur_pause_last_reg <= next_pause_last;
         cur_pause_one_reg <= next_pause_one;
         cur_has_pause_reg <= next_has_pause;
+        cur_operations_reg <= next_operations;
+        cur_gap_operation_reg <= next_gap_operation;
+        cur_gap_length_reg <= next_gap_length;
       end
       if (prefetch) begin
         next_cfg_reg   <= {fetch_cfg[23:19], fetch_cfg[16:0]};
@@ -336,6 +396,8 @@ module cmb_seq_issue #(
       pause_last_reg <= 1'b0;
       op_reg <= 3'd0;
       op_last_reg <= 1'b0;
+      gap_reg <= 4'd0;
+      gap_last_reg <= 1'b0;
       cycle_reg <= {CYCLE_W{1'b0}};
       credits_reg <= CREDIT_LOAD;
       stalled_reg <= 1'b0;
@@ -347,6 +409,8 @@ module cmb_seq_issue #(
       pause_last_reg <= pause_last_next;
       op_reg <= op_next;
       op_last_reg <= op_last_next;
+      gap_reg <= gap_next;
+      gap_last_reg <= gap_last_next;
       cycle_reg <= cycle_next;
       credits_reg <= credits_next;
       stalled_reg <= stall && !issue_stop;
@@ -377,7 +441,10 @@ module cmb_seq_issue #(
   );
 
   // Issue register
+  // The first read of an address in a transparent run loads the collar's
+  // base and is never compared
   wire issue = slot && in_ops;
+  wire first_read = run_transparent && op_reg == 3'd0;
   reg tb_valid_reg;
   reg tb_write_reg;
   reg tb_compare_reg;
@@ -390,6 +457,8 @@ module cmb_seq_issue #(
   reg [4:0] tb_element_reg;
   reg [2:0] tb_operation_reg;
   reg [3:0] tb_repeat_reg;
+  reg tb_first_reg;
+  reg tb_sigcheck_reg;
   reg issue_loggable_reg;
   reg [INDEX_W-1:0] issue_read_index_reg;
   reg [CYCLE_W-1:0] issue_cycle_reg;
@@ -408,14 +477,17 @@ module cmb_seq_issue #(
       tb_element_reg <= 5'd0;
       tb_operation_reg <= 3'd0;
       tb_repeat_reg <= 4'd0;
+      tb_first_reg <= 1'b0;
+      tb_sigcheck_reg <= 1'b0;
       issue_loggable_reg <= 1'b0;
       issue_read_index_reg <= {INDEX_W{1'b0}};
       issue_cycle_reg <= {CYCLE_W{1'b0}};
     end else begin
       tb_valid_reg <= issue;
+      tb_sigcheck_reg <= slot && in_check;
       if (issue) begin
         tb_write_reg <= !nibble[OP_READ];
-        tb_compare_reg <= nibble[OP_READ] && nibble[OP_COMPARE];
+        tb_compare_reg <= nibble[OP_READ] && nibble[OP_COMPARE] && !first_read && !pass_predict;
         tb_masked_reg <= nibble[OP_MASKED];
         tb_bank_reg <= address_bank;
         tb_row_reg <= address_row;
@@ -423,8 +495,9 @@ module cmb_seq_issue #(
         tb_background_reg <= cur_background;
         tb_polarity_reg <= cur_polarity ^ nibble[OP_VALUE];
         tb_element_reg <= cur_index_reg;
-        tb_operation_reg <= op_reg;
+        tb_operation_reg <= cur_operations_reg[op_reg*3+:3];
         tb_repeat_reg <= repeat_reg;
+        tb_first_reg <= first_read;
         issue_loggable_reg <= cur_diagnosis && nibble[OP_READ] && nibble[OP_COMPARE];
         issue_read_index_reg <= cur_read_base_reg + reads_before;
         issue_cycle_reg <= cycle_reg;
@@ -510,6 +583,8 @@ module cmb_seq_issue #(
   assign tb_element = tb_element_reg;
   assign tb_operation = tb_operation_reg;
   assign tb_repeat = tb_repeat_reg;
+  assign tb_first = tb_first_reg;
+  assign tb_sigcheck = tb_sigcheck_reg;
 
   assign return_fail = fail_flag_reg;
   assign shadow_valid = shadow_valid_reg[SHADOW_DEPTH-1];

@@ -4,6 +4,8 @@
 // run. The issue stage reports the pass's last slot, and we wait for its
 // fail return register before the next pass begins or the run ends. An
 // abort stops issue at once and ends the run after the deepest latency.
+// In a transparent run every pass is run twice, first as a prediction pass
+// and then as the test pass, with the same collars.
 module cmb_seq_pass #(
     parameter integer GROUP = 0,
     parameter integer COLLARS = 16
@@ -23,6 +25,7 @@ module cmb_seq_pass #(
     input [COLLARS-1:0] collar_enable,
     input [COLLARS-1:0] collar_valid,
     input sequential_mode,
+    input transparent_mode,
     input [4:0] run_options,
     input [3:0] resume_collar,
     input diagnosis,
@@ -52,6 +55,8 @@ module cmb_seq_pass #(
     output run_resume,
     output run_analysis,
     output run_apply_end,
+    output run_transparent,
+    output pass_predict,
 
     output status_done,
     output status_fail,
@@ -174,6 +179,9 @@ module cmb_seq_pass #(
   reg run_resume_reg;
   reg run_analysis_reg;
   reg run_apply_end_reg;
+  reg run_transparent_reg;
+  reg pass_predict_reg;
+  reg pass_predict_next;
 
   // A finished run waits in ST_END while an analyser is busy, and ctrl_done
   // follows analysis_busy in the same cycle. An aborted run ends on its own
@@ -188,8 +196,9 @@ module cmb_seq_pass #(
       && state_reg != ST_END;
   wire abort_run = abort_issue || (ctrl_abort && state_reg == ST_END && !finishing);
 
-  // A resume run tests only the resume collar, whatever COLLAR_EN holds
-  wire resume_mode = run_options[OPTION_RESUME] && diagnosis;
+  // A resume run tests only the resume collar, whatever COLLAR_EN holds. A
+  // transparent run never resumes, logs, analyses or applies.
+  wire resume_mode = run_options[OPTION_RESUME] && diagnosis && !transparent_mode;
   wire [COLLARS-1:0] resume_collar_bit = {{COLLARS - 1{1'b0}}, 1'b1} << resume_collar;
   wire [COLLARS-1:0] run_collars = resume_mode ? resume_collar_bit : collar_enable;
   wire sequential_run = sequential_mode || diagnosis || resume_mode;
@@ -251,6 +260,7 @@ module cmb_seq_pass #(
     collar_invalid_next = collar_invalid_reg;
     collar_active_next = collar_active_reg;
     pass_end_next = 1'b0;
+    pass_predict_next = pass_predict_reg;
     done_next = done_reg;
     fail_next = fail_reg;
     aborted_next = aborted_reg;
@@ -264,6 +274,7 @@ module cmb_seq_pass #(
       collar_test_next = {COLLARS{1'b0}};
       collar_invalid_next = {COLLARS{1'b0}};
       collar_active_next = {COLLARS{1'b0}};
+      pass_predict_next = 1'b0;
     end
 
     // Failures of the passes, aborted ones included
@@ -288,16 +299,22 @@ module cmb_seq_pass #(
           end
         end
         ST_SELECT: begin
-          if (!pass_left) begin
+          // The prediction pass just ended, so its test pass follows
+          if (pass_predict_reg) begin
+            state_next = ST_SETUP;
+            pass_predict_next = 1'b0;
+          end else if (!pass_left) begin
             state_next = ST_END;
           end else if (sequential_reg) begin
             state_next = ST_SETUP;
+            pass_predict_next = run_transparent_reg;
             remaining_collars_next = remaining_collars_reg & ~first_collar_bit;
             pass_type_next = COLLAR_TYPES[first_collar*3+:3];
             pass_collar_next = first_collar;
             collar_active_next = first_collar_bit;
           end else begin
             state_next = ST_SETUP;
+            pass_predict_next = run_transparent_reg;
             remaining_types_next = remaining_types_reg & ~first_type_bit;
             pass_type_next = first_type;
             pass_collar_next = first_active;
@@ -314,8 +331,10 @@ module cmb_seq_pass #(
         ST_DRAIN: begin
           if (count_reg == {COUNT_W{1'b0}}) begin
             pass_end_next = 1'b1;
-            done_map_next = done_map_reg | collar_active_reg;
-            if (pass_left) begin
+            if (!pass_predict_reg) begin
+              done_map_next = done_map_reg | collar_active_reg;
+            end
+            if (pass_left || pass_predict_reg) begin
               state_next = ST_SELECT;
             end else begin
               state_next = ST_END;
@@ -345,6 +364,7 @@ module cmb_seq_pass #(
       collar_test_next = tested;
       collar_invalid_next = run_collars & ~collar_valid;
       collar_active_next = {COLLARS{1'b0}};
+      pass_predict_next = 1'b0;
       done_next = 1'b0;
       fail_next = 1'b0;
       aborted_next = 1'b0;
@@ -364,13 +384,15 @@ module cmb_seq_pass #(
       run_resume_reg <= 1'b0;
       run_analysis_reg <= 1'b0;
       run_apply_end_reg <= 1'b0;
+      run_transparent_reg <= 1'b0;
     end else if (start_run) begin
-      run_logging_reg <= diagnosis;
+      run_logging_reg <= diagnosis && !transparent_mode;
       run_drop_reg <= run_options[OPTION_DROP];
       run_bitmap_reg <= run_options[OPTION_BITMAP];
       run_resume_reg <= resume_mode;
-      run_analysis_reg <= run_options[OPTION_ANALYSIS] && !resume_mode;
-      run_apply_end_reg <= run_options[OPTION_APPLY_END] && !diagnosis;
+      run_analysis_reg <= run_options[OPTION_ANALYSIS] && !resume_mode && !transparent_mode;
+      run_apply_end_reg <= run_options[OPTION_APPLY_END] && !diagnosis && !transparent_mode;
+      run_transparent_reg <= transparent_mode;
     end
   end
 
@@ -388,6 +410,7 @@ module cmb_seq_pass #(
       collar_invalid_reg <= {COLLARS{1'b0}};
       collar_active_reg <= {COLLARS{1'b0}};
       pass_end_reg <= 1'b0;
+      pass_predict_reg <= 1'b0;
       done_reg <= 1'b0;
       fail_reg <= 1'b0;
       aborted_reg <= 1'b0;
@@ -410,6 +433,7 @@ module cmb_seq_pass #(
       collar_invalid_reg <= collar_invalid_next;
       collar_active_reg <= collar_active_next;
       pass_end_reg <= pass_end_next;
+      pass_predict_reg <= pass_predict_next;
       done_reg <= done_next;
       fail_reg <= fail_next;
       aborted_reg <= aborted_next;
@@ -450,6 +474,8 @@ module cmb_seq_pass #(
   assign run_resume = run_resume_reg;
   assign run_analysis = run_analysis_reg;
   assign run_apply_end = run_apply_end_reg;
+  assign run_transparent = run_transparent_reg;
+  assign pass_predict = pass_predict_reg;
 
   assign status_done = done_reg || finishing;
   assign status_fail = fail_reg;

@@ -3,6 +3,8 @@
 // keep a summary of the selected program (orders, strides, masks, reads)
 // registered as elements are written, so the per-collar validity and the
 // list of elements that own issue slots are a few gates each at run start.
+// The polarity rules of a transparent run are kept the same way, as a tree
+// over the user elements.
 module cmb_seq_program #(
     parameter integer GROUP = 0,
     parameter integer COLLARS = 16
@@ -19,12 +21,13 @@ module cmb_seq_program #(
     output [31:0] read_ops,
 
     input [ 1:0] program_select,
+    input        transparent_mode,
     input [ 5:0] user_length,
     input [23:0] pause0,
     input [23:0] pause1,
     input [23:0] pause2,
 
-    output [15:0] summary,
+    output [16:0] summary,
     output truncated,
     output status_truncated,
     output diagnosis,
@@ -60,6 +63,7 @@ module cmb_seq_program #(
   localparam [1:0] MODE_STRIDE = 2'd2;
 
   localparam integer OP_READ = 0;
+  localparam integer OP_VALUE = 1;
   localparam integer OP_COMPARE = 2;
   localparam integer OP_MASKED = 3;
 
@@ -306,7 +310,8 @@ module cmb_seq_program #(
         default: pause_value = 24'd0;
       endcase
       element_slots[element] = element_in_program[element]
-          && (element_has_ops[element] || pause_value != 24'd0);
+          && (element_has_ops[element] || pause_value != 24'd0)
+          && !(element == 0 && transparent_mode && program_select == PROGRAM_MARCH);
     end
   end
 
@@ -426,6 +431,94 @@ module cmb_seq_program #(
     end
   end
 
+  // Polarity check of the user program
+  // Every element with operations is reduced to its entry polarity (what its
+  // first read expects), its exit polarity (what its last write leaves) and
+  // whether its own operations keep the rules. Neighbours then combine in a
+  // tree that steps over elements without operations.
+  localparam integer NODE_W = 4;
+  localparam integer NODE_HAS = 3;
+  localparam integer NODE_ENTRY = 2;
+  localparam integer NODE_EXIT = 1;
+  localparam integer NODE_OK = 0;
+  localparam integer NODES = 2 * ELEMENTS - 1;
+
+  function [NODE_W-1:0] polarity_combine;
+    input [NODE_W-1:0] left;
+    input [NODE_W-1:0] right;
+    begin
+      polarity_combine[NODE_HAS] = left[NODE_HAS] || right[NODE_HAS];
+      polarity_combine[NODE_ENTRY] = left[NODE_HAS] ? left[NODE_ENTRY] : right[NODE_ENTRY];
+      polarity_combine[NODE_EXIT] = right[NODE_HAS] ? right[NODE_EXIT] : left[NODE_EXIT];
+      polarity_combine[NODE_OK] = left[NODE_OK] && right[NODE_OK]
+          && !(left[NODE_HAS] && right[NODE_HAS] && left[NODE_EXIT] != right[NODE_ENTRY]);
+    end
+  endfunction
+
+  reg [NODES*NODE_W-1:0] polarity_tree;
+  reg [3:0] user_op_count;
+  reg [OPS_W-1:0] user_ops;
+  reg user_polarity;
+  reg entry_polarity;
+  reg current_polarity;
+  reg op_polarity;
+  reg element_ok;
+  integer node;
+
+  always @* begin
+    for (element = 0; element < ELEMENTS; element = element + 1) begin
+      user_op_count = user_cfg_reg[element*CFG_W+:4];
+      user_polarity = user_cfg_reg[element*CFG_W+16];
+      user_ops = user_ops_reg[element*OPS_W+:OPS_W];
+      entry_polarity = user_polarity ^ user_ops[OP_VALUE];
+      current_polarity = entry_polarity;
+      element_ok = user_ops[OP_READ];
+      for (op = 1; op < OPS_PER_ELEMENT; op = op + 1) begin
+        op_polarity = user_polarity ^ user_ops[op*4+OP_VALUE];
+        if (op[3:0] < user_op_count) begin
+          if (user_ops[op*4+OP_READ]) begin
+            element_ok = element_ok && op_polarity == current_polarity;
+          end else begin
+            current_polarity = op_polarity;
+          end
+        end
+      end
+      if (user_cfg_reg[element*CFG_W+19+:4] != 4'd0) begin
+        element_ok = element_ok && current_polarity == entry_polarity;
+      end
+      if (element[5:0] < user_length && user_op_count != 4'd0) begin
+        polarity_tree[(ELEMENTS-1+element)*NODE_W+:NODE_W] =
+            {1'b1, entry_polarity, current_polarity, element_ok};
+      end else begin
+        polarity_tree[(ELEMENTS-1+element)*NODE_W+:NODE_W] = {3'b000, 1'b1};
+      end
+    end
+    for (node = ELEMENTS - 2; node >= 0; node = node - 1) begin
+      polarity_tree[node*NODE_W+:NODE_W] = polarity_combine(
+          polarity_tree[(2*node+1)*NODE_W+:NODE_W], polarity_tree[(2*node+2)*NODE_W+:NODE_W]);
+    end
+  end
+
+  // The contents start and must end as found (polarity 0)
+  wire [NODE_W-1:0] polarity_root = polarity_tree[0+:NODE_W];
+  wire user_polarity_ok = polarity_root[NODE_OK]
+      && !(polarity_root[NODE_HAS] && (polarity_root[NODE_ENTRY] || polarity_root[NODE_EXIT]));
+  reg user_polarity_ok_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      user_polarity_ok_reg <= 1'b1;
+    end else begin
+      user_polarity_ok_reg <= user_polarity_ok;
+    end
+  end
+
+  // Transparent March C- passes by construction, and the diagnosis sequence
+  // fails on its diagnosis elements
+  wire transparent_ok = program_select == PROGRAM_MARCH
+      || (program_select == PROGRAM_USER && user_polarity_ok_reg && !masked_used_reg
+      && !diagnosis_used_reg);
+
   // Register view of the read count
   // PROG_SUMMARY and SEQ_STATUS.truncated take the last adder stage
   // combinationally, because the store write is a cycle late and a read three
@@ -434,7 +527,7 @@ module cmb_seq_program #(
   wire [7:0] read_summary = reads_next[8] ? 8'hFF : reads_next[7:0];
 
   assign summary = {
-    read_summary, stride_max, diagnosis_used_reg, masked_used_reg, bank_fast_reg, column_fast_reg
+    transparent_ok, read_summary, stride_max, diagnosis_used_reg, masked_used_reg, bank_fast_reg, column_fast_reg
   };
   assign status_truncated = reads_next > TRUNCATE_READS[READS_W-1:0];
   assign truncated = reads_reg > TRUNCATE_READS[READS_W-1:0];
@@ -458,7 +551,8 @@ module cmb_seq_program #(
           && (row_strides_reg >> row_bits) == {STRIDES{1'b0}}
           && (column_strides_reg >> col_bits) == {STRIDES{1'b0}}
           && (bank_strides_reg >> bank_bits) == {STRIDES{1'b0}}
-          && !(masked_used_reg && COLLAR_BIT_MASK[collar*4] == 1'b0);
+          && !(masked_used_reg && COLLAR_BIT_MASK[collar*4] == 1'b0)
+          && !(transparent_mode && !transparent_ok);
     end
   end
 

@@ -33,7 +33,7 @@ module cmb_seq_regs #(
     input [COLLARS-1:0] fail_map,
     input [COLLARS-1:0] invalid_map,
     input [33:0] test_cycle,
-    input [15:0] summary,
+    input [16:0] summary,
     input truncated,
     input log_overflow,
     input syn_overflow,
@@ -43,6 +43,7 @@ module cmb_seq_regs #(
     output [1:0] program_select,
     output sequential_mode,
     output [4:0] run_options,
+    output transparent_mode,
     output [COLLARS-1:0] collar_enable,
     output [5:0] user_length,
     output [23:0] pause0,
@@ -116,8 +117,10 @@ module cmb_seq_regs #(
   localparam [2:0] REG_STATUS = 3'd1;
   localparam [2:0] REG_SIGNATURE = 3'd4;
   localparam [2:0] REG_RESOURCE = 3'd5;
+  localparam [2:0] REG_INVALID = 3'd7;
+  localparam integer RUN_CFG_W = 9;
 
-  reg [7:0] run_cfg_reg;
+  reg [RUN_CFG_W-1:0] run_cfg_reg;
   reg [COLLARS-1:0] collar_enable_reg;
   reg [5:0] length_reg;
   reg [23:0] pause0_reg;
@@ -191,9 +194,9 @@ module cmb_seq_regs #(
   wire ring_request_write = wdata[8];
   wire ring_register_writable = ring_request_register == REG_STATUS
       || ring_request_register == REG_SIGNATURE || ring_request_register == REG_RESOURCE;
-  // A write to EXEC_STATUS or DIAGNOSIS fails like a register number out of
-  // range, so it leaves RING_CTRL.error alone
-  wire ring_register_bad = ring_request_register == 3'd0 || ring_request_register > REG_RESOURCE
+  // A write to EXEC_STATUS, DIAGNOSIS or PREDICTION fails like a register
+  // number out of range, so it leaves RING_CTRL.error alone
+  wire ring_register_bad = ring_request_register == 3'd0 || ring_request_register == REG_INVALID
       || (ring_request_write && !ring_register_writable);
   wire ring_collar_missing = !COLLAR_PRESENT[ring_request_collar];
   wire ring_request_bad = ring_register_bad || ring_collar_missing;
@@ -261,7 +264,7 @@ module cmb_seq_regs #(
         RUN_CFG: begin
           writable   = !locked;
           write_ok   = wdata[1:0] != PROGRAM_INVALID;
-          read_value = {24'd0, run_cfg_reg};
+          read_value = {{32 - RUN_CFG_W{1'b0}}, run_cfg_reg};
         end
         COLLAR_EN: begin
           writable   = !locked;
@@ -294,7 +297,7 @@ module cmb_seq_regs #(
         end
         PROG_SUMMARY: begin
           writable   = 1'b0;
-          read_value = {16'd0, summary};
+          read_value = {15'd0, summary};
         end
         PAUSE0: begin
           writable   = !locked;
@@ -348,7 +351,7 @@ module cmb_seq_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_cfg_reg <= 8'd0;
+      run_cfg_reg <= {RUN_CFG_W{1'b0}};
       collar_enable_reg <= COLLAR_EN_RESET;
       length_reg <= PROG_LENGTH_RESET;
       pause0_reg <= 24'd0;
@@ -382,7 +385,7 @@ module cmb_seq_regs #(
           end
         end
         case (offset)
-          RUN_CFG: run_cfg_reg <= wdata[7:0];
+          RUN_CFG: run_cfg_reg <= wdata[RUN_CFG_W-1:0];
           COLLAR_EN: collar_enable_reg <= wdata[COLLARS-1:0];
           PROG_LENGTH: length_reg <= wdata[5:0];
           PAUSE0: pause0_reg <= wdata[23:0];
@@ -425,6 +428,7 @@ module cmb_seq_regs #(
   assign program_select = run_cfg_reg[1:0];
   assign sequential_mode = run_cfg_reg[2];
   assign run_options = run_cfg_reg[7:3];
+  assign transparent_mode = run_cfg_reg[8];
   assign collar_enable = collar_enable_reg;
   assign user_length = length_reg;
   assign pause0 = pause0_reg;

@@ -5,6 +5,7 @@
 ../../../rtl/seq/cmb_ring_master.v
 ../../../rtl/seq/cmb_seq_pass.v
 ../../../rtl/seq/cmb_seq_program.v
+../../../rtl/seq/cmb_seq_element.v
 ../../../rtl/seq/cmb_seq_issue.v
 ../../../rtl/seq/cmb_seq_regs.v
 ../../../rtl/seq/cmb_ram_sequencer.v
