@@ -50,14 +50,17 @@ class tb_seq_env #(
 
   // Configuration
   task automatic configure(input int program_index, input bit run_sequential, input int enable,
-                           input int pause0 = 0, input int pause1 = 0, input int pause2 = 0);
+                           input int pause0 = 0, input int pause1 = 0, input int pause2 = 0,
+                           input bit run_transparent = 0, input logic [4:0] options = 0);
     program_select = program_index;
     sequential = run_sequential;
+    transparent = run_transparent;
+    run_options = options;
     collar_enable = enable & COLLAR_MASK;
     pause[0] = pause0;
     pause[1] = pause1;
     pause[2] = pause2;
-    reg_write(RUN_CFG, {29'd0, run_sequential, 2'(program_index)});
+    reg_write(RUN_CFG, {23'd0, run_transparent, options, run_sequential, 2'(program_index)});
     reg_write(COLLAR_EN, enable);
     reg_write(PAUSE0, pause0);
     reg_write(PAUSE0 + 4, pause1);
@@ -85,7 +88,7 @@ class tb_seq_env #(
     repeat (3) @(posedge vif.clk);
     check(vif.seq_sequential == (sequential || program_has_diagnosis()), "seq_sequential");
     check(vif.seq_collar_enable == 16'(collar_enable), "seq_collar_enable");
-    reg_expect(PROG_SUMMARY, {16'd0, program_summary()});
+    reg_expect(PROG_SUMMARY, {15'd0, program_summary()});
     model_on = 1;
     start_cycle = -1;
     abort_cycle = -1;
@@ -536,7 +539,7 @@ class tb_seq_env #(
     reg_expect(RUN_CFG, 0);
     reg_expect(COLLAR_EN, {16'd0, COLLAR_MASK});
     reg_expect(PROG_LENGTH, 1);
-    reg_expect(PROG_SUMMARY, 32'h500);
+    reg_expect(PROG_SUMMARY, 32'h0001_0500);
     foreach (unmapped[i]) begin
       reg_read(unmapped[i], value, 1);
       reg_write(unmapped[i], 32'h1, 1);
@@ -547,6 +550,9 @@ class tb_seq_env #(
 
     // Field checks
     reg_write(RUN_CFG, 3, 1);
+    reg_write(RUN_CFG, 32'hFFFF_FF02);
+    reg_expect(RUN_CFG, 32'h0000_0102);
+    reg_write(RUN_CFG, 0);
     reg_write(PROG_LENGTH, 0, 1);
     reg_write(PROG_LENGTH, 33, 1);
     reg_write(PROG_LENGTH, 32);
@@ -592,11 +598,11 @@ class tb_seq_env #(
     program_select = 2;
     reg_write(RUN_CFG, 2);
     repeat (3) @(posedge vif.clk);
-    reg_expect(PROG_SUMMARY, {16'd0, program_summary()});
+    reg_expect(PROG_SUMMARY, {15'd0, program_summary()});
     write_length(32);
     for (int e = 2; e < 32; e++) write_element(e, 24'h000008, 32'h5555_5555);
     repeat (3) @(posedge vif.clk);
-    reg_expect(PROG_SUMMARY, {16'd0, program_summary()});
+    reg_expect(PROG_SUMMARY, {15'd0, program_summary()});
     reg_read(SEQ_STATUS, value);
     check(value[5], "SEQ_STATUS.truncated");
 
@@ -634,6 +640,222 @@ class tb_seq_env #(
         vif.cfg_locked <= 1;
       end
     join
+  endtask
+
+  // Transparent runs
+
+  // Slot counts of the specification for one pass of type t
+  function automatic void transparent_counts(input int t, output longint predict_slots,
+                                             output longint test_slots);
+    int n = banks_of(t) * rows_of(t) * cols_of(t);
+    int base_delay = 3 + latency_of(t);
+    predict_slots = 0;
+    test_slots = 1;
+    for (int e = 0; e < prog_length; e++) begin
+      logic [23:0] cfg = prog_cfg[e];
+      logic [31:0] ops = prog_ops[e];
+      int repeats = int'(cfg[22:19]) + 1;
+      int pauses = cfg[18:17] == 0 ? 0 : pause[cfg[18:17]-1];
+      int reads = 0;
+      int gap = 0;
+      bit seen_write = 0;
+      if (program_select == 0 && e == 0) continue;
+      for (int j = 0; j < cfg[3:0]; j++) begin
+        if (ops[4*j]) reads++;
+        else if (!seen_write) begin
+          seen_write = 1;
+          gap = base_delay > j ? base_delay - j : 0;
+        end
+      end
+      predict_slots += repeats * (pauses + n * reads);
+      test_slots += repeats * (pauses + n * (int'(cfg[3:0]) + gap));
+    end
+  endfunction
+
+  task automatic check_transparent_counts();
+    for (int i = 0; i + 1 < passes.size(); i += 2) begin
+      longint predict_slots;
+      longint test_slots;
+      transparent_counts(passes[i].mem_type, predict_slots, test_slots);
+      check(passes[i].kind == PASS_PREDICT && passes[i+1].kind == PASS_TEST
+            && passes[i].active == passes[i+1].active, $sformatf("pass pair %0d", i / 2));
+      check(passes[i].count == predict_slots && passes[i+1].count == test_slots, $sformatf(
+            "type %0d: %0d prediction and %0d test slots, expected %0d and %0d",
+            passes[i].mem_type, passes[i].count, passes[i+1].count, predict_slots, test_slots));
+    end
+  endtask
+
+  // Transparent March C-: every collar in parallel, then a few in sequence.
+  // On type A that is 5N = 81,920 prediction slots and 475,137 test slots.
+  task automatic test_transparent_march();
+    configure(0, 0, 16'hFFFF, 0, 0, 0, 1);
+    run_checked();
+    check_transparent_counts();
+    foreach (passes[i]) begin
+      if (passes[i].mem_type == 0) begin
+        check(passes[i].count == (passes[i].kind == PASS_PREDICT ? 81920 : 475137), $sformatf(
+              "type A pass of %0d slots", passes[i].count));
+      end
+    end
+    configure(0, 1, short_enable(), 0, 0, 0, 1);
+    run_checked();
+    check_transparent_counts();
+  endtask
+
+  // A random program that keeps the polarity rules: every element with
+  // operations reads first, reads expect the current polarity, repeated
+  // elements end where they began, and the program ends at 0
+  task automatic random_transparent_program();
+    int length = $urandom_range(1, 5);
+    bit polarity = 0;
+    for (int e = 0; e < length; e++) begin
+      logic [23:0] cfg = random_cfg(0, 0);
+      logic [31:0] ops = 0;
+      bit entry = polarity;
+      for (int j = 0; j < cfg[3:0]; j++) begin
+        bit write = j > 0 && $urandom_range(0, 2) == 0;
+        bit value = write ? 1'($urandom_range(0, 1)) : polarity ^ cfg[16];
+        logic [3:0] nibble = {1'b0, !write && $urandom_range(0, 3) != 0, value, !write};
+        if (write) polarity = cfg[16] ^ value;
+        ops[4*j+:4] = nibble;
+      end
+      if (polarity != entry) cfg[22:19] = 0;
+      write_element(e, cfg, ops);
+    end
+    if (polarity) begin
+      write_element(length, 24'h000002, 32'h0000_0007);
+      length++;
+    end
+    write_length(length);
+    for (int e = 0; e < length; e++) begin
+      $display("group %0d: element %0d ELEM_CFG %06h ELEM_OPS %08h", GROUP, e, user_cfg[e],
+               user_ops[e]);
+    end
+  endtask
+
+  task automatic test_transparent_random();
+    for (int run = 0; run < 6; run++) begin
+      int pauses[3];
+      for (int p = 0; p < 3; p++) pauses[p] = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 50);
+      random_transparent_program();
+      program_select = 2;
+      check(transparent_ok(), "random transparent program breaks the rules");
+      configure(2, $urandom_range(0, 1), random_enable(), pauses[0], pauses[1], pauses[2], 1);
+      run_checked();
+      check_transparent_counts();
+    end
+
+    // No element with slots: the test pass is its signature check alone
+    write_element(0, 24'h020000, 32'h0);
+    write_length(1);
+    configure(2, 0, short_enable(), 0, 0, 0, 1);
+    run_checked();
+    check(passes.size() > 0 && passes[0].count == 0 && passes[1].count == 1,
+          "empty transparent passes");
+  endtask
+
+  // Programs that break the polarity rules make every enabled collar
+  // invalid, whatever the run's other options
+  task automatic transparent_invalid_run(input string name, input int length,
+                                         input logic [23:0] cfg[4], input logic [31:0] ops[4]);
+    logic [31:0] value;
+    for (int e = 0; e < length; e++) write_element(e, cfg[e], ops[e]);
+    write_length(length);
+    program_select = 2;
+    check(!transparent_ok(), $sformatf("%s passes the model's check", name));
+    configure(2, 0, short_enable(), 10, 0, 0, 1);
+    run_checked();
+    check(passes.size() == 0 && expected_invalid == 16'(collar_enable), name);
+    reg_read(PROG_SUMMARY, value);
+    check(value[16] == 0, $sformatf("%s: PROG_SUMMARY 0x%08h", name, value));
+  endtask
+
+  task automatic test_transparent_invalid();
+    logic [23:0] cfg[4];
+    logic [31:0] ops[4];
+    logic [31:0] value;
+
+    // r0,w1 then r0,w0
+    cfg = '{24'h000002, 24'h000002, 0, 0};
+    ops = '{32'h25, 32'h05, 0, 0};
+    transparent_invalid_run("second element reads 0 after w1", 2, cfg, ops);
+
+    // r0,w1 twice, then r1,w0
+    cfg = '{24'h000002 | (24'd1 << 19), 24'h000002, 0, 0};
+    ops = '{32'h25, 32'h07, 0, 0};
+    transparent_invalid_run("repeated element changes polarity", 2, cfg, ops);
+
+    // Masked read in an otherwise good program
+    cfg = '{24'h000002, 24'h000002, 0, 0};
+    ops = '{32'h2D, 32'h07, 0, 0};
+    transparent_invalid_run("masked read", 2, cfg, ops);
+
+    // A diagnosis pure pause
+    cfg = '{24'h000002, 24'h820000, 24'h000002, 0};
+    ops = '{32'h25, 32'h0, 32'h07, 0};
+    transparent_invalid_run("diagnosis element", 3, cfg, ops);
+
+    // An element that starts with a write
+    cfg = '{24'h000003, 24'h000002, 0, 0};
+    ops = '{32'h250, 32'h07, 0, 0};
+    transparent_invalid_run("element starting with a write", 2, cfg, ops);
+
+    // Ends at polarity 1
+    cfg = '{24'h000002, 24'h000001, 0, 0};
+    ops = '{32'h25, 32'h07, 0, 0};
+    transparent_invalid_run("program ending at 1", 2, cfg, ops);
+
+    // Element polarity flips the expected data: r0,w1 under polarity 1 is
+    // r1,w0, which the contents as found do not hold
+    cfg = '{24'h010002, 24'h000002, 0, 0};
+    ops = '{32'h25, 32'h07, 0, 0};
+    transparent_invalid_run("element polarity 1 first", 2, cfg, ops);
+
+    // The same program is a good ordinary program
+    configure(2, 0, short_enable(), 10);
+    run_checked();
+    check(passes.size() > 0, "ordinary run of an invalid transparent program");
+
+    // The diagnosis sequence, with resume, apply and analysis asked for: no
+    // pass, every enabled collar invalid, and the run flags of a plain run
+    configure(1, 0, short_enable(), 10, 0, 0, 1, 5'b11111);
+    run_checked();
+    check(passes.size() == 0 && expected_invalid == 16'(collar_enable), "diagnosis transparent");
+
+    // March C- with the same options runs, with logging, analysis and apply
+    // off
+    configure(0, 0, short_enable(), 0, 0, 0, 1, 5'b11100);
+    run_checked();
+    reg_read(PROG_SUMMARY, value);
+    check(value == 32'h0001_0500, $sformatf("March C- PROG_SUMMARY 0x%08h", value));
+  endtask
+
+  task automatic test_transparent_abort();
+    for (int run = 0; run < 4; run++) begin
+      configure(0, run % 2, short_enable(), 0, 0, 0, 1);
+      run_checked($urandom_range(5, 40000));
+    end
+    configure(0, 0, short_enable(), 0, 0, 0, 1);
+    run_checked();
+  endtask
+
+  // An (r0,w1) element on type A takes 7 slots an address, so 7 x 16384
+  // issue cycles and 7 x 16384 + 6 to its last compare register
+  task automatic test_transparent_timing();
+    int span;
+    if (GROUP > 1) return;
+    write_element(0, 24'h000002, 32'h0000_0025);
+    write_element(1, 24'h000002, 32'h0000_0007);
+    write_length(2);
+    configure(2, 0, 16'h0001, 0, 0, 0, 1);
+    measure_element = 0;
+    run_checked();
+    span = measure_last - measure_first + 1;
+    check(span == 7 * 16384, $sformatf("transparent element 0 issued over %0d cycles", span));
+    $display("group %0d: transparent (r0,w1) on type A issued over %0d cycles, %0d to its last compare register",
+             GROUP, span, span + 3 + latency_of(0));
+    measure_element = -1;
+    check_transparent_counts();
   endtask
 
   task automatic test_reset();
@@ -692,6 +914,8 @@ class tb_seq_env #(
     measure_element = -1;
     program_select = 0;
     sequential = 0;
+    transparent = 0;
+    run_options = 0;
     collar_enable = 16'hFFFF;
     user_length = 1;
     pause = '{0, 0, 0};
@@ -729,6 +953,11 @@ class tb_seq_env #(
       "ring": test_ring();
       "regs": test_regs();
       "reset": test_reset();
+      "transparent_march": test_transparent_march();
+      "transparent_random": test_transparent_random();
+      "transparent_invalid": test_transparent_invalid();
+      "transparent_abort": test_transparent_abort();
+      "transparent_timing": test_transparent_timing();
       default: fail_check($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge vif.clk);

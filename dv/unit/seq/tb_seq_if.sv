@@ -34,6 +34,8 @@ interface tb_seq_if #(
   logic [4:0] tb_element;
   logic [2:0] tb_operation;
   logic [3:0] tb_repeat;
+  logic tb_first;
+  logic tb_sigcheck;
   logic run_start;
   logic run_logging;
   logic run_drop;
@@ -41,6 +43,8 @@ interface tb_seq_if #(
   logic run_resume;
   logic run_analysis;
   logic run_apply_end;
+  logic run_transparent;
+  logic pass_predict;
   logic program_long;
   logic [15:0] collar_test;
   logic [15:0] collar_invalid;

@@ -79,6 +79,8 @@ class tb_seq_model #(
   // Configuration mirror
   int program_select;
   bit sequential;
+  bit transparent;
+  logic [4:0] run_options;
   int collar_enable;
   int user_length;
   int pause[3];
@@ -144,6 +146,8 @@ class tb_seq_model #(
   // Validity rules, from the program and the collar's shape
   function automatic bit collar_valid(int collar);
     int t = type_of(collar);
+    if (transparent && !transparent_ok()) return 0;
+    load_program();
     for (int e = 0; e < prog_length; e++) begin
       logic [23:0] cfg = prog_cfg[e];
       logic [31:0] ops = prog_ops[e];
@@ -168,8 +172,36 @@ class tb_seq_model #(
     return 0;
   endfunction
 
-  function automatic logic [15:0] program_summary();
-    logic [15:0] summary = 0;
+  // Polarity rules of a transparent run, walked in program order
+  function automatic bit transparent_ok();
+    bit polarity = 0;
+    load_program();
+    if (program_select == 1) return 0;
+    for (int e = 0; e < prog_length; e++) begin
+      logic [23:0] cfg = prog_cfg[e];
+      logic [31:0] ops = prog_ops[e];
+      bit entry;
+      if (program_select == 0 && e == 0) continue;
+      if (cfg[23]) return 0;
+      if (cfg[3:0] == 0) continue;
+      if (!ops[0]) return 0;
+      entry = polarity;
+      for (int j = 0; j < cfg[3:0]; j++) begin
+        bit value = cfg[16] ^ ops[4*j+1];
+        if (ops[4*j+3]) return 0;
+        if (ops[4*j]) begin
+          if (value != polarity) return 0;
+        end else begin
+          polarity = value;
+        end
+      end
+      if (cfg[22:19] != 0 && polarity != entry) return 0;
+    end
+    return polarity == 0;
+  endfunction
+
+  function automatic logic [16:0] program_summary();
+    logic [16:0] summary = 0;
     int reads = 0;
     load_program();
     for (int e = 0; e < prog_length; e++) begin
@@ -186,11 +218,13 @@ class tb_seq_model #(
       end
     end
     summary[15:8] = reads > 255 ? 255 : reads;
+    summary[16] = transparent_ok();
     return summary;
   endfunction
 
   function automatic int program_reads();
-    return program_summary() >> 8;
+    logic [16:0] summary = program_summary();
+    return summary[15:8];
   endfunction
 
   // Address sequence of the specification
@@ -256,11 +290,20 @@ class tb_seq_model #(
     logic polarity;
     logic loggable;
     logic [3:0] need;
+    logic first;
+    logic sigcheck;
   } slot_t;
+
+  typedef enum int {
+    PASS_ORDINARY,
+    PASS_PREDICT,
+    PASS_TEST
+  } pass_kind_t;
 
   typedef struct {
     int mem_type;
     int collar;
+    pass_kind_t kind;
     logic [15:0] active;
     int first;
     int count;
@@ -272,12 +315,19 @@ class tb_seq_model #(
   logic [15:0] expected_test;
   logic [15:0] expected_invalid;
 
-  function automatic void add_pass(int mem_type, int collar, logic [15:0] active);
+  // A transparent run makes each pass twice. The prediction pass keeps the
+  // reads only, uncompared. The test pass leaves D - j empty slots before the
+  // first write j of every address (D = 3 + I + O) and ends on a signature
+  // check slot.
+  function automatic void add_pass(int mem_type, int collar, logic [15:0] active,
+                                   pass_kind_t kind = PASS_ORDINARY);
     pass_t pass;
     int t = mem_type;
     int n = banks_of(t) * rows_of(t) * cols_of(t);
+    int base_delay = 3 + latency_of(t);
     pass.mem_type = mem_type;
     pass.collar = collar;
+    pass.kind = kind;
     pass.active = active;
     pass.first = slots.size();
     for (int e = 0; e < prog_length; e++) begin
@@ -286,7 +336,14 @@ class tb_seq_model #(
       int op_count = cfg[3:0];
       int pause_count = cfg[18:17] == 0 ? 0 : pause[cfg[18:17]-1];
       int need = 0;
+      int first_write = -1;
+      int gap = 0;
+      if (kind != PASS_ORDINARY && program_select == 0 && e == 0) continue;
       for (int j = 0; j < op_count; j++) if (cfg[23] && ops[4*j] && ops[4*j+2]) need++;
+      for (int j = op_count - 1; j >= 0; j--) if (!ops[4*j]) first_write = j;
+      if (kind == PASS_TEST && first_write >= 0 && base_delay > first_write) begin
+        gap = base_delay - first_write;
+      end
       for (int r = 0; r <= int'(cfg[22:19]); r++) begin
         slot_t pause_slot = '0;
         for (int p = 0; p < pause_count; p++) slots.push_back(pause_slot);
@@ -299,6 +356,10 @@ class tb_seq_model #(
           for (int j = 0; j < op_count; j++) begin
             logic [3:0] nibble = ops[4*j+:4];
             slot_t s;
+            if (kind == PASS_PREDICT && !nibble[0]) continue;
+            if (j == first_write) begin
+              for (int k = 0; k < gap; k++) slots.push_back(pause_slot);
+            end
             s.is_op = 1;
             s.element = e;
             s.operation = j;
@@ -307,19 +368,36 @@ class tb_seq_model #(
             s.row = row;
             s.col = col;
             s.write = !nibble[0];
-            s.compare = nibble[0] && nibble[2];
+            s.compare = nibble[0] && nibble[2] && kind == PASS_ORDINARY
+                || nibble[0] && nibble[2] && kind == PASS_TEST && j != 0;
             s.masked = nibble[3];
             s.background = cfg[15:13];
             s.polarity = cfg[16] ^ nibble[1];
             s.loggable = cfg[23] && nibble[0] && nibble[2];
             s.need = j == 0 ? need : 0;
+            s.first = kind != PASS_ORDINARY && j == 0;
+            s.sigcheck = 0;
             slots.push_back(s);
           end
         end
       end
     end
+    if (kind == PASS_TEST) begin
+      slot_t check_slot = '0;
+      check_slot.sigcheck = 1;
+      slots.push_back(check_slot);
+    end
     pass.count = slots.size() - pass.first;
     passes.push_back(pass);
+  endfunction
+
+  function automatic void add_passes(int mem_type, int collar, logic [15:0] active);
+    if (transparent) begin
+      add_pass(mem_type, collar, active, PASS_PREDICT);
+      add_pass(mem_type, collar, active, PASS_TEST);
+    end else begin
+      add_pass(mem_type, collar, active);
+    end
   endfunction
 
   function automatic void build_expectation();
@@ -338,7 +416,7 @@ class tb_seq_model #(
     slots  = {};
     if (run_sequential) begin
       for (int c = 0; c < COLLARS; c++) begin
-        if (expected_test[c]) add_pass(type_of(c), c, 16'd1 << c);
+        if (expected_test[c]) add_passes(type_of(c), c, 16'd1 << c);
       end
     end else begin
       for (int t = 0; t < 7; t++) begin
@@ -350,7 +428,7 @@ class tb_seq_model #(
             collar = c;
           end
         end
-        if (active != 0) add_pass(t, collar, active);
+        if (active != 0) add_passes(t, collar, active);
       end
     end
   endfunction
@@ -493,6 +571,9 @@ class tb_seq_model #(
   logic [15:0] expect_done_map;
   logic [15:0] active_now;
   bit expect_issue;
+  bit expect_sigcheck;
+  bit expect_predict;
+  bit expect_flags[4];
   slot_t expect_slot;
   int expect_cycle;
   int stall_count;
@@ -520,6 +601,8 @@ class tb_seq_model #(
     done_due = -1;
     abort_cycle = -1;
     expect_issue = 0;
+    expect_sigcheck = 0;
+    expect_predict = 0;
     shadow_queue = {};
     fail_schedule.delete();
     fail_bits_schedule.delete();
@@ -575,6 +658,7 @@ class tb_seq_model #(
           got.polarity = vif.tb_polarity;
           got.loggable = expect_slot.loggable;
           got.need = expect_slot.need;
+          got.first = vif.tb_first;
           if (got != expect_slot) begin
             fail_check($sformatf(
                        "cycle %0d pass %0d slot %0d: bus %p, expected %p",
@@ -615,6 +699,27 @@ class tb_seq_model #(
           end
         end
 
+        // Signature check slot, failing now and then on a faulty collar
+        check(vif.tb_sigcheck == expect_sigcheck, $sformatf(
+              "cycle %0d: tb_sigcheck %0d, expected %0d", t, vif.tb_sigcheck, expect_sigcheck));
+        check(!(vif.tb_sigcheck && vif.tb_valid), $sformatf(
+              "cycle %0d: tb_valid in a signature check", t));
+        if (vif.tb_sigcheck && expect_sigcheck) begin
+          logic [15:0] failing = 0;
+          for (int c = 0; c < COLLARS; c++) begin
+            if (active_now[c] && collar_faulty(c) && mix(fail_seed ^ (c * 31) ^ (pass_index << 8)
+                ) % 2 == 0) begin
+              failing[c] = 1;
+            end
+          end
+          if (failing != 0) begin
+            fail_schedule[t+3+current_latency()] = failing;
+            fail_bits_schedule[t+3+current_latency()] = '0;
+            expect_fail = 1;
+            expect_fail_map |= failing;
+          end
+        end
+
         // Shadow at the fail return register
         if (shadow_queue.size() > 0 && shadow_queue[0].due == t) begin
           shadow_t shadow = shadow_queue.pop_front();
@@ -643,8 +748,11 @@ class tb_seq_model #(
         // Run start
         if (vif.ctrl_start && !vif.ctrl_busy && model_on) begin
           start_cycle = t;
-          expect_logging = program_has_diagnosis();
+          expect_logging = program_has_diagnosis() && !transparent;
           expect_long = expect_logging && program_reads() > 64;
+          expect_flags[0] = run_options[2] && expect_logging;
+          expect_flags[1] = run_options[4] && !expect_flags[0] && !transparent;
+          expect_flags[2] = run_options[3] && !program_has_diagnosis() && !transparent;
           pass_index = 0;
           pass_begin = t + 1;
           slot_index = 0;
@@ -657,6 +765,7 @@ class tb_seq_model #(
           run_ended = 0;
           passes_done = 0;
           expect_active = 0;
+          expect_predict = 0;
           measure_first = -1;
           measure_last = -1;
         end
@@ -672,7 +781,7 @@ class tb_seq_model #(
         check(vif.pass_end == (model_on && t == pass_end_due), $sformatf(
               "cycle %0d: pass_end %0d, due %0d", t, vif.pass_end, pass_end_due));
         if (model_on && t == pass_end_due) begin
-          expect_done_map |= passes[pass_index].active;
+          if (passes[pass_index].kind != PASS_PREDICT) expect_done_map |= passes[pass_index].active;
           last_pass_slots = model_slots;
           pass_index++;
           pass_begin   = t;
@@ -708,13 +817,19 @@ class tb_seq_model #(
                   ));
             check(vif.ctrl_busy == (done_due < 0 || t < done_due), $sformatf("cycle %0d: busy", t));
 
-            // Run flags, from the cycle after run_start; RUN_CFG[7:3] stay 0 here
-            if (t > start_cycle + 1) begin
+            // Run flags, from run_start on
+            if (t > start_cycle) begin
               check(vif.run_logging == expect_logging && vif.program_long == expect_long,
                     $sformatf("cycle %0d: run_logging %0d program_long %0d, expected %0d %0d", t,
                               vif.run_logging, vif.program_long, expect_logging, expect_long));
               check({vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
-                     vif.run_apply_end} == 5'd0, $sformatf("cycle %0d: run options set", t));
+                     vif.run_apply_end} == {run_options[0], run_options[1], expect_flags[0], expect_flags[1],
+                     expect_flags[2]}, $sformatf(
+                    "cycle %0d: run flags drop %0d bitmap %0d resume %0d analysis %0d apply %0d",
+                    t, vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
+                    vif.run_apply_end));
+              check(vif.run_transparent == transparent, $sformatf(
+                    "cycle %0d: run_transparent %0d", t, vif.run_transparent));
             end
           end else if (t > start_cycle) begin
             check(vif.collar_test == 0 && vif.collar_active == 0, $sformatf(
@@ -725,20 +840,24 @@ class tb_seq_model #(
         // Active collars
         if (model_on && start_cycle >= 0 && !run_ended && !passes_done && passes.size() > 0
         && t == pass_begin + 1 && !(abort_cycle >= 0 && abort_cycle <= pass_begin)) begin
-          expect_active = passes[pass_index].active;
+          expect_active  = passes[pass_index].active;
+          expect_predict = passes[pass_index].kind == PASS_PREDICT;
         end
         if (model_on && start_cycle >= 0 && t > start_cycle && (done_due < 0 || t <= done_due)) begin
           check(vif.collar_active == expect_active, $sformatf(
                 "cycle %0d: collar_active %h, expected %h", t, vif.collar_active, expect_active));
+          check(vif.pass_predict == expect_predict, $sformatf(
+                "cycle %0d: pass_predict %0d, expected %0d", t, vif.pass_predict, expect_predict));
         end
         active_now = expect_active;
-        if (vif.tb_valid && int'(vif.tb_element) == measure_element) begin
+        if (vif.tb_valid && !vif.pass_predict && int'(vif.tb_element) == measure_element) begin
           if (measure_first < 0) measure_first = t;
           measure_last = t;
         end
 
         // Operation for the bus in the next cycle
         expect_issue = 0;
+        expect_sigcheck = 0;
         if (model_on && start_cycle >= 0 && !run_ended && done_due < 0 && abort_cycle < 0
         && passes.size() > 0 && pass_end_due < 0) begin
           pass_t pass = passes[pass_index];
@@ -751,6 +870,7 @@ class tb_seq_model #(
               stall_count++;
             end else begin
               expect_issue = s.is_op;
+              expect_sigcheck = s.sigcheck;
               expect_slot  = s;
               expect_cycle = slot_index;
               credits -= s.need;
