@@ -370,7 +370,7 @@ class tb_seq_env #(
     int read_only_a = 3 % COLLARS;
     int read_only_b = 12 % COLLARS;
     for (int c = 0; c < COLLARS; c++) begin
-      for (int r = 1; r <= 5; r++) begin
+      for (int r = 1; r <= 6; r++) begin
         ring_value[c][r] = {$urandom, $urandom} & (REG_LENGTH[r] == 64 ? '1
           : (64'd1 << REG_LENGTH[r]) - 1);
       end
@@ -379,7 +379,7 @@ class tb_seq_env #(
     // Reads of every register of a few collars, and SELECT left on the collar
     for (int k = 0; k < 6; k++) begin
       int c = k == 0 ? 0 : k == 1 ? COLLARS - 1 : $urandom_range(0, COLLARS - 1);
-      for (int r = 1; r <= 5; r++) begin
+      for (int r = 1; r <= 6; r++) begin
         ring_access(c, r, 0, 0);
         reg_read(RING_DATA_LO, low);
         reg_read(RING_DATA_HI, high);
@@ -404,15 +404,15 @@ class tb_seq_env #(
       reg_read(RING_DATA_HI, high);
       check({high, low} == ring_value[c][r], "ring read back");
     end
-    data = {$urandom, $urandom} & 64'hFF;
+    data = {$urandom, $urandom} & 64'hFFFF;
     ring_access(0, 1, 1, data);
     check(ring_value[0][1] == data, "STATUS write");
 
     // Read-only registers, then bad starts and writes while busy
     ring_read_only_write(read_only_a, 2);
     ring_read_only_write(read_only_b, 3);
+    ring_read_only_write(read_only_a, 6);
     reg_write(RING_CTRL, (1 << 9) | (0 << 4) | read_only_a, 1);
-    reg_write(RING_CTRL, (1 << 9) | (6 << 4) | read_only_a, 1);
     reg_write(RING_CTRL, (1 << 9) | (7 << 4) | read_only_a, 1);
     reg_write(RING_CTRL, (1 << 9) | (2 << 4) | read_only_a);
     reg_write(RING_CTRL, (1 << 9) | (2 << 4) | 4, 1);
@@ -471,6 +471,10 @@ class tb_seq_env #(
         ring_access(GROUP <= 1 ? 4 : 15, 4, 1, 64'h5A5A, 0);
         check(ring_value[GROUP<=1?4 : 15][4] == 64'h5A5A, "ring write to a disabled collar");
         ring_read_only_write(9, 2);
+        ring_access(9, 6, 0, 0);
+        reg_read(RING_DATA_LO, low);
+        check(low == ring_value[9][6][31:0], "PREDICTION read during run");
+        ring_read_only_write(9, 6);
         ring_access(9, 2, 0, 0);
       end
     join
@@ -488,7 +492,7 @@ class tb_seq_env #(
       run_checked();
       begin
         repeat (20) @(posedge vif.clk);
-        for (int r = 1; r <= 5; r++) begin
+        for (int r = 1; r <= 6; r++) begin
           ring_access(0, r, 0, 0);
           reg_read(RING_DATA_LO, low);
           reg_read(RING_DATA_HI, high);

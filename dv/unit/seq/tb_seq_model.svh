@@ -484,7 +484,7 @@ class tb_seq_model #(
   logic [W-1:0] fail_bits_schedule[int];
 
   // Ring model
-  int REG_LENGTH[8] = '{1, 8, 64, 64, 32, 64, 1, 1};
+  int REG_LENGTH[8] = '{1, 16, 64, 64, 32, 64, 32, 1};
   logic [63:0] ring_value[16][8];
   bit select_hold[16];
   int ring_commands;
@@ -494,7 +494,7 @@ class tb_seq_model #(
   logic [63:0] data_path[16];
 
   function automatic bit ring_selected(int c, int reg_index);
-    return select_hold[c] && reg_index >= 1 && reg_index <= 5;
+    return select_hold[c] && reg_index >= 1 && reg_index <= 6;
   endfunction
 
   function automatic logic [63:0] length_mask(int length);
