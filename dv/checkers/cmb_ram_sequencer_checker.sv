@@ -44,7 +44,18 @@ module cmb_ram_sequencer_checker #(
     input logic [ 1:0] mode,
     input logic [ 3:0] stride,
     input logic [ 2:0] background,
-    input logic [ 3:0] repeat_last
+    input logic [ 3:0] repeat_last,
+    input logic        tb_compare,
+    input logic        tb_first,
+    input logic        tb_sigcheck,
+    input logic        run_transparent,
+    input logic        pass_predict,
+    input logic        run_logging,
+    input logic        run_resume,
+    input logic        run_analysis,
+    input logic        run_apply_end,
+    input logic        in_gap,
+    input logic        in_check
 );
 
   initial begin
@@ -142,6 +153,64 @@ module cmb_ram_sequencer_checker #(
 
   credit_return_legal :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) credit_return != 2'd3);
+
+  // Transparent runs
+  transparent_run_flags :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      run_transparent |-> !run_logging && !run_resume && !run_analysis && !run_apply_end);
+
+  predict_in_transparent_run :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) pass_predict |-> run_transparent);
+
+  predict_reads_uncompared :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_valid && pass_predict |-> !tb_write && !tb_compare && !tb_masked);
+
+  first_read_uncompared :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_valid && tb_first |-> run_transparent && !tb_write && !tb_compare);
+
+  sigcheck_not_operation :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_sigcheck |-> !tb_valid && run_transparent && !pass_predict && collar_active != '0);
+
+  // The signature check is the test pass's last slot, and every completed
+  // test pass has one
+  logic check_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pass_end || run_start) check_seen <= 1'b0;
+    else if (tb_sigcheck) check_seen <= 1'b1;
+  end
+
+  nothing_after_sigcheck :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      check_seen |-> !tb_valid && !tb_sigcheck);
+
+  test_pass_checked :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      pass_end && run_transparent && !pass_predict |-> check_seen);
+
+  ordinary_run_plain :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      !run_transparent |-> !pass_predict && !tb_sigcheck && !(tb_valid && tb_first));
+
+  check_slot_in_test_pass :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      in_check |-> run_transparent && !pass_predict);
+
+  cover_transparent_gap :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) in_gap);
+
+  cover_signature_check_fail :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) check_seen && fail_flag);
+
+  cover_predict_pass_end :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) pass_end && pass_predict);
+
+  cover_transparent_abort :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      ctrl_abort && ctrl_busy && run_transparent);
 
   // Cover points of the test plan
   localparam logic [1:0] ORDER_COLUMN_FAST = 2'd1;
@@ -260,5 +329,16 @@ bind cmb_ram_sequencer cmb_ram_sequencer_checker #(
     .mode          (u_issue.cur_mode),
     .stride        (u_issue.cur_stride),
     .background    (u_issue.cur_background),
-    .repeat_last   (u_issue.cur_repeat_last)
+    .repeat_last   (u_issue.cur_repeat_last),
+    .tb_compare    (tb_compare),
+    .tb_first      (tb_first),
+    .tb_sigcheck   (tb_sigcheck),
+    .run_transparent(run_transparent),
+    .pass_predict  (pass_predict),
+    .run_logging   (run_logging),
+    .run_resume    (run_resume),
+    .run_analysis  (run_analysis),
+    .run_apply_end (run_apply_end),
+    .in_gap        (u_issue.in_gap),
+    .in_check      (u_issue.in_check)
 );
