@@ -24,10 +24,10 @@ depth 1
 smtbmc boolector
 
 [script]
-group0: read_slang --top cmb_seq_issue -G GROUP=0 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_seq_issue.v proof_view.sv
-group1: read_slang --top cmb_seq_issue -G GROUP=1 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_seq_issue.v proof_view.sv
-group2: read_slang --top cmb_seq_issue -G GROUP=2 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_seq_issue.v proof_view.sv
-group3: read_slang --top cmb_seq_issue -G GROUP=3 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_seq_issue.v proof_view.sv
+group0: read_slang --top cmb_seq_issue -G GROUP=0 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_seq_element.v gold/seq/cmb_seq_issue.v proof_view.sv
+group1: read_slang --top cmb_seq_issue -G GROUP=1 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_seq_element.v gold/seq/cmb_seq_issue.v proof_view.sv
+group2: read_slang --top cmb_seq_issue -G GROUP=2 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_seq_element.v gold/seq/cmb_seq_issue.v proof_view.sv
+group3: read_slang --top cmb_seq_issue -G GROUP=3 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_seq_element.v gold/seq/cmb_seq_issue.v proof_view.sv
 prep -top cmb_seq_issue
 flatten
 memory_map
@@ -35,10 +35,10 @@ expose -dff w:* w:next_pause_reg %d
 expose w:u_proof_view.live_pause
 rename cmb_seq_issue gold
 design -stash gold
-group0: read_slang --top cmb_seq_issue -G GROUP=0 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_seq_issue.v proof_view.sv
-group1: read_slang --top cmb_seq_issue -G GROUP=1 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_seq_issue.v proof_view.sv
-group2: read_slang --top cmb_seq_issue -G GROUP=2 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_seq_issue.v proof_view.sv
-group3: read_slang --top cmb_seq_issue -G GROUP=3 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_seq_issue.v proof_view.sv
+group0: read_slang --top cmb_seq_issue -G GROUP=0 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_seq_element.v gate/seq/cmb_seq_issue.v proof_view.sv
+group1: read_slang --top cmb_seq_issue -G GROUP=1 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_seq_element.v gate/seq/cmb_seq_issue.v proof_view.sv
+group2: read_slang --top cmb_seq_issue -G GROUP=2 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_seq_element.v gate/seq/cmb_seq_issue.v proof_view.sv
+group3: read_slang --top cmb_seq_issue -G GROUP=3 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_seq_element.v gate/seq/cmb_seq_issue.v proof_view.sv
 prep -top cmb_seq_issue
 flatten
 memory_map

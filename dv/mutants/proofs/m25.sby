@@ -48,7 +48,7 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w cmb_scheduler
 --
 
 invariant:
-read_slang --top cmb_ram_sequencer -G GROUP=0 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_ring_master.v gold/seq/cmb_seq_pass.v gold/seq/cmb_seq_program.v gold/seq/cmb_seq_issue.v gold/seq/cmb_seq_regs.v gold/seq/cmb_ram_sequencer.v proof_sequencer.sv
+read_slang --top cmb_ram_sequencer -G GROUP=0 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_ring_master.v gold/seq/cmb_seq_pass.v gold/seq/cmb_seq_program.v gold/seq/cmb_seq_element.v gold/seq/cmb_seq_issue.v gold/seq/cmb_seq_regs.v gold/seq/cmb_ram_sequencer.v proof_sequencer.sv
 prep -top cmb_ram_sequencer
 flatten
 memory_map
@@ -57,7 +57,7 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w cmb_ram_sequencer
 --
 
 equal:
-read_slang --top cmb_ram_sequencer -G GROUP=0 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_ring_master.v gold/seq/cmb_seq_pass.v gold/seq/cmb_seq_program.v gold/seq/cmb_seq_issue.v gold/seq/cmb_seq_regs.v gold/seq/cmb_ram_sequencer.v proof_sequencer.sv
+read_slang --top cmb_ram_sequencer -G GROUP=0 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_ring_master.v gold/seq/cmb_seq_pass.v gold/seq/cmb_seq_program.v gold/seq/cmb_seq_element.v gold/seq/cmb_seq_issue.v gold/seq/cmb_seq_regs.v gold/seq/cmb_ram_sequencer.v proof_sequencer.sv
 prep -top cmb_ram_sequencer
 flatten
 memory_map
@@ -66,7 +66,7 @@ chformal -assert -assert2assume
 expose -dff
 rename cmb_ram_sequencer gold
 design -stash gold
-read_slang --top cmb_ram_sequencer -G GROUP=0 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_ring_master.v gate/seq/cmb_seq_pass.v gate/seq/cmb_seq_program.v gate/seq/cmb_seq_issue.v gate/seq/cmb_seq_regs.v gate/seq/cmb_ram_sequencer.v proof_sequencer.sv
+read_slang --top cmb_ram_sequencer -G GROUP=0 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_ring_master.v gate/seq/cmb_seq_pass.v gate/seq/cmb_seq_program.v gate/seq/cmb_seq_element.v gate/seq/cmb_seq_issue.v gate/seq/cmb_seq_regs.v gate/seq/cmb_ram_sequencer.v proof_sequencer.sv
 prep -top cmb_ram_sequencer
 flatten
 memory_map
@@ -96,13 +96,13 @@ module proof_sequencer_check (
     input [1:0] program_select,
     input [31:0] slot_map,
     input [2:0] pass_state,
-    input [1:0] issue_state
+    input [2:0] issue_state
 );
   localparam [1:0] PROGRAM_MARCH = 2'd0;
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SETUP = 3'd2;
   localparam [2:0] ST_RUN = 3'd3;
-  localparam [1:0] G_IDLE = 2'd0;
+  localparam [2:0] G_IDLE = 3'd0;
 
   always @* begin
     assume (!ctrl_start || cfg_locked);
