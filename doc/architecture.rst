@@ -206,6 +206,35 @@ whole summary is current from the fourth cycle after the request. That is the
 earliest cycle in which the arbiter can bring the next access to the window,
 and the block decodes that access one cycle later still.
 
+Transparent passes
+~~~~~~~~~~~~~~~~~~
+
+In a transparent run the pass control runs every pass twice with the same
+collars, first with ``pass_predict`` high and then as the test pass. Both go
+through the select state, so the test pass starts like any other pass, in the
+cycle of the prediction pass's ``pass_end``. Only the test pass's
+``pass_end`` sets ``DONE_MAP``.
+
+The issue stage keeps its slot position and its one-slot lookahead, and
+``cmb_seq_element`` rewrites each element's descriptor as the element is
+loaded. For a prediction pass it packs the element's reads to the front and
+keeps their operation indices beside them, so the read-only element steps
+like an ordinary one. For a test pass it leaves the operations alone and
+works out the gap before the first write ``j``, ``max(0, 3 + I + O - j)``
+empty slots. The issue stage spends those slots in a gap state between
+operation ``j - 1`` and ``j``, and after the last element it spends one slot
+in a check state that raises ``tb_sigcheck``. Ordinary runs never enter either state, so their
+schedule is unchanged.
+
+The polarity rules of the program check are kept like the rest of the
+summary. Each user element reduces to whether it has operations, the
+polarity its first read expects, the polarity its last write leaves and
+whether its own operations keep the rules. A tree of 31 nodes then joins
+neighbours, stepping over elements without operations, and its root must
+start and end at 0. The result is registered once, so ``PROG_SUMMARY`` holds
+it as early as the read count. March C- passes by construction and the
+diagnosis sequence never does, so neither needs the tree.
+
 Group size
 ~~~~~~~~~~
 
