@@ -5,9 +5,9 @@
 // at any boundary. The issue register drives the test bus, and a shadow of
 // every issued operation is delayed to the fail return register of the
 // pass's memory type. Diagnosis elements take datalog credits per address.
-// A transparent run issues each pass twice: the prediction pass keeps only
-// the reads, and the test pass puts empty slots before each address's first
-// write and ends with a signature check slot.
+// In a transparent run the prediction pass issues only the reads, and the
+// test pass puts empty slots before each address's first write and ends on a
+// signature check slot.
 module cmb_seq_issue #(
     parameter integer GROUP = 0,
     parameter integer CREDIT_DEPTH = 18
