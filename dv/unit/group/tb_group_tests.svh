@@ -5,6 +5,7 @@
   localparam int REG_DIAG = 3;
   localparam int REG_SIGNATURE = 4;
   localparam int REG_RESOURCE = 5;
+  localparam int REG_PREDICTION = 6;
 
   localparam int DLOG_WORDS = 8;
   localparam bit [15:0] ALL_COLLARS = 16'((1 << COLLARS) - 1);
@@ -345,6 +346,8 @@
       check($sformatf("DIAGNOSIS collar %0d", c), wide, model.collars[c].diag_word());
       ring_read(c, REG_SIGNATURE, wide);
       check($sformatf("SIGNATURE collar %0d", c), wide, model.collars[c].signature);
+      ring_read(c, REG_PREDICTION, wide);
+      check($sformatf("PREDICTION collar %0d", c), wide, model.collars[c].prediction);
     end
 
     // Analysers and repair registers
@@ -509,6 +512,30 @@
              model.fail ? "failed" : "passed");
   endtask
 
+  // Transparent March C- in parallel and, for a dedicated collar, in a
+  // sequential run. With a fault file the signature checks must fail.
+  task automatic test_transparent();
+    run_config cfg = group_config(0);
+    run_plan plan;
+    bit faults = $test$plusargs("faults=");
+    cfg.transparent = 1;
+    run_and_check(cfg, plan);
+    check("transparent passes", plan.passes.size() % 2, 0);
+    if (faults) check_true("transparent run failed on the faults", model.fail);
+    else check_true("every collar passed a transparent run", all_passed(cfg));
+
+    if (COLLARS == 1) begin
+      cfg = group_config(0);
+      cfg.transparent = 1;
+      cfg.sequential = 1;
+      run_and_check(cfg, plan);
+      check("sequential transparent passes", plan.passes.size(), 2);
+      if (!faults) check_true("collar 0 passed a sequential transparent run", all_passed(cfg));
+    end
+    $display("RESULT transparent: %0d passes, run %s", plan.passes.size(),
+             model.fail ? "failed" : "passed");
+  endtask
+
   // Each collar alone through the ring, then the starts the ring must refuse
   task automatic test_ring();
     bit [31:0] values[COLLARS];
@@ -667,6 +694,7 @@
       "repair": test_repair();
       "ring": test_ring();
       "resume_missing": test_resume_missing();
+      "transparent": test_transparent();
       default: fail_case("test name", "a listed test", test_name);
     endcase
     if (cmb_tb_pkg::protocol_errors != 0)
