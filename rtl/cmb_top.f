@@ -12,6 +12,7 @@ seq/cmb_addr_gen.v
 seq/cmb_ring_master.v
 seq/cmb_seq_pass.v
 seq/cmb_seq_program.v
+seq/cmb_seq_element.v
 seq/cmb_seq_issue.v
 seq/cmb_seq_regs.v
 seq/cmb_ram_sequencer.v
@@ -19,6 +20,7 @@ diag/cmb_diag_capture.v
 diag/cmb_diag_syndrome.v
 collar/cmb_addr_scramble.v
 collar/cmb_data_gen.v
+collar/cmb_signature_crc.v
 collar/cmb_ring_node.v
 collar/cmb_compare_desc.v
 collar/cmb_ram_collar.v

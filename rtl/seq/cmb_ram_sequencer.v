@@ -46,6 +46,8 @@ module cmb_ram_sequencer #(
     output [4:0] tb_element,
     output [2:0] tb_operation,
     output [3:0] tb_repeat,
+    output tb_first,
+    output tb_sigcheck,
     output run_start,
     output [COLLARS-1:0] collar_test,
     output [COLLARS-1:0] collar_invalid,
@@ -57,6 +59,8 @@ module cmb_ram_sequencer #(
     output run_resume,
     output run_analysis,
     output run_apply_end,
+    output run_transparent,
+    output pass_predict,
     output program_long,
     output [cmb_group_width(GROUP)-1:0] user_bg_a,
     output [cmb_group_width(GROUP)-1:0] user_bg_b,
@@ -102,6 +106,7 @@ module cmb_ram_sequencer #(
   wire [1:0] program_select;
   wire sequential_mode;
   wire [4:0] run_options;
+  wire transparent_mode;
   wire [COLLARS-1:0] collar_enable;
   wire [5:0] user_length;
   wire [23:0] pause0;
@@ -116,7 +121,7 @@ module cmb_ram_sequencer #(
   wire [COLLARS-1:0] fail_map;
   wire [COLLARS-1:0] collar_invalid_map;
   wire [33:0] test_cycle;
-  wire [15:0] summary;
+  wire [16:0] summary;
   wire truncated;
   wire status_truncated;
   wire diagnosis;
@@ -195,6 +200,7 @@ module cmb_ram_sequencer #(
       .program_select (program_select),
       .sequential_mode(sequential_mode),
       .run_options    (run_options),
+      .transparent_mode(transparent_mode),
       .collar_enable  (collar_enable),
       .user_length    (user_length),
       .pause0         (pause0),
@@ -235,6 +241,7 @@ module cmb_ram_sequencer #(
       .read_cfg        (read_cfg),
       .read_ops        (read_ops),
       .program_select  (program_select),
+      .transparent_mode(transparent_mode),
       .user_length     (user_length),
       .pause0          (pause0),
       .pause1          (pause1),
@@ -268,6 +275,7 @@ module cmb_ram_sequencer #(
       .collar_enable    (collar_enable),
       .collar_valid     (collar_valid),
       .sequential_mode  (sequential_mode),
+      .transparent_mode (transparent_mode),
       .run_options      (run_options),
       .resume_collar    (resume_collar),
       .diagnosis        (diagnosis),
@@ -295,6 +303,8 @@ module cmb_ram_sequencer #(
       .run_resume       (run_resume),
       .run_analysis     (run_analysis),
       .run_apply_end    (run_apply_end),
+      .run_transparent  (run_transparent),
+      .pass_predict     (pass_predict),
       .status_done      (status_done),
       .status_fail      (status_fail),
       .status_aborted   (status_aborted),
@@ -314,6 +324,8 @@ module cmb_ram_sequencer #(
       .clk              (clk),
       .rst_n            (rst_n),
       .run_start        (run_start),
+      .run_transparent  (run_transparent),
+      .pass_predict     (pass_predict),
       .credit_mode      (credit_mode),
       .pass_prime       (pass_prime),
       .pass_setup       (pass_setup),
@@ -346,6 +358,8 @@ module cmb_ram_sequencer #(
       .tb_element       (tb_element),
       .tb_operation     (tb_operation),
       .tb_repeat        (tb_repeat),
+      .tb_first         (tb_first),
+      .tb_sigcheck      (tb_sigcheck),
       .fail_flag        (fail_flag),
       .fail_bits        (fail_bits),
       .credit_return    (credit_return),
