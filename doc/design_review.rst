@@ -7,7 +7,9 @@ only the requirements and the plan. They ran concrete cases through it step by
 step and reported only faults they could show. A second look at the plan
 added cases 19 to 24, and the two protocol models added cases 25 to 31. The
 specification carries the fixes of cases 1 to 31. Case 32 is a fault of the
-RTL against a rule that the specification already had.
+RTL against a rule that the specification already had. The plan for the later
+work (transparent runs and ECC) was reviewed in the same way, and cases 33 and
+34 are the ones that concern transparent runs.
 
 The last column names the test, proof or run that covers the case. Every
 named test is in ``dv/tests.txt`` and runs in CI, and so do the proofs of
@@ -246,3 +248,31 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
        from three before to three after the update and once 120 cycles
        ahead of it, and the ring node checker, whose assertion allows a
        RESOURCE write only in an update cycle with the collar out of test
+   * - 33
+     - A transparent program checked only on its last write lets the
+       contents end complemented. In ⇑(r0,w1) ⇑(r0,w0) the second element
+       takes its base from the complemented word and writes it back, so
+       every word ends inverted while both passes agree. ⇑(r0,w1) with two
+       repeats does the same.
+     - serious
+     - The program summary tracks the polarity left by writes in program
+       order with repeats. Every read must expect it, a repeated element
+       must return to its entry polarity, the program must end at 0, and a
+       masked operation, a diagnosis element or an element that starts with
+       a write is refused. A refused run writes nothing and every enabled
+       collar reads invalid.
+     - ``transparent_programs``, ``seq0_transparent_invalid`` to
+       ``seq3_transparent_invalid``, ``seq_dedicated_transparent_invalid``
+   * - 34
+     - A transparent write takes its data from the read of the same address,
+       which reaches the collar 3 + I + O cycles after it issued, so a type A
+       (r0,w1) element needs at least 7 cycles per address and cannot meet
+       k x N + 6. Reading the next addresses ahead would put a neighbour's
+       read between this address's read and write and hide coupling faults.
+     - minor
+     - Ordinary elements keep k x N + 6. The specification gives the
+       transparent element's cycle count, ``(k + max(0, 3 + I + O - j)) x N``
+       slots, and the README lists the gap as a limitation.
+     - ``transparent_timing_a`` (7 x 16,384 + 6 cycles on type A),
+       ``seq0_transparent_timing``, ``seq1_transparent_timing``,
+       ``element_timing_a``
