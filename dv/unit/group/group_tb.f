@@ -5,6 +5,7 @@
 ../../../rtl/seq/cmb_ring_master.v
 ../../../rtl/seq/cmb_seq_pass.v
 ../../../rtl/seq/cmb_seq_program.v
+../../../rtl/seq/cmb_seq_element.v
 ../../../rtl/seq/cmb_seq_issue.v
 ../../../rtl/seq/cmb_seq_regs.v
 ../../../rtl/seq/cmb_ram_sequencer.v
@@ -12,6 +13,7 @@
 ../../../rtl/diag/cmb_diag_syndrome.v
 ../../../rtl/collar/cmb_addr_scramble.v
 ../../../rtl/collar/cmb_data_gen.v
+../../../rtl/collar/cmb_signature_crc.v
 ../../../rtl/collar/cmb_ring_node.v
 ../../../rtl/collar/cmb_compare_desc.v
 ../../../rtl/collar/cmb_ram_collar.v
