@@ -551,3 +551,15 @@ apply_clear   the analyser views, APPLY through REPAIR_MASK, apply-at-end and
               CLEAR, each with its ``repair_written`` pulses
 all           every test above in one run, for the mutant table
 ============= =================================================================
+
+Signature CRC unit bench
+------------------------
+
+The bench in ``dv/unit/crc`` places ``cmb_signature_crc`` at every word width
+of the chip (32, 64, 72, 128 and 144 bits). It takes the 32 state columns and
+the word columns of each instance from unit vectors, checks linearity and the
+sum of the columns on random inputs, and compares a few words with the serial
+loop of the ``SIGNATURE`` register. It then checks every set of one, two and
+three word columns for a zero sum, and that the state columns have full rank,
+so a difference already in the signature is never cancelled by a later word.
+It prints the counts in its ``RESULT`` line.

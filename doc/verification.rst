@@ -257,6 +257,26 @@ APB unless the test names the TAP.
      - Transparent March C- on two type G collars of group 3, sequential, aborted in the first collar's test pass. ``SEQ_STATUS`` shows done and aborted with ``DONE_MAP`` at 0. The first collar reads ``altered`` alone and its contents equal the model's up to the last write at the pins, partly complemented. The second collar reads 0, took no operation and is unchanged. A STATUS clear ends ``altered``.
      - abort and ``altered``
      - not yet run on the transparent RTL
+   * - ``transparent_faults_1`` to ``transparent_faults_3``
+     - Transparent March C- from random contents with one fault primitive per memory, three primitives a test on types A, B, C and F (``dv/tests/cases/transparent_faults_*.flt``). A retention victim starts at the opposite of its value, so the test pass arms it. The stream, ``STATUS`` (``signature_fail`` included), ``FAIL_MAP``, ``SIGNATURE`` and ``PREDICTION`` equal the model's, both signatures also equal the CRC of the reads at the pins, stuck-at and transition faults are detected, and every word is as found outside the fault's cells.
+     - every primitive under a transparent run
+     - passes
+   * - ``transparent_signature_only``
+     - A read destructive cell that the prediction pass flips, and a retention fault on the last word of ⇑(r0,w1) that flips during the pause before ⇓(r1,r1,w0) reads it first, on two type C collars. Both read ``STATUS`` 'h0085 (done, fail, ``signature_fail``) with no failing compare.
+     - corruption before a first read, seen by the signature alone
+     - passes
+   * - ``transparent_aborts``
+     - Three aborts through ``SCHED_CTRL`` of transparent March C- on type B collar 4: in the middle of the prediction pass's second element, in the middle of the test pass's second element, and after ten writes. ``SCHED_STATUS``, ``SEQ_STATUS`` (done, aborted), ``DONE_MAP`` at 0 and ``STATUS`` (``altered`` only after a write) as the specification gives, ``SIGNATURE`` and ``PREDICTION`` from the reads at the pins, contents untouched or equal to the model's up to the last write. A STATUS clear and the next run's start each end ``altered``.
+     - abort in either pass
+     - passes
+   * - ``transparent_resets``
+     - ``rst_n`` in the test pass, ``por_n`` in the prediction pass and ``trst_n`` in the test pass, on type C collar 8. After ``rst_n`` or ``por_n`` the run never reports done, every register of the collar and sequencer is at reset and the contents are untouched or partly complemented as the model predicts. An APB read set up in the first cycle after ``rst_n`` is served. The run across ``trst_n`` passes, and a run after each reset leaves the contents as found.
+     - resets in mid-run
+     - passes
+   * - ``transparent_field_flow``
+     - Random data written through ``func_*`` to group 0 collars 4 and 8, then a transparent run of them through the scheduler beside an ordinary March C- of group 3 collar 8 and a flash read, with demands of 3, 2 and 2 against a budget of 5, so the flash controller waits for group 3. The scheduler run is checked as in the scheduler tests, both groups against the model, and every functional read returns the data written before.
+     - in-field flow over APB
+     - passes
    * - ``diag_last_address``
      - A stuck-at-1 cell on the last address of two diagnosis elements, on type A (group 0) and type F (group 3). The second record comes from the last slot of the pass.
      - record timing at the end of an element and a pass

@@ -354,6 +354,8 @@
       bit [63:0] wide;
       ring_read(0, c, REG_STATUS, wide);
       check($sformatf("%s on collar %0d: STATUS", kind, c), wide, 64'h0085);
+      $display("RESULT signature only, %s on collar %0d: STATUS 'h%0h, SIGNATURE 'h%08h, PREDICTION 'h%08h",
+               kind, c, wide, collar.signature, collar.prediction);
       ring_read(0, c, REG_EXEC, wide);
       check($sformatf("%s on collar %0d: EXEC_STATUS fail_valid", kind, c), wide[20], 0);
       check($sformatf("%s on collar %0d: model compare fails", kind, c), collar.fail_valid, 0);
@@ -376,6 +378,7 @@
     bit [31:0] data;
     bit [63:0] wide;
     bit [63:0] status;
+    bit [63:0] seen_status;
     int writes;
 
     // Both come from the reads at the pins, all of which completed
@@ -393,8 +396,8 @@
     status = '0;
     status[5:4] = repair.collar_field(0, collar);
     status[STATUS_ALTERED] = altered;
-    ring_read(0, collar, REG_STATUS, wide);
-    check($sformatf("%s: STATUS", when), wide, status);
+    ring_read(0, collar, REG_STATUS, seen_status);
+    check($sformatf("%s: STATUS", when), seen_status, status);
     ring_read(0, collar, REG_SIGNATURE, wide);
     check($sformatf("%s: SIGNATURE", when), wide, signature);
     ring_read(0, collar, REG_PREDICTION, wide);
@@ -403,7 +406,7 @@
     if (in_test_pass) writes = cut_contents(when, plan, collar);
     else writes = transparent_unchanged(when, inst);
     $display("RESULT %s: %0d operations at the pins, %0d writes, STATUS 'h%0h", when,
-             cmb_tb_pkg::pin_log[inst].size(), in_test_pass ? writes : 0, wide);
+             cmb_tb_pkg::pin_log[inst].size(), in_test_pass ? writes : 0, seen_status);
   endtask
 
   task automatic aborted_run(string when, bit writes, int count, bit altered);
