@@ -258,7 +258,7 @@ APB unless the test names the TAP.
      - abort and ``altered``
      - not yet run on the transparent RTL
    * - ``transparent_faults_1`` to ``transparent_faults_3``
-     - Transparent March C- from random contents with one fault primitive per memory, three primitives a test on types A, B, C and F (``dv/tests/cases/transparent_faults_*.flt``). A retention victim starts at the opposite of its value, so the test pass arms it. The stream, ``STATUS`` (``signature_fail`` included), ``FAIL_MAP``, ``SIGNATURE`` and ``PREDICTION`` equal the model's, both signatures also equal the CRC of the reads at the pins, stuck-at and transition faults are detected, and every word is as found outside the fault's cells.
+     - Transparent March C- from random contents with one fault primitive per memory, three primitives a test on types A, B, C and F (``dv/tests/cases/transparent_faults_*.flt``), and one spare-cell primitive a test on types A and B under a soft repair of both spare rows and columns. A retention victim starts at the opposite of its value, so the test pass arms it. The stream, ``STATUS`` (``signature_fail`` included), ``FAIL_MAP``, ``SIGNATURE`` and ``PREDICTION`` equal the model's, both signatures also equal the CRC of the reads at the pins, stuck-at (spare cells included) and transition faults are detected, and every word is as found outside the fault's cells.
      - every primitive under a transparent run
      - passes
    * - ``transparent_signature_only``

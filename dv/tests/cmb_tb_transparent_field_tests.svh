@@ -245,7 +245,58 @@
     end
   endfunction
 
+  // Soft repair under which the spare cells of a fault file show: both spare
+  // rows and both spare columns in use
+  function automatic bit [41:0] spare_repair(int inst);
+    if (cmb_tb_pkg::inst_type(inst) == 0)
+      return cmb_ref_repair_pkg::bundle(2'b11, 512 * 1 + 300, 512 * 3 + 45, 2'b11, 17, 130);
+    return cmb_ref_repair_pkg::bundle(2'b11, 100, 77, 2'b11, 5, 60);
+  endfunction
+
+  // mem_exclude_faults leaves spare cells alone, so their words are found
+  // here from the repair in use
+  function automatic void exclude_spare_cells(int inst);
+    logic [41:0] repair_bundle = cmb_tb_pkg::repair_state[inst];
+    int rows = cmb_tb_pkg::inst_rows(inst);
+    int mux = cmb_tb_pkg::inst_mux(inst);
+    foreach (cmb_tb_pkg::spare_faults[inst][k]) begin
+      cmb_tb_pkg::spare_fault_t f = cmb_tb_pkg::spare_faults[inst][k];
+      int key, col, bit_index;
+      memory_word_t bits = '0;
+      case (f.kind)
+        cmb_tb_pkg::SPARE_ROW_CELL: begin
+          key = cmb_ref_repair_pkg::row_field(repair_bundle, f.row_spare);
+          col = f.col;
+          bit_index = f.bit_index;
+        end
+        cmb_tb_pkg::SPARE_COLUMN_CELL: begin
+          key = f.index / mux;
+          col = f.index % mux;
+          bit_index = cmb_ref_repair_pkg::col_field(repair_bundle, f.column_spare);
+        end
+        default: begin
+          key = cmb_ref_repair_pkg::row_field(repair_bundle, f.row_spare);
+          col = f.col;
+          bit_index = cmb_ref_repair_pkg::col_field(repair_bundle, f.column_spare);
+        end
+      endcase
+      bits[bit_index] = 1'b1;
+      cmb_tb_pkg::mem_exclude_bits(inst, cmb_tb_pkg::phys_to_log(inst, key / rows, key % rows, col),
+                                   bits);
+    end
+  endfunction
+
+  function automatic bit has_fault(int inst);
+    return cmb_tb_pkg::faults[inst].size() != 0 || cmb_tb_pkg::spare_faults[inst].size() != 0;
+  endfunction
+
   function automatic string fault_name(int inst);
+    if (cmb_tb_pkg::spare_faults[inst].size() != 0)
+      case (cmb_tb_pkg::spare_faults[inst][0].kind)
+        cmb_tb_pkg::SPARE_ROW_CELL: return "spare_row_saf";
+        cmb_tb_pkg::SPARE_COLUMN_CELL: return "spare_column_saf";
+        default: return "spare_cross_saf";
+      endcase
     if (cmb_tb_pkg::faults[inst].size() == 0) return "no fault";
     case (cmb_tb_pkg::faults[inst][0].kind)
       cmb_tb_pkg::FAULT_SAF: return "saf";
@@ -265,8 +316,7 @@
     run_plan plans[$];
     bit [63:0] faulty = '0;
 
-    for (int inst = 0; inst < GROUPS * COLLARS; inst++)
-      if (cmb_tb_pkg::faults[inst].size() != 0) faulty[inst] = 1'b1;
+    for (int inst = 0; inst < GROUPS * COLLARS; inst++) faulty[inst] = has_fault(inst);
     if (faulty == 0) begin
       fail_case("fault file", "faults on some instances", "none loaded");
       return;
@@ -276,12 +326,23 @@
       bit [15:0] collars = faulty[COLLARS*g+:COLLARS];
       if (collars != 0) cfgs.push_back(transparent_march(g, collars));
     end
+    // Spare cells show only under a repair, loaded as soft repair
+    for (int inst = 0; inst < GROUPS * COLLARS; inst++) begin
+      int r = cmb_ref_repair_pkg::repair_index(inst / COLLARS, inst % COLLARS);
+      if (cmb_tb_pkg::spare_faults[inst].size() == 0 || r < 0) continue;
+      resource_write(r, spare_repair(inst));
+      cmb_tb_top.wait_cycles(4);
+      check($sformatf("soft repair of %s at the memory", instance_text(inst)),
+            cmb_tb_pkg::repair_state[inst], repair.registers[r]);
+    end
+
     cmb_tb_pkg::mem_clear_exclusions();
     for (int inst = 0; inst < GROUPS * COLLARS; inst++) begin
       if (!faulty[inst]) continue;
       cmb_tb_pkg::mem_fill_random(inst);
       prepare_retention(inst);
       cmb_tb_pkg::mem_exclude_faults(inst);
+      exclude_spare_cells(inst);
       transparent_dump(inst);
     end
 
@@ -301,8 +362,8 @@
             collar.fail_valid ? "detected by compare" : "detected by signature";
       $display("RESULT transparent March C- with %s on %s: %s, %0d words changed outside its cells",
                kind, instance_text(inst), how, changed);
-      // March C- sees every stuck-at and transition fault
-      if (kind == "saf" || kind == "tf")
+      // March C- sees every stuck-at and transition fault, spare cells included
+      if (kind == "saf" || kind == "tf" || kind.substr(0, 5) == "spare_")
         check_true($sformatf("%s on %s detected", kind, instance_text(inst)), collar.fail);
     end
   endtask
