@@ -2,7 +2,6 @@
 
   localparam bit [31:0] SCHED_ABORT = 32'h0000_0002;
   localparam bit [15:0] STATUS_CLEAR = 16'h0040;
-  localparam int STATUS_SIGNATURE_FAIL = 7;
   localparam int STATUS_ALTERED = 8;
   localparam bit [31:0] CRC_POLYNOMIAL = 32'h04C1_1DB7;
 
@@ -85,8 +84,9 @@
                 "some", "none");
       return 0;
     end
+    // Pin cycle = start + issue + 1, and the model stops one past the last issue
     start = longint'(cmb_tb_pkg::pin_log[inst][0].cycle) - first_issue - 1;
-    stop_issue = longint'(cmb_tb_pkg::pin_log[inst][last].cycle) - 1 - start + 1;
+    stop_issue = longint'(cmb_tb_pkg::pin_log[inst][last].cycle) - start;
     models[plan.cfg.group].predict_contents(plan, collar, found, predicted, stop_issue);
     void'(transparent_compare({when, ", against the model"}, inst, predicted));
 
@@ -218,7 +218,8 @@
       cmb_tb_top.func_read(inst, a, data);
       if (data === written[a]) continue;
       if (wrong == 0)
-        fail_case($sformatf("%s: functional read of %s address 'h%0h", when, instance_text(inst), a),
+        fail_case($sformatf("%s: functional read of %s address 'h%0h", when,
+                            instance_text(inst), a),
                   $sformatf("'h%0h", written[a]), $sformatf("'h%0h", data));
       wrong++;
     end
@@ -230,19 +231,21 @@
   // a fault of the loaded file takes part, its contents random. A retention
   // victim starts at the opposite of its value, so that the test pass's
   // first write arms it and the prediction pass leaves it alone.
+  function automatic void set_cell(int inst, cmb_tb_pkg::fault_t f, bit physical);
+    int bit_index, col;
+    int unsigned addr;
+    memory_word_t word;
+    cmb_tb_pkg::pcol_to_bit(inst, f.line, bit_index, col);
+    addr = cmb_tb_pkg::phys_to_log(inst, f.bank, f.row, col);
+    word = cmb_tb_pkg::mem_peek(inst, addr);
+    word[bit_index] = physical ^ cmb_tb_pkg::inverted(inst, f.row, f.line);
+    cmb_tb_pkg::mem_poke(inst, addr, word);
+  endfunction
+
   function automatic void prepare_retention(int inst);
-    foreach (cmb_tb_pkg::faults[inst][k]) begin
-      cmb_tb_pkg::fault_t f = cmb_tb_pkg::faults[inst][k];
-      int bit_index, col;
-      int unsigned addr;
-      memory_word_t word;
-      if (f.kind != cmb_tb_pkg::FAULT_RET) continue;
-      cmb_tb_pkg::pcol_to_bit(inst, f.line, bit_index, col);
-      addr = cmb_tb_pkg::phys_to_log(inst, f.bank, f.row, col);
-      word = cmb_tb_pkg::mem_peek(inst, addr);
-      word[bit_index] = !f.value ^ cmb_tb_pkg::inverted(inst, f.row, f.line);
-      cmb_tb_pkg::mem_poke(inst, addr, word);
-    end
+    foreach (cmb_tb_pkg::faults[inst][k])
+      if (cmb_tb_pkg::faults[inst][k].kind == cmb_tb_pkg::FAULT_RET)
+        set_cell(inst, cmb_tb_pkg::faults[inst][k], !cmb_tb_pkg::faults[inst][k].value);
   endfunction
 
   // Soft repair under which the spare cells of a fault file show: both spare
@@ -392,15 +395,7 @@
       cmb_tb_pkg::mem_fill_random(inst);
       foreach (cmb_tb_pkg::faults[inst][k]) begin
         cmb_tb_pkg::fault_t f = cmb_tb_pkg::faults[inst][k];
-        int bit_index, col;
-        int unsigned addr;
-        memory_word_t word;
-        cmb_tb_pkg::pcol_to_bit(inst, f.line, bit_index, col);
-        addr = cmb_tb_pkg::phys_to_log(inst, f.bank, f.row, col);
-        word = cmb_tb_pkg::mem_peek(inst, addr);
-        word[bit_index] = (f.kind == cmb_tb_pkg::FAULT_RET ? !f.value : f.value)
-                          ^ cmb_tb_pkg::inverted(inst, f.row, f.line);
-        cmb_tb_pkg::mem_poke(inst, addr, word);
+        set_cell(inst, f, f.kind == cmb_tb_pkg::FAULT_RET ? !f.value : f.value);
       end
       cmb_tb_pkg::mem_exclude_faults(inst);
       transparent_dump(inst);
@@ -448,6 +443,8 @@
 
     read_reg(SCHED_STATUS, data);
     check($sformatf("%s: SCHED_STATUS", when), data & 32'hFFFF_FFCF, 32'h0100_010E);
+    // Done and aborted in a pass of type B. The collar field names only
+    // sequential runs.
     read_reg(seq_reg(0, SEQ_STATUS), data);
     check($sformatf("%s: SEQ_STATUS", when), data & 32'h0070_01FF, 32'h0010_000A);
     check_reg($sformatf("%s: DONE_MAP", when), seq_reg(0, DONE_MAP), 0);
@@ -464,10 +461,11 @@
     ring_read(0, collar, REG_PREDICTION, wide);
     check($sformatf("%s: PREDICTION", when), wide, prediction);
 
+    writes = 0;
     if (in_test_pass) writes = cut_contents(when, plan, collar);
-    else writes = transparent_unchanged(when, inst);
+    else void'(transparent_unchanged(when, inst));
     $display("RESULT %s: %0d operations at the pins, %0d writes, STATUS 'h%0h", when,
-             cmb_tb_pkg::pin_log[inst].size(), in_test_pass ? writes : 0, seen_status);
+             cmb_tb_pkg::pin_log[inst].size(), writes, seen_status);
   endtask
 
   task automatic aborted_run(string when, bit writes, int count, bit altered);
@@ -515,7 +513,8 @@
         ring_read(0, ABORT_COLLAR, REG_STATUS, during);
       end
     join
-    check("STATUS in the prediction pass after a start", during, {repair.collar_field(0, ABORT_COLLAR), 4'b0});
+    check("STATUS in the prediction pass after a start", during,
+          {repair.collar_field(0, ABORT_COLLAR), 4'b0});
     check_predictions(cfg);
     check_true("full run after the aborts passes", models[0].collars[ABORT_COLLAR].passed);
     void'(transparent_unchanged("full run after the aborts", inst));
@@ -527,7 +526,7 @@
   // after the reset is served.
   localparam int RESET_COLLAR = 8;
 
-  task automatic check_after_reset(string when, bit power_on);
+  task automatic check_after_reset(string when);
     bit [63:0] wide;
     bit [31:0] data;
     check_reg({when, ": SCHED_STATUS"}, SCHED_STATUS, 32'h0);
@@ -599,7 +598,7 @@
 
     // The run never reports done
     cmb_tb_top.wait_cycles(2000);
-    check_after_reset($sformatf("after %s in mid-run", name), kind == RESET_POR);
+    check_after_reset($sformatf("after %s in mid-run", name));
     if (kind == RESET_POR) void'(transparent_unchanged("por_n in the prediction pass", inst));
     else $display("RESULT rst_n in the test pass: %0d writes at the pins before the reset",
                   cut_contents("rst_n in the test pass", plan, RESET_COLLAR));
