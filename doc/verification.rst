@@ -240,23 +240,23 @@ APB unless the test names the TAP.
    * - ``transparent_model_check``
      - The model's empty slots for (r0,w1) on every type, the slot counts of transparent March C- on type A (81,920 and 475,137), the gap between its two passes and the program check examples of the specification. ``ID`` and the reset ``PROG_SUMMARY`` of every sequencer.
      - transparent model against the specification
-     - not yet run on the transparent RTL
+     - passes
    * - ``transparent_marchc_parallel``, ``transparent_marchc_sequential``
      - Transparent March C- from random contents on all four groups at once, on every memory type, in parallel runs (two type A collars) and in sequential runs of one or two collars per type. Every collar passes, the stream at the pins equals the model's cycle by cycle, ``STATUS``, ``SIGNATURE``, ``PREDICTION`` and every other register equal the model's, and every word of every memory of the four groups is as found.
      - transparent runs leave the contents, stream and signatures
-     - not yet run on the transparent RTL
+     - passes
    * - ``transparent_timing_a``
-     - ⇑(r0,w1) ⇑(r1,w0) as a transparent user program on one type A collar. The span of element 0 in the test pass, measured as in ``element_timing_a``, is exactly ``7 * 16,384 + 6`` cycles.
+     - ⇑(r0,w1) ⇑(r1,w0) as a transparent user program on one type A collar. The span of element 0 in the test pass, measured as in ``element_timing_a``, is exactly ``7 * 16,384 + 6`` cycles, and the test prints 114,694.
      - transparent element timing
-     - not yet run on the transparent RTL
+     - passes
    * - ``transparent_programs``
      - Transparent runs of ⇑(r0,w1) ⇑(r0,w0), of ⇑(r0,w1) with two repeats followed by ⇑(r1,w0), of a masked operation, of a diagnosis element, of a program whose first element is a write, and of the diagnosis sequence. Each is refused for every enabled collar (``INVALID_MAP``, ``STATUS`` done and invalid, ``SEQ_STATUS.invalid``, ``PROG_SUMMARY[16]`` at 0) with no pin activity and the contents untouched. Then a valid program with repeats, a pure pause, pause selects, both directions, element polarity, complement and stride modes and reads without compare passes on one collar of each group with the contents unchanged and the stream equal to the model's.
      - program check and user transparent programs
-     - not yet run on the transparent RTL
+     - passes
    * - ``transparent_abort``
      - Transparent March C- on two type G collars of group 3, sequential, aborted in the first collar's test pass. ``SEQ_STATUS`` shows done and aborted with ``DONE_MAP`` at 0. The first collar reads ``altered`` alone and its contents equal the model's up to the last write at the pins, partly complemented. The second collar reads 0, took no operation and is unchanged. A STATUS clear ends ``altered``.
      - abort and ``altered``
-     - not yet run on the transparent RTL
+     - passes
    * - ``diag_last_address``
      - A stuck-at-1 cell on the last address of two diagnosis elements, on type A (group 0) and type F (group 3). The second record comes from the last slot of the pass.
      - record timing at the end of an element and a pass
