@@ -238,7 +238,7 @@ APB unless the test names the TAP.
      - finding 18
      - passes
    * - ``transparent_model_check``
-     - The model's empty slots for (r0,w1) on every type, the slot counts of transparent March C- on type A (81,920 and 475,137), the gap between its two passes and the program check examples of the specification. ``ID`` and the reset ``PROG_SUMMARY`` of every sequencer.
+     - The model's empty slots for (r0,w1) on every type, the slot counts of transparent March C- on type A (81,920 and 475,137), the gap between its two passes and the program check examples of the specification. An ideal design played from the plan into the memory models passes the scoreboard with ``SIGNATURE`` equal to ``PREDICTION`` and the contents as found, and a stuck cell fails its signature check. ``ID`` and the reset ``PROG_SUMMARY`` of every sequencer.
      - transparent model against the specification
      - passes
    * - ``transparent_marchc_parallel``, ``transparent_marchc_sequential``
