@@ -21,6 +21,9 @@ module cmb_ram_collar_checker #(
     input logic          take_check,
     input logic          read_valid,
     input logic          check_valid,
+    input logic          first_read,
+    input logic          compare_valid,
+    input logic          check_fail,
     input logic          test_me_reg,
     input logic          test_we_reg,
     input logic          func_me,
@@ -123,6 +126,18 @@ module cmb_ram_collar_checker #(
       check_valid
   ));
 
+  // Transparent paths of the test plan
+  cover_base_back_to_back :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+    first_read ##1 compare_valid && run_transparent);
+
+  cover_transparent_write :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+    mem_test && test_we_reg && run_transparent);
+
+  cover_check_fail :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) check_fail);
+
   if (W > DW) begin : g_pad
     fail_bits_padded :
     assert property (@(posedge clk) disable iff (!armed) fail_bits[W-1:DW] == '0);
@@ -152,6 +167,9 @@ bind cmb_ram_collar cmb_ram_collar_checker #(
     .take_check     (take_check),
     .read_valid     (read_valid),
     .check_valid    (check_valid),
+    .first_read     (first_read),
+    .compare_valid  (compare_valid),
+    .check_fail     (check_fail),
     .test_me_reg    (test_me_reg),
     .test_we_reg    (test_we_reg),
     .func_me        (func_me),
