@@ -678,13 +678,16 @@ indices and ``tb_first`` on operation 0. Each read feeds
 
 The test pass issues the program as described above and feeds every read word
 unchanged into the signature, so a fault-free memory feeds the same sequence
-of words in both passes. After its last operation slot the sequencer issues
-one signature check (``tb_sigcheck``) in the next slot, the last slot of the
-pass. Each active collar compares SIGNATURE with PREDICTION at the check's
+of words in both passes. After the last slot of its program, an operation or
+a trailing pause, the sequencer issues one signature check (``tb_sigcheck``)
+in the next slot, which is the last slot of the pass. Each active collar compares SIGNATURE with PREDICTION at the check's
 compare stage and returns the result on ``fail_flag`` in that slot's compare
 register, with ``fail_bits`` at 0. A mismatch sets the collar's STATUS
 ``fail`` and ``signature_fail``, its bit in ``FAIL_MAP`` and
-``SEQ_STATUS.fail``, and the group's ``ctrl_fail`` at the end of the run.
+``SEQ_STATUS.fail``, and the group's ``ctrl_fail`` at the end of the run. It
+changes neither EXEC_STATUS nor DIAGNOSIS, which keep describing failing
+reads. The reads of a prediction pass are operations the collar receives, so
+they move the EXEC_STATUS element, operation and repeat fields.
 
 For a pass of memory type with ``N`` words, and element ``e`` with ``R(e)``
 repeats, ``P(e)`` pause slots per repeat, ``k(e)`` operations of which
@@ -702,7 +705,7 @@ Signature flow
 ~~~~~~~~~~~~~~
 
 At ``run_start`` of a transparent run, every enabled collar clears SIGNATURE
-and PREDICTION to 0. At the ``pass_end`` of a prediction pass, each active
+and PREDICTION to 0, an invalid one included. At the ``pass_end`` of a prediction pass, each active
 collar copies SIGNATURE into PREDICTION and clears SIGNATURE. The prediction
 pass's ``pass_end`` does not set ``done``, ``pass`` or ``DONE_MAP``. The test
 pass ends like an ordinary pass.
@@ -724,7 +727,8 @@ the write's polarity (element polarity XOR data value), in program order.
    other than the one it began with.
 4. The program ends at polarity 1.
 5. The program holds a masked operation.
-6. The program holds a diagnosis element.
+6. The program holds a diagnosis element (a pure pause with its diagnosis
+   bit set counts, as in ``PROG_SUMMARY[3]``).
 
 Pure pause elements are allowed anywhere and do not change the polarity.
 For example, ⇑(r0,w1) ⇑(r0,w0) breaks rule 2, ⇑(r0,w1) with two repeats
@@ -2292,7 +2296,8 @@ tb_element     5     cycle
 tb_operation   3     cycle
 tb_repeat      4     cycle
 tb_first       1     cycle    the read is the first operation at its address in
-                              its element and repeat of a transparent run
+                              its element and repeat of a transparent run;
+                              valid with ``tb_valid``
 tb_sigcheck    1     cycle    signature check of a transparent test pass; comes
                               with ``tb_valid`` low and is not an operation
 run_start      1     pulse    a run starts: enabled collars clear their status
