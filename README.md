@@ -9,9 +9,10 @@ controllers under a power budget. Failures are logged cycle by cycle,
 analysed for the spare rows and columns of the 24 repairable SRAMs, and the
 repair is held in soft repair registers that a fuse chain stores and loads.
 
-This is release 1.0. The `ID` register at offset 0x000 reads 0xC3B10100
-(part number 0xC3B1, major version 1, minor version 0), and the TAP IDCODE
-is 0x1C3B1001, whose version field is 1.
+This is release 1.1, which adds transparent runs for periodic tests in the
+field. The `ID` register at offset 0x000 reads 0xC3B10101 (part number
+0xC3B1, major version 1, minor version 1), and the TAP IDCODE is
+0x1C3B1001, whose version field is 1.
 
 ```
    tck/tms/tdi ──► cmb_tap ─► cmb_tap_regif ══(TCK│clk)══╗
@@ -98,7 +99,14 @@ machine image.
   repeats. Invalid tests are skipped, and a group's collar count is a parameter.
 - **RAM collars.** Each has the test mux, 0 to 3 input and 0 to 2 output
   stages, the scrambling table of its type, physical backgrounds, a per-bit
-  comparator, a MISR and the ring registers.
+  comparator, a CRC-32 signature over the whole read word and the ring
+  registers.
+- **Transparent runs.** March C- or a user program tests a memory in the
+  field and leaves every word as it found it. A prediction pass of reads
+  fills each collar's signature, and the test pass writes from a base word
+  that the address's first read loaded, then checks its signature against
+  the prediction. A program check refuses, before anything is written, any
+  program that would leave the contents complemented.
 - **Diagnosis capture.** Every failing read gets a cycle-exact record.
   Credits stall the sequencer only between address groups, and a resume run
   completes a log after drops. Bitmap mode and March syndromes are included.
@@ -151,6 +159,16 @@ logic in `rtl/`) unless a row names another. The detail is in
 
 ## Known issues
 
+- **Transparent element timing** (limitation). A transparent element with
+  a write leaves `max(0, 3 + I + O - j)` empty slots before its first write
+  (at index `j`) at every address, so an (r0,w1) element on type A takes
+  7 x N + 6 cycles instead of 2 x N + 6, and the rule of no idle cycle does
+  not hold for it. The write needs the word that the address's first read
+  returns, which reaches the collar 3 + I + O cycles after that read was
+  issued. Filling the gap by reading the next addresses ahead would put a
+  neighbour's read between this address's read and write and hide the
+  coupling faults that the element is there to find. Ordinary elements keep
+  k x N + 6 with no idle cycle.
 - **Flash BIST layout** (open check). The flash BIST was laid out, and
   passes, on the RTL before its series hand-over fix and its check of offset
   alignment. It has not been laid out again since.
