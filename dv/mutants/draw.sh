@@ -7,6 +7,8 @@ repo=$(cd "$here/../.." && pwd)
 units=${1:-$here/units.txt}
 table=${2:-$here/mutants.tsv}
 seed=${MUTANT_SEED:-corsham-mbist}
+# With a base commit, only lines added or changed since it are drawn
+base=${MUTANT_BASE:-}
 
 # Endless byte stream fixed by its key, as shuf's random source. Every unit
 # file is shuffled with its own key, so adding a unit never moves the lines
@@ -168,6 +170,10 @@ candidates() {
 }
 
 [[ -f $units ]] || { echo "error: $units not found"; exit 1; }
+if [[ -n $base ]] && ! git -C "$repo" rev-parse -q --verify "$base^{commit}" > /dev/null; then
+  echo "error: $base is not a commit"
+  exit 1
+fi
 
 # Ids and lines already taken. Rows count toward their unit's share, while a
 # removed row only keeps its line from being drawn again.
@@ -208,10 +214,17 @@ while read -r file test share _; do
     line_mutants[$file:${fields[0]}]=$row
   done < <(candidates "$repo/$file")
 
-  declare -A order=([control]="" [data]="")
+  declare -A order=([control]="" [data]="") changed=()
+  if [[ -n $base ]]; then
+    while read -r start length; do
+      for ((line = start; line < start + length; line++)); do changed[$line]=1; done
+    done < <(git -C "$repo" diff -U0 "$base" -- "$file" |
+      awk '/^@@/ { split(substr($3, 2), new, ","); print new[1], 2 in new ? new[2] : 1 }')
+  fi
   count=$(awk "END { print NR }" "$repo/$file")
   while read -r line; do
     [[ -n ${line_class[$file:$line]:-} && -z ${taken[$file:$line]:-} ]] || continue
+    [[ -z $base || -n ${changed[$line]:-} ]] || continue
     order[${line_class[$file:$line]}]+="$line "
   done < <(seq 1 "$count" | shuf --random-source=<(stream "$file"))
 
@@ -220,7 +233,7 @@ while read -r file test share _; do
   units_left+=("$left")
   units_control+=("${order[control]}")
   units_data+=("${order[data]}")
-  unset order
+  unset order changed
 done < "$units"
 
 # Control rows per unit. Each unit first takes what brings the running total
