@@ -903,12 +903,61 @@ what the load changes.
 Mutants
 ~~~~~~~
 
-The table has had 60 rows drawn. Nine have left it, each with its reason in
+The table has had 69 rows drawn. Nine have left it, each with its reason in
 ``dv/mutants/mutants.tsv``: m06, m07, m11, m19, m30, m40 and m41 because
 their lines are gone, and m52 and m56 because they do not build. In the CI
-run of commit e4d94ab, 40 of the remaining 51 rows were killed, 10 were
-proved equivalent (see "Surviving mutants") and m09 is waived, with its
+run of commit e4d94ab, 40 of the 51 rows then in the table were killed, 10
+were proved equivalent (see "Surviving mutants") and m09 is waived, with its
 reason in ``dv/mutants/waivers.txt``. No mutant survived.
+
+Rows m61 to m69 were drawn over the transparent runs alone. With
+``MUTANT_BASE`` set to a commit, ``draw.sh`` only draws lines that ``git
+diff -U0`` against that commit marks as added, and this draw took commit
+73cd790, the release before the feature, with its own units list
+(``dv/mutants/units_transparent.txt``). A share there counts the rows that a
+file already holds, so each changed file got one or two rows and the two new
+files got their first. The sequencer rows run against
+``seq0_transparent_random`` or ``seq0_transparent_invalid`` and the collar
+rows against ``collar_transparent``, because these tests run prediction and
+test passes in under a minute each. Five of the nine rows are control.
+``dv/mutants/units.txt`` now holds the two new files, and its shares of the
+changed files were raised to the rows they hold, so a plain draw leaves them
+alone. We ran the nine rows with the mutant runner on commit d289d4b. Eight
+were killed and m62 was proved equivalent:
+
+====== ========================== ======= ============================ ==============================
+Mutant Line                       Class   Fault                        Result
+====== ========================== ======= ============================ ==============================
+m61    ``cmb_seq_element.v`` 85   control The gap check compares with  killed by
+                                          8 plus the first write, so   ``seq0_transparent_random``,
+                                          test passes lose their empty which sees operations where
+                                          slots                        the model has empty slots
+m62    ``cmb_seq_element.v`` 47   data    The read count adds 2 with   proved equivalent by
+                                          every operation              ``m62.sby``
+m63    ``cmb_seq_issue.v`` 244    control The slot walk's end          killed by
+                                          condition is inverted        ``seq0_transparent_random``,
+                                                                       through the sequencer
+                                                                       checker's test pass assertion
+m64    ``cmb_seq_pass.v`` 436     data    ``pass_predict_reg`` holds   killed by
+                                          its value, so no prediction  ``seq0_transparent_invalid``
+                                          pass is run
+m65    ``cmb_seq_program.v`` 509  control The polarity flag is held at killed by
+                                          1 outside reset, so a        ``seq0_transparent_invalid``,
+                                          program that breaks the      which reads ``PROG_SUMMARY``
+                                          rules runs                   and the invalid collars
+m66    ``cmb_signature_crc.v`` 55 data    The CRC step ignores the     killed by
+                                          signature and the word       ``collar_transparent``,
+                                                                       through ``PREDICTION`` and
+                                                                       ``SIGNATURE``
+m67    ``cmb_ram_collar.v`` 297   control A read without compare fails killed by
+                                          every bit                    ``collar_transparent``
+m68    ``cmb_ring_node.v`` 213    control The prediction is taken in   killed by
+                                          every cycle of the           ``collar_transparent``,
+                                          prediction pass              through ``PREDICTION``
+m69    ``cmb_ring_node.v`` 225    data    ``STATUS`` fail needs both a killed by
+                                          failing read and a failed    ``collar_transparent``, after
+                                          signature check              a read fault without compare
+====== ========================== ======= ============================ ==============================
 
 Each mutant is compiled in a bench of its own. ``dv/mutants/benches.txt`` can
 narrow a build for the mutant runner by extra Verilator flags, either for
@@ -917,8 +966,8 @@ on the narrowed bench, which gets its own clean-RTL baseline build, so a kill
 still needs a test that passes on the clean RTL in the same bench. The collar
 bench (``tb_collar``) takes a mask of its eight environments, and the collar
 rows build only type A (``-GENABLE=1``). Type A alone kills m10, m12, m13,
-m14, m47, m57 and m58, and m09 survives as waived, with about 50 s of
-processor time a build instead of the whole bench.
+m14, m47, m57, m58 and m66 to m69, and m09 survives as waived, with about
+50 s of processor time a build instead of the whole bench.
 
 Mutant builds compile through ccache, in ``build/mutants/ccache``, which the
 runner makes afresh at each start. Its base folder is ``build/mutants``, so
@@ -1359,6 +1408,15 @@ analyser for types A, B and D in turn and matches the two copies register by
 register with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. The same
 file rejected a copy whose count adds the inverted bits instead.
 
+m62 is the same fault in the transparent element descriptor
+(``cmb_seq_element``). Its read count adds 2 with each of the eight
+operations, and the extra 16 wraps the 4-bit count back to the true one. The
+module is combinational, so ``m62.sby`` joins the two copies in a miter
+without a reset cycle and abc pdr proves every output equal. The same file
+rejected a copy whose read decode admits the operation at ``op_count`` and
+one whose count adds 2 with every operation that is not a read, each with a
+counterexample.
+
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result
 ====== ===================================== ========= ==========================
@@ -1372,6 +1430,7 @@ m20    ``m20.sby``, groups 0 to 3            17 s      proved equivalent
 m25    ``m25.sby``, three tasks, group 0     142 s     proved equivalent
 m42    ``m42.sby``, types A, B and D         69 s      proved equivalent
 m60    ``m60.ys``, types A, B and D          190 s     proved equivalent
+m62    ``m62.sby``                           1 s       proved equivalent
 ====== ===================================== ========= ==========================
 
 Redundancy analyser

@@ -146,7 +146,7 @@ logic in `rtl/`) unless a row names another. The detail is in
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,113 of 3,125), 99.0% of branches (1,189 of 1,201) and all 32 cover points, over 250 tests | `make test COVERAGE=1` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 51 rows: 40 killed, 10 proved equivalent, 1 waived | `make mutants` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 60 rows: 48 killed, 11 proved equivalent, 1 waived. The transparent rows m61 to m69 were run by the mutant runner alone, the rest in CI | `make mutants` |
 | CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | passed in 20 min 45 s on eight cores beside a layout run, with 6,804 s (113 min) of processor time. On two cores it passed in 68 min 47 s with 7,660 s of processor time, on commit 7fcb678 (before the last two RTL changes and one test) | `.ci/run` |
 
 ## Known issues
@@ -176,7 +176,7 @@ logic in `rtl/`) unless a row names another. The detail is in
   The routed netlists of the analyser and the group 0 sequencer leave reset
   with every output known (`make gate`), so the shape did no harm there.
 - **Mutant proofs** (limitation). The requirements name eqy or mcy for the
-  equivalent mutants. The ten proofs are SymbiYosys miters and, for three
+  equivalent mutants. The eleven proofs are SymbiYosys miters and, for three
   rows, Yosys's equivalence passes, because eqy's partitioner had not
   finished after ten minutes on the 4,352-bit buses of their scope.
 - **Group bench** (limitation). Its repair side is tied off, so APPLY, CLEAR
