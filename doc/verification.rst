@@ -922,7 +922,7 @@ rows against ``collar_transparent``, because these tests run prediction and
 test passes in under a minute each. Five of the nine rows are control.
 ``dv/mutants/units.txt`` now holds the two new files, and its shares of the
 changed files were raised to the rows they hold, so a plain draw leaves them
-alone. We ran the nine rows with the mutant runner on commit d289d4b. Eight
+alone. We ran the nine rows with the mutant runner on commit 0482b00. Eight
 were killed and m62 was proved equivalent:
 
 ====== ========================== ======= ============================ ==============================
