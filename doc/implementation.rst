@@ -5,7 +5,7 @@ Implementation
 We take the block to gates with Yosys and OpenSTA at the ASAP7 slow corner
 (``make synth``), and lay out every unit type at its largest parameter set
 with the stock OpenROAD flow for ASAP7 (``make pnr``). The whole block has
-about 575,000 cells, far more than the machine can place and route in one
+about 707,000 cells, far more than the machine can place and route in one
 run, so the layout goes unit by unit. Both flows use the test clock at
 2.222 ns (450 MHz) and TCK at 20 ns (50 MHz).
 
@@ -43,16 +43,16 @@ clocks and every port of cmb_top at 30% of its clock's period.
 =========================== =========================================================
 Figure                      ``make synth``
 =========================== =========================================================
-Cells                       575,213
-Flops                       79,423
-Area                        78,426.0 µm²
+Cells                       707,355
+Flops                       86,403
+Area                        96,616.8 µm²
 Worst setup slack, clk      +505.7 ps (flash engine's timer into the fail
                             counter, 27 cells)
 Worst setup slack, TCK      +3,866.1 ps (``tdo_en`` to its port)
 Worst hold slack            -17.4 ps, from ports with a minimum delay of 0 straight
                             into a flop, which hold repair fixes at placement
-Run time                    8 minutes in all with two unit syntheses at a
-                            time, at a load average of 6 to 7
+Run time                    10 minutes in all with two unit syntheses at a
+                            time, beside a layout run
 =========================== =========================================================
 
 Every clk path holds more than the 222 ps (10% of the period) that we keep as
@@ -60,29 +60,28 @@ margin for placement and routing. The scheduler held only +73.6 ps alone
 before its configuration inputs and the controllers' ends were taken through
 flops, and now holds +622 ps. The worst path between each pair of units:
 
-====================================================== ========== ===== =====================================================
-Path between units                                     Slack      Cells Worst path
-====================================================== ========== ===== =====================================================
-Collars into the analysers                             +777.1 ps  29    collar 1 failing bits to its analyser's encode stage
-Sequencer into the analysers                           +1,226 ps  23    run-analysis flag to the sequencer's backgrounds
-Analysers into the repair registers                    +909.7 ps  16    warm reset to the analyser's pending result
-Analysis results into the repair controller            +1,719 ps  11    analyser cause to the repair controller's read data
-Repair chain into the repair controller                +1,860 ps  7     repair register chain output to the CRC
-Repair controller to the repair registers              +1,639 ps  8     chain update to a repair register
-Flash controller to its collars                        +2,038 ps  3     engine test flag to the collar's pulse register
-Flash collars to the controller                        +1,050 ps  20    collar read data to the fail counter
-Flash controller into the scheduler                    +2,050 ps  3     ``ctrl_done`` into the scheduler's registered end
-Groups 0, 1, 2 and 3 into the scheduler                +1,225 ps  10    warm reset to the scheduler's end register
-Collar enables into the scheduler                      +1,872 ps  7     sequencer configuration to the scheduler's enable
-                                                                        register
-Scheduler to the controllers                           +864.0 ps  25    ``ctrl_abort`` into the sequencer's test cycle
-Fail return OR, collars to the sequencer               +1,868 ps  6     collar 3 failing bits to the issue stage
-Expected word of a compare line to its collars         +1,066 ps  22    type A line into collar 0's ring node
-Test bus, sequencer to the collars                     +1,567 ps  12    issue payload into a collar's write data
-Ring, master through the collars and back              +1,543 ps  10    ring register into collar 10's select stage
-Warm reset into the units                              +688.1 ps  24    reset to a sequencer's background register
-TCK, TAP to the crossing                               +19,556 ps 9     instruction register to the pending write data
-====================================================== ========== ===== =====================================================
+============================================== ============ ===== ==========================================================
+Path between units                             Slack        Cells Worst path
+============================================== ============ ===== ==========================================================
+Collars into the analysers                     +704.2 ps    29    collar 1 failing bits to its analyser's encode stage
+Sequencer into the analysers                   +1,104.5 ps  27    run-analysis flag to the sequencer's store index
+Analysers into the repair registers            +937.0 ps    16    warm reset to the analyser's pending result
+Analysis results into the repair controller    +1,688.2 ps  12    analyser result to the repair controller's read data
+Repair chain into the repair controller        +1,848.9 ps  8     repair register chain output to the CRC
+Repair controller to the repair registers      +1,639.2 ps  8     chain update to a repair register
+Flash controller to its collars                +1,982.6 ps  4     ``ctrl_abort`` to the collar's pulse register
+Flash collars to the controller                +1,000.9 ps  20    collar read data to the fail counter
+Flash controller into the scheduler            +2,036.4 ps  3     ``ctrl_done`` into the scheduler's abort logic
+Groups 0, 1, 2 and 3 into the scheduler        +1,213.6 ps  11    warm reset to the scheduler's abort logic
+Collar enables into the scheduler              +1,836.8 ps  9     sequencer configuration to the scheduler's enable register
+Scheduler to the controllers                   +975.4 ps    23    ``ctrl_abort`` into the sequencer's test cycle
+Fail return OR, collars to the sequencer       +1,869.2 ps  6     collar 7 failing bits to the issue stage
+Expected word of a compare line to its collars +1,126.8 ps  20    type A line's polarity into collar 0's ring node
+Test bus, sequencer to the collars             +1,481.2 ps  11    issue background into a collar's write data
+Ring, master through the collars and back      +1,473.2 ps  13    ring register into collar 1's select stage
+Warm reset into the units                      +566.8 ps    27    reset to a sequencer's program store index
+TCK, TAP to the crossing                       +19,575.2 ps 9     instruction register to the pending address
+============================================== ============ ===== ==========================================================
 
 Cells of each unit type, from the same run (every row of ``syn/units.tsv``
 synthesized once):
@@ -90,51 +89,49 @@ synthesized once):
 ======================== ========= ======== ======= ==========
 Unit                     Instances Cells    Flops   Area (µm²)
 ======================== ========= ======== ======= ==========
-Collar, type A           8         5,534    779     769.8
-Collar, type B           8         3,377    515     478.4
-Collar, type C           16        1,988    280     267.2
-Collar, type D           8         3,413    516     480.2
-Collar, type E, group 2  8         2,916    435     412.0
-Collar, type F           4         4,347    543     592.6
-Collar, type E, group 3  4         2,972    435     416.1
-Collar, type G           8         2,116    312     288.4
-Compare lines, all 11    11        9,250    1,174   1,260.2
-Analyser, type A         8         6,663    358     770.6
-Analyser, type B         8         5,109    325     601.5
-Analyser, type D         8         5,100    338     604.1
+Collar, type A           8         8,739    919     1,217.6
+Collar, type B           8         5,180    582     726.0
+Collar, type C           16        3,045    348     423.8
+Collar, type D           8         5,140    582     724.8
+Collar, type E, group 2  8         4,739    536     665.0
+Collar, type F           4         7,361    712     1,020.0
+Collar, type E, group 3  4         4,795    536     669.1
+Collar, type G           8         3,260    380     451.3
+Compare lines, all 11    11        9,488    1,254   1,304.9
+Analyser, type A         8         6,702    358     770.5
+Analyser, type B         8         4,945    325     586.1
+Analyser, type D         8         5,024    338     600.1
 Repair register, A/B/D   8 each    521/468/ 85/81/  73.2/68.3/
                                    486      83      70.5
-Sequencer, groups 0, 1   2         24,660   3,944   3,497.5
-Sequencer, group 2       1         22,671   3,512   3,198.5
-Sequencer, group 3       1         24,496   4,020   3,501.3
+Sequencer, groups 0, 1   2         28,013   4,073   3,873.9
+Sequencer, group 2       1         26,133   3,641   3,582.7
+Sequencer, group 3       1         28,063   4,149   3,893.5
 Diagnosis capture, 0, 1  2         19,975   4,492   3,056.6
 Diagnosis capture, 2     1         12,282   2,757   1,879.9
 Diagnosis capture, 3     1         19,615   4,492   3,041.5
 Syndrome table           4         4,217    853     646.6
-Repair controller        1         4,777    242     535.1
-Flash BIST               1         19,015   2,709   2,634.0
+Repair controller        1         4,751    242     534.3
+Flash BIST               1         19,066   2,713   2,640.5
 Flash collar             2         507      151     85.6
-Scheduler                1         8,475    959     1,151.8
-Register arbiter         1         814      104     107.6
+Scheduler                1         8,503    959     1,157.8
+Register arbiter         1         679      104     99.1
 TAP                      1         274      58      44.3
-TAP register interface   1         1,489    383     240.4
+TAP register interface   1         1,486    383     240.2
 APB slave                1         423      87      61.3
 ======================== ========= ======== ======= ==========
 
-In that run, on the RTL of commit 7c8020f, the units came to 577,441 cells
-and the glue of cmb_top and the groups to 3,757 more, 581,198 in all. The
-collars took 34% of the cells and the 24 analysers 23%. ``make synth-units``
-runs the same unit syntheses with a timing run of each unit alone, every
-port at 30% of its clock's period, and ``make synth-unit-<row>`` runs one of
-them.
-
-The figures of the first table come from the release RTL (commit 4f7c193,
-the last that changed logic in ``rtl/``). The table of paths between units and the
-cell counts of each unit type come from an earlier run, on the RTL of commit
-7c8020f. In the release run the least slack between two units is +548.9 ps,
-from the warm reset into a sequencer's background register, and every other
-pair keeps more than +700 ps. The new path from the ring master's command
-through a collar's ring node into its repair register keeps +1,445.0 ps.
+Every table of this section comes from one run on the RTL of commit
+c7eb35e, the last that changed logic in ``rtl/``, which added transparent
+runs and the CRC signature. The collars grew by about 57% against the
+release RTL, because each holds a base register at its own width and a CRC
+that takes the whole read word in one cycle, a tree of up to 88 inputs for
+each of its 32 bits. They now take 44% of the cells.
+``make synth-units`` runs the same unit syntheses with a timing run of each
+unit alone, every port at 30% of its clock's period, and
+``make synth-unit-<row>`` runs one of them. Alone, the type A collar keeps
++615.4 ps of setup slack (``compare_first`` into the DIAGNOSIS fields), its
+compare line +761.1 ps, and the group 0 sequencer +459.5 ps (``ctrl_abort``
+into the test cycle counter).
 
 Place and route by unit
 -----------------------
