@@ -122,8 +122,8 @@ APB slave                1         423      87      61.3
 
 Every table of this section comes from one run on the RTL of commit
 c7eb35e, the last that changed logic in ``rtl/``, which added transparent
-runs and the CRC signature. The collars grew by about 57% against the
-release RTL, because each holds a base register at its own width and a CRC
+runs and the CRC signature. The collars grew by about 57% against the run
+on commit 7c8020f that this table replaces, because each holds a base register at its own width and a CRC
 that takes the whole read word in one cycle, a tree of up to 88 inputs for
 each of its 32 bits. They now take 44% of the cells.
 ``make synth-units`` runs the same unit syntheses with a timing run of each

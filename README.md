@@ -74,7 +74,7 @@ register header.
 | `make gate GATE_UNIT=<unit>` | a netlist of `make pnr` (or of `make synth` with `GATE_UNIT=cmb_top`) in Icarus with the ASAP7 cell models, from X through reset, then the unit test if it has one (outside CI) |
 | `make gate-top GATE_BUILD=<row>` | top-level tests of one row of `dv/gate/tests.txt` in Verilator, with unit netlists in place of their RTL (outside CI) |
 
-The block has about 575,000 cells, so `make pnr` lays it out unit by unit,
+The block has about 707,000 cells, so `make pnr` lays it out unit by unit,
 each unit type at its largest parameters, from one configuration and one SDC.
 Synthesis, layout and the gate targets need `FLOW_HOME` set to the OpenROAD
 flow folder.
@@ -147,7 +147,7 @@ logic in `rtl/`) unless a row names another. The detail is in
 | Source-line program disturb, solid pattern | caught by the blank check, which a READ sweep before PROGRAM misses | caught on both banks, and the READ sweep logs nothing | `make test` (`flash_top_blank_disturb`) |
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
-| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 575,213 cells, worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +549 ps between units | `make synth` |
+| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 707,355 cells on the RTL with transparent runs (commit c7eb35e), worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +566.8 ps between units | `make synth` |
 | Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The flash BIST's layout is of the RTL before its hand-over fix | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high | `make gate GATE_UNIT=cmb_top` |
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test (the access and flash and repair builds on netlists of commit 0b2a41a, whose units are unchanged since). The largest build (group 0, 204,506 cell instances) took 431 s and 3.6 GB | `make gate-top GATE_BUILD=<row>` |
