@@ -238,25 +238,25 @@ APB unless the test names the TAP.
      - finding 18
      - passes
    * - ``transparent_model_check``
-     - The model's empty slots for (r0,w1) on every type, the slot counts of transparent March C- on type A (81,920 and 475,137), the gap between its two passes and the program check examples of the specification. ``ID`` and the reset ``PROG_SUMMARY`` of every sequencer.
+     - The model's empty slots for (r0,w1) on every type, the slot counts of transparent March C- on type A (81,920 and 475,137), the gap between its two passes and the program check examples of the specification. An ideal design played from the plan into the memory models passes the scoreboard with ``SIGNATURE`` equal to ``PREDICTION`` and the contents as found, and a stuck cell fails its signature check. ``ID`` and the reset ``PROG_SUMMARY`` of every sequencer.
      - transparent model against the specification
-     - not yet run on the transparent RTL
+     - passes
    * - ``transparent_marchc_parallel``, ``transparent_marchc_sequential``
      - Transparent March C- from random contents on all four groups at once, on every memory type, in parallel runs (two type A collars) and in sequential runs of one or two collars per type. Every collar passes, the stream at the pins equals the model's cycle by cycle, ``STATUS``, ``SIGNATURE``, ``PREDICTION`` and every other register equal the model's, and every word of every memory of the four groups is as found.
      - transparent runs leave the contents, stream and signatures
-     - not yet run on the transparent RTL
+     - passes
    * - ``transparent_timing_a``
-     - ⇑(r0,w1) ⇑(r1,w0) as a transparent user program on one type A collar. The span of element 0 in the test pass, measured as in ``element_timing_a``, is exactly ``7 * 16,384 + 6`` cycles.
+     - ⇑(r0,w1) ⇑(r1,w0) as a transparent user program on one type A collar. The span of element 0 in the test pass, measured as in ``element_timing_a``, is exactly ``7 * 16,384 + 6`` cycles, and the test prints 114,694.
      - transparent element timing
-     - not yet run on the transparent RTL
+     - passes
    * - ``transparent_programs``
      - Transparent runs of ⇑(r0,w1) ⇑(r0,w0), of ⇑(r0,w1) with two repeats followed by ⇑(r1,w0), of a masked operation, of a diagnosis element, of a program whose first element is a write, and of the diagnosis sequence. Each is refused for every enabled collar (``INVALID_MAP``, ``STATUS`` done and invalid, ``SEQ_STATUS.invalid``, ``PROG_SUMMARY[16]`` at 0) with no pin activity and the contents untouched. Then a valid program with repeats, a pure pause, pause selects, both directions, element polarity, complement and stride modes and reads without compare passes on one collar of each group with the contents unchanged and the stream equal to the model's.
      - program check and user transparent programs
-     - not yet run on the transparent RTL
+     - passes
    * - ``transparent_abort``
      - Transparent March C- on two type G collars of group 3, sequential, aborted in the first collar's test pass. ``SEQ_STATUS`` shows done and aborted with ``DONE_MAP`` at 0. The first collar reads ``altered`` alone and its contents equal the model's up to the last write at the pins, partly complemented. The second collar reads 0, took no operation and is unchanged. A STATUS clear ends ``altered``.
      - abort and ``altered``
-     - not yet run on the transparent RTL
+     - passes
    * - ``transparent_faults_1`` to ``transparent_faults_3``
      - Transparent March C- from random contents with one fault primitive per memory, three primitives a test on types A, B, C and F (``dv/tests/cases/transparent_faults_*.flt``), and one spare-cell primitive a test on types A and B under a soft repair of both spare rows and columns. A retention victim starts at the opposite of its value, so the test pass arms it. The stream, ``STATUS`` (``signature_fail`` included), ``FAIL_MAP``, ``SIGNATURE`` and ``PREDICTION`` equal the model's, both signatures also equal the CRC of the reads at the pins, stuck-at (spare cells included) and transition faults are detected, and every word is as found outside the fault's cells.
      - every primitive under a transparent run
@@ -927,12 +927,61 @@ what the load changes.
 Mutants
 ~~~~~~~
 
-The table has had 60 rows drawn. Nine have left it, each with its reason in
+The table has had 69 rows drawn. Nine have left it, each with its reason in
 ``dv/mutants/mutants.tsv``: m06, m07, m11, m19, m30, m40 and m41 because
 their lines are gone, and m52 and m56 because they do not build. In the CI
-run of commit e4d94ab, 40 of the remaining 51 rows were killed, 10 were
-proved equivalent (see "Surviving mutants") and m09 is waived, with its
+run of commit e4d94ab, 40 of the 51 rows then in the table were killed, 10
+were proved equivalent (see "Surviving mutants") and m09 is waived, with its
 reason in ``dv/mutants/waivers.txt``. No mutant survived.
+
+Rows m61 to m69 were drawn over the transparent runs alone. With
+``MUTANT_BASE`` set to a commit, ``draw.sh`` only draws lines that ``git
+diff -U0`` against that commit marks as added, and this draw took commit
+73cd790, the release before the feature, with its own units list
+(``dv/mutants/units_transparent.txt``). A share there counts the rows that a
+file already holds, so each changed file got one or two rows and the two new
+files got their first. The sequencer rows run against
+``seq0_transparent_random`` or ``seq0_transparent_invalid`` and the collar
+rows against ``collar_transparent``, because these tests run prediction and
+test passes in under a minute each. Five of the nine rows are control.
+``dv/mutants/units.txt`` now holds the two new files, and its shares of the
+changed files were raised to the rows they hold, so a plain draw leaves them
+alone. We ran the nine rows with the mutant runner on commit 0482b00. Eight
+were killed and m62 was proved equivalent:
+
+====== ========================== ======= ============================ ==============================
+Mutant Line                       Class   Fault                        Result
+====== ========================== ======= ============================ ==============================
+m61    ``cmb_seq_element.v`` 85   control The gap check compares with  killed by
+                                          8 plus the first write, so   ``seq0_transparent_random``,
+                                          test passes lose their empty which sees operations where
+                                          slots                        the model has empty slots
+m62    ``cmb_seq_element.v`` 47   data    The read count adds 2 with   proved equivalent by
+                                          every operation              ``m62.sby``
+m63    ``cmb_seq_issue.v`` 244    control The slot walk's end          killed by
+                                          condition is inverted        ``seq0_transparent_random``,
+                                                                       through the sequencer
+                                                                       checker's test pass assertion
+m64    ``cmb_seq_pass.v`` 436     data    ``pass_predict_reg`` holds   killed by
+                                          its value, so no prediction  ``seq0_transparent_invalid``
+                                          pass is run
+m65    ``cmb_seq_program.v`` 509  control The polarity flag is held at killed by
+                                          1 outside reset, so a        ``seq0_transparent_invalid``,
+                                          program that breaks the      which reads ``PROG_SUMMARY``
+                                          rules runs                   and the invalid collars
+m66    ``cmb_signature_crc.v`` 55 data    The CRC step ignores the     killed by
+                                          signature and the word       ``collar_transparent``,
+                                                                       through ``PREDICTION`` and
+                                                                       ``SIGNATURE``
+m67    ``cmb_ram_collar.v`` 297   control A read without compare fails killed by
+                                          every bit                    ``collar_transparent``
+m68    ``cmb_ring_node.v`` 213    control The prediction is taken in   killed by
+                                          every cycle of the           ``collar_transparent``,
+                                          prediction pass              through ``PREDICTION``
+m69    ``cmb_ring_node.v`` 225    data    ``STATUS`` fail needs both a killed by
+                                          failing read and a failed    ``collar_transparent``, after
+                                          signature check              a read fault without compare
+====== ========================== ======= ============================ ==============================
 
 Each mutant is compiled in a bench of its own. ``dv/mutants/benches.txt`` can
 narrow a build for the mutant runner by extra Verilator flags, either for
@@ -941,8 +990,8 @@ on the narrowed bench, which gets its own clean-RTL baseline build, so a kill
 still needs a test that passes on the clean RTL in the same bench. The collar
 bench (``tb_collar``) takes a mask of its eight environments, and the collar
 rows build only type A (``-GENABLE=1``). Type A alone kills m10, m12, m13,
-m14, m47, m57 and m58, and m09 survives as waived, with about 50 s of
-processor time a build instead of the whole bench.
+m14, m47, m57, m58 and m66 to m69, and m09 survives as waived, with about
+50 s of processor time a build instead of the whole bench.
 
 Mutant builds compile through ccache, in ``build/mutants/ccache``, which the
 runner makes afresh at each start. Its base folder is ``build/mutants``, so
@@ -1383,6 +1432,15 @@ analyser for types A, B and D in turn and matches the two copies register by
 register with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. The same
 file rejected a copy whose count adds the inverted bits instead.
 
+m62 is the same fault in the transparent element descriptor
+(``cmb_seq_element``). Its read count adds 2 with each of the eight
+operations, and the extra 16 wraps the 4-bit count back to the true one. The
+module is combinational, so ``m62.sby`` joins the two copies in a miter
+without a reset cycle and abc pdr proves every output equal. The same file
+rejected a copy whose read decode admits the operation at ``op_count`` and
+one whose count adds 2 with every operation that is not a read, each with a
+counterexample.
+
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result
 ====== ===================================== ========= ==========================
@@ -1396,6 +1454,7 @@ m20    ``m20.sby``, groups 0 to 3            17 s      proved equivalent
 m25    ``m25.sby``, three tasks, group 0     142 s     proved equivalent
 m42    ``m42.sby``, types A, B and D         69 s      proved equivalent
 m60    ``m60.ys``, types A, B and D          190 s     proved equivalent
+m62    ``m62.sby``                           1 s       proved equivalent
 ====== ===================================== ========= ==========================
 
 Redundancy analyser

@@ -9,9 +9,10 @@ controllers under a power budget. Failures are logged cycle by cycle,
 analysed for the spare rows and columns of the 24 repairable SRAMs, and the
 repair is held in soft repair registers that a fuse chain stores and loads.
 
-This is release 1.0. The `ID` register at offset 0x000 reads 0xC3B10100
-(part number 0xC3B1, major version 1, minor version 0), and the TAP IDCODE
-is 0x1C3B1001, whose version field is 1.
+This is release 1.1, which adds transparent runs for periodic tests in the
+field. The `ID` register at offset 0x000 reads 0xC3B10101 (part number
+0xC3B1, major version 1, minor version 1), and the TAP IDCODE is
+0x1C3B1001, whose version field is 1.
 
 ```
    tck/tms/tdi ──► cmb_tap ─► cmb_tap_regif ══(TCK│clk)══╗
@@ -73,7 +74,7 @@ register header.
 | `make gate GATE_UNIT=<unit>` | a netlist of `make pnr` (or of `make synth` with `GATE_UNIT=cmb_top`) in Icarus with the ASAP7 cell models, from X through reset, then the unit test if it has one (outside CI) |
 | `make gate-top GATE_BUILD=<row>` | top-level tests of one row of `dv/gate/tests.txt` in Verilator, with unit netlists in place of their RTL (outside CI) |
 
-The block has about 575,000 cells, so `make pnr` lays it out unit by unit,
+The block has about 707,000 cells, so `make pnr` lays it out unit by unit,
 each unit type at its largest parameters, from one configuration and one SDC.
 Synthesis, layout and the gate targets need `FLOW_HOME` set to the OpenROAD
 flow folder.
@@ -98,7 +99,14 @@ machine image.
   repeats. Invalid tests are skipped, and a group's collar count is a parameter.
 - **RAM collars.** Each has the test mux, 0 to 3 input and 0 to 2 output
   stages, the scrambling table of its type, physical backgrounds, a per-bit
-  comparator, a MISR and the ring registers.
+  comparator, a CRC-32 signature over the whole read word and the ring
+  registers.
+- **Transparent runs.** March C- or a user program tests a memory in the
+  field and leaves every word as it found it. A prediction pass of reads
+  fills each collar's signature, and the test pass writes from a base word
+  that the address's first read loaded, then checks its signature against
+  the prediction. A program check refuses, before anything is written, any
+  program that would leave the contents complemented.
 - **Diagnosis capture.** Every failing read gets a cycle-exact record.
   Credits stall the sequencer only between address groups, and a resume run
   completes a log after drops. Bitmap mode and March syndromes are included.
@@ -139,18 +147,28 @@ logic in `rtl/`) unless a row names another. The detail is in
 | Source-line program disturb, solid pattern | caught by the blank check, which a READ sweep before PROGRAM misses | caught on both banks, and the READ sweep logs nothing | `make test` (`flash_top_blank_disturb`) |
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
-| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 575,213 cells, worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +549 ps between units | `make synth` |
+| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 707,355 cells on the RTL with transparent runs (commit c7eb35e), worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +566.8 ps between units | `make synth` |
 | Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The flash BIST's layout is of the RTL before its hand-over fix | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high | `make gate GATE_UNIT=cmb_top` |
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test (the access and flash and repair builds on netlists of commit 0b2a41a, whose units are unchanged since). The largest build (group 0, 204,506 cell instances) took 431 s and 3.6 GB | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,113 of 3,125), 99.0% of branches (1,189 of 1,201) and all 32 cover points, over 250 tests | `make test COVERAGE=1` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 51 rows: 40 killed, 10 proved equivalent, 1 waived | `make mutants` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 60 rows: 48 killed, 11 proved equivalent, 1 waived. The transparent rows m61 to m69 were run by the mutant runner alone, the rest in CI | `make mutants` |
 | CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | passed in 20 min 45 s on eight cores beside a layout run, with 6,804 s (113 min) of processor time. On two cores it passed in 68 min 47 s with 7,660 s of processor time, on commit 7fcb678 (before the last two RTL changes and one test) | `.ci/run` |
 
 ## Known issues
 
+- **Transparent element timing** (limitation). A transparent element with
+  a write leaves `max(0, 3 + I + O - j)` empty slots before its first write
+  (at index `j`) at every address, so an (r0,w1) element on type A takes
+  7 x N + 6 cycles instead of 2 x N + 6, and the rule of no idle cycle does
+  not hold for it. The write needs the word that the address's first read
+  returns, which reaches the collar 3 + I + O cycles after that read was
+  issued. Filling the gap by reading the next addresses ahead would put a
+  neighbour's read between this address's read and write and hide the
+  coupling faults that the element is there to find. Ordinary elements keep
+  k x N + 6 with no idle cycle.
 - **Flash BIST layout** (open check). The flash BIST was laid out, and
   passes, on the RTL before its series hand-over fix and its check of offset
   alignment. It has not been laid out again since.
@@ -176,7 +194,7 @@ logic in `rtl/`) unless a row names another. The detail is in
   The routed netlists of the analyser and the group 0 sequencer leave reset
   with every output known (`make gate`), so the shape did no harm there.
 - **Mutant proofs** (limitation). The requirements name eqy or mcy for the
-  equivalent mutants. The ten proofs are SymbiYosys miters and, for three
+  equivalent mutants. The eleven proofs are SymbiYosys miters and, for three
   rows, Yosys's equivalence passes, because eqy's partitioner had not
   finished after ten minutes on the 4,352-bit buses of their scope.
 - **Group bench** (limitation). Its repair side is tied off, so APPLY, CLEAR
