@@ -716,7 +716,7 @@ Program check
 The base is taken again at every element's first read, so the contents end
 as found only if every read expects the polarity that the previous write
 left. Beside the existing rules of `Test validity`_, a transparent run is
-invalid for every enabled collar when the program breaks any of these rules.
+invalid for every enabled collar when any of these holds.
 The polarity starts at 0 (the contents as found), and every write sets it to
 the write's polarity (element polarity XOR data value), in program order.
 
@@ -731,9 +731,9 @@ the write's polarity (element polarity XOR data value), in program order.
    bit set counts, as in ``PROG_SUMMARY[3]``).
 
 Pure pause elements are allowed anywhere and do not change the polarity.
-For example, ⇑(r0,w1) ⇑(r0,w0) breaks rule 2, ⇑(r0,w1) with two repeats
-followed by ⇑(r1,w0) breaks rules 2 and 3, ⇑(r0,w1) alone breaks rule 4, and
-March C- with its element 0 would break rule 1. Program 1 always breaks rule 6.
+For example, ⇑(r0,w1) ⇑(r0,w0) meets rule 2, ⇑(r0,w1) with two repeats
+followed by ⇑(r1,w0) meets rules 2 and 3, ⇑(r0,w1) alone meets rule 4, and
+March C- with its element 0 would meet rule 1. Program 1 always meets rule 6.
 
 An invalid run writes nothing. Every enabled collar reads done and invalid,
 its bit is set in ``INVALID_MAP`` and ``SEQ_STATUS.invalid`` is set, as for
@@ -1087,10 +1087,10 @@ This is the CRC-32 polynomial of IEEE 802.3, x^32 + x^26 + x^23 + x^22 +
 x^16 + x^12 + x^11 + x^10 + x^8 + x^7 + x^5 + x^4 + x^2 + x + 1, with no
 reflection, inversion or final XOR. An error ``e`` in one word changes the
 signature by ``e(x) * x^32 mod p(x)``, and later words only multiply that
-difference by the invertible ``x^DW``. The polynomial has a Hamming distance
-of at least 4 for every word width of the chip (up to 176 bits with the
-state), so every error of up to three bits within one word changes the
-signature for good.
+difference by the invertible ``x^DW``. Such an error goes unseen only when
+``p(x)`` divides ``e(x)``, and for words of up to 144 bits no ``e(x)`` of
+one, two or three terms is divisible, so every error of up to three bits
+within one word changes the signature for good.
 
 A write seeds the signature. An ordinary run does not reset it, and rst_n
 sets it to 0, so software seeds it before an ordinary run whose signature it
