@@ -731,9 +731,9 @@ the write's polarity (element polarity XOR data value), in program order.
    bit set counts, as in ``PROG_SUMMARY[3]``).
 
 Pure pause elements are allowed anywhere and do not change the polarity.
-For example, ⇑(r0,w1) ⇑(r0,w0) meets rule 2, ⇑(r0,w1) with two repeats
-followed by ⇑(r1,w0) meets rules 2 and 3, ⇑(r0,w1) alone meets rule 4, and
-March C- with its element 0 would meet rule 1. Program 1 always meets rule 6.
+For example, ⇑(r0,w1) ⇑(r0,w0) falls under rule 2, ⇑(r0,w1) with two repeats
+followed by ⇑(r1,w0) under rules 2 and 3, ⇑(r0,w1) alone under rule 4, and
+March C- with its element 0 would fall under rule 1. Program 1 always falls under rule 6.
 
 An invalid run writes nothing. Every enabled collar reads done and invalid,
 its bit is set in ``INVALID_MAP`` and ``SEQ_STATUS.invalid`` is set, as for
