@@ -137,6 +137,13 @@ logic in `rtl/`) unless a row names another. The detail is in
 | Element of 3 operations over 16,384 type A words (2 input and 1 output stage) | at most k x N + 6 = 49,158 cycles, no idle cycle | 49,158 cycles | `make test` (`element_timing_a`) |
 | Parallel March C- of group 0, each pass at the pins | 10 x N cycles, no idle cycle | exactly 10 x N on types A, B and C (163,840, 40,960 and 5,120 cycles) | `make test` (`parallel_group0_faults`) |
 | Pure-pause element, 16 repeats of a 37-cycle pause | exact to the cycle | 592 pause cycles | `make test` (`pause_repeat16`) |
+| Transparent (r0,w1) element over 16,384 type A words | (k + max(0, 3 + I + O - j)) x N + 6 = 114,694 cycles, the specification's count | 114,694 cycles | `make test` (`transparent_timing_a`) |
+| Transparent March C- from random contents, every group, parallel and sequential passes, fault-free | passes, every word as found, the pin stream equal to the model's | passes on every memory type, every word of all 64 memories as found, the stream, STATUS, SIGNATURE and PREDICTION equal to the model's | `make test` (`transparent_marchc_parallel`, `transparent_marchc_sequential`) |
+| Fault primitives under transparent March C- on types A, B, C and F, one per memory | detected where the model says, every word outside the fault's cells as found | all nine primitives on each of the four types (36 faults, one per memory in a run) and 6 spare-cell faults, over three tests. Each result and both signatures equal the model's, and contents are as found outside the fault's cells | `make test` (`transparent_faults_1` to `_3`) |
+| Word corrupted before an element's first read (read-destructive cell in the prediction pass, retention across a pause) | caught by the signature alone | STATUS reads 'h0085 (done, fail, signature_fail) with no failing compare, in both cases | `make test` (`transparent_signature_only`) |
+| Invalid transparent programs of the program check | refused for every collar, contents untouched | all six refused with no pin activity, and a valid program with repeats and a pause passes with the contents as found | `make test` (`transparent_programs`) |
+| In-field flow over APB beside other controllers under the budget | functional reads after the run return the data written before | 4,608 of 4,608 reads equal | `make test` (`transparent_field_flow`) |
+| Signature claim, every error of up to 3 bits in one word at widths 32, 64, 72, 128 and 144 | changes the CRC | 440 single, 23,492 double and 934,984 triple errors checked exhaustively on the RTL's CRC, every one changes it | `make test` (`crc_signature`) |
 | Datalog of the diagnosis sequence over the fault primitives | every record as the reference model predicts | 33 records over three groups, each equal to the model's in every field | `make test` (`faults_diagnosis_log`) |
 | Full datalog buffer in mid-element | stall only between address groups, resume at the next operation | 1,024 records and 99,526 stall cycles, every stall where the credit model puts it | `make test` (`diag_stall_mid_element`) |
 | Datalog drained through the TAP alone | every record equal to the model's | 28 records, in order and equal to the model's | `make test` (`diag_tap_drain`) |
