@@ -176,7 +176,7 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``tap``                359    45.3% 0        0   +3,740.7  +23.3    +3,881.7  +16.0    6 min   1.2 GB 3d5886a pass
 ``apb_slave``          836    65.9% 0        0   +580.0    +30.2    +736.1    +11.1    5 min   1.2 GB 3d5886a pass
 ``scheduler``          12,553 43.4% 0        0   +457.6    +89.1    +824.4    +24.8    48 min  4.2 GB a16bf94 pass
-``collar_g0_a``        10,500 60.2% 0        0   +519.2    +64.2    +721.4    +24.2    46 min  3.4 GB 901c31c pass
+``collar_g0_a``        14,080 54.3% 0        0   +418.6    +64.3    +697.0    +28.0    27 min  4.1 GB c7eb35e pass
 ``compare_desc_g0_a``  2,343  51.4% 0        0   +669.6    +41.6    +789.2    +19.2    9 min   2.6 GB 7c8020f pass
 ``analyzer_a``         7,637  40.8% 0        0   +289.1    +65.8    +768.2    +23.7    67 min  2.9 GB 806348f pass
 ``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB 3d5886a pass
@@ -184,14 +184,19 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``diag_capture_g0``    26,825 45.0% 0        0   +36.6     +101.9   +494.2    +50.2    112 min 8.2 GB 3d5886a pass
 ``diag_syndrome``      5,193  41.5% 0        0   +901.1    +65.5    +1,275.3  +25.2    40 min  2.5 GB 3d5886a pass
 ``repair_ctrl``        9,122  19.8% 0        0   +985.4    +51.0    +1,321.1  +13.0    31 min  3.9 GB 0b2a41a pass
-``flash_bist``         22,797 42.8% 0        0   +370.5    +102.0   +668.9    +42.4    123 min 7.3 GB 3d5886a pass
-``sequencer_g0``       34,247 32.8% 0        0   +254.3    +59.0    +606.1    +23.8    58 min  13 GB  4f7c193 pass
+``flash_bist``         22,995 42.5% 0        0   +370.3    +96.3    +707.6    +45.4    55 min  7.5 GB 4f7c193 pass
+``sequencer_g0``       36,754 32.8% 0        0   +64.6     +58.3    +541.4    +27.4    93 min  13 GB  c7eb35e pass
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
 Slacks are in ps. The RTL column names the last commit that had changed
-``rtl/`` when the unit was laid out. Every unit's RTL is that of the release
-except the flash BIST's, which was laid out before its series hand-over fix
-(the held bank 1) and its window's check of the offset alignment. The wall times ran from 5 minutes on an
+``rtl/`` when the unit was laid out. The type A collar and the group 0
+sequencer were laid out again on the RTL with transparent runs (c7eb35e),
+and the flash BIST on the release RTL (4f7c193), whose flash units have not
+changed since. Every other row is of an older commit, whose unit RTL is
+unchanged since, with two small exceptions. The scheduler now differs from
+its layout's RTL only in the ``ID`` constant, and the TAP register interface
+only in a comment.
+The wall times ran from 5 minutes on an
 idle machine to two hours on one loaded one and a half to two times over its
 cores. The TAP has no clk port, so its figures are those of TCK, and its
 smallest hold slack is the removal check of ``trst_n`` at the state
@@ -239,8 +244,12 @@ violation in 113 minutes and 13.3 GB, but missed setup at WC by 16.7 ps
 from ``rst_n`` into the program store. The reset port went through about
 380 ps of input and hold buffers and then a buffer tree to the store's
 1,792 flops. The store now clears from a reset flop of its own, one cycle behind
-``rst_n``, and the fifth layout (the table's row) passes with +254.3 ps,
-whose worst path runs from ``ctrl_abort`` into the issue stage.
+``rst_n``, and the fifth layout passed with +254.3 ps, whose worst path ran
+from ``ctrl_abort`` into the issue stage. The sixth layout (the table's row),
+of the RTL with transparent runs, passes with +64.6 ps at WC, from the
+``analysis_busy`` input through the register lock into a pause register.
+The new collar's worst WC path runs from ``run_transparent`` into the
+EXEC_STATUS element fail flags, with +418.6 ps.
 
 Gate-level checks
 -----------------

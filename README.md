@@ -155,7 +155,7 @@ logic in `rtl/`) unless a row names another. The detail is in
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 707,355 cells on the RTL with transparent runs (commit c7eb35e), worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +566.8 ps between units | `make synth` |
-| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The flash BIST's layout is of the RTL before its hand-over fix | `make pnr PNR_UNIT=<unit>` |
+| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The type A collar (+418.6 ps) and the group 0 sequencer (+64.6 ps) were laid out again on the RTL with transparent runs, and the flash BIST (+370.3 ps) on the release RTL. The scheduler's layout predates only its new `ID` constant | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high | `make gate GATE_UNIT=cmb_top` |
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test (the access and flash and repair builds on netlists of commit 0b2a41a, whose units are unchanged since). The largest build (group 0, 204,506 cell instances) took 431 s and 3.6 GB | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
@@ -176,9 +176,6 @@ logic in `rtl/`) unless a row names another. The detail is in
   neighbour's read between this address's read and write and hide the
   coupling faults that the element is there to find. Ordinary elements keep
   k x N + 6 with no idle cycle.
-- **Flash BIST layout** (open check). The flash BIST was laid out, and
-  passes, on the RTL before its series hand-over fix and its check of offset
-  alignment. It has not been laid out again since.
 - **Top-level test on the whole netlist** (missed target). The whole-block
   netlist did not build in Verilator on this machine (it ran out of memory
   at 9.7 GB after 28 minutes), so it runs only its reset check, in Icarus.
