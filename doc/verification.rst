@@ -710,17 +710,17 @@ well as in its unit testbench, so its assertions run in every top-level test
 and its points count there too. The hits below come from the CI run of
 "Results" under "Code coverage".
 
-======================================== ========================= =========
+======================================== ========================= ==========
 Cover property                           Checker                   Hits
-======================================== ========================= =========
-``cover_setup_after_reset``              cmb_apb_slave_checker     11
+======================================== ========================= ==========
+``cover_setup_after_reset``              cmb_apb_slave_checker     12
 ``cover_drop_after_pop``                 cmb_diag_capture_checker  9
 ``cover_drop_when_full``                 cmb_diag_capture_checker  789
 ``cover_fail_last_address_pipelined``    cmb_diag_capture_checker  15
 ``cover_fail_last_slot_of_pass``         cmb_diag_capture_checker  8
 ``cover_full_stall_mid_element``         cmb_diag_capture_checker  93,986
 ``cover_records_in_two_passes``          cmb_diag_capture_checker  61
-``cover_reset_in_run``                   cmb_diag_capture_checker  28
+``cover_reset_in_run``                   cmb_diag_capture_checker  30
 ``cover_resume_suppressed``              cmb_diag_capture_checker  42
 ``cover_stall_before_first_group``       cmb_diag_capture_checker  400
 ``cover_stall_outlasts_pop``             cmb_diag_capture_checker  508
@@ -728,24 +728,31 @@ Cover property                           Checker                   Hits
 ``cover_abort_in_erase_pulse``           cmb_flash_bist_checker    18
 ``cover_blank_check_failure``            cmb_flash_bist_checker    16
 ``cover_reset_in_pulse``                 cmb_flash_bist_checker    8
-``cover_background_checkerboard``        cmb_ram_sequencer_checker 701,440
-``cover_background_column_stripe``       cmb_ram_sequencer_checker 1,565,696
-``cover_background_row_stripe``          cmb_ram_sequencer_checker 873,472
-``cover_background_solid``               cmb_ram_sequencer_checker 23,192,380
-``cover_background_user_a``              cmb_ram_sequencer_checker 899,584
-``cover_background_user_b``              cmb_ram_sequencer_checker 1,596,416
-``cover_bank_fast``                      cmb_ram_sequencer_checker 1,253,376
-``cover_column_fast``                    cmb_ram_sequencer_checker 2,975,232
-``cover_complement``                     cmb_ram_sequencer_checker 2,673,152
+``cover_base_back_to_back``              cmb_ram_collar_checker    1,044
+``cover_check_fail``                     cmb_ram_collar_checker    3,855
+``cover_transparent_write``              cmb_ram_collar_checker    10,097
+``cover_background_checkerboard``        cmb_ram_sequencer_checker 2,044,928
+``cover_background_column_stripe``       cmb_ram_sequencer_checker 2,008,064
+``cover_background_row_stripe``          cmb_ram_sequencer_checker 3,678,720
+``cover_background_solid``               cmb_ram_sequencer_checker 31,420,494
+``cover_background_user_a``              cmb_ram_sequencer_checker 1,224,704
+``cover_background_user_b``              cmb_ram_sequencer_checker 1,780,736
+``cover_bank_fast``                      cmb_ram_sequencer_checker 1,286,144
+``cover_column_fast``                    cmb_ram_sequencer_checker 5,316,608
+``cover_complement``                     cmb_ram_sequencer_checker 4,198,912
 ``cover_masked_read_after_masked_write`` cmb_ram_sequencer_checker 273,408
-``cover_one_collar_invalid_sequential``  cmb_ram_sequencer_checker 8
-``cover_pass_skipped_parallel``          cmb_ram_sequencer_checker 16
-``cover_pure_pause``                     cmb_ram_sequencer_checker 463,586
-``cover_repeat``                         cmb_ram_sequencer_checker 938,863
-``cover_stride``                         cmb_ram_sequencer_checker 1,584,128
+``cover_one_collar_invalid_sequential``  cmb_ram_sequencer_checker 7
+``cover_pass_skipped_parallel``          cmb_ram_sequencer_checker 18
+``cover_predict_pass_end``               cmb_ram_sequencer_checker 183
+``cover_pure_pause``                     cmb_ram_sequencer_checker 470,402
+``cover_repeat``                         cmb_ram_sequencer_checker 2,951,023
+``cover_signature_check_fail``           cmb_ram_sequencer_checker 88
+``cover_stride``                         cmb_ram_sequencer_checker 1,835,008
+``cover_transparent_abort``              cmb_ram_sequencer_checker 18
+``cover_transparent_gap``                cmb_ram_sequencer_checker 9,093,709
 ``cover_tms_reset_in_shift``             cmb_tap_checker           11
 ``cover_trst_in_shift``                  cmb_tap_checker           4
-======================================== ========================= =========
+======================================== ========================= ==========
 
 Code coverage
 -------------
@@ -810,43 +817,45 @@ and ``dv/coverage_report.py`` passed with the 41 exclusions and all 32 cover
 points of the test plan hit. The two-core CI run of commit 7fcb678 gave the
 same percentages over 249 tests.
 
-==================================== =============== ====== =============== ======
-File                                 Lines           %      Branches        %
-==================================== =============== ====== =============== ======
-``access/cmb_apb_slave.v``           57 of 57        100.0  14 of 14        100.0
-``access/cmb_reg_arbiter.v``         86 of 86        100.0  27 of 27        100.0
-``access/cmb_tap.v``                 72 of 73        98.6   64 of 71        90.1
-``access/cmb_tap_regif.v``           92 of 92        100.0  33 of 33        100.0
-``access/cmb_tap_regif_clk.v``       47 of 47        100.0  23 of 23        100.0
-``collar/cmb_compare_desc.v``        12 of 12        100.0  6 of 6          100.0
-``collar/cmb_data_gen.v``            9 of 9          100.0  7 of 7          100.0
-``collar/cmb_ram_collar.v``          41 of 41        100.0  28 of 28        100.0
-``collar/cmb_ring_node.v``           191 of 191      100.0  48 of 48        100.0
-``diag/cmb_diag_capture.v``          120 of 120      100.0  61 of 61        100.0
-``diag/cmb_diag_syndrome.v``         97 of 97        100.0  43 of 43        100.0
-``flash/cmb_flash_bist.v``           55 of 55        100.0  32 of 32        100.0
-``flash/cmb_flash_collar.v``         27 of 27        100.0  14 of 14        100.0
-``flash/cmb_flash_engine.v``         313 of 324      96.6   120 of 122      98.4
-``flash/cmb_flash_regs.v``           176 of 176      100.0  82 of 84        97.6
-``include/cmb_memory_map.vh``        6 of 6          100.0  13 of 13        100.0
-``repair/cmb_analyzer_alloc.v``      41 of 41        100.0  31 of 31        100.0
-``repair/cmb_analyzer_encode.v``     14 of 14        100.0  6 of 6          100.0
-``repair/cmb_redundancy_analyzer.v`` 302 of 302      100.0  74 of 74        100.0
-``repair/cmb_repair_ctrl.v``         229 of 229      100.0  73 of 73        100.0
-``repair/cmb_repair_register.v``     30 of 30        100.0  13 of 13        100.0
-``sched/cmb_scheduler.v``            202 of 202      100.0  81 of 81        100.0
-``seq/cmb_addr_gen.v``               49 of 49        100.0  16 of 16        100.0
-``seq/cmb_ring_master.v``            115 of 115      100.0  29 of 29        100.0
-``seq/cmb_seq_issue.v``              197 of 197      100.0  52 of 52        100.0
-``seq/cmb_seq_pass.v``               170 of 170      100.0  48 of 48        100.0
-``seq/cmb_seq_program.v``            192 of 192      100.0  73 of 73        100.0
-``seq/cmb_seq_regs.v``               143 of 143      100.0  64 of 65        98.5
-``top/cmb_ram_group.v``              8 of 8          100.0  6 of 6          100.0
-``wrappers/cmb_reset_sync.v``        7 of 7          100.0  2 of 2          100.0
-``wrappers/cmb_rf_1r1w.v``           6 of 6          100.0  4 of 4          100.0
-``wrappers/cmb_sync_2ff.v``          7 of 7          100.0  2 of 2          100.0
-Total                                3,113 of 3,125  99.6   1,189 of 1,201  99.0
-==================================== =============== ====== =============== ======
+==================================== ============== ===== ============== =====
+File                                 Lines          %     Branches       %
+==================================== ============== ===== ============== =====
+``access/cmb_apb_slave.v``           57 of 57       100.0 14 of 14       100.0
+``access/cmb_reg_arbiter.v``         86 of 86       100.0 27 of 27       100.0
+``access/cmb_tap.v``                 72 of 73       98.6  64 of 71       90.1
+``access/cmb_tap_regif.v``           92 of 92       100.0 33 of 33       100.0
+``access/cmb_tap_regif_clk.v``       47 of 47       100.0 23 of 23       100.0
+``collar/cmb_compare_desc.v``        12 of 12       100.0 6 of 6         100.0
+``collar/cmb_data_gen.v``            9 of 9         100.0 7 of 7         100.0
+``collar/cmb_ram_collar.v``          47 of 47       100.0 34 of 34       100.0
+``collar/cmb_ring_node.v``           208 of 208     100.0 57 of 57       100.0
+``collar/cmb_signature_crc.v``       3 of 3         100.0 0 of 0         100.0
+``diag/cmb_diag_capture.v``          120 of 120     100.0 61 of 61       100.0
+``diag/cmb_diag_syndrome.v``         97 of 97       100.0 43 of 43       100.0
+``flash/cmb_flash_bist.v``           55 of 55       100.0 32 of 32       100.0
+``flash/cmb_flash_collar.v``         27 of 27       100.0 14 of 14       100.0
+``flash/cmb_flash_engine.v``         313 of 324     96.6  120 of 122     98.4
+``flash/cmb_flash_regs.v``           176 of 176     100.0 82 of 84       97.6
+``include/cmb_memory_map.vh``        6 of 6         100.0 13 of 13       100.0
+``repair/cmb_analyzer_alloc.v``      41 of 41       100.0 31 of 31       100.0
+``repair/cmb_analyzer_encode.v``     14 of 14       100.0 6 of 6         100.0
+``repair/cmb_redundancy_analyzer.v`` 302 of 302     100.0 74 of 74       100.0
+``repair/cmb_repair_ctrl.v``         229 of 229     100.0 73 of 73       100.0
+``repair/cmb_repair_register.v``     30 of 30       100.0 13 of 13       100.0
+``sched/cmb_scheduler.v``            202 of 202     100.0 81 of 81       100.0
+``seq/cmb_addr_gen.v``               49 of 49       100.0 16 of 16       100.0
+``seq/cmb_ring_master.v``            116 of 116     100.0 30 of 30       100.0
+``seq/cmb_seq_element.v``            30 of 30       100.0 12 of 12       100.0
+``seq/cmb_seq_issue.v``              224 of 224     100.0 60 of 60       100.0
+``seq/cmb_seq_pass.v``               183 of 183     100.0 51 of 51       100.0
+``seq/cmb_seq_program.v``            229 of 229     100.0 87 of 87       100.0
+``seq/cmb_seq_regs.v``               143 of 143     100.0 64 of 65       98.5
+``top/cmb_ram_group.v``              8 of 8         100.0 6 of 6         100.0
+``wrappers/cmb_reset_sync.v``        7 of 7         100.0 2 of 2         100.0
+``wrappers/cmb_rf_1r1w.v``           6 of 6         100.0 4 of 4         100.0
+``wrappers/cmb_sync_2ff.v``          7 of 7         100.0 2 of 2         100.0
+Total                                3,247 of 3,259 99.6  1,242 of 1,254 99.0
+==================================== ============== ===== ============== =====
 
 Only these lines and arms were missed:
 
