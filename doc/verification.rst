@@ -811,11 +811,13 @@ simulation, by the loops of the scheduler's demand sum, so it is counted.
 Results
 ~~~~~~~
 
-The figures below come from the eight-core CI run of commit e4d94ab (``make
-test COVERAGE=1`` inside ``.ci/run``, see "Run time"). All 250 tests passed,
-and ``dv/coverage_report.py`` passed with the 41 exclusions and all 32 cover
-points of the test plan hit. The two-core CI run of commit 7fcb678 gave the
-same percentages over 249 tests.
+The figures below come from the eight-core ``.ci/run`` of commit 38cc07c,
+the first with transparent runs (``make test COVERAGE=1``, see "Run time").
+All 290 tests passed, and ``dv/coverage_report.py`` passed with the 42
+exclusions and all 39 cover points of the test plan hit. The release's
+eight-core run of commit e4d94ab gave 99.6% of lines and 99.0% of branches
+over 250 tests, and its two-core run of commit 7fcb678 the same percentages
+over 249 tests.
 
 ==================================== ============== ===== ============== =====
 File                                 Lines          %     Branches       %
@@ -1061,6 +1063,16 @@ observes the cell before a write hides it. The table gives our expectation for
 the primitives of the memory models and the reason. The data is solid, so the
 physical cell holds exactly the March value and inverted storage does not
 change the analysis.
+
+Transparent March C- has no compared read at all, because every read in it
+is the first read of its element at its address. It therefore detects a
+fault only through the signature, when the fault changes a word read in the
+test pass against the prediction pass. In ``transparent_faults_1`` to ``_3``
+(seed 1) the deceptive read-destructive faults on types A, B and F, the
+two-read dynamic faults on all four types and the state coupling fault on
+type C, whose aggressor sits in the same word, went undetected, as the model
+predicted. The other primitives were detected on every type. The table below
+covers the ordinary programs only.
 
 .. list-table::
    :header-rows: 1
