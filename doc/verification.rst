@@ -1071,7 +1071,7 @@ test pass against the prediction pass. In ``transparent_faults_1`` to ``_3``
 (seed 1) the deceptive read-destructive faults on types A, B and F, the
 two-read dynamic faults on all four types and the state coupling fault on
 type C, whose aggressor sits in the same word, went undetected, as the model
-predicted. The other primitives were detected on every type. The table below
+predicted. Every other fault of those tests was detected. The table below
 covers the ordinary programs only.
 
 .. list-table::
