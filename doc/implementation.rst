@@ -304,55 +304,84 @@ inlines every cell into its unit netlist, and the C++ is compiled at
 address space, and we built with two compile jobs, one build at a time.
 
 The table gives the builds. The unit netlists were synthesized by
-``make synth``. The collar and group rows ran on netlists of the release
-RTL (commit 4f7c193). The access and flash_repair rows ran on netlists of
-commit 0b2a41a, and none of their unit types has changed since. Cells count the cell instances of the chosen types'
-netlists in the block. Build time is the wall time of the Verilator build
-and its C++ compile, processor is the processor time of that build, and
-memory is the largest resident size of any process of the build and its
-tests. Run is the wall time of each test. The machine was shared with
-layouts, other simulations and CI runs, with a load average of 10 to 14
-during the access build, 1 to 4 during the flash_repair build, and 1 to 24
-during the collar and group builds.
+``make synth``, and the RTL column gives the commit they were synthesized
+from. The collars_g0, group0 and access rows ran on commit c7eb35e, the RTL
+with transparent runs and the CRC signature. The groups23 and collars_g23
+rows have not run on that RTL yet, although it changed their sequencers,
+compare lines and collars, so the table gives their results on the release
+RTL (commit 4f7c193). The flash_repair row ran on netlists of commit
+0b2a41a, and none of its unit types has changed since. Cells count the cell
+instances of the chosen types' netlists in the block. Build time is the wall
+time of the Verilator build and its C++ compile, processor is the processor
+time of that build, and memory is the largest resident size of any process
+of the build and its tests. Run is the wall time of each test. The machine
+was shared with a layout, other simulations and CI runs. The load average
+was 3 to 20 during the c7eb35e builds, and the group0 build took 860 s of
+wall time for 759 s of processor time because the load peaked while it ran.
+The load average was 1 to 4 during the flash_repair build, and 1 to 24
+during the builds of the release RTL.
 
-============ ============================================ ======= ============================= ====== ========== ========= ====== =======
-Build        Types                                        Cells   Test                          Result Build time Processor Memory Run
-============ ============================================ ======= ============================= ====== ========== ========= ====== =======
-access       tap, tap_regif, reg_arbiter, apb_slave,      11,306  ``sched_admit_all``           pass   291 s      343 s     1.3 GB 87.6 s
-             scheduler
-access                                                            ``marchc_c_tap``              pass                               83.5 s
-flash_repair flash_bist, flash_collar, repair_ctrl,       36,631  ``flash_top_example_program`` pass   247 s      402 s     1.7 GB 3.1 s
-             repair_register_a, repair_register_b,
-             repair_register_d
-flash_repair                                                      ``repair_autoload_fused``     pass                               44.2 s
-group0       sequencer_g0, diag_capture_g0,               204,506 ``parallel_group0_faults``    pass   431 s      608 s     3.6 GB 302.6 s
+============ ============================================ ======= ======= ================================= ====== ========== ========= ====== ========
+Build        Types                                        Cells   RTL     Test                              Result Build time Processor Memory Run
+============ ============================================ ======= ======= ================================= ====== ========== ========= ====== ========
+collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        160,072 c7eb35e ``fault_free_marchc``             pass   382 s      595 s     3.6 GB 401.3 s
+collars_g0                                                                ``transparent_marchc_sequential`` pass                               1,149.7 s
+group0       sequencer_g0, diag_capture_g0,               211,442 c7eb35e ``parallel_group0_faults``        pass   860 s      759 s     3.6 GB 580.3 s
              diag_syndrome, compare_desc_g0_a,
              compare_desc_g0_b, compare_desc_g0_c,
              analyzer_a, analyzer_b
-collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        100,648 ``fault_free_marchc``         pass   307 s      440 s     2.5 GB 264.6 s
-collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       94,312  ``fault_free_marchc``         pass   302 s      486 s     2.4 GB 268.3 s
+group0                                                                    ``transparent_programs``          pass                               642.4 s
+access       tap, tap_regif, reg_arbiter, apb_slave,      11,365  c7eb35e ``sched_admit_all``               pass   451 s      511 s     1.4 GB 193.1 s
+             scheduler
+access                                                                    ``marchc_c_tap``                  pass                               181.1 s
+collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       94,312  4f7c193 ``fault_free_marchc``             pass   302 s      486 s     2.4 GB 268.3 s
              collar_g3_e, collar_g3_g
-groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 124,052 ``faults_diagnosis_log``      pass   387 s      538 s     2.7 GB 198.0 s
+groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 124,052 4f7c193 ``faults_diagnosis_log``          pass   387 s      538 s     2.7 GB 198.0 s
              diag_capture_g3, compare_desc_g2_d,
              compare_desc_g2_e, compare_desc_g3_f,
              compare_desc_g3_e, compare_desc_g3_g,
              analyzer_d
-groups23                                                          ``repair_maps_d``             pass                               214.0 s
-============ ============================================ ======= ============================= ====== ========== ========= ====== =======
+groups23                                                                  ``repair_maps_d``                 pass                               214.0 s
+flash_repair flash_bist, flash_collar, repair_ctrl,       36,631  0b2a41a ``flash_top_example_program``     pass   247 s      402 s     1.7 GB 3.1 s
+             repair_register_a, repair_register_b,
+             repair_register_d
+flash_repair                                                              ``repair_autoload_fused``         pass                               44.2 s
+============ ============================================ ======= ======= ================================= ====== ========== ========= ====== ========
 
-Every test passed with seed 1, and every test log showed the expected
-number of netlist instances of each chosen type. Between them the six
-builds put every unit type of ``syn/units.tsv`` into a top-level test as a
-netlist. In the access build, ``sched_admit_all`` checks the scheduler's
-admissions, start cycles and power budget against the reference model for a
-parallel and a series run over APB, and ``marchc_c_tap`` reads the IDCODE
-and makes every register access of a March C- run through the TAP. We first
-ran ``sched_admit_all`` with ``+tap`` as well. It failed only on its count
-of ``SCHED_CTRL`` writes at the APB pins, which is zero when the writes go
+The transparent datapath and the CRC signature made the collars much
+larger. On the release RTL the collars_g0 row held 100,648 cell instances and
+the group0 row 204,506, and on c7eb35e they hold 160,072 and 211,442. The
+collars_g23 row holds 153,736 on c7eb35e, against 94,312 in the table.
+
+Every test in the table passed with seed 1, and every test log showed the
+expected number of netlist instances of each chosen type. Between them the
+six builds put every unit type of ``syn/units.tsv`` into a top-level test as
+a netlist, but only the collars_g0, group0 and access builds have done so on
+c7eb35e. The two access tests took 181 s and 193 s of wall time for 243 s of
+processor time between them, because the load average was 10 to 13 while
+they ran.
+
+The collars_g0 build runs ``transparent_marchc_sequential`` beside
+``fault_free_marchc``. It makes a transparent March C- run on collars of
+every group one after another (types A, B and C in groups 0 and 1) and
+checks each collar's prediction register and the contents of every memory
+afterwards. The transparent datapath and the CRC signature of all three
+group 0 collar types therefore run as netlists. The test took 1,150 s, about
+ten times its 118 s on the RTL, and is the longest of ``make gate-top``. In
+the group0 build, ``transparent_programs`` has the sequencers' netlists refuse
+six programs that break the transparent program check, with no operation at
+the pins, and then run a valid user program on one collar of group 0 and one
+of group 1. ``parallel_group0_faults`` measured exactly 10 x N cycles at the
+pins for each parallel pass on types A, B and C, as it does on the RTL.
+
+In the access build, ``sched_admit_all`` checks the scheduler's admissions,
+start cycles and power budget against the reference model for a parallel
+and a series run over APB, and ``marchc_c_tap`` reads the IDCODE and makes
+every register access of a March C- run through the TAP. We first ran
+``sched_admit_all`` with ``+tap`` as well. It failed only on its count of
+``SCHED_CTRL`` writes at the APB pins, which is zero when the writes go
 through the TAP, so every scheduler test needs APB and the TAP path is
-covered by ``marchc_c_tap`` instead. In the group 0 build,
-``parallel_group0_faults`` measured exactly 10 x N cycles at the pins for
-each parallel pass on types A, B and C, as it does on the RTL.
+covered by ``marchc_c_tap`` instead.
 
 Build size
 ^^^^^^^^^^

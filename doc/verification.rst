@@ -1496,11 +1496,11 @@ Unrepairable by the solver, marked         757 of 757
 Gate-level checks
 -----------------
 
-The whole-block netlist of ``make synth`` (575,213 ASAP7 RVT cells,
-synthesized from the release RTL, commit 4f7c193) is simulated with the PDK's
-typical-corner cell models and no timing, because Icarus and Verilator both
-skip the models' specify blocks. Every flop starts unknown in Icarus and at a
-random value in Verilator.
+The whole-block netlist of ``make synth`` (707,355 ASAP7 RVT cells,
+synthesized from the RTL of commit c7eb35e, with transparent runs and the
+CRC signature) is simulated with the PDK's typical-corner cell models and
+no timing, because Icarus and Verilator both skip the models' specify blocks.
+Every flop starts unknown in Icarus and at a random value in Verilator.
 
 ``make gate GATE_UNIT=cmb_top`` runs the reset check of ``dv/gate/gate_tb.py``
 on this netlist in Icarus. The testbench holds every input at 0 and
@@ -1511,20 +1511,26 @@ idle cycle. The run is made once with ``fuse_autoload`` low and once high
 (``+fuse_autoload=1``), and both passed with every output known, so
 ``cmb_top`` needs no row in ``dv/gate/unknown_outputs.tsv``. The memory and
 flash outputs follow their functional inputs in reset, which are held at 0
-here. The Icarus build took 2 minutes and 5.4 GB, and each run 1.5 minutes.
+here. The Icarus build took 103 s and 6.6 GB, and the two runs 65 s and 66 s.
+The netlist of the release RTL (575,213 cells, commit 4f7c193) had passed the
+same two runs, with a build of 2 minutes and 5.4 GB.
 
 The top-level testbench did not build in Verilator on the whole-block
-netlist. With Verilator's default inlining the build failed with
+netlist of the release RTL, and it has not been tried on the larger one. With Verilator's default inlining the build failed with
 ``std::bad_alloc`` at 9.7 GB after 28 minutes, and with every cell kept a
 module of its own it stayed in one Verilator pass at 5.8 GB for more than
 20 minutes. ``make gate-top`` therefore builds the testbench with the
 netlists of a few unit types in place of their RTL, one row of
 ``dv/gate/tests.txt`` at a time, with the cells inlined into each unit
 netlist. The six rows together put every unit type of ``syn/units.tsv`` into
-a top-level test as a netlist, and all nine of their tests passed with seed
-1, the collar and group rows on netlists of the release RTL and the others
-on netlists of commit 0b2a41a, whose units are unchanged since. The builds and results are in the
-gate-level section of ``doc/implementation.rst``.
+a top-level test as a netlist. On the RTL of commit c7eb35e the collars_g0,
+group0 and access rows ran, the first two with a transparent test added
+(``transparent_marchc_sequential`` and ``transparent_programs``), and all six
+of their tests passed with seed 1. The groups23 and collars_g23 rows have not
+run on c7eb35e. Their tests passed on netlists of the release RTL, and those
+of the flash_repair row on netlists of commit 0b2a41a, whose units are
+unchanged since. The builds and results are in the gate-level section of
+``doc/implementation.rst``.
 
 The unit netlists of ``make pnr`` get the same reset check. It passed on
 every routed netlist of the layout table in ``doc/implementation.rst``, and

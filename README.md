@@ -128,8 +128,8 @@ machine image.
 
 The simulation figures are checked by the tests of the CI run of commit
 e4d94ab (later commits change only documents), and the synthesis and
-netlist rows are of the release RTL (commit 4f7c193, the last that changed
-logic in `rtl/`) unless a row names another. The detail is in
+netlist rows are of the release RTL (commit 4f7c193, before transparent
+runs) unless a row names another. The detail is in
 `doc/implementation.rst` and `doc/verification.rst`.
 
 | Figure | Target | Measured | Make target |
@@ -149,8 +149,8 @@ logic in `rtl/`) unless a row names another. The detail is in
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 575,213 cells, worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +549 ps between units | `make synth` |
 | Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The flash BIST's layout is of the RTL before its hand-over fix | `make pnr PNR_UNIT=<unit>` |
-| Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high | `make gate GATE_UNIT=cmb_top` |
-| Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, all nine tests of the six builds pass with seed 1, so every unit type runs as a netlist in a top-level test (the access and flash and repair builds on netlists of commit 0b2a41a, whose units are unchanged since). The largest build (group 0, 204,506 cell instances) took 431 s and 3.6 GB | `make gate-top GATE_BUILD=<row>` |
+| Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high, on the netlist of commit c7eb35e (707,355 cells, with transparent runs) | `make gate GATE_UNIT=cmb_top` |
+| Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On commit c7eb35e the collars_g0, group0 and access builds passed all six of their tests, `transparent_marchc_sequential` and `transparent_programs` among them, and the largest (group 0, 211,442 cell instances) took 860 s and 3.6 GB. The groups23 and collars_g23 builds have not run on c7eb35e and last passed on the release RTL. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,113 of 3,125), 99.0% of branches (1,189 of 1,201) and all 32 cover points, over 250 tests | `make test COVERAGE=1` |
@@ -169,6 +169,12 @@ logic in `rtl/`) unless a row names another. The detail is in
   neighbour's read between this address's read and write and hide the
   coupling faults that the element is there to find. Ordinary elements keep
   k x N + 6 with no idle cycle.
+- **Gate-top builds of groups 2 and 3** (open check). The groups23 and
+  collars_g23 builds of `make gate-top` have not run on the RTL of commit
+  c7eb35e, which changed their sequencers, compare lines and collars for
+  transparent runs. They last passed on netlists of the release RTL, so
+  those units' transparent logic has run as gates only in the whole-block
+  reset check.
 - **Flash BIST layout** (open check). The flash BIST was laid out, and
   passes, on the RTL before its series hand-over fix and its check of offset
   alignment. It has not been laid out again since.
