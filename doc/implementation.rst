@@ -177,7 +177,7 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``apb_slave``          836    65.9% 0        0   +580.0    +30.2    +736.1    +11.1    5 min   1.2 GB 3d5886a pass
 ``scheduler``          12,553 43.4% 0        0   +457.6    +89.1    +824.4    +24.8    48 min  4.2 GB a16bf94 pass
 ``collar_g0_a``        14,080 54.3% 0        0   +418.6    +64.3    +697.0    +28.0    27 min  4.1 GB c7eb35e pass
-``compare_desc_g0_a``  2,343  51.4% 0        0   +669.6    +41.6    +789.2    +19.2    9 min   2.6 GB 7c8020f pass
+``compare_desc_g0_a``  2,415  52.0% 0        0   +663.5    +42.5    +787.3    +18.7    14 min  1.6 GB c7eb35e pass
 ``analyzer_a``         7,637  40.8% 0        0   +289.1    +65.8    +768.2    +23.7    67 min  2.9 GB 806348f pass
 ``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB 3d5886a pass
 ``flash_collar``       1,809  88.7% 0        0   +788.5    +27.1    +843.0    +14.8    9 min   4.1 GB 3d5886a pass
@@ -189,8 +189,9 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
 Slacks are in ps. The RTL column names the last commit that had changed
-``rtl/`` when the unit was laid out. The type A collar and the group 0
-sequencer were laid out again on the RTL with transparent runs (c7eb35e),
+``rtl/`` when the unit was laid out. The type A collar, its compare line
+and the group 0 sequencer were laid out again on the RTL with transparent
+runs (c7eb35e),
 and the flash BIST on the release RTL (4f7c193), whose flash units have not
 changed since. Every other row is of an older commit, whose unit RTL is
 unchanged since, with two small exceptions. The scheduler now differs from

@@ -155,7 +155,7 @@ runs) unless a row names another. The detail is in
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 707,355 cells on the RTL with transparent runs (commit c7eb35e), worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +566.8 ps between units | `make synth` |
-| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The type A collar (+418.6 ps) and the group 0 sequencer (+64.6 ps) were laid out again on the RTL with transparent runs, and the flash BIST (+370.3 ps) on the release RTL. The scheduler's layout predates only its new `ID` constant | `make pnr PNR_UNIT=<unit>` |
+| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The type A collar (+418.6 ps), its compare line (+663.5 ps) and the group 0 sequencer (+64.6 ps) were laid out again on the RTL with transparent runs, and the flash BIST (+370.3 ps) on the release RTL. The scheduler's layout predates only its new `ID` constant | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high, on the netlist of commit c7eb35e (707,355 cells, with transparent runs) | `make gate GATE_UNIT=cmb_top` |
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On commit c7eb35e the collars_g0, group0 and access builds passed all six of their tests, `transparent_marchc_sequential` and `transparent_programs` among them, and the largest (group 0, 211,442 cell instances) took 860 s and 3.6 GB. The groups23 and collars_g23 builds have not run on c7eb35e and last passed on the release RTL. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
