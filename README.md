@@ -127,9 +127,9 @@ machine image.
 ## Measured results
 
 The simulation figures are checked by the tests of the CI run of commit
-e4d94ab (later commits change only documents), and the synthesis and
-netlist rows are of the release RTL (commit 4f7c193, before transparent
-runs) unless a row names another. The detail is in
+38cc07c, the first with transparent runs, and the synthesis and
+netlist rows are of their RTL (commit c7eb35e, the last that changed logic
+in `rtl/`) unless a row names another. The detail is in
 `doc/implementation.rst` and `doc/verification.rst`.
 
 | Figure | Target | Measured | Make target |
@@ -160,9 +160,9 @@ runs) unless a row names another. The detail is in
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On commit c7eb35e the collars_g0, group0 and access builds passed all six of their tests, `transparent_marchc_sequential` and `transparent_programs` among them, and the largest (group 0, 211,442 cell instances) took 860 s and 3.6 GB. The groups23 and collars_g23 builds have not run on c7eb35e and last passed on the release RTL. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
-| RTL line and branch coverage, 41 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,113 of 3,125), 99.0% of branches (1,189 of 1,201) and all 32 cover points, over 250 tests | `make test COVERAGE=1` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 60 rows: 48 killed, 11 proved equivalent, 1 waived. The transparent rows m61 to m69 were run by the mutant runner alone, the rest in CI | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | passed in 20 min 45 s on eight cores beside a layout run, with 6,804 s (113 min) of processor time. On two cores it passed in 68 min 47 s with 7,660 s of processor time, on commit 7fcb678 (before the last two RTL changes and one test) | `.ci/run` |
+| RTL line and branch coverage, 42 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,247 of 3,259), 99.0% of branches (1,242 of 1,254) and all 39 cover points, over 290 tests | `make test COVERAGE=1` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 60 rows: 48 killed, 11 proved equivalent, 1 waived, in `make mutants` on commit d155053 against that commit's CI test results. In the CI run of commit 38cc07c, at a load average of 10 to 18, m65's test reached its 60 s wall-clock limit before the cycle watchdog that kills it, so its limit is now 240 s | `make mutants` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | with transparent runs, 33 min 15 s on eight cores beside layout and netlist runs, with 11,110 s (185 min) of processor time: 290 tests passed and 59 of 60 mutant rows, the other being m65's wall-clock limit (see the mutants row). About 100 minutes on two cores, estimated from the processor time and the release's two-core run, and not measured. The release's two-core run (commit 7fcb678) passed in 68 min 47 s with 7,660 s of processor time | `.ci/run` |
 
 ## Known issues
 
