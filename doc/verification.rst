@@ -1054,6 +1054,23 @@ release RTL, commit 4f7c193, with later changes to documents only) passed in
 127 s, ``make test COVERAGE=1`` 863 s with 250 tests passed, 99.6% of lines
 and 99.0% of branches, and ``make mutants`` 252 s with 51 rows passed.
 
+With transparent runs, ``.ci/run`` of commit 38cc07c on eight cores, beside
+a layout and two netlist builds (a load average of 10 to 18), took 33 min
+15 s of wall time and 11,110 s of processor time. We have not run it on two
+cores. From the release's two-core run, which took 8% longer than half its
+processor time, we expect about 100 minutes there.
+
+========================= ========= ============= ==================================
+Stage                     Wall      Processor     Note
+========================= ========= ============= ==================================
+lint, elab and formal     244 s     396 s         all eleven proof tasks pass
+``make test COVERAGE=1``  1,298 s   8,507 s       290 passed
+``make mutants``          443 s     2,201 s       59 of 60 rows pass. m65's test
+                                                  hit its 60 s wall-clock limit
+                                                  before its cycle watchdog, so
+                                                  the limit is now 240 s
+========================= ========= ============= ==================================
+
 
 Fault coverage of the default programs
 --------------------------------------
