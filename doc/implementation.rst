@@ -312,11 +312,8 @@ address space, and we built with two compile jobs, one build at a time.
 
 The table gives the builds. The unit netlists were synthesized by
 ``make synth``, and the RTL column gives the commit they were synthesized
-from. The collars_g0, group0 and access rows ran on commit c7eb35e, the RTL
-with transparent runs and the CRC signature. The groups23 and collars_g23
-rows have not run on that RTL yet, although it changed their sequencers,
-compare lines and collars, so the table gives their results on the release
-RTL (commit 4f7c193). The flash_repair row ran on netlists of commit
+from. Every row but flash_repair ran on commit c7eb35e, the RTL with
+transparent runs and the CRC signature. The flash_repair row ran on netlists of commit
 0b2a41a, and none of its unit types has changed since. Cells count the cell
 instances of the chosen types' netlists in the block. Build time is the wall
 time of the Verilator build and its C++ compile, processor is the processor
@@ -341,14 +338,14 @@ group0                                                                    ``tran
 access       tap, tap_regif, reg_arbiter, apb_slave,      11,365  c7eb35e ``sched_admit_all``               pass   451 s      511 s     1.4 GB 193.1 s
              scheduler
 access                                                                    ``marchc_c_tap``                  pass                               181.1 s
-collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       94,312  4f7c193 ``fault_free_marchc``             pass   302 s      486 s     2.4 GB 268.3 s
+collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       153,736 c7eb35e ``fault_free_marchc``             pass   462 s      618 s     3.6 GB 357.5 s
              collar_g3_e, collar_g3_g
-groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 124,052 4f7c193 ``faults_diagnosis_log``          pass   387 s      538 s     2.7 GB 198.0 s
+groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 130,351 c7eb35e ``faults_diagnosis_log``          pass   726 s      768 s     3.0 GB 392.4 s
              diag_capture_g3, compare_desc_g2_d,
              compare_desc_g2_e, compare_desc_g3_f,
              compare_desc_g3_e, compare_desc_g3_g,
              analyzer_d
-groups23                                                                  ``repair_maps_d``                 pass                               214.0 s
+groups23                                                                  ``repair_maps_d``                 pass                               394.4 s
 flash_repair flash_bist, flash_collar, repair_ctrl,       36,631  0b2a41a ``flash_top_example_program``     pass   247 s      402 s     1.7 GB 3.1 s
              repair_register_a, repair_register_b,
              repair_register_d
@@ -358,13 +355,12 @@ flash_repair                                                              ``repa
 The transparent datapath and the CRC signature made the collars much
 larger. On the release RTL the collars_g0 row held 100,648 cell instances and
 the group0 row 204,506, and on c7eb35e they hold 160,072 and 211,442. The
-collars_g23 row holds 153,736 on c7eb35e, against 94,312 in the table.
+collars_g23 row grew from 94,312 to 153,736.
 
 Every test in the table passed with seed 1, and every test log showed the
 expected number of netlist instances of each chosen type. Between them the
 six builds put every unit type of ``syn/units.tsv`` into a top-level test as
-a netlist, but only the collars_g0, group0 and access builds have done so on
-c7eb35e. The two access tests took 181 s and 193 s of wall time for 243 s of
+a netlist, and the five builds whose units changed did so on c7eb35e. The two access tests took 181 s and 193 s of wall time for 243 s of
 processor time between them, because the load average was 10 to 13 while
 they ran.
 

@@ -1582,12 +1582,11 @@ netlists of a few unit types in place of their RTL, one row of
 ``dv/gate/tests.txt`` at a time, with the cells inlined into each unit
 netlist. The six rows together put every unit type of ``syn/units.tsv`` into
 a top-level test as a netlist. On the RTL of commit c7eb35e the collars_g0,
-group0 and access rows ran, the first two with a transparent test added
-(``transparent_marchc_sequential`` and ``transparent_programs``), and all six
-of their tests passed with seed 1. The groups23 and collars_g23 rows have not
-run on c7eb35e. Their tests passed on netlists of the release RTL, and those
-of the flash_repair row on netlists of commit 0b2a41a, whose units are
-unchanged since. The builds and results are in the gate-level section of
+group0, access, groups23 and collars_g23 rows ran, the first two with a
+transparent test added (``transparent_marchc_sequential`` and
+``transparent_programs``), and all nine of their tests passed with seed 1.
+The flash_repair row's tests passed on netlists of commit 0b2a41a, whose
+units are unchanged since. The builds and results are in the gate-level section of
 ``doc/implementation.rst``.
 
 The unit netlists of ``make pnr`` get the same reset check. It passed on

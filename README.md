@@ -157,7 +157,7 @@ in `rtl/`) unless a row names another. The detail is in
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 707,355 cells on the RTL with transparent runs (commit c7eb35e), worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +566.8 ps between units | `make synth` |
 | Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The type A collar (+418.6 ps), its compare line (+663.5 ps) and the group 0 sequencer (+64.6 ps) were laid out again on the RTL with transparent runs, and the flash BIST (+370.3 ps) on the release RTL. The scheduler's layout predates only its new `ID` constant | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high, on the netlist of commit c7eb35e (707,355 cells, with transparent runs) | `make gate GATE_UNIT=cmb_top` |
-| Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On commit c7eb35e the collars_g0, group0 and access builds passed all six of their tests, `transparent_marchc_sequential` and `transparent_programs` among them, and the largest (group 0, 211,442 cell instances) took 860 s and 3.6 GB. The groups23 and collars_g23 builds have not run on c7eb35e and last passed on the release RTL. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since | `make gate-top GATE_BUILD=<row>` |
+| Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On commit c7eb35e the five builds whose units changed passed all nine of their tests, `transparent_marchc_sequential` and `transparent_programs` among them, so every unit type has run as a netlist of that RTL except the flash and repair units, which are unchanged since. The largest build (group 0, 211,442 cell instances) took 860 s and 3.6 GB. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 42 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,247 of 3,259), 99.0% of branches (1,242 of 1,254) and all 39 cover points, over 290 tests | `make test COVERAGE=1` |
@@ -176,12 +176,6 @@ in `rtl/`) unless a row names another. The detail is in
   neighbour's read between this address's read and write and hide the
   coupling faults that the element is there to find. Ordinary elements keep
   k x N + 6 with no idle cycle.
-- **Gate-top builds of groups 2 and 3** (open check). The groups23 and
-  collars_g23 builds of `make gate-top` have not run on the RTL of commit
-  c7eb35e, which changed their sequencers, compare lines and collars for
-  transparent runs. They last passed on netlists of the release RTL, so
-  those units' transparent logic has run as gates only in the whole-block
-  reset check.
 - **Top-level test on the whole netlist** (missed target). The whole-block
   netlist did not build in Verilator on this machine (it ran out of memory
   at 9.7 GB after 28 minutes), so it runs only its reset check, in Icarus.
