@@ -546,6 +546,20 @@ package cmb_ref_pkg;
     return cfg.pause[e.pause-1] & 24'hFF_FFFF;
   endfunction
 
+  // Pause slots of one repeat of an element
+  function automatic void push_pause(ref slot_t slots[$], ref longint unsigned slot_count,
+                                     input longint unsigned count, input int element,
+                                     input int repeat_index);
+    slot_t p;
+    p = '{default: 0};
+    p.pause = 1'b1;
+    p.count = count;
+    p.element = element;
+    p.repeat_index = repeat_index;
+    slots.push_back(p);
+    slot_count += count;
+  endfunction
+
   function automatic void build_slots(run_config cfg, int mem_type,
                                       const ref element_t program_elements[$],
                                       ref slot_t slots[$], output longint unsigned slot_count);
@@ -557,16 +571,7 @@ package cmb_ref_pkg;
       element_t el = program_elements[e];
       longint unsigned gap = pause_length(cfg, el);
       for (int rep = 0; rep < el.repeats; rep++) begin
-        if (gap > 0) begin
-          slot_t p;
-          p = '{default: 0};
-          p.pause = 1'b1;
-          p.count = gap;
-          p.element = e;
-          p.repeat_index = rep;
-          slots.push_back(p);
-          slot_count += gap;
-        end
+        if (gap > 0) push_pause(slots, slot_count, gap, e, rep);
         if (el.op_count == 0) continue;
         for (int j = 0; j < n; j++) begin
           int bank, row, col;
@@ -628,16 +633,7 @@ package cmb_ref_pkg;
       int write_at = first_write(el);
       int gap = predict ? 0 : transparent_gap(mem_type, el);
       for (int rep = 0; rep < el.repeats; rep++) begin
-        if (pause > 0) begin
-          slot_t p;
-          p = '{default: 0};
-          p.pause = 1'b1;
-          p.count = pause;
-          p.element = e;
-          p.repeat_index = rep;
-          slots.push_back(p);
-          slot_count += pause;
-        end
+        if (pause > 0) push_pause(slots, slot_count, pause, e, rep);
         if (el.op_count == 0) continue;
         for (int j = 0; j < n; j++) begin
           int bank, row, col;
