@@ -448,7 +448,8 @@ The test is invalid for a collar when any element with operations has:
 4. a masked operation on a memory without a bit mask (types C and F).
 
 A transparent run adds the rules of `Program check`_, which make the test
-invalid for every enabled collar.
+invalid for every enabled collar, and an ECC run adds the rules of `Run
+control and validity`_.
 
 An invalid collar is skipped. It receives no operation and stays on its
 functional port. Its ``STATUS`` reads done and invalid, not pass or fail, and
@@ -769,6 +770,200 @@ included, as in `Resets`_. The contents of the collars in test are then left
 partly complemented, and software sees this as the reset itself (the run
 never reports ``done``). A ``trst_n`` has no effect on the run.
 
+ECC runs
+--------
+
+Types A, B and D store SECDED codewords. The SoC's encoder and decoder sit on
+the functional side of the collar, so an ordinary run drives the stored bits
+raw and tests every cell with the physical backgrounds. That stays the
+default and the manufacturing test. An ECC run, selected by ``RUN_CFG.ecc``,
+writes and expects codewords instead, grades every failing read as the SoC's
+decoder would, and counts the outcome in each collar's ECC register.
+
+ECC is a setting of the whole run, never of an element. A word written raw
+and read through the code fails on a fault-free memory: raw all ones carries
+check bits 8'hFF, where the code gives all-ones data the check bits 8'h00.
+
+Code
+~~~~
+
+Every 72-bit slice of the word holds a (72,64) Hsiao codeword. Slice ``s``
+occupies word bits ``72s + 71`` down to ``72s``. Its data bit ``i`` (0 to 63)
+is word bit ``72s + i`` and its check bit ``j`` (0 to 7) is word bit
+``72s + 64 + j``. Type A holds slices 0 and 1, and types B and D hold slice 0
+only. Bit positions are logical, at the memory's data pins.
+
+Each bit of a slice has an 8-bit column ``h``. Check bit ``j`` has the column
+``1 << j``, and data bit ``i`` has the column in row ``i - i mod 8``, column
+``i mod 8`` of this table (hexadecimal):
+
+====== ==== ==== ==== ==== ==== ==== ==== ====
+Bits   +0   +1   +2   +3   +4   +5   +6   +7
+====== ==== ==== ==== ==== ==== ==== ==== ====
+0-7    07   0B   13   23   43   83   0D   15
+8-15   25   45   85   19   29   49   89   31
+16-23  51   91   61   A1   C1   0E   16   26
+24-31  46   86   1A   2A   4A   8A   32   52
+32-39  92   62   A2   C2   1C   2C   4C   8C
+40-47  34   54   94   64   A4   C4   38   58
+48-55  98   68   A8   C8   70   B0   D0   E0
+56-63  1F   3E   7C   F8   F1   E3   C7   8F
+====== ==== ==== ==== ==== ==== ==== ==== ====
+
+Data bits 0 to 55 take the 56 columns of weight 3 in increasing order, and
+data bits 56 to 63 the eight rotations of 8'h1F. The 72 columns are distinct
+and of odd weight. The syndrome of a slice ``v`` is the XOR of the columns of
+its set bits, and the encoder sets the check bits so that a codeword's
+syndrome is 0:
+
+.. code-block:: text
+
+   enc(d) = XOR of h[i] over the data bits i with d[i] = 1
+   syndrome(v) = XOR of h[b] over the slice bits b with v[b] = 1
+
+Every row of the table holds 26 ones, so enc(all ones) = 8'h00, and the
+complement of the data keeps its check bits: enc(~d) = enc(d).
+
+Run control and validity
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``RUN_CFG[9]`` ecc selects an ECC run. It applies to every program and
+combines with every other ``RUN_CFG`` field, transparent included. It reaches
+the collars as ``run_ecc`` on the test bus. Beside the rules of
+`Test validity`_, an ECC run is invalid
+
+5. for a collar of type C, E, F or G, which holds no codewords, and
+6. for every enabled collar when the program holds a masked operation
+   (``PROG_SUMMARY[2]``).
+
+In a parallel ECC run of group 0 the type C pass is therefore skipped, and
+group 3 has no valid collar at all.
+
+Encoded write and expected word
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In an ECC run that is not transparent, a write takes each slice's 64 data bits
+from `Data generation`_ (the logical data bit of that position) and its 8
+check bits from the encoder, ``enc`` of those 64 data bits. The generated
+values of the check-bit positions are not used. A compare-enabled read
+expects the same encoded word, so a fault-free memory reads back exactly what
+it was written. For example, the solid background at polarity 1 writes all
+ones to the data bits of a type B word and 8'h00 to its check bits, and a
+checkerboard writes a codeword whose check bits follow from the row and
+column of the address.
+
+Error vector and classes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A compare-enabled read gives the error vector ``e``, the read word XOR the
+expected word, in the compare register as today. Because the expected word
+is a codeword, the decoder's outcome for each slice follows from the number
+of set bits of ``e`` in that slice:
+
+===== ========= ==========================================================
+Bits  Class     What the SoC's decoder does with the word
+===== ========= ==========================================================
+0     clean     nothing to do
+1     corrected corrects the bit
+2+    failing   reports an uncorrectable error, or mis-corrects three or
+                more errors whose syndrome is a column
+===== ========= ==========================================================
+
+A read is failing if any slice fails, corrected if no slice fails and some
+slice is corrected, and clean otherwise. Three errors in one slice are
+failing whatever their syndrome, so the decoder's mis-correction of such a
+word is never counted as corrected.
+
+Fail lines
+~~~~~~~~~~
+
+The fail line keeps its meaning in an ECC run: ``fail_flag`` is high for a
+read with any error bit and ``fail_bits`` is ``e``. The datalog, the issue
+credits, the March syndromes and the analysers work from them exactly as in
+a raw run, so a read with any error bit makes a record in a diagnosis
+element and keeps its credit until the record is popped, whether it was
+corrected or not. Records keep their format, because the failing bits
+already give software and the reference model the syndrome and the class.
+The analysers take ``e`` and so see every failing bit.
+
+Beside it each collar returns ``fail_uncorrectable`` from its compare
+register: high for a failing read of an ECC run, and equal to ``fail_flag``
+in any other run. A signature check that fails raises both lines.
+``fail_uncorrectable`` decides the outcome of the run:
+
+* STATUS ``fail`` and ``pass``, ``FAIL_MAP``, ``SEQ_STATUS.fail`` and the
+  group's ``ctrl_fail`` follow ``fail_uncorrectable``, so a run with corrected
+  reads only passes.
+* A read with ``fail_flag`` high and ``fail_uncorrectable`` low sets
+  ``SEQ_STATUS.corrected`` and the collar's STATUS ``corrected``.
+* EXEC_STATUS and DIAGNOSIS follow ``fail_flag`` as in a raw run, so they
+  also describe the first corrected read.
+
+Both lines are set on the edge that loads the compare register, so the fail
+return keeps its cycle and every ECC element keeps the ``k * N + 6`` figure
+of type A.
+
+Syndrome capture and the ECC register
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the edge after the compare register each ECC collar (types A, B and D)
+registers the syndrome of every slice of ``e``, and the class of the read
+travels with it. On the next edge, two after the compare register, a
+corrected or failing read updates the collar's ECC register (ring register
+7):
+
+====== ============== ======================================================
+Bits   Field          Meaning
+====== ============== ======================================================
+15:0   corrected      corrected reads, saturating at 65,535
+31:16  failing        failing reads, saturating at 65,535
+32     valid          an event was captured
+33     slice          slice of the first event
+41:34  syndrome       syndrome of that slice
+43:42  class          1 corrected, 2 failing; 0 with valid at 0
+44     latent         the first event is a latent error graded from the
+                      contents (see below)
+60:45  address        logical address of the first event, zero-extended
+63:61                 reserved
+====== ============== ======================================================
+
+The first event is the first corrected or failing read after the register
+was cleared. Its slice is the lowest slice whose class equals the read's
+class, and its syndrome is that slice's. Later events only count. A ring
+write to register 7 clears the whole register, whatever its data. It is also
+cleared by rst_n and at ``run_start`` of an ECC run with the collar enabled,
+and an ordinary run leaves it alone. Collars of types C, E, F and G read 0
+in register 7 and ignore its writes. Writes are refused while the collar is
+in test, as for STATUS.
+
+STATUS ``corrected`` and ``SEQ_STATUS.corrected`` are cleared with the other
+status bits at the start of a run, and ``corrected`` by the STATUS clear.
+
+Transparent ECC runs
+~~~~~~~~~~~~~~~~~~~~
+
+A transparent ECC run tests the memory in the field as any transparent run,
+on contents that should be codewords. Writes and later reads use the base
+XOR their polarity and pass no encoder, and compare-enabled reads are graded
+from ``e`` as above. The signature check works as in any transparent run.
+
+The first read of an address has no expected word, so the collar grades the
+contents as found instead. The sequencer sets ``tb_grade`` on the first reads
+of repeat 0 of the first element with reads, in the test pass, so each
+address is graded once. For such a read the syndrome is taken from the base
+(read word XOR its polarity, the word as found) and classed as the decoder
+would class it: clean when it is 0, corrected when it equals one of the 72
+columns, and failing otherwise. The capture follows the same two edges.
+
+A nonzero syndrome there is a latent error in the functional contents, not a
+failed compare. It counts in the ECC register and is captured as its first
+event with ``latent`` set, and it changes neither fail line, STATUS, the maps
+nor the outcome of the run. The base stays the raw word, so the contents are
+left bit for bit as found.
+
+Without grading, every r1 first read would be graded wrongly: the complement
+of a codeword has the syndrome 8'hFF, which is neither 0 nor a column.
+
 Register map
 ------------
 
@@ -801,8 +996,8 @@ Global window
 ====== ============= ====== ============ =========================================
 Offset Register      Access Reset        Fields
 ====== ============= ====== ============ =========================================
-0x000  ID            RO     32'hC3B10101 [31:16] part number 16'hC3B1,
-                                         [15:8] major 1, [7:0] minor 1
+0x000  ID            RO     32'hC3B10102 [31:16] part number 16'hC3B1,
+                                         [15:8] major 1, [7:0] minor 2
 0x004  SCHED_CTRL    RW     32'h00001F00 [0] start (W), [1] abort (W), [2] parallel,
                                          [12:8] request mask (sequencers 0 to 3,
                                          flash)
@@ -871,7 +1066,8 @@ Offset      Register      Access Reset        Fields
                                               policy, [4] bitmap, [5] resume,
                                               [6] apply at end, [7] analyser
                                               enable, [8] transparent (see
-                                              `Transparent runs`_); locked
+                                              `Transparent runs`_), [9] ecc
+                                              (see `ECC runs`_); locked
 0x008       COLLAR_EN     RW     32'h0000FFFF [15:0] enabled collars; locked
 0x00C       PROG_LENGTH   RW     1            [5:0] user elements, 1 to 32;
                                               locked
@@ -918,11 +1114,12 @@ Bits   Field        Meaning
 6      log_overflow mirrors ``DLOG_STATUS[10]``
 7      syn_overflow mirrors ``SYN_STATUS[8]``
 8      stalled      issue is held for a datalog credit
+9      corrected    an ECC run corrected a read (see `Fail lines`_)
 19:16  collar       collar of the current or last pass (sequential runs)
 22:20  type         memory type of the current or last pass
 ====== ============ ===========================================================
 
-``done``, ``fail``, ``aborted``, ``invalid`` and the three maps are cleared at
+``done``, ``fail``, ``aborted``, ``invalid``, ``corrected`` and the three maps are cleared at
 the start of a run. An enabled collar that is invalid reads done from the
 start of the run. ``FAIL_MAP`` records exactly the collars whose own compare
 failed, also in a parallel run. ``CYCLE_LO`` and ``CYCLE_HI`` show the test cycle of the
@@ -949,7 +1146,7 @@ Bits   Field     Meaning
 ====== ========= ==============================================================
 3:0    collar    collar index
 6:4    register  1 STATUS, 2 EXEC_STATUS, 3 DIAGNOSIS, 4 SIGNATURE, 5 RESOURCE,
-                 6 PREDICTION
+                 6 PREDICTION, 7 ECC
 8      write     1 write ``RING_DATA`` to the register, 0 read it
 9      start     write 1 to start; reads 0
 16     busy      RO, an access is in progress
@@ -957,7 +1154,7 @@ Bits   Field     Meaning
 ====== ========= ==============================================================
 
 A write to ``RING_CTRL``, ``RING_DATA_LO`` or ``RING_DATA_HI`` while busy
-completes with an error. A start with register 0 or 7 completes with an
+completes with an error. A start with register 0 completes with an
 error, and so does a start that writes EXEC_STATUS, DIAGNOSIS or PREDICTION,
 which are read only, or one that names a collar the group does not have (see `Groups of
 fewer collars`_). Reads are allowed at any time. When the access ends, busy
@@ -965,7 +1162,7 @@ falls and, for a read, ``RING_DATA`` holds the register right-aligned. A write
 leaves ``RING_DATA`` unchanged. The next accepted start clears
 ``RING_CTRL.error``.
 
-A start that would write STATUS, SIGNATURE or RESOURCE is refused while its
+A start that would write STATUS, SIGNATURE, RESOURCE or ECC is refused while its
 collar is in test (its ``collar_test`` bit is set), and while the sequencer
 runs with the collar enabled in ``COLLAR_EN``. In a resume run the collar in
 test is the one named in ``RESUME_CFG``, whether or not ``COLLAR_EN`` has it.
@@ -1019,18 +1216,20 @@ Bits  Field          Access  Meaning
 2     fail           RO      a compare or a signature check failed in this run
 3     invalid        RO      the test was invalid for this collar
 5:4   repair         RO      0 none, 1 result pending, 2 applied, 3 unrepairable
-6     clear          W       write 1 to clear bits 3:0, 8:7, EXEC_STATUS and
+6     clear          W       write 1 to clear bits 3:0, 9:7, EXEC_STATUS and
                              DIAGNOSIS
 7     signature_fail RO      the signature check of a transparent run failed
 8     altered        RO      the contents may differ from those found by a
                              transparent run (see `Run details`_)
-15:9                         reserved
+9     corrected      RO      an ECC run corrected a read (see `Fail lines`_)
+15:10                        reserved
 ===== ============== ======= ===================================================
 
-Bits 3:0, 8:7, EXEC_STATUS and DIAGNOSIS are cleared when a run starts with
+Bits 3:0, 9:7, EXEC_STATUS and DIAGNOSIS are cleared when a run starts with
 the collar enabled. In a resume run only the resume collar counts as enabled.
 ``fail`` is set at the compare register of the first failing read or of a
-failing signature check, and ``done`` and ``pass`` at the end of the collar's
+failing signature check (in an ECC run, of the first read or check with
+``fail_uncorrectable``), and ``done`` and ``pass`` at the end of the collar's
 pass (the test pass in a transparent run).
 
 EXEC_STATUS (64 bits, read only)
@@ -1102,6 +1301,12 @@ PREDICTION (32 bits, read only)
 The signature of the last completed prediction pass, copied at its
 ``pass_end``. It is cleared at ``run_start`` of a transparent run with the
 collar enabled and by rst_n, and an ordinary run leaves it alone.
+
+ECC (64 bits)
+~~~~~~~~~~~~~
+
+Counts and the first event of ECC runs, in the fields of `Syndrome capture
+and the ECC register`_. A write clears it. Types C, E, F and G read 0.
 
 RESOURCE (64 bits)
 ~~~~~~~~~~~~~~~~~~
@@ -2300,11 +2505,15 @@ tb_first       1     cycle    the read is the first operation at its address in
                               valid with ``tb_valid``
 tb_sigcheck    1     cycle    signature check of a transparent test pass; comes
                               with ``tb_valid`` low and is not an operation
+tb_grade       1     cycle    grade the first read's base in a transparent ECC
+                              run (see `Transparent ECC runs`_); only with
+                              ``tb_first``
 run_start      1     pulse    a run starts: enabled collars clear their status
 collar_test    16    run      collars in test mode (enabled and valid)
 collar_invalid 16    run      enabled collars for which the test is invalid
 collar_active  16    pass     collars that execute this pass's operations
 run_transparent 1    run      ``RUN_CFG.transparent`` of the run
+run_ecc        1     run      ``RUN_CFG.ecc`` of the run
 pass_predict   1     pass     the pass is a prediction pass
 pass_end       1     pulse    cycle after the pass's last fail return register;
                               active collars set done and pass
@@ -2326,9 +2535,11 @@ Fail return
 Each collar drives ``fail_flag`` and ``fail_bits[W-1:0]`` from its compare
 register (cycle ``3 + I + O``), both 0 when no compare is made. For a
 signature check the compare register holds ``fail_flag`` high when SIGNATURE
-differs from PREDICTION, and ``fail_bits`` at 0. The group ORs
-them over its collars into the sequencer's fail return register (cycle
-``4 + I + O``). Only one type runs at a time, so the OR always combines
+differs from PREDICTION, and ``fail_bits`` at 0. Beside them each collar
+drives ``fail_uncorrectable`` from the same register, as `Fail lines`_
+gives. The group ORs them over its collars into the sequencer's fail return
+register (cycle ``4 + I + O``), and passes each collar's ``fail_flag`` and
+``fail_uncorrectable`` to the sequencer for the maps and the status. Only one type runs at a time, so the OR always combines
 results of one issue cycle.
 
 Datalog credits
@@ -2409,7 +2620,7 @@ on the chain is a flop.
 
 Each collar's segment holds a select stage followed by a data path. The data
 path is the addressed register's shift stage when the collar's SELECT holding
-bit is 1 and ``ring_reg`` is 1 to 6, and the one-bit BYPASS stage otherwise.
+bit is 1 and ``ring_reg`` is 1 to 7, and the one-bit BYPASS stage otherwise.
 Bits leave least significant first.
 
 ========= =====================================================================
@@ -2426,7 +2637,7 @@ update    SELECT holding bit takes the select stage; if the holding bit was 1
 ========= =====================================================================
 
 Register lengths are fixed for every collar (STATUS 16, EXEC_STATUS 64,
-DIAGNOSIS 64, SIGNATURE 32, RESOURCE 64, PREDICTION 32), so the chain length follows from the
+DIAGNOSIS 64, SIGNATURE 32, RESOURCE 64, PREDICTION 32, ECC 64), so the chain length follows from the
 SELECT pattern alone. One access of collar ``j`` takes two scans. The first,
 with ``ring_reg`` 0, shifts 32 bits that leave only collar ``j``'s SELECT set.
 The second, with the addressed register, captures and shifts

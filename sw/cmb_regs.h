@@ -74,7 +74,7 @@
 #define CMB_WEIGHT_WORDS        17u
 
 /* ID */
-#define CMB_ID_VALUE            0xC3B10101u
+#define CMB_ID_VALUE            0xC3B10102u
 #define CMB_ID_PART_SHIFT       16
 #define CMB_ID_PART_MASK        0xFFFF0000u
 #define CMB_ID_VERSION_SHIFT    0
@@ -176,6 +176,7 @@
 #define CMB_SEQ_STATUS_LOG_OVERFLOW     (1u << 6)
 #define CMB_SEQ_STATUS_SYN_OVERFLOW     (1u << 7)
 #define CMB_SEQ_STATUS_STALLED          (1u << 8)
+#define CMB_SEQ_STATUS_CORRECTED        (1u << 9)
 #define CMB_SEQ_STATUS_COLLAR_SHIFT     16
 #define CMB_SEQ_STATUS_COLLAR_MASK      0x000F0000u
 #define CMB_SEQ_STATUS_TYPE_SHIFT       20
@@ -191,6 +192,7 @@
 #define CMB_RUN_CFG_APPLY_AT_END        (1u << 6)
 #define CMB_RUN_CFG_ANALYSER_ENABLE     (1u << 7)
 #define CMB_RUN_CFG_TRANSPARENT         (1u << 8)
+#define CMB_RUN_CFG_ECC                 (1u << 9)
 
 #define CMB_PROGRAM_MARCH_C_MINUS       0u
 #define CMB_PROGRAM_DIAGNOSIS           1u
@@ -240,6 +242,7 @@
 #define CMB_RING_REG_SIGNATURE          4u
 #define CMB_RING_REG_RESOURCE           5u
 #define CMB_RING_REG_PREDICTION         6u
+#define CMB_RING_REG_ECC                7u
 
 #define CMB_RING_LEN_STATUS             16u
 #define CMB_RING_LEN_EXEC_STATUS        64u
@@ -247,6 +250,7 @@
 #define CMB_RING_LEN_SIGNATURE          32u
 #define CMB_RING_LEN_RESOURCE           64u
 #define CMB_RING_LEN_PREDICTION         32u
+#define CMB_RING_LEN_ECC                64u
 
 /* DLOG_STATUS */
 #define CMB_DLOG_STATUS_COUNT_SHIFT     0
@@ -382,6 +386,7 @@
 #define CMB_COLLAR_STATUS_CLEAR         (1u << 6)
 #define CMB_COLLAR_STATUS_SIGNATURE_FAIL (1u << 7)
 #define CMB_COLLAR_STATUS_ALTERED       (1u << 8)
+#define CMB_COLLAR_STATUS_CORRECTED     (1u << 9)
 
 #define CMB_REPAIR_STATE_NONE           0u
 #define CMB_REPAIR_STATE_PENDING        1u
@@ -421,6 +426,24 @@
 
 /* SIGNATURE, CRC-32 of IEEE 802.3, whole word, no reflection */
 #define CMB_SIGNATURE_POLY              0x04C11DB7u
+
+/* ECC, 64 bits, types A, B and D */
+#define CMB_ECC_CORRECTED_SHIFT         0
+#define CMB_ECC_CORRECTED_MASK          0x000000000000FFFFull
+#define CMB_ECC_FAILING_SHIFT           16
+#define CMB_ECC_FAILING_MASK            0x00000000FFFF0000ull
+#define CMB_ECC_VALID                   (1ull << 32)
+#define CMB_ECC_SLICE                   (1ull << 33)
+#define CMB_ECC_SYNDROME_SHIFT          34
+#define CMB_ECC_SYNDROME_MASK           0x000003FC00000000ull
+#define CMB_ECC_CLASS_SHIFT             42
+#define CMB_ECC_CLASS_MASK              0x00000C0000000000ull
+#define CMB_ECC_LATENT                  (1ull << 44)
+#define CMB_ECC_ADDRESS_SHIFT           45
+#define CMB_ECC_ADDRESS_MASK            0x1FFFE00000000000ull
+
+#define CMB_ECC_CLASS_CORRECTED         1u
+#define CMB_ECC_CLASS_FAILING           2u
 
 /* RESOURCE, 64 bits */
 #define CMB_RES_TYPE_SHIFT              0

@@ -12,7 +12,7 @@ module cmb_tb_tests;
   localparam bit [15:0] SCHED_STATUS = 16'h0008;
   localparam bit [15:0] IRQ_STATUS = 16'h0010;
   localparam bit [15:0] IRQ_ENABLE = 16'h0014;
-  localparam bit [31:0] ID_VALUE = 32'hC3B1_0101;
+  localparam bit [31:0] ID_VALUE = 32'hC3B1_0102;
   localparam bit [31:0] IDCODE_VALUE = 32'h1C3B_1001;
 
   // Sequencer window
