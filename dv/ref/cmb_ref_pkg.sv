@@ -82,6 +82,111 @@ package cmb_ref_pkg;
     return signature;
   endfunction
 
+  // ECC code: a (72,64) Hsiao codeword in every 72-bit slice of types A, B and D
+  localparam int ECC_SLICE_W = 72;
+  localparam int ECC_DATA_W = 64;
+  localparam int ECC_CLEAN = 0;
+  localparam int ECC_CORRECTED = 1;
+  localparam int ECC_FAILING = 2;
+
+  localparam bit [7:0] ECC_DATA_COLUMNS[ECC_DATA_W] = '{
+      8'h07, 8'h0B, 8'h13, 8'h23, 8'h43, 8'h83, 8'h0D, 8'h15,
+      8'h25, 8'h45, 8'h85, 8'h19, 8'h29, 8'h49, 8'h89, 8'h31,
+      8'h51, 8'h91, 8'h61, 8'hA1, 8'hC1, 8'h0E, 8'h16, 8'h26,
+      8'h46, 8'h86, 8'h1A, 8'h2A, 8'h4A, 8'h8A, 8'h32, 8'h52,
+      8'h92, 8'h62, 8'hA2, 8'hC2, 8'h1C, 8'h2C, 8'h4C, 8'h8C,
+      8'h34, 8'h54, 8'h94, 8'h64, 8'hA4, 8'hC4, 8'h38, 8'h58,
+      8'h98, 8'h68, 8'hA8, 8'hC8, 8'h70, 8'hB0, 8'hD0, 8'hE0,
+      8'h1F, 8'h3E, 8'h7C, 8'hF8, 8'hF1, 8'hE3, 8'hC7, 8'h8F
+  };
+
+  function automatic bit ecc_memory(int mem_type);
+    return mem_type == 0 || mem_type == 1 || mem_type == 3;
+  endfunction
+
+  function automatic int ecc_slice_count(int mem_type);
+    if (!ecc_memory(mem_type)) return 0;
+    return type_shape(mem_type).width / ECC_SLICE_W;
+  endfunction
+
+  // Column of slice bit b: data bits 0 to 63, then check bits 0 to 7
+  function automatic bit [7:0] ecc_column(int b);
+    if (b >= ECC_DATA_W) return 8'(1 << (b - ECC_DATA_W));
+    return ECC_DATA_COLUMNS[b];
+  endfunction
+
+  function automatic bit [7:0] ecc_syndrome_of(bit [ECC_SLICE_W-1:0] slice);
+    bit [7:0] syndrome = '0;
+    for (int b = 0; b < ECC_SLICE_W; b++) if (slice[b]) syndrome ^= ecc_column(b);
+    return syndrome;
+  endfunction
+
+  function automatic bit [7:0] ecc_encode(bit [ECC_DATA_W-1:0] data);
+    return ecc_syndrome_of({8'h00, data});
+  endfunction
+
+  function automatic bit ecc_is_column(bit [7:0] syndrome);
+    for (int b = 0; b < ECC_SLICE_W; b++) if (ecc_column(b) == syndrome) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit [ECC_SLICE_W-1:0] ecc_slice_of(word_t word, int slice);
+    return word[ECC_SLICE_W*slice+:ECC_SLICE_W];
+  endfunction
+
+  // The data bits of every slice kept, the check bits from the encoder
+  function automatic word_t ecc_encode_word(int mem_type, word_t word);
+    for (int k = 0; k < ecc_slice_count(mem_type); k++)
+      word[ECC_SLICE_W*k+ECC_DATA_W+:8] = ecc_encode(word[ECC_SLICE_W*k+:ECC_DATA_W]);
+    return word;
+  endfunction
+
+  // Outcome of one read: its class, and the slice and syndrome that a first
+  // event captures (the lowest slice of the read's class)
+  typedef struct {
+    int read_class;
+    int slice;
+    bit [7:0] syndrome;
+  } ecc_grade_t;
+
+  function automatic ecc_grade_t ecc_combine(int mem_type, int classes[2], bit [7:0] syndromes[2]);
+    ecc_grade_t g = '{ECC_CLEAN, 0, 8'h00};
+    for (int k = 0; k < ecc_slice_count(mem_type); k++)
+      if (classes[k] > g.read_class) g.read_class = classes[k];
+    for (int k = 0; k < ecc_slice_count(mem_type); k++)
+      if (g.read_class != ECC_CLEAN && classes[k] == g.read_class) begin
+        g.slice = k;
+        g.syndrome = syndromes[k];
+        break;
+      end
+    return g;
+  endfunction
+
+  // A compared read, graded by the number of error bits in each slice
+  function automatic ecc_grade_t ecc_grade_error(int mem_type, word_t error);
+    int classes[2] = '{ECC_CLEAN, ECC_CLEAN};
+    bit [7:0] syndromes[2] = '{8'h00, 8'h00};
+    for (int k = 0; k < ecc_slice_count(mem_type); k++) begin
+      bit [ECC_SLICE_W-1:0] slice = ecc_slice_of(error, k);
+      int count = $countones(slice);
+      syndromes[k] = ecc_syndrome_of(slice);
+      classes[k] = count == 0 ? ECC_CLEAN : count == 1 ? ECC_CORRECTED : ECC_FAILING;
+    end
+    return ecc_combine(mem_type, classes, syndromes);
+  endfunction
+
+  // A word as found, graded by its syndrome as the decoder would grade it
+  function automatic ecc_grade_t ecc_grade_word(int mem_type, word_t word);
+    int classes[2] = '{ECC_CLEAN, ECC_CLEAN};
+    bit [7:0] syndromes[2] = '{8'h00, 8'h00};
+    for (int k = 0; k < ecc_slice_count(mem_type); k++) begin
+      syndromes[k] = ecc_syndrome_of(ecc_slice_of(word, k));
+      classes[k] = syndromes[k] == 0 ? ECC_CLEAN
+          : ecc_is_column(syndromes[k]) ? ECC_CORRECTED : ECC_FAILING;
+    end
+    return ecc_combine(mem_type, classes, syndromes);
+  endfunction
+
   // Scrambling
   function automatic bit mirrored(int mem_type, int bank, int row);
     case (mem_type)
@@ -298,6 +403,7 @@ package cmb_ref_pkg;
     bit apply_end;
     bit analysis;
     bit transparent;
+    bit ecc;
     int resume_collar;
     bit suppress;
     longint unsigned resume_cycle;
@@ -326,7 +432,7 @@ package cmb_ref_pkg;
     endfunction
 
     function bit [31:0] run_cfg_word();
-      return {23'b0, transparent, analysis, apply_end, resume, bitmap, drop, sequential,
+      return {22'b0, ecc, transparent, analysis, apply_end, resume, bitmap, drop, sequential,
               program_select[1:0]};
     endfunction
   endclass
@@ -526,6 +632,8 @@ package cmb_ref_pkg;
     bit first;
     bit empty;
     bit sigcheck;
+    // A first read whose word as found is graded (transparent ECC runs)
+    bit grade;
   } slot_t;
 
   typedef struct {
@@ -617,6 +725,15 @@ package cmb_ref_pkg;
     return gap;
   endfunction
 
+  // Element whose first reads are graded in a transparent ECC run
+  function automatic int graded_element(const ref element_t program_elements[$],
+                                        input int first_element);
+    for (int e = first_element; e < program_elements.size(); e++)
+      for (int k = 0; k < program_elements[e].op_count; k++)
+        if (op_read(program_elements[e].ops[k])) return e;
+    return -1;
+  endfunction
+
   // Prediction pass (reads only, no compare) or test pass (gaps before the
   // first write at each address, and the signature check last)
   function automatic void build_transparent_slots(run_config cfg, int mem_type,
@@ -625,6 +742,7 @@ package cmb_ref_pkg;
                                                   ref slot_t slots[$],
                                                   output longint unsigned slot_count);
     int n = words(mem_type);
+    int grade_at = cfg.ecc && !predict ? graded_element(program_elements, first_element) : -1;
     slots.delete();
     slot_count = 0;
     for (int e = first_element; e < program_elements.size(); e++) begin
@@ -662,6 +780,7 @@ package cmb_ref_pkg;
             s.count = 1;
             s.write = !op_read(el.ops[k]);
             s.first = k == 0;
+            s.grade = k == 0 && rep == 0 && e == grade_at;
             s.compare = !predict && k != 0 && op_read(el.ops[k]) && el.ops[k][2];
             s.polarity = el.polarity ^ el.ops[k][1];
             slots.push_back(s);
@@ -689,6 +808,7 @@ package cmb_ref_pkg;
     bit sequential;
     bit logging;
     bit transparent;
+    bit ecc;
     // Transparent March C- starts at element 1
     int first_element;
     bit program_ok;
@@ -704,11 +824,16 @@ package cmb_ref_pkg;
       logging = logging_run(cfg, program_elements);
       transparent = cfg.transparent;
       first_element = transparent ? transparent_first_element(cfg.program_select) : 0;
+      ecc = cfg.ecc;
       program_ok = !transparent || transparent_ok(program_elements, first_element);
+      // An ECC run takes no masked operation
+      if (ecc && prog_summary(program_elements, cfg.program_select)[2]) program_ok = 0;
       for (int c = 0; c < cfg.collars; c++) begin
+        int mem_type = collar_type(cfg.group, c);
         if (resume_run(cfg, program_elements) ? c != cfg.resume_collar : !cfg.collar_en[c])
           continue;
-        if (program_ok && program_valid(collar_type(cfg.group, c), program_elements))
+        if (program_ok && program_valid(mem_type, program_elements)
+            && (!ecc || ecc_memory(mem_type)))
           valid_map[c] = 1'b1;
         else invalid_map[c] = 1'b1;
       end
@@ -827,6 +952,7 @@ package cmb_ref_pkg;
     shape_t sh = type_shape(mem_type);
     word_t all = width_mask(sh.width);
     word_t data = table_.word_of(mem_type, s.background, s.polarity, s.row, s.col);
+    if (cfg.ecc && ecc_memory(mem_type)) data = ecc_encode_word(mem_type, data);
     x.write = s.write;
     x.addr = phys_to_log(mem_type, s.bank, s.row, s.col);
     x.mask = s.masked ? (cfg.user_mask & all) : all;
@@ -1196,8 +1322,24 @@ package cmb_ref_pkg;
     bit [31:0] prediction;
     bit signature_fail;
     bit altered;
+    bit corrected;
     // Base word of the current address in a transparent test pass
     word_t base;
+
+    // ECC runs. The last compared read leaves its fail lines here.
+    bit ecc_run;
+    bit last_fail_flag;
+    bit last_uncorrectable;
+
+    // ECC register
+    int unsigned ecc_corrected;
+    int unsigned ecc_failing;
+    bit ecc_valid;
+    int ecc_slice;
+    bit [7:0] ecc_syndrome;
+    int ecc_class;
+    bit ecc_latent;
+    int unsigned ecc_addr;
 
     function new(int mem_type);
       this.mem_type = mem_type;
@@ -1227,6 +1369,7 @@ package cmb_ref_pkg;
       diag_bit_count = 0;
       signature_fail = 0;
       altered = 0;
+      corrected = 0;
     endfunction
 
     function void reset();
@@ -1234,6 +1377,40 @@ package cmb_ref_pkg;
       signature = '0;
       prediction = '0;
       base = '0;
+      ecc_run = 0;
+      last_fail_flag = 0;
+      last_uncorrectable = 0;
+      ecc_clear();
+    endfunction
+
+    // A ring write to the register, rst_n, or the start of an ECC run
+    function void ecc_clear();
+      ecc_corrected = 0;
+      ecc_failing = 0;
+      ecc_valid = 0;
+      ecc_slice = 0;
+      ecc_syndrome = '0;
+      ecc_class = 0;
+      ecc_latent = 0;
+      ecc_addr = 0;
+    endfunction
+
+    function void ecc_event(ecc_grade_t g, int unsigned laddr, bit latent);
+      if (!ecc_memory(mem_type) || g.read_class == ECC_CLEAN) return;
+      if (g.read_class == ECC_CORRECTED && ecc_corrected < 'hFFFF) ecc_corrected++;
+      if (g.read_class == ECC_FAILING && ecc_failing < 'hFFFF) ecc_failing++;
+      if (ecc_valid) return;
+      ecc_valid = 1;
+      ecc_slice = g.slice;
+      ecc_syndrome = g.syndrome;
+      ecc_class = g.read_class;
+      ecc_latent = latent;
+      ecc_addr = laddr;
+    endfunction
+
+    // A graded first read: the base is the word as found
+    function void grade_contents(int unsigned laddr);
+      ecc_event(ecc_grade_word(mem_type, base), laddr, 1'b1);
     endfunction
 
     function void start_transparent();
@@ -1287,12 +1464,15 @@ package cmb_ref_pkg;
       return 1;
     endfunction
 
-    // Returns the failing bits of a compared read, without the signature
+    // Returns the failing bits of a compared read, without the signature.
+    // EXEC_STATUS and DIAGNOSIS follow fail_flag, the outcome follows
+    // fail_uncorrectable.
     function word_t check_read(slot_t s, int unsigned laddr, word_t expected, word_t rdata);
       word_t all = width_mask(width);
       word_t diff = '0;
       int count = 0;
       int low = -1;
+      ecc_grade_t g;
       for (int i = 0; i < width; i++) begin
         if (rdata[i] !== expected[i]) begin
           diff[i] = 1'b1;
@@ -1300,8 +1480,16 @@ package cmb_ref_pkg;
           if (low < 0) low = i;
         end
       end
+      last_fail_flag = count != 0;
+      last_uncorrectable = last_fail_flag;
       if (count == 0) return diff;
-      fail = 1;
+      if (ecc_run) begin
+        g = ecc_grade_error(mem_type, diff);
+        last_uncorrectable = g.read_class == ECC_FAILING;
+        ecc_event(g, laddr, 1'b0);
+      end
+      if (last_uncorrectable) fail = 1;
+      else corrected = 1;
       element_fail[s.element] = 1'b1;
       if (!fail_valid) begin
         fail_valid = 1;
@@ -1326,7 +1514,23 @@ package cmb_ref_pkg;
 
     // The repair field comes from the repair model
     function bit [15:0] status_word(int repair_field);
-      return {7'b0, altered, signature_fail, 1'b0, 2'(repair_field), invalid, fail, passed, done};
+      return {6'b0, corrected, altered, signature_fail, 1'b0, 2'(repair_field), invalid, fail, passed,
+              done};
+    endfunction
+
+    // Ring register 7, 0 in collars without codewords
+    function bit [63:0] ecc_word();
+      bit [63:0] w = '0;
+      if (!ecc_memory(mem_type)) return w;
+      w[15:0] = ecc_corrected;
+      w[31:16] = ecc_failing;
+      w[32] = ecc_valid;
+      w[33] = ecc_slice;
+      w[41:34] = ecc_syndrome;
+      w[43:42] = ecc_class;
+      w[44] = ecc_latent;
+      w[60:45] = ecc_addr;
+      return w;
     endfunction
 
     function bit [63:0] exec_word();
@@ -1379,6 +1583,7 @@ package cmb_ref_pkg;
     bit aborted;
     bit invalid;
     bit truncated;
+    bit corrected;
     int last_collar;
     int last_type;
     bit [15:0] done_map;
@@ -1404,6 +1609,7 @@ package cmb_ref_pkg;
       fail = 0;
       aborted = 0;
       invalid = 0;
+      corrected = 0;
       last_collar = 0;
       last_type = 0;
       done_map = '0;
@@ -1417,6 +1623,7 @@ package cmb_ref_pkg;
       done = 0;
       fail = 0;
       aborted = 0;
+      corrected = 0;
       done_map = '0;
       fail_map = '0;
       invalid_map = plan.invalid_map;
@@ -1428,7 +1635,9 @@ package cmb_ref_pkg;
       for (int c = 0; c < COLLARS; c++) begin
         if (!plan.valid_map[c] && !plan.invalid_map[c]) continue;
         collars[c].clear();
+        collars[c].ecc_run = plan.ecc;
         if (plan.transparent) collars[c].start_transparent();
+        if (plan.ecc) collars[c].ecc_clear();
         if (plan.invalid_map[c]) begin
           collars[c].set_invalid();
           done_map[c] = 1'b1;
@@ -1442,7 +1651,15 @@ package cmb_ref_pkg;
     function void observe_read(int collar, slot_t s, longint unsigned test_cycle,
                                int unsigned laddr, word_t expected, word_t rdata);
       word_t bits = collars[collar].compare(s, laddr, expected, rdata);
+      read_outcome(collar, bits);
+    endfunction
+
+    function void read_outcome(int collar, word_t bits);
       if (bits == 0) return;
+      if (!collars[collar].last_uncorrectable) begin
+        corrected = 1;
+        return;
+      end
       fail_map[collar] = 1'b1;
       fail = 1;
     endfunction
@@ -1459,11 +1676,10 @@ package cmb_ref_pkg;
       word_t bits;
       collars[collar].feed(rdata);
       if (s.first) collars[collar].take_base(s.polarity, rdata);
+      if (s.grade) collars[collar].grade_contents(laddr);
       if (!s.compare) return;
       bits = collars[collar].check_read(s, laddr, collars[collar].base_word(s.polarity), rdata);
-      if (bits == 0) return;
-      fail_map[collar] = 1'b1;
-      fail = 1;
+      read_outcome(collar, bits);
     endfunction
 
     function void signature_check(int collar);
@@ -1544,6 +1760,7 @@ package cmb_ref_pkg;
       w[5] = truncated;
       w[6] = capture.overflow;
       w[7] = capture.syn_overflow;
+      w[9] = corrected;
       w[19:16] = last_collar;
       w[22:20] = last_type;
       return w;
