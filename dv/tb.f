@@ -1,5 +1,6 @@
 +incdir+../rtl/include
 tb/cmb_tb_pkg.sv
+tb/cmb_tb_ecc_pkg.sv
 tb/cmb_sram_model.sv
 tb/cmb_tb_flash_pkg.sv
 tb/cmb_flash_bank_model.sv
