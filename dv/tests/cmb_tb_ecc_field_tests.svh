@@ -1,46 +1,10 @@
 // ECC runs in the field, included in cmb_tb_tests
 
   localparam int REG_ECC = 7;
-  localparam bit [31:0] RUN_CFG_ECC = 32'h0000_0200;
   localparam int SEQ_STALLED = 8;
   localparam int ECC_CORRECTED_FLAG = 9;
   localparam int RING_BUSY = 16;
   localparam int RING_ERROR = 17;
-  localparam int ECC_CLASS_CORRECTED = 1;
-  localparam int ECC_CLASS_FAILING = 2;
-  localparam int ECC_SLICE_W = 72;
-  localparam int ECC_DATA_W = 64;
-
-  // Code table
-  function automatic bit [7:0] ecc_column(int slice_bit);
-    bit [7:0] data_columns[ECC_DATA_W] = '{
-        8'h07, 8'h0B, 8'h13, 8'h23, 8'h43, 8'h83, 8'h0D, 8'h15,
-        8'h25, 8'h45, 8'h85, 8'h19, 8'h29, 8'h49, 8'h89, 8'h31,
-        8'h51, 8'h91, 8'h61, 8'hA1, 8'hC1, 8'h0E, 8'h16, 8'h26,
-        8'h46, 8'h86, 8'h1A, 8'h2A, 8'h4A, 8'h8A, 8'h32, 8'h52,
-        8'h92, 8'h62, 8'hA2, 8'hC2, 8'h1C, 8'h2C, 8'h4C, 8'h8C,
-        8'h34, 8'h54, 8'h94, 8'h64, 8'hA4, 8'hC4, 8'h38, 8'h58,
-        8'h98, 8'h68, 8'hA8, 8'hC8, 8'h70, 8'hB0, 8'hD0, 8'hE0,
-        8'h1F, 8'h3E, 8'h7C, 8'hF8, 8'hF1, 8'hE3, 8'hC7, 8'h8F};
-    if (slice_bit >= ECC_DATA_W) return 8'(1) << (slice_bit - ECC_DATA_W);
-    return data_columns[slice_bit];
-  endfunction
-
-  function automatic bit [7:0] ecc_syndrome(cmb_tb_pkg::word_t word, int slice);
-    bit [7:0] syndrome = '0;
-    for (int b = 0; b < ECC_SLICE_W; b++)
-      if (word[ECC_SLICE_W*slice+b]) syndrome ^= ecc_column(b);
-    return syndrome;
-  endfunction
-
-  // Check bits of every slice from its data bits
-  function automatic cmb_tb_pkg::word_t ecc_codeword(cmb_tb_pkg::word_t word, int width);
-    for (int slice = 0; slice < width / ECC_SLICE_W; slice++) begin
-      word[ECC_SLICE_W*slice+ECC_DATA_W+:8] = '0;
-      word[ECC_SLICE_W*slice+ECC_DATA_W+:8] = ecc_syndrome(word, slice);
-    end
-    return word;
-  endfunction
 
   // ECC register
   typedef struct {
@@ -54,7 +18,7 @@
     int unsigned address;
   } ecc_fields_t;
 
-  function automatic bit [63:0] ecc_word(ecc_fields_t f);
+  function automatic bit [63:0] ecc_register_word(ecc_fields_t f);
     bit [63:0] w = '0;
     w[15:0] = f.corrected > 65535 ? 65535 : f.corrected;
     w[31:16] = f.failing > 65535 ? 65535 : f.failing;
@@ -67,9 +31,9 @@
     return w;
   endfunction
 
-  function automatic ecc_fields_t ecc_event(int corrected, int failing, int slice,
-                                            bit [7:0] syndrome, int event_class, bit latent,
-                                            int unsigned address);
+  function automatic ecc_fields_t ecc_expect(int corrected, int failing, int slice,
+                                             bit [7:0] syndrome, int event_class, bit latent,
+                                             int unsigned address);
     ecc_fields_t f;
     f.corrected = corrected;
     f.failing = failing;
@@ -83,20 +47,12 @@
   endfunction
 
   function automatic string ecc_text(bit [63:0] w);
-    if (!w[32]) return $sformatf("corrected %0d, failing %0d, no event", w[15:0], w[31:16]);
-    return $sformatf("corrected %0d, failing %0d, first: slice %0d syndrome 'h%02h class %0d%s address 'h%0h",
-                     w[15:0], w[31:16], w[33], w[41:34], w[43:42], w[44] ? " latent" : "",
-                     w[60:45]);
-  endfunction
-
-  // Model of the ECC register. The run configuration and the collar model
-  // carry no ECC state yet, so the runs below set RUN_CFG[9] themselves and
-  // the expected registers come from the scenario.
-  function automatic void ecc_select(run_config cfg);
-  endfunction
-
-  function automatic bit [63:0] ecc_model_word(int group, int collar);
-    return 'x;
+    string text = $sformatf("corrected %0d, failing %0d", w[15:0], w[31:16]);
+    if (!w[32]) return {text, ", no event"};
+    text = {text, $sformatf(", first: slice %0d syndrome 'h%02h class %0d", w[33], w[41:34],
+                            w[43:42])};
+    if (w[44]) text = {text, " latent"};
+    return {text, $sformatf(" address 'h%0h", w[60:45])};
   endfunction
 
   // Ring accesses that may be refused. The start write's error and
@@ -185,10 +141,9 @@
   // Runs
   task automatic ecc_start(run_config cfg, output run_plan plan);
     int g = cfg.group;
-    ecc_select(cfg);
+    cfg.ecc = 1;
     plan = new(cfg);
     configure(cfg);
-    write_reg(seq_reg(g, RUN_CFG), cfg.run_cfg_word() | RUN_CFG_ECC);
     seed_signatures(cfg);
     logged[g].delete();
     models[g].capture.pops.delete();
@@ -250,43 +205,45 @@
                                          cmb_tb_pkg::pcol(inst, io, col), value));
   endfunction
 
-  // Contents
-  // Random codewords in every word of an instance
-  function automatic void fill_codewords(int inst);
-    for (int addr = 0; addr < cmb_tb_pkg::inst_words(inst); addr++)
-      cmb_tb_pkg::mem_poke(inst, addr, ecc_codeword(cmb_tb_pkg::random_word(inst),
-                                                    cmb_tb_pkg::inst_width(inst)));
-  endfunction
-
-  function automatic void flip_bits(int inst, int unsigned addr, cmb_tb_pkg::word_t bits);
-    cmb_tb_pkg::mem_poke(inst, addr, cmb_tb_pkg::mem_peek(inst, addr) ^ bits);
-  endfunction
-
-  // Spec examples of the code, so a wrong table stops the test at once
+  // The testbench encoder against the model's code, and the code against
+  // the properties the specification gives for its table
   function automatic void check_code_table();
-    cmb_tb_pkg::word_t ones = width_mask(ECC_SLICE_W);
-    cmb_tb_pkg::word_t data = '0;
-    bit columns_seen[bit [7:0]];
-    check("check bits of all-ones data", ecc_codeword(ones, ECC_SLICE_W) >> ECC_DATA_W, 0);
-    data[ECC_DATA_W-1:0] = {$urandom, $urandom};
-    data = ecc_codeword(data, ECC_SLICE_W);
-    check("syndrome of a codeword", ecc_syndrome(data, 0), 0);
-    check("syndrome of a codeword's complement", ecc_syndrome(data ^ ones, 0), 8'hFF);
+    bit [7:0] columns_seen[$];
+    bit [ECC_SLICE_W-1:0] slice = '0;
+    slice[ECC_DATA_W-1:0] = {$urandom, $urandom};
+    check("check bits of the testbench encoder",
+          cmb_tb_ecc_pkg::ecc_check_bits(slice[ECC_DATA_W-1:0]), ecc_encode(slice[ECC_DATA_W-1:0]));
+    check("check bits of all-ones data", ecc_encode('1), 0);
+    slice[ECC_SLICE_W-1:ECC_DATA_W] = ecc_encode(slice[ECC_DATA_W-1:0]);
+    check("syndrome of a codeword", ecc_syndrome_of(slice), 0);
+    check("syndrome of a codeword's complement", ecc_syndrome_of(~slice), 8'hFF);
     for (int b = 0; b < ECC_SLICE_W; b++) begin
       bit [7:0] h = ecc_column(b);
       check_true($sformatf("column of bit %0d has odd weight", b), $countones(h) % 2 == 1);
-      check_true($sformatf("column of bit %0d is distinct", b), !columns_seen.exists(h));
-      columns_seen[h] = 1;
+      foreach (columns_seen[k])
+        check_true($sformatf("columns of bits %0d and %0d differ", k, b), columns_seen[k] != h);
+      columns_seen.push_back(h);
     end
+  endfunction
+
+  // Codeword contents through the testbench encoder, and latent errors
+  function automatic void fill_codewords(int inst);
+    cmb_tb_ecc_pkg::mem_fill_codewords(inst);
+    check($sformatf("words of instance %0d that are not codewords", inst),
+          cmb_tb_ecc_pkg::mem_count_bad_words(inst), 0);
+  endfunction
+
+  function automatic void flip_bits(int inst, int unsigned addr, cmb_tb_pkg::word_t bits);
+    cmb_tb_ecc_pkg::mem_flip_bits(inst, addr, bits);
   endfunction
 
   // Tests
 
-  // Item 4 of the ring: the ECC register of type B collar 4 read during
-  // and after runs, cleared by a write, its write refused in test, and
-  // register 7 of type C collar 8 reading 0. Three cells of I/O 9 and one
-  // word with I/Os 9 and 30 are stuck at 1, so the r0 reads of the program
-  // give three corrected reads and one failing read.
+  // The ECC register of type B collar 4 through the ring window: read
+  // during and after runs, cleared by a write, its write refused in test,
+  // and register 7 of type C collar 8 reading 0. Three cells of I/O 9 and
+  // one word with I/Os 9 and 30 are stuck at 1, so the r0 reads of the
+  // program give three corrected reads and one failing read.
   localparam int RING_TEST_GROUP = 0;
   localparam int RING_TEST_COLLAR = 4;
   localparam int RING_TYPE_C_COLLAR = 8;
@@ -319,8 +276,8 @@
     foreach (rows[k]) stuck_cell(inst, 0, rows[k], 0, 9, 1);
     stuck_cell(inst, 0, 800, 2, 9, 1);
     stuck_cell(inst, 0, 800, 2, 30, 1);
-    expected = ecc_word(ecc_event(3, 1, 0, ecc_column(9), ECC_CLASS_CORRECTED, 0,
-                                  phys_to_log(1, 0, rows[0], 0)));
+    expected = ecc_register_word(ecc_expect(3, 1, 0, ecc_column(9), ECC_CORRECTED, 0,
+                                            phys_to_log(1, 0, rows[0], 0)));
 
     // After reset, and the type C register ignoring a write
     check_ecc_register("after reset", g, c, 0);
@@ -350,7 +307,7 @@
     check_outcome("first ECC run", g, c, 1, 1);
     check_reg("INVALID_MAP of the ECC run", seq_reg(g, INVALID_MAP), 16'h0100);
     check_ecc_register("after the first ECC run", g, c, expected);
-    check("ECC after the first run, model", ecc_model_word(g, c), expected);
+    check("ECC after the first run, model", models[g].collars[c].ecc_word(), expected);
     check_ecc_register("type C after the ECC run", g, RING_TYPE_C_COLLAR, 0);
     foreach (samples[k]) begin
       $display("RESULT ECC read during the run, sample %0d: %s", k, ecc_text(samples[k]));
@@ -361,6 +318,7 @@
     ring_try(g, c, REG_ECC, 1, {$urandom, $urandom}, refused, error_flag, wide);
     check("ECC write after the run, refused", refused, 0);
     check("ECC write after the run, RING_CTRL.error", error_flag, 0);
+    models[g].collars[c].ecc_clear();
     check_ecc_register("after the clearing write", g, c, 0);
 
     // A second ECC run counts from zero, and an ordinary run leaves the
@@ -423,10 +381,12 @@
     check_outcome("stall run", g, c, 0, 1);
     if (logged[g].size() != 0)
       check_ecc_register("stall run", g, c,
-                         ecc_word(ecc_event(records, 0, 0, ecc_column(STALL_IO),
-                                            ECC_CLASS_CORRECTED, 0, logged[g][0][63:48])));
-    check("ECC after the stall run, model", ecc_model_word(g, c), ecc_word(ecc_event(records, 0,
-          0, ecc_column(STALL_IO), ECC_CLASS_CORRECTED, 0, cap.kept.size() != 0 ? cap.kept[0].addr : 0)));
+                         ecc_register_word(ecc_expect(records, 0, 0, ecc_column(STALL_IO),
+                                                      ECC_CORRECTED, 0, logged[g][0][63:48])));
+    if (cap.kept.size() != 0)
+      check("ECC after the stall run, model", models[g].collars[c].ecc_word(),
+            ecc_register_word(ecc_expect(records, 0, 0, ecc_column(STALL_IO), ECC_CORRECTED, 0,
+                                         cap.kept[0].addr)));
     read_reg(seq_reg(g, DLOG_STALLS), data);
     $display("RESULT ECC stall run: %0d corrected reads logged, %0d stall cycles, none dropped",
              logged[g].size(), data);
@@ -457,15 +417,15 @@
     stuck_io(inst, REPAIR_IO, 1);
     stuck_cell(inst, 0, REPAIR_ROW, 1, 40, 1);
     // Five reads of each even-row word, three of them r0 reads of the word with two wrong bits
-    expected = ecc_word(ecc_event(5 * n / 2 - 3, 3, 0, ecc_column(REPAIR_IO), ECC_CLASS_CORRECTED,
-                                  0, 0));
+    expected = ecc_register_word(ecc_expect(5 * n / 2 - 3, 3, 0, ecc_column(REPAIR_IO),
+                                            ECC_CORRECTED, 0, 0));
     set_mask(24'(1) << r);
 
-    ecc_select(cfg);
-    repair_run(cfg, RUN_ANALYSIS | RUN_CFG_ECC, plan);
+    cfg.ecc = 1;
+    repair_run(cfg, RUN_ANALYSIS, plan);
     check_outcome("ECC analysis run", g, c, 1, 1);
     check_ecc_register("ECC analysis run", g, c, expected);
-    check("ECC after the analysis run, model", ecc_model_word(g, c), expected);
+    check("ECC after the analysis run, model", models[g].collars[c].ecc_word(), expected);
     $display("RESULT ECC analysis run on collar %0d: %s", c, repair.analysers[r].text());
     check("pending result of the model", repair.analysers[r].result(), repair_result);
     check("pending flag of the model", repair.analysers[r].pending, 1);
@@ -477,13 +437,36 @@
     check("repair register after APPLY", repair.registers[r], repair_result);
 
     cfg = march_run(g, 16'(1) << c);
-    ecc_select(cfg);
-    repair_run(cfg, RUN_ANALYSIS | RUN_CFG_ECC, plan);
+    cfg.ecc = 1;
+    repair_run(cfg, RUN_ANALYSIS, plan);
     check_true("collar passes after the repair", models[g].collars[c].passed);
     check_outcome("ECC rerun", g, c, 0, 0);
     check_ecc_register("ECC rerun", g, c, 0);
-    check("ECC after the rerun, model", ecc_model_word(g, c), 0);
+    check("ECC after the rerun, model", models[g].collars[c].ecc_word(), 0);
     check_repair_registers("after the ECC rerun", 24'(1) << r);
+  endtask
+
+  // Contents as found, outcome and ECC register of every collar of the
+  // group after a transparent ECC run. A collar outside the run keeps its
+  // register at 0.
+  task automatic check_latent_run(string when, run_config cfg, bit [63:0] expected[int]);
+    int g = cfg.group;
+    for (int c = 0; c < COLLARS; c++) begin
+      int inst = instance_of(g, c);
+      if (!cfg.collar_en[c]) begin
+        check_ecc_register(when, g, c, 0);
+        continue;
+      end
+      void'(transparent_unchanged(when, inst));
+      check($sformatf("%s: latent words left in collar %0d", when, c),
+            cmb_tb_ecc_pkg::mem_count_bad_words(inst), expected[c] != 0);
+      check_outcome($sformatf("%s, collar %0d", when, c), g, c, 0, 0);
+      check_ecc_register(when, g, c, expected[c]);
+      check($sformatf("%s: ECC collar %0d, model", when, c), models[g].collars[c].ecc_word(),
+            expected[c]);
+    end
+    check_reg($sformatf("%s: FAIL_MAP", when), seq_reg(g, FAIL_MAP), 0);
+    check_predictions(cfg);
   endtask
 
   // Transparent ECC March C- on codeword contents of type B collars 4, 5
@@ -491,20 +474,6 @@
   // collar 5 one word with a latent single-bit error and collar 6 one word
   // with a latent double error. Each latent error is graded once at the
   // first read of element 1 and stays in the contents.
-  task automatic check_latent_run(string when, run_config cfg, bit [63:0] expected[int]);
-    int g = cfg.group;
-    for (int c = 0; c < COLLARS; c++) begin
-      int inst = instance_of(g, c);
-      if (!cfg.collar_en[c]) continue;
-      void'(transparent_unchanged(when, inst));
-      check_outcome($sformatf("%s, collar %0d", when, c), g, c, 0, 0);
-      check_ecc_register(when, g, c, expected[c]);
-      check($sformatf("%s: ECC collar %0d, model", when, c), ecc_model_word(g, c), expected[c]);
-    end
-    check_reg($sformatf("%s: FAIL_MAP", when), seq_reg(g, FAIL_MAP), 0);
-    check_predictions(cfg);
-  endtask
-
   task automatic test_ecc_transparent_latent();
     int g = 0;
     int n = words(1);
@@ -532,10 +501,11 @@
              single_addr, single_bit, double_addr, double_low, double_high);
 
     expected[4] = 0;
-    expected[5] = ecc_word(ecc_event(1, 0, 0, ecc_column(single_bit), ECC_CLASS_CORRECTED, 1,
-                                     single_addr));
-    expected[6] = ecc_word(ecc_event(0, 1, 0, ecc_column(double_low) ^ ecc_column(double_high),
-                                     ECC_CLASS_FAILING, 1, double_addr));
+    expected[5] = ecc_register_word(ecc_expect(1, 0, 0, ecc_column(single_bit), ECC_CORRECTED, 1,
+                                               single_addr));
+    expected[6] = ecc_register_word(ecc_expect(0, 1, 0,
+                                               ecc_column(double_low) ^ ecc_column(double_high),
+                                               ECC_FAILING, 1, double_addr));
     ecc_run(cfg, plan);
     check_latent_run("transparent ECC March C-", cfg, expected);
   endtask
@@ -565,7 +535,8 @@
     transparent_dump(inst);
     $display("RESULT latent error: type A address 'h%0h, slice 1 bit %0d", addr, slice_bit);
 
-    expected[c] = ecc_word(ecc_event(1, 0, 1, ecc_column(slice_bit), ECC_CLASS_CORRECTED, 1, addr));
+    expected[c] = ecc_register_word(ecc_expect(1, 0, 1, ecc_column(slice_bit), ECC_CORRECTED, 1,
+                                               addr));
     ecc_run(cfg, plan);
     check_latent_run("transparent ECC element on type A", cfg, expected);
   endtask
