@@ -1123,6 +1123,7 @@ module cmb_tb_tests;
   `include "cmb_tb_case_tests.svh"
   `include "cmb_tb_transparent_tests.svh"
   `include "cmb_tb_transparent_field_tests.svh"
+  `include "cmb_tb_ecc_tests.svh"
 
   `CMB_LISTED_TEST("sched_admit_all", test_sched_admit_all())
   `CMB_LISTED_TEST("sched_waves", test_sched_waves())
