@@ -240,6 +240,27 @@ contents before the run and compares them after it, and a fault test first
 excludes the cells its faults may change. Spare cells are never excluded by
 ``mem_exclude_faults``, because the word they belong to follows the repair.
 
+The package ``cmb_tb_ecc_pkg`` plays the SoC's encoder on the functional side
+of types A, B and D. It holds its own copy of the code table of the
+specification, apart from the reference model's, so the tests compare two
+encoders written separately. A transparent ECC test fills the memory with
+codewords and then flips stored bits to plant latent errors.
+
+=================================================== ===========================================
+Function                                            Result
+=================================================== ===========================================
+``ecc_check_bits(data)``                            the 8 check bits of 64 data bits
+``ecc_slice_syndrome(slice)``                       syndrome of a 72-bit slice, 0 for a codeword
+``ecc_slices(inst)``                                2 for type A, 1 for B and D, 0 otherwise
+``ecc_encode_word(inst, word)``                     the word with the check bits of every slice
+                                                    recomputed
+``mem_fill_codewords(inst)``                        a random codeword in every word, through
+                                                    ``mem_poke``
+``mem_flip_bits(inst, addr, bits)``                 inverts the given stored bits of one word
+``mem_count_bad_words(inst)``                       the number of words with a slice that is
+                                                    not a codeword
+=================================================== ===========================================
+
 Pin log
 ~~~~~~~
 
