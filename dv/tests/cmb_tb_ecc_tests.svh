@@ -300,17 +300,19 @@
     check_transparent_contents(plan);
   endtask
 
-  // Fault-free March C- with each background on types A, B and D
+  // Fault-free March C- with each background on types A, B and D. Each
+  // type runs in a group of its own, so the three runs overlap.
   task automatic test_ecc_marchc_backgrounds(int first, int last);
     for (int background = first; background <= last; background++) begin
       run_config cfgs[$];
       run_plan plans[$];
-      run_config cfg = new(0, 2);
-      cfg.collar_en = 16'h0011;
+      run_config cfg = single_collar(0, 0, 2);
       march_c_background(cfg, background);
       cfgs.push_back(cfg);
-      cfg = new(2, 2);
-      cfg.collar_en = 16'h0001;
+      cfg = single_collar(1, 4, 2);
+      march_c_background(cfg, background);
+      cfgs.push_back(cfg);
+      cfg = single_collar(2, 0, 2);
       march_c_background(cfg, background);
       cfgs.push_back(cfg);
       $display("background %0d", background);
