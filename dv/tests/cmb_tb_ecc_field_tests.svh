@@ -1,6 +1,5 @@
 // ECC runs in the field, included in cmb_tb_tests
 
-  localparam int REG_ECC = 7;
   localparam int SEQ_STALLED = 8;
   localparam int ECC_CORRECTED_FLAG = 9;
   localparam int RING_BUSY = 16;
@@ -227,7 +226,7 @@
   endfunction
 
   // Codeword contents through the testbench encoder, and latent errors
-  function automatic void fill_codewords(int inst);
+  function automatic void fill_instance_codewords(int inst);
     cmb_tb_ecc_pkg::mem_fill_codewords(inst);
     check($sformatf("words of instance %0d that are not codewords", inst),
           cmb_tb_ecc_pkg::mem_count_bad_words(inst), 0);
@@ -259,7 +258,7 @@
     return cfg;
   endfunction
 
-  task automatic test_ecc_ring_register();
+  task automatic test_ecc_field_ring_register();
     int g = RING_TEST_GROUP;
     int c = RING_TEST_COLLAR;
     int inst = instance_of(g, c);
@@ -341,7 +340,7 @@
   // group after it waits for a pop.
   localparam int STALL_IO = 21;
 
-  task automatic test_ecc_stall_log();
+  task automatic test_ecc_field_stall_log();
     int g = 0;
     int c = 4;
     int inst = instance_of(g, c);
@@ -402,7 +401,7 @@
   localparam int REPAIR_IO = 66;
   localparam int REPAIR_ROW = 300;
 
-  task automatic test_ecc_repair();
+  task automatic test_ecc_field_repair();
     int g = 0;
     int c = 5;
     int inst = instance_of(g, c);
@@ -474,7 +473,7 @@
   // collar 5 one word with a latent single-bit error and collar 6 one word
   // with a latent double error. Each latent error is graded once at the
   // first read of element 1 and stays in the contents.
-  task automatic test_ecc_transparent_latent();
+  task automatic test_ecc_field_latent_b();
     int g = 0;
     int n = words(1);
     run_config cfg = transparent_march(g, 16'h0070);
@@ -488,7 +487,7 @@
     cmb_tb_pkg::word_t bits;
 
     check_code_table();
-    for (int c = 4; c <= 6; c++) fill_codewords(instance_of(g, c));
+    for (int c = 4; c <= 6; c++) fill_instance_codewords(instance_of(g, c));
     bits = '0;
     bits[single_bit] = 1'b1;
     flip_bits(instance_of(g, 5), single_addr, bits);
@@ -513,7 +512,7 @@
   // Type A collar 0 with a latent single-bit error in slice 1 of one word,
   // under a transparent ECC element (r0, w1, r1, w0). One element keeps
   // the 16,384-word run short, and it is the one whose first reads are graded.
-  task automatic test_ecc_transparent_latent_a();
+  task automatic test_ecc_field_latent_a();
     int g = 0;
     int c = 0;
     int inst = instance_of(g, c);
@@ -529,7 +528,7 @@
     cfg.transparent = 1;
     program_elements.push_back(element('{OP_R0, OP_W1, OP_R1, OP_W0}));
     set_program(cfg, program_elements);
-    fill_codewords(inst);
+    fill_instance_codewords(inst);
     bits[ECC_SLICE_W+slice_bit] = 1'b1;
     flip_bits(inst, addr, bits);
     transparent_dump(inst);
@@ -542,32 +541,32 @@
   endtask
 
   // Every test runs in one process, so that each body is built once
-  int ecc_test_code;
-  int unsigned ecc_tests_requested = 0;
-  int unsigned ecc_tests_served = 0;
+  int ecc_field_test_code;
+  int unsigned ecc_field_tests_requested = 0;
+  int unsigned ecc_field_tests_served = 0;
 
   initial begin
     forever begin
-      wait (ecc_tests_requested != ecc_tests_served);
-      case (ecc_test_code)
-        0: test_ecc_stall_log();
-        1: test_ecc_repair();
-        2: test_ecc_transparent_latent();
-        3: test_ecc_transparent_latent_a();
-        default: test_ecc_ring_register();
+      wait (ecc_field_tests_requested != ecc_field_tests_served);
+      case (ecc_field_test_code)
+        0: test_ecc_field_stall_log();
+        1: test_ecc_field_repair();
+        2: test_ecc_field_latent_b();
+        3: test_ecc_field_latent_a();
+        default: test_ecc_field_ring_register();
       endcase
-      ecc_tests_served++;
+      ecc_field_tests_served++;
     end
   end
 
-  task automatic ecc_test(int code);
-    ecc_test_code = code;
-    ecc_tests_requested++;
-    wait (ecc_tests_served == ecc_tests_requested);
+  task automatic ecc_field_test(int code);
+    ecc_field_test_code = code;
+    ecc_field_tests_requested++;
+    wait (ecc_field_tests_served == ecc_field_tests_requested);
   endtask
 
-  `CMB_LISTED_TEST("ecc_stall_log", ecc_test(0))
-  `CMB_LISTED_TEST("ecc_repair_b", ecc_test(1))
-  `CMB_LISTED_TEST("ecc_transparent_latent", ecc_test(2))
-  `CMB_LISTED_TEST("ecc_transparent_latent_a", ecc_test(3))
-  `CMB_LISTED_TEST("ecc_ring_register", ecc_test(4))
+  `CMB_LISTED_TEST("ecc_field_stall_log", ecc_field_test(0))
+  `CMB_LISTED_TEST("ecc_field_repair_b", ecc_field_test(1))
+  `CMB_LISTED_TEST("ecc_field_latent_b", ecc_field_test(2))
+  `CMB_LISTED_TEST("ecc_field_latent_a", ecc_field_test(3))
+  `CMB_LISTED_TEST("ecc_field_ring_register", ecc_field_test(4))
