@@ -178,6 +178,27 @@ function integer cmb_type_repairable;
   end
 endfunction
 
+// Types that store (72,64) codewords, and their 72-bit slices
+function integer cmb_type_ecc;
+  input integer mem_type;
+  begin
+    cmb_type_ecc = (mem_type == CMB_TYPE_A || mem_type == CMB_TYPE_B
+        || mem_type == CMB_TYPE_D) ? 1 : 0;
+  end
+endfunction
+
+function integer cmb_type_ecc_slices;
+  input integer mem_type;
+  begin
+    case (mem_type)
+      CMB_TYPE_A: cmb_type_ecc_slices = 2;
+      CMB_TYPE_B: cmb_type_ecc_slices = 1;
+      CMB_TYPE_D: cmb_type_ecc_slices = 1;
+      default:    cmb_type_ecc_slices = 0;
+    endcase
+  end
+endfunction
+
 function integer cmb_type_in_stages;
   input integer mem_type;
   begin
