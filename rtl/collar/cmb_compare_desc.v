@@ -4,7 +4,9 @@
 // regenerate the expected word and logical address at the last stage. In a
 // transparent run every read loads the line, because the collars need its
 // polarity for the base and the signature. Each collar keeps its own valid
-// line and reads these outputs only when its own read is valid.
+// line and reads these outputs only when its own read is valid. On the types
+// that store codewords we encode the check bits of the expected word one
+// stage early, so an ECC run only swaps them in at the compare stage.
 module cmb_compare_desc (
     clk,
     rst_n,
@@ -21,7 +23,9 @@ module cmb_compare_desc (
     tb_operation,
     tb_repeat,
     tb_first,
+    tb_grade,
     run_transparent,
+    run_ecc,
     type_test,
     user_bg_a,
     user_bg_b,
@@ -33,6 +37,7 @@ module cmb_compare_desc (
     compare_repeat,
     compare_polarity,
     compare_first,
+    compare_grade,
     compare_enabled
 );
 
@@ -47,6 +52,8 @@ module cmb_compare_desc (
   localparam integer DW = cmb_type_width(MEM_TYPE);
   localparam integer IN_STAGES = cmb_type_in_stages(MEM_TYPE);
   localparam integer OUT_STAGES = cmb_type_out_stages(MEM_TYPE);
+  localparam integer ECC = cmb_type_ecc(MEM_TYPE);
+  localparam integer SLICES = cmb_type_ecc_slices(MEM_TYPE);
 
   // Stage 0 is loaded with the collars' input registers (cycle 1), the last
   // stage meets the read data (cycle 2 + I + O).
@@ -70,7 +77,8 @@ module cmb_compare_desc (
   localparam integer D_REPEAT = D_OPERATION + OPERATION_W;
   localparam integer D_FIRST = D_REPEAT + REPEAT_W;
   localparam integer D_COMPARE = D_FIRST + 1;
-  localparam integer DESC_W = D_COMPARE + 1;
+  localparam integer D_GRADE = D_COMPARE + 1;
+  localparam integer DESC_W = D_GRADE + ECC;
 
   input clk;
   input rst_n;
@@ -89,6 +97,11 @@ module cmb_compare_desc (
   input [OPERATION_W-1:0] tb_operation;
   input [REPEAT_W-1:0] tb_repeat;
   input tb_first;
+  // Only the types that store codewords grade a first read or encode
+  /* verilator lint_off UNUSEDSIGNAL */
+  input tb_grade;
+  input run_ecc;
+  /* verilator lint_on UNUSEDSIGNAL */
   input run_transparent;
 
   // Some collar of this type is active and in test
@@ -107,7 +120,10 @@ module cmb_compare_desc (
   output [REPEAT_W-1:0] compare_repeat;
   output compare_polarity;
   output compare_first;
+  output compare_grade;
   output compare_enabled;
+
+  `include "cmb_ecc_code.vh"
 
   reg [LAST-1:0] load_pipe_reg;
   reg [DESC_W-1:0] desc_pipe_reg[0:LAST];
@@ -115,7 +131,7 @@ module cmb_compare_desc (
   wire take_read = tb_valid && type_test && !tb_write && (tb_compare || run_transparent);
   wire [LAST:0] load_line = {load_pipe_reg, take_read};
 
-  wire [DESC_W-1:0] issue_desc = {
+  wire [D_GRADE-1:0] issue_fields = {
     tb_compare,
     tb_first,
     tb_repeat,
@@ -128,6 +144,15 @@ module cmb_compare_desc (
     tb_polarity,
     tb_masked
   };
+  wire [DESC_W-1:0] issue_desc;
+
+  generate
+    if (ECC != 0) begin : g_grade_field
+      assign issue_desc = {tb_grade, issue_fields};
+    end else begin : g_no_grade_field
+      assign issue_desc = issue_fields;
+    end
+  endgenerate
 
   // Descriptor alignment
   always @(posedge clk) begin
@@ -186,7 +211,65 @@ module cmb_compare_desc (
   );
 
   // A masked read expects the inverse on mask-zero bits
-  assign compare_expected = compare_data ^ (compare_masked ? ~user_mask[DW-1:0] : {DW{1'b0}});
+  wire [DW-1:0] raw_expected = compare_data ^ (compare_masked ? ~user_mask[DW-1:0] : {DW{1'b0}});
+
+  // Check bits of the expected codeword
+  // They are encoded from the descriptor one stage before the compare stage
+  // and loaded with it. The complement of the data keeps its check bits, so
+  // the generator runs at polarity 0. ECC runs hold no masked operation.
+  generate
+    if (ECC != 0) begin : g_ecc
+      // Only the row, column and background of the descriptor are encoded
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [DESC_W-1:0] ahead_desc = desc_pipe_reg[LAST-1];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [DW-1:0] ahead_data;
+      reg [SLICES*CMB_ECC_CHECK_W-1:0] check_bits_reg;
+      reg [SLICES*CMB_ECC_CHECK_W-1:0] check_bits_next;
+      reg [DW-1:0] ecc_expected;
+      integer slice;
+
+      cmb_data_gen #(
+          .MEM_TYPE(MEM_TYPE),
+          .WIDTH   (W)
+      ) u_ahead_data (
+          .row       (ahead_desc[D_ROW+:CMB_ROW_W]),
+          .col       (ahead_desc[D_COL+:CMB_COL_W]),
+          .background(ahead_desc[D_BACKGROUND+:BACKGROUND_W]),
+          .polarity  (1'b0),
+          .user_bg_a (user_bg_a),
+          .user_bg_b (user_bg_b),
+          .data      (ahead_data)
+      );
+
+      always @(*) begin
+        for (slice = 0; slice < SLICES; slice = slice + 1) begin
+          check_bits_next[slice*CMB_ECC_CHECK_W+:CMB_ECC_CHECK_W] =
+              cmb_ecc_encode(ahead_data[slice*CMB_ECC_SLICE_W+:CMB_ECC_DATA_W]);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (load_line[LAST]) begin
+          check_bits_reg <= check_bits_next;
+        end
+      end
+
+      always @(*) begin
+        ecc_expected = raw_expected;
+        for (slice = 0; slice < SLICES; slice = slice + 1) begin
+          ecc_expected[slice*CMB_ECC_SLICE_W+CMB_ECC_DATA_W+:CMB_ECC_CHECK_W] =
+              check_bits_reg[slice*CMB_ECC_CHECK_W+:CMB_ECC_CHECK_W];
+        end
+      end
+
+      assign compare_expected = run_ecc ? ecc_expected : raw_expected;
+      assign compare_grade = compare_desc[D_GRADE];
+    end else begin : g_raw
+      assign compare_expected = raw_expected;
+      assign compare_grade = 1'b0;
+    end
+  endgenerate
 
   assign compare_element = compare_desc[D_ELEMENT+:ELEMENT_W];
   assign compare_operation = compare_desc[D_OPERATION+:OPERATION_W];

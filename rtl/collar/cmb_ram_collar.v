@@ -7,7 +7,10 @@
 // In a transparent run the first read at an address loads the base register,
 // and later writes and compares of the address use the base in place of the
 // background. A signature check travels a line of its own and returns the
-// SIGNATURE and PREDICTION mismatch in the compare register.
+// SIGNATURE and PREDICTION mismatch in the compare register. Types A, B and D
+// store codewords. In an ECC run we encode their write data, grade each
+// compare per 72-bit slice, and pass the syndromes one edge after the compare
+// register to the ECC register in the ring node.
 module cmb_ram_collar (
     clk,
     rst_n,
@@ -29,6 +32,7 @@ module cmb_ram_collar (
     collar_invalid,
     collar_active,
     run_transparent,
+    run_ecc,
     pass_predict,
     pass_end,
     user_bg_a,
@@ -41,9 +45,11 @@ module cmb_ram_collar (
     compare_repeat,
     compare_polarity,
     compare_first,
+    compare_grade,
     compare_enabled,
     fail_flag,
     fail_bits,
+    fail_uncorrectable,
     ring_cmd,
     ring_reg,
     ring_si,
@@ -82,6 +88,8 @@ module cmb_ram_collar (
   localparam integer BIT_MASK = cmb_type_bit_mask(MEM_TYPE);
   localparam integer IN_STAGES = cmb_type_in_stages(MEM_TYPE);
   localparam integer OUT_STAGES = cmb_type_out_stages(MEM_TYPE);
+  localparam integer ECC = cmb_type_ecc(MEM_TYPE);
+  localparam integer SLICES = cmb_type_ecc_slices(MEM_TYPE);
 
   // Valid stage 0 is the input register (cycle 1), the last stage meets the
   // read data (cycle 2 + I + O).
@@ -118,6 +126,10 @@ module cmb_ram_collar (
   input collar_invalid;
   input collar_active;
   input run_transparent;
+  // A collar without codewords is invalid in an ECC run
+  /* verilator lint_off UNUSEDSIGNAL */
+  input run_ecc;
+  /* verilator lint_on UNUSEDSIGNAL */
   input pass_predict;
   input pass_end;
   input [W-1:0] user_bg_a;
@@ -135,11 +147,15 @@ module cmb_ram_collar (
   input [REPEAT_W-1:0] compare_repeat;
   input compare_polarity;
   input compare_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input compare_grade;
+  /* verilator lint_on UNUSEDSIGNAL */
   input compare_enabled;
 
   // Fail return
   output fail_flag;
   output [W-1:0] fail_bits;
+  output fail_uncorrectable;
 
   // Ring
   input [1:0] ring_cmd;
@@ -170,6 +186,8 @@ module cmb_ram_collar (
   input [1:0] repair_state;
   output resource_write;
   output [CMB_REPAIR_W-1:0] resource_data;
+
+  `include "cmb_ecc_code.vh"
 
   reg mem_test_reg;
   reg test_me_reg;
@@ -251,13 +269,14 @@ module cmb_ram_collar (
 
   // A transparent write puts back the base at its own polarity
   wire [DW-1:0] base_data = base_reg ^ {DW{tb_polarity}};
+  wire [DW-1:0] write_data;
 
   always @(posedge clk) begin
     if (take) begin
       test_addr_reg <= issue_addr;
     end
     if (take_write) begin
-      test_wdata_reg <= run_transparent ? base_data : issue_data;
+      test_wdata_reg <= run_transparent ? base_data : write_data;
       test_bmask_reg <= issue_bmask;
     end
   end
@@ -295,7 +314,8 @@ module cmb_ram_collar (
   wire [DW-1:0] base_expected = base_reg ^ {DW{compare_polarity}};
   wire [DW-1:0] expected = run_transparent ? base_expected : compare_expected;
   wire [DW-1:0] compare_diff = compare_valid ? (mem_rdata ^ expected) : {DW{1'b0}};
-  wire compare_fail = |compare_diff;
+  wire compare_fail;
+  wire compare_uncorrectable;
   wire check_fail = check_valid && signature_mismatch;
 
   always @(posedge clk) begin
@@ -325,44 +345,201 @@ module cmb_ram_collar (
 
   assign fail_flag = fail_flag_reg;
 
+  // ECC write encoder, compare grades, syndrome stage and event
+  wire ecc_corrected;
+  wire ecc_failing;
+  wire ecc_slice;
+  wire [CMB_ECC_CHECK_W-1:0] ecc_syndrome;
+  wire ecc_latent;
+  wire [CMB_LADDR_W-1:0] ecc_address;
+
+  generate
+    if (ECC != 0) begin : g_ecc
+      reg [DW-1:0] encoded_data;
+      reg [SLICES-1:0] slice_error;
+      reg [SLICES-1:0] slice_multiple;
+      reg uncorrectable_reg;
+      reg [SLICES-1:0] slice_error_reg;
+      reg [SLICES-1:0] slice_multiple_reg;
+      reg grade_reg;
+      reg [AW-1:0] compare_address_reg;
+      reg [SLICES*CMB_ECC_CHECK_W-1:0] syndrome_reg;
+      reg [SLICES*CMB_ECC_CHECK_W-1:0] syndrome_next;
+      reg [SLICES-1:0] slice_corrected_reg;
+      reg [SLICES-1:0] slice_corrected_next;
+      reg [SLICES-1:0] slice_failing_reg;
+      reg [SLICES-1:0] slice_failing_next;
+      reg latent_reg;
+      reg [AW-1:0] event_address_reg;
+      reg [CMB_ECC_SLICE_W-1:0] source;
+      reg [CMB_ECC_CHECK_W-1:0] source_syndrome;
+      reg [1:0] weight;
+      reg event_slice;
+      reg [CMB_ECC_CHECK_W-1:0] event_syndrome;
+      integer slice;
+
+      // Write data: each slice's check bits from the encoder
+      always @(*) begin
+        encoded_data = issue_data;
+        for (slice = 0; slice < SLICES; slice = slice + 1) begin
+          encoded_data[slice*CMB_ECC_SLICE_W+CMB_ECC_DATA_W+:CMB_ECC_CHECK_W] =
+              cmb_ecc_encode(issue_data[slice*CMB_ECC_SLICE_W+:CMB_ECC_DATA_W]);
+        end
+      end
+
+      assign write_data = run_ecc && !run_transparent ? encoded_data : issue_data;
+
+      // Error bits of each slice: any, and two or more
+      always @(*) begin
+        for (slice = 0; slice < SLICES; slice = slice + 1) begin
+          weight = cmb_ecc_weight(compare_diff[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W]);
+          slice_error[slice] = weight[0];
+          slice_multiple[slice] = weight[1];
+        end
+      end
+
+      assign compare_fail = |slice_error;
+      assign compare_uncorrectable = run_ecc ? |slice_multiple : compare_fail;
+
+      // Compare register
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          uncorrectable_reg <= 1'b0;
+          slice_error_reg <= {SLICES{1'b0}};
+          slice_multiple_reg <= {SLICES{1'b0}};
+          grade_reg <= 1'b0;
+        end else begin
+          uncorrectable_reg <= compare_uncorrectable || check_fail;
+          slice_error_reg <= slice_error;
+          slice_multiple_reg <= slice_multiple;
+          grade_reg <= first_read && compare_grade && run_ecc;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (read_valid) begin
+          compare_address_reg <= compare_address;
+        end
+      end
+
+      // Syndrome stage
+      // A graded first read takes the syndrome of the base, the word as
+      // found, and classes it as the decoder would. A compared read is
+      // classed by its count of error bits.
+      always @(*) begin
+        for (slice = 0; slice < SLICES; slice = slice + 1) begin
+          source = grade_reg ? base_reg[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W]
+              : fail_bits_reg[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W];
+          source_syndrome = cmb_ecc_syndrome(source);
+          syndrome_next[slice*CMB_ECC_CHECK_W+:CMB_ECC_CHECK_W] = source_syndrome;
+          if (grade_reg) begin
+            slice_corrected_next[slice] = cmb_ecc_is_column(source_syndrome);
+            slice_failing_next[slice] = source_syndrome != {CMB_ECC_CHECK_W{1'b0}}
+                && !cmb_ecc_is_column(source_syndrome);
+          end else begin
+            slice_corrected_next[slice] = run_ecc && slice_error_reg[slice]
+                && !slice_multiple_reg[slice];
+            slice_failing_next[slice] = run_ecc && slice_multiple_reg[slice];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          slice_corrected_reg <= {SLICES{1'b0}};
+          slice_failing_reg   <= {SLICES{1'b0}};
+        end else begin
+          slice_corrected_reg <= slice_corrected_next;
+          slice_failing_reg   <= slice_failing_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        syndrome_reg <= syndrome_next;
+        latent_reg <= grade_reg;
+        event_address_reg <= compare_address_reg;
+      end
+
+      // Event of the read: its class, and the lowest slice of that class
+      assign ecc_failing   = |slice_failing_reg;
+      assign ecc_corrected = !ecc_failing && |slice_corrected_reg;
+
+      always @(*) begin
+        event_slice = 1'b0;
+        event_syndrome = syndrome_reg[CMB_ECC_CHECK_W-1:0];
+        for (slice = SLICES - 1; slice >= 0; slice = slice - 1) begin
+          if (ecc_failing ? slice_failing_reg[slice] : slice_corrected_reg[slice]) begin
+            event_slice = slice != 0;
+            event_syndrome = syndrome_reg[slice*CMB_ECC_CHECK_W+:CMB_ECC_CHECK_W];
+          end
+        end
+      end
+
+      assign ecc_slice = event_slice;
+      assign ecc_syndrome = event_syndrome;
+      assign ecc_latent = latent_reg;
+      assign ecc_address = {{(CMB_LADDR_W - AW) {1'b0}}, event_address_reg};
+      assign fail_uncorrectable = uncorrectable_reg;
+    end else begin : g_raw
+      assign write_data = issue_data;
+      assign compare_fail = |compare_diff;
+      assign compare_uncorrectable = compare_fail;
+      assign ecc_corrected = 1'b0;
+      assign ecc_failing = 1'b0;
+      assign ecc_slice = 1'b0;
+      assign ecc_syndrome = {CMB_ECC_CHECK_W{1'b0}};
+      assign ecc_latent = 1'b0;
+      assign ecc_address = {CMB_LADDR_W{1'b0}};
+      assign fail_uncorrectable = fail_flag_reg;
+    end
+  endgenerate
+
   // Collar registers and ring segment
   wire enabled = collar_test || collar_invalid;
 
   cmb_ring_node #(
       .MEM_TYPE(MEM_TYPE)
   ) u_ring_node (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ring_cmd          (ring_cmd),
-      .ring_reg          (ring_reg),
-      .ring_si           (ring_si),
-      .ring_so           (ring_so),
-      .test_mode         (collar_test),
-      .run_clear         (run_start && enabled),
-      .run_invalid       (collar_invalid),
-      .run_transparent   (run_transparent),
-      .pass_done         (pass_end && collar_active),
-      .pass_predict      (pass_predict),
-      .op_received       (take),
-      .op_element        (tb_element),
-      .op_operation      (tb_operation),
-      .op_repeat         (tb_repeat),
-      .write_received    (take_write && run_transparent),
-      .compare_fail      (compare_fail),
-      .check_fail        (check_fail),
-      .signature_feed    (read_valid),
-      .signature_flip    (pass_predict && compare_polarity),
-      .signature_data    (mem_rdata),
-      .signature_mismatch(signature_mismatch),
-      .compare_element   (compare_element),
-      .compare_operation (compare_operation),
-      .compare_repeat    (compare_repeat),
-      .compare_address   ({{(CMB_LADDR_W - AW) {1'b0}}, compare_address}),
-      .fail_bits         (fail_bits_reg),
-      .repair_bundle     (repair_bundle),
-      .repair_state      (repair_state),
-      .resource_write    (resource_write),
-      .resource_data     (resource_data)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ring_cmd             (ring_cmd),
+      .ring_reg             (ring_reg),
+      .ring_si              (ring_si),
+      .ring_so              (ring_so),
+      .test_mode            (collar_test),
+      .run_clear            (run_start && enabled),
+      .run_invalid          (collar_invalid),
+      .run_transparent      (run_transparent),
+      .run_ecc              (run_ecc),
+      .pass_done            (pass_end && collar_active),
+      .pass_predict         (pass_predict),
+      .op_received          (take),
+      .op_element           (tb_element),
+      .op_operation         (tb_operation),
+      .op_repeat            (tb_repeat),
+      .write_received       (take_write && run_transparent),
+      .compare_fail         (compare_fail),
+      .compare_uncorrectable(compare_uncorrectable),
+      .check_fail           (check_fail),
+      .signature_feed       (read_valid),
+      .signature_flip       (pass_predict && compare_polarity),
+      .signature_data       (mem_rdata),
+      .signature_mismatch   (signature_mismatch),
+      .compare_element      (compare_element),
+      .compare_operation    (compare_operation),
+      .compare_repeat       (compare_repeat),
+      .compare_address      ({{(CMB_LADDR_W - AW) {1'b0}}, compare_address}),
+      .fail_bits            (fail_bits_reg),
+      .ecc_corrected        (ecc_corrected),
+      .ecc_failing          (ecc_failing),
+      .ecc_slice            (ecc_slice),
+      .ecc_syndrome         (ecc_syndrome),
+      .ecc_latent           (ecc_latent),
+      .ecc_address          (ecc_address),
+      .repair_bundle        (repair_bundle),
+      .repair_state         (repair_state),
+      .resource_write       (resource_write),
+      .resource_data        (resource_data)
   );
 
 endmodule

@@ -1,12 +1,13 @@
 // Collar registers and their segment of the collar ring. A capture loads the
 // addressed register into the shift stage when this collar is selected, and
 // the one-bit bypass otherwise. An update writes STATUS, SIGNATURE or
-// RESOURCE from the shift stage, except while the collar is in test. The
-// lowest failing bit and the failing-bit count of DIAGNOSIS are derived in
-// two stages behind the compare register of the first failing read.
-// SIGNATURE is a CRC-32 of whole read words. The end of a prediction pass
-// moves it to PREDICTION, and the signature check of the test pass compares
-// the two.
+// RESOURCE from the shift stage, or clears ECC, except while the collar is in
+// test. The lowest failing bit and the failing-bit count of DIAGNOSIS are
+// derived in two stages behind the compare register of the first failing
+// read. SIGNATURE is a CRC-32 of whole read words. The end of a prediction
+// pass moves it to PREDICTION, and the signature check of the test pass
+// compares the two. The ECC register of types A, B and D counts the graded
+// reads of ECC runs and keeps the first of them.
 module cmb_ring_node (
     clk,
     rst_n,
@@ -18,6 +19,7 @@ module cmb_ring_node (
     run_clear,
     run_invalid,
     run_transparent,
+    run_ecc,
     pass_done,
     pass_predict,
     op_received,
@@ -26,6 +28,7 @@ module cmb_ring_node (
     op_repeat,
     write_received,
     compare_fail,
+    compare_uncorrectable,
     check_fail,
     signature_feed,
     signature_flip,
@@ -36,6 +39,12 @@ module cmb_ring_node (
     compare_repeat,
     compare_address,
     fail_bits,
+    ecc_corrected,
+    ecc_failing,
+    ecc_slice,
+    ecc_syndrome,
+    ecc_latent,
+    ecc_address,
     repair_bundle,
     repair_state,
     resource_write,
@@ -48,6 +57,7 @@ module cmb_ring_node (
 
   localparam integer DATA_W = cmb_type_width(MEM_TYPE);
   localparam integer REPAIRABLE = cmb_type_repairable(MEM_TYPE);
+  localparam integer ECC = cmb_type_ecc(MEM_TYPE);
 
   // Ring commands and registers
   localparam [1:0] CMD_CAPTURE = 2'd1;
@@ -61,6 +71,7 @@ module cmb_ring_node (
   localparam [2:0] REG_SIGNATURE = 3'd4;
   localparam [2:0] REG_RESOURCE = 3'd5;
   localparam [2:0] REG_PREDICTION = 3'd6;
+  localparam [2:0] REG_ECC = 3'd7;
 
   localparam integer SHIFT_W = 64;
   localparam integer STATUS_W = 16;
@@ -74,6 +85,10 @@ module cmb_ring_node (
   localparam integer ELEMENTS = 32;
   localparam integer BIT_INDEX_W = 8;
   localparam integer REPAIR_LSB = 16;
+  localparam integer COUNT_W = 16;
+  localparam integer SYNDROME_W = 8;
+  localparam [1:0] CLASS_CORRECTED = 2'd1;
+  localparam [1:0] CLASS_FAILING = 2'd2;
 
   // Fail summary chunks
   localparam integer CHUNK_W = 16;
@@ -105,6 +120,9 @@ module cmb_ring_node (
   input run_clear;
   input run_invalid;
   input run_transparent;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input run_ecc;
+  /* verilator lint_on UNUSEDSIGNAL */
   input pass_done;
   input pass_predict;
 
@@ -115,6 +133,7 @@ module cmb_ring_node (
   input write_received;
 
   input compare_fail;
+  input compare_uncorrectable;
   input check_fail;
   input signature_feed;
   input signature_flip;
@@ -125,6 +144,16 @@ module cmb_ring_node (
   input [REPEAT_W-1:0] compare_repeat;
   input [CMB_LADDR_W-1:0] compare_address;
   input [DATA_W-1:0] fail_bits;
+
+  // Graded read two edges after its compare register, on types A, B and D
+  /* verilator lint_off UNUSEDSIGNAL */
+  input ecc_corrected;
+  input ecc_failing;
+  input ecc_slice;
+  input [SYNDROME_W-1:0] ecc_syndrome;
+  input ecc_latent;
+  input [CMB_LADDR_W-1:0] ecc_address;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   input [CMB_REPAIR_W-1:0] repair_bundle;
   input [1:0] repair_state;
@@ -148,6 +177,10 @@ module cmb_ring_node (
   reg pass_next;
   reg fail_reg;
   reg fail_next;
+  reg status_fail_reg;
+  reg status_fail_next;
+  reg corrected_reg;
+  reg corrected_next;
   reg invalid_reg;
   reg invalid_next;
   reg signature_fail_reg;
@@ -195,7 +228,7 @@ module cmb_ring_node (
   wire cmd_capture = ring_cmd == CMD_CAPTURE;
   wire cmd_shift = ring_cmd == CMD_SHIFT;
   wire cmd_update = ring_cmd == CMD_UPDATE;
-  wire reg_addressed = ring_reg >= REG_STATUS && ring_reg <= REG_PREDICTION;
+  wire reg_addressed = ring_reg != REG_SELECT;
   wire path_register = select_hold_reg && reg_addressed;
 
   // A register update needs this collar selected before the update, and is
@@ -214,15 +247,20 @@ module cmb_ring_node (
 
   // Register images
   // STATUS fail covers the signature check, while the fail fields of
-  // EXEC_STATUS and DIAGNOSIS keep to failing reads.
+  // EXEC_STATUS and DIAGNOSIS keep to failing reads. In an ECC run STATUS
+  // fail takes only uncorrectable reads, and EXEC_STATUS and DIAGNOSIS also
+  // take corrected ones. Collars without codewords keep one fail flop.
+  wire status_fail = ECC != 0 ? status_fail_reg : fail_reg;
+  wire status_corrected = ECC != 0 ? corrected_reg : 1'b0;
   wire [STATUS_W-1:0] status_image = {
-    7'd0,
+    6'd0,
+    status_corrected,
     altered_reg,
     signature_fail_reg,
     1'b0,
     repair_state,
     invalid_reg,
-    fail_reg || signature_fail_reg,
+    status_fail || signature_fail_reg,
     pass_reg,
     done_reg
   };
@@ -248,6 +286,7 @@ module cmb_ring_node (
     fail_reg
   };
   wire [SHIFT_W-1:0] resource_image = {6'd0, repair_bundle, RESOURCE_SHAPE[REPAIR_LSB-1:0]};
+  wire [SHIFT_W-1:0] ecc_image;
 
   reg [SHIFT_W-1:0] capture_image;
 
@@ -258,6 +297,7 @@ module cmb_ring_node (
       REG_DIAGNOSIS:   capture_image = diagnosis_image;
       REG_SIGNATURE:   capture_image = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, signature_reg};
       REG_PREDICTION:  capture_image = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, prediction_reg};
+      REG_ECC:         capture_image = ecc_image;
       default:         capture_image = resource_image;
     endcase
   end
@@ -360,6 +400,8 @@ module cmb_ring_node (
     done_next = done_reg;
     pass_next = pass_reg;
     fail_next = fail_reg;
+    status_fail_next = status_fail_reg;
+    corrected_next = corrected_reg;
     invalid_next = invalid_reg;
     signature_fail_next = signature_fail_reg;
     altered_next = altered_reg;
@@ -376,6 +418,8 @@ module cmb_ring_node (
       done_next = 1'b0;
       pass_next = 1'b0;
       fail_next = 1'b0;
+      status_fail_next = 1'b0;
+      corrected_next = 1'b0;
       invalid_next = 1'b0;
       signature_fail_next = 1'b0;
       altered_next = 1'b0;
@@ -409,6 +453,14 @@ module cmb_ring_node (
       element_fail_next[compare_element] = 1'b1;
     end
 
+    if (compare_uncorrectable) begin
+      status_fail_next = 1'b1;
+    end
+
+    if (compare_fail && !compare_uncorrectable) begin
+      corrected_next = 1'b1;
+    end
+
     if (check_fail) begin
       signature_fail_next = 1'b1;
     end
@@ -422,7 +474,8 @@ module cmb_ring_node (
 
     if (test_pass_done) begin
       done_next = 1'b1;
-      pass_next = !fail_next && !signature_fail_next && !invalid_next;
+      pass_next = !(ECC != 0 ? status_fail_next : fail_next) && !signature_fail_next
+          && !invalid_next;
       altered_next = 1'b0;
     end
   end
@@ -521,6 +574,106 @@ module cmb_ring_node (
     summary_ready_next = summary_start_reg && !clear;
   end
 
+  // ECC register
+  // A ring write clears it whatever its data, and so does the start of an
+  // ECC run. A clear and an event in one cycle keep the event.
+  generate
+    if (ECC != 0) begin : g_ecc
+      wire write_ecc = write_allowed && ring_reg == REG_ECC;
+      wire ecc_clear = write_ecc || (run_clear && run_ecc);
+      reg [COUNT_W-1:0] corrected_count_reg;
+      reg [COUNT_W-1:0] corrected_count_next;
+      reg [COUNT_W-1:0] failing_count_reg;
+      reg [COUNT_W-1:0] failing_count_next;
+      reg event_valid_reg;
+      reg event_valid_next;
+      reg event_slice_reg;
+      reg event_slice_next;
+      reg [SYNDROME_W-1:0] event_syndrome_reg;
+      reg [SYNDROME_W-1:0] event_syndrome_next;
+      reg [1:0] event_class_reg;
+      reg [1:0] event_class_next;
+      reg event_latent_reg;
+      reg event_latent_next;
+      reg [CMB_LADDR_W-1:0] event_address_reg;
+      reg [CMB_LADDR_W-1:0] event_address_next;
+
+      always @(*) begin
+        corrected_count_next = corrected_count_reg;
+        failing_count_next = failing_count_reg;
+        event_valid_next = event_valid_reg;
+        event_slice_next = event_slice_reg;
+        event_syndrome_next = event_syndrome_reg;
+        event_class_next = event_class_reg;
+        event_latent_next = event_latent_reg;
+        event_address_next = event_address_reg;
+
+        if (ecc_clear) begin
+          corrected_count_next = {COUNT_W{1'b0}};
+          failing_count_next = {COUNT_W{1'b0}};
+          event_valid_next = 1'b0;
+          event_slice_next = 1'b0;
+          event_syndrome_next = {SYNDROME_W{1'b0}};
+          event_class_next = 2'd0;
+          event_latent_next = 1'b0;
+          event_address_next = {CMB_LADDR_W{1'b0}};
+        end
+
+        if (ecc_corrected && corrected_count_next != {COUNT_W{1'b1}}) begin
+          corrected_count_next = corrected_count_next + 1'b1;
+        end
+        if (ecc_failing && failing_count_next != {COUNT_W{1'b1}}) begin
+          failing_count_next = failing_count_next + 1'b1;
+        end
+
+        if ((ecc_corrected || ecc_failing) && !event_valid_next) begin
+          event_valid_next = 1'b1;
+          event_slice_next = ecc_slice;
+          event_syndrome_next = ecc_syndrome;
+          event_class_next = ecc_failing ? CLASS_FAILING : CLASS_CORRECTED;
+          event_latent_next = ecc_latent;
+          event_address_next = ecc_address;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          corrected_count_reg <= {COUNT_W{1'b0}};
+          failing_count_reg <= {COUNT_W{1'b0}};
+          event_valid_reg <= 1'b0;
+          event_slice_reg <= 1'b0;
+          event_syndrome_reg <= {SYNDROME_W{1'b0}};
+          event_class_reg <= 2'd0;
+          event_latent_reg <= 1'b0;
+          event_address_reg <= {CMB_LADDR_W{1'b0}};
+        end else begin
+          corrected_count_reg <= corrected_count_next;
+          failing_count_reg <= failing_count_next;
+          event_valid_reg <= event_valid_next;
+          event_slice_reg <= event_slice_next;
+          event_syndrome_reg <= event_syndrome_next;
+          event_class_reg <= event_class_next;
+          event_latent_reg <= event_latent_next;
+          event_address_reg <= event_address_next;
+        end
+      end
+
+      assign ecc_image = {
+        3'd0,
+        event_address_reg,
+        event_latent_reg,
+        event_class_reg,
+        event_syndrome_reg,
+        event_slice_reg,
+        event_valid_reg,
+        failing_count_reg,
+        corrected_count_reg
+      };
+    end else begin : g_no_ecc
+      assign ecc_image = {SHIFT_W{1'b0}};
+    end
+  endgenerate
+
   // A RESOURCE update lands in the repair register at the update itself, so
   // a run that starts in the next cycle already sees it. An update that
   // meets rst_n is dropped.
@@ -536,6 +689,8 @@ module cmb_ring_node (
       done_reg <= 1'b0;
       pass_reg <= 1'b0;
       fail_reg <= 1'b0;
+      status_fail_reg <= 1'b0;
+      corrected_reg <= 1'b0;
       invalid_reg <= 1'b0;
       signature_fail_reg <= 1'b0;
       altered_reg <= 1'b0;
@@ -564,6 +719,8 @@ module cmb_ring_node (
       done_reg <= done_next;
       pass_reg <= pass_next;
       fail_reg <= fail_next;
+      status_fail_reg <= status_fail_next;
+      corrected_reg <= corrected_next;
       invalid_reg <= invalid_next;
       signature_fail_reg <= signature_fail_next;
       altered_reg <= altered_next;
