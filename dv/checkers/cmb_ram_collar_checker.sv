@@ -5,7 +5,9 @@ module cmb_ram_collar_checker #(
     parameter int DW       = 144,
     parameter int STAGES   = 5,
     parameter int TWO_PORT = 0,
-    parameter int BIT_MASK = 1
+    parameter int BIT_MASK = 1,
+    parameter int ECC      = 1,
+    parameter int SLICES   = 2
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -17,6 +19,7 @@ module cmb_ram_collar_checker #(
     input logic          collar_active,
     input logic          tb_sigcheck,
     input logic          run_transparent,
+    input logic          run_ecc,
     input logic          take_read,
     input logic          take_check,
     input logic          read_valid,
@@ -40,8 +43,15 @@ module cmb_ram_collar_checker #(
     input logic [DW-1:0] mem_bmask,
     input logic          mem_test,
     input logic          fail_flag,
-    input logic [ W-1:0] fail_bits
+    input logic [ W-1:0] fail_bits,
+    input logic          fail_uncorrectable,
+    input logic          ecc_corrected,
+    input logic          ecc_failing,
+    input logic          ecc_latent,
+    input logic [  63:0] ecc_image
 );
+
+  `include "cmb_ecc_code.vh"
 
   // Checks start at the first edge in reset, because the flops hold random
   // values before it.
@@ -126,6 +136,55 @@ module cmb_ram_collar_checker #(
       check_valid
   ));
 
+  // ECC fail lines: the uncorrectable line is a subset of the fail line, and
+  // equal to it outside ECC runs
+  uncorrectable_fails :
+  assert property (@(posedge clk) disable iff (!armed) fail_uncorrectable |-> fail_flag);
+
+  uncorrectable_outside_ecc :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) !$past(
+      run_ecc
+  ) |-> fail_uncorrectable == fail_flag);
+
+  if (ECC == 0) begin : g_no_ecc
+    no_ecc_events :
+    assert property (@(posedge clk) disable iff (!armed) !ecc_corrected && !ecc_failing);
+
+    no_ecc_register :
+    assert property (@(posedge clk) disable iff (!armed) ecc_image == '0);
+  end else begin : g_ecc
+    // Every slice of an encoded write is a codeword
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+      encoded_write :
+      assert property (@(posedge clk) disable iff (!armed || !rst_n)
+        mem_test && test_we_reg && $past(
+          run_ecc && !run_transparent
+      ) |-> cmb_ecc_syndrome(
+          mem_wdata[72*slice+:72]
+      ) == 8'h00);
+    end
+
+    one_class :
+    assert property (@(posedge clk) disable iff (!armed) !(ecc_corrected && ecc_failing));
+
+    // Classes of the test plan
+    cover_corrected_read :
+    cover property (@(posedge clk) disable iff (!armed || !rst_n) ecc_corrected && !ecc_latent);
+
+    cover_failing_read :
+    cover property (@(posedge clk) disable iff (!armed || !rst_n) ecc_failing && !ecc_latent);
+
+    cover_latent_corrected :
+    cover property (@(posedge clk) disable iff (!armed || !rst_n) ecc_corrected && ecc_latent);
+
+    cover_latent_failing :
+    cover property (@(posedge clk) disable iff (!armed || !rst_n) ecc_failing && ecc_latent);
+
+    cover_count_saturated :
+    cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      ecc_image[15:0] == 16'hFFFF || ecc_image[31:16] == 16'hFFFF);
+  end
+
   // Transparent paths of the test plan
   cover_base_back_to_back :
   cover property (@(posedge clk) disable iff (!armed || !rst_n)
@@ -151,40 +210,48 @@ bind cmb_ram_collar cmb_ram_collar_checker #(
     .DW      (DW),
     .STAGES  (STAGES),
     .TWO_PORT(TWO_PORT),
-    .BIT_MASK(BIT_MASK)
+    .BIT_MASK(BIT_MASK),
+    .ECC     (ECC),
+    .SLICES  (SLICES)
 ) u_cmb_ram_collar_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .tb_valid       (tb_valid),
-    .tb_write       (tb_write),
-    .tb_compare     (tb_compare),
-    .tb_masked      (tb_masked),
-    .collar_test    (collar_test),
-    .collar_active  (collar_active),
-    .tb_sigcheck    (tb_sigcheck),
-    .run_transparent(run_transparent),
-    .take_read      (take_read),
-    .take_check     (take_check),
-    .read_valid     (read_valid),
-    .check_valid    (check_valid),
-    .first_read     (first_read),
-    .compare_valid  (compare_valid),
-    .check_fail     (check_fail),
-    .test_me_reg    (test_me_reg),
-    .test_we_reg    (test_we_reg),
-    .func_me        (func_me),
-    .func_we        (func_we),
-    .func_addr      (func_addr),
-    .func_waddr     (func_waddr),
-    .func_wdata     (func_wdata),
-    .func_bmask     (func_bmask),
-    .mem_me         (mem_me),
-    .mem_we         (mem_we),
-    .mem_addr       (mem_addr),
-    .mem_waddr      (mem_waddr),
-    .mem_wdata      (mem_wdata),
-    .mem_bmask      (mem_bmask),
-    .mem_test       (mem_test),
-    .fail_flag      (fail_flag),
-    .fail_bits      (fail_bits)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .tb_valid          (tb_valid),
+    .tb_write          (tb_write),
+    .tb_compare        (tb_compare),
+    .tb_masked         (tb_masked),
+    .collar_test       (collar_test),
+    .collar_active     (collar_active),
+    .tb_sigcheck       (tb_sigcheck),
+    .run_transparent   (run_transparent),
+    .run_ecc           (run_ecc),
+    .take_read         (take_read),
+    .take_check        (take_check),
+    .read_valid        (read_valid),
+    .check_valid       (check_valid),
+    .first_read        (first_read),
+    .compare_valid     (compare_valid),
+    .check_fail        (check_fail),
+    .test_me_reg       (test_me_reg),
+    .test_we_reg       (test_we_reg),
+    .func_me           (func_me),
+    .func_we           (func_we),
+    .func_addr         (func_addr),
+    .func_waddr        (func_waddr),
+    .func_wdata        (func_wdata),
+    .func_bmask        (func_bmask),
+    .mem_me            (mem_me),
+    .mem_we            (mem_we),
+    .mem_addr          (mem_addr),
+    .mem_waddr         (mem_waddr),
+    .mem_wdata         (mem_wdata),
+    .mem_bmask         (mem_bmask),
+    .mem_test          (mem_test),
+    .fail_flag         (fail_flag),
+    .fail_bits         (fail_bits),
+    .fail_uncorrectable(fail_uncorrectable),
+    .ecc_corrected     (ecc_corrected),
+    .ecc_failing       (ecc_failing),
+    .ecc_latent        (ecc_latent),
+    .ecc_image         (u_ring_node.ecc_image)
 );

@@ -6,7 +6,9 @@ module tb_collar #(
 
   localparam realtime HALF_PERIOD = 1.111ns;
   localparam int ENVS = 8;
+  // The ECC tests saturate both counts of the ECC register
   localparam int WATCHDOG_CYCLES = 200000;
+  localparam int ECC_WATCHDOG_CYCLES = 600000;
 
   logic clk;
   int   seed;
@@ -43,16 +45,18 @@ module tb_collar #(
     int cycles;
     int total;
     bit all_finished;
+    int watchdog;
     cycles = 0;
     total  = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    watchdog = $test$plusargs("ecc") ? ECC_WATCHDOG_CYCLES : WATCHDOG_CYCLES;
     do begin
       @(posedge clk);
       cycles++;
       all_finished = 1;
       for (int env = 0; env < ENVS; env++) all_finished &= finished[env];
-    end while (!all_finished && cycles < WATCHDOG_CYCLES);
+    end while (!all_finished && cycles < watchdog);
     for (int env = 0; env < ENVS; env++) total += errors[env];
     if (!all_finished) $display("TEST FAILED watchdog after %0d cycles", cycles);
     else if (total != 0) $display("TEST FAILED %0d errors", total);

@@ -117,6 +117,97 @@ module tb_collar_env #(
     return polarity ? (MAX_W'(1) << DW) - 1 : '0;
   endfunction
 
+  // (72,64) code of the ECC runs: data bit columns in the specification's
+  // row order, check bit j has column 1 << j
+  localparam bit SPEC_ECC[7] = '{1, 1, 0, 1, 0, 0, 0};
+  localparam int SPEC_SLICES[7] = '{2, 1, 0, 1, 0, 0, 0};
+  localparam logic [7:0] SPEC_COLUMN[64] = '{
+      8'h07, 8'h0B, 8'h13, 8'h23, 8'h43, 8'h83, 8'h0D, 8'h15,
+      8'h25, 8'h45, 8'h85, 8'h19, 8'h29, 8'h49, 8'h89, 8'h31,
+      8'h51, 8'h91, 8'h61, 8'hA1, 8'hC1, 8'h0E, 8'h16, 8'h26,
+      8'h46, 8'h86, 8'h1A, 8'h2A, 8'h4A, 8'h8A, 8'h32, 8'h52,
+      8'h92, 8'h62, 8'hA2, 8'hC2, 8'h1C, 8'h2C, 8'h4C, 8'h8C,
+      8'h34, 8'h54, 8'h94, 8'h64, 8'hA4, 8'hC4, 8'h38, 8'h58,
+      8'h98, 8'h68, 8'hA8, 8'hC8, 8'h70, 8'hB0, 8'hD0, 8'hE0,
+      8'h1F, 8'h3E, 8'h7C, 8'hF8, 8'hF1, 8'hE3, 8'hC7, 8'h8F
+  };
+  localparam int SLICES = SPEC_SLICES[T];
+
+  function automatic logic [7:0] column_of(int slice_bit);
+    return slice_bit < 64 ? SPEC_COLUMN[slice_bit] : 8'(1 << (slice_bit - 64));
+  endfunction
+
+  function automatic logic [7:0] syndrome_of(logic [71:0] slice);
+    logic [7:0] syndrome = '0;
+    for (int b = 0; b < 72; b++) if (slice[b]) syndrome ^= column_of(b);
+    return syndrome;
+  endfunction
+
+  function automatic bit is_column(logic [7:0] syndrome);
+    for (int b = 0; b < 72; b++) if (syndrome == column_of(b)) return 1;
+    return 0;
+  endfunction
+
+  // Each slice's check bits replaced by the encoder's
+  function automatic logic [MAX_W-1:0] encoded(logic [MAX_W-1:0] word);
+    for (int s = 0; s < SLICES; s++) begin
+      logic [7:0] check = '0;
+      for (int i = 0; i < 64; i++) if (word[72*s+i]) check ^= SPEC_COLUMN[i];
+      word[72*s+64+:8] = check;
+    end
+    return word;
+  endfunction
+
+  // Outcome of one graded read, as the ECC register takes it
+  typedef struct {
+    bit         corrected;
+    bit         failing;
+    bit         slice;
+    logic [7:0] syndrome;
+    bit         latent;
+    logic [15:0] address;
+  } ecc_event_t;
+
+  // A compared read: the class of each slice from its count of error bits
+  function automatic ecc_event_t grade_error(logic [MAX_W-1:0] bits, logic [15:0] address);
+    int slice_class[2] = '{0, 0};
+    for (int s = 0; s < SLICES; s++) begin
+      int count = 0;
+      for (int b = 0; b < 72; b++) count += bits[72*s+b];
+      slice_class[s] = count == 0 ? 0 : count == 1 ? 1 : 2;
+    end
+    return read_event(slice_class, bits, address, 0);
+  endfunction
+
+  // A graded first read: the class of each slice from the syndrome of the
+  // word as found
+  function automatic ecc_event_t grade_base(logic [MAX_W-1:0] word, logic [15:0] address);
+    int slice_class[2] = '{0, 0};
+    for (int s = 0; s < SLICES; s++) begin
+      logic [7:0] syndrome = syndrome_of(word[72*s+:72]);
+      slice_class[s] = syndrome == 0 ? 0 : is_column(syndrome) ? 1 : 2;
+    end
+    return read_event(slice_class, word, address, 1);
+  endfunction
+
+  function automatic ecc_event_t read_event(int slice_class[2], logic [MAX_W-1:0] word,
+                                            logic [15:0] address, bit latent);
+    ecc_event_t event_ = '{default: 0};
+    int read_class = 0;
+    for (int s = 0; s < SLICES; s++) if (slice_class[s] > read_class) read_class = slice_class[s];
+    event_.corrected = read_class == 1;
+    event_.failing = read_class == 2;
+    for (int s = SLICES - 1; s >= 0; s--) begin
+      if (read_class != 0 && slice_class[s] == read_class) begin
+        event_.slice = s != 0;
+        event_.syndrome = syndrome_of(word[72*s+:72]);
+      end
+    end
+    event_.latent = latent;
+    event_.address = address;
+    return event_;
+  endfunction
+
   // Error counting
   task automatic fail(input string what);
     errors++;
@@ -140,11 +231,13 @@ module tb_collar_env #(
   logic [             3:0] tb_repeat;
   logic                    tb_first;
   logic                    tb_sigcheck;
+  logic                    tb_grade;
   logic                    run_start;
   logic                    collar_test;
   logic                    collar_invalid;
   logic                    collar_active;
   logic                    run_transparent;
+  logic                    run_ecc;
   logic                    pass_predict;
   logic                    pass_end;
   logic [           W-1:0] user_bg_a;
@@ -152,6 +245,7 @@ module tb_collar_env #(
   logic [           W-1:0] user_mask;
   wire                     fail_flag;
   wire  [           W-1:0] fail_bits;
+  wire                     fail_uncorrectable;
   logic [             1:0] ring_cmd;
   logic [             2:0] ring_reg;
   logic                    ring_si;
@@ -191,6 +285,7 @@ module tb_collar_env #(
         wire [   3:0] compare_repeat;
         wire          compare_polarity;
         wire          compare_first;
+        wire          compare_grade;
         wire          compare_enabled;
 
         // The group's descriptor line of this type, serving one collar here
@@ -213,7 +308,9 @@ module tb_collar_env #(
             .tb_operation     (tb_operation),
             .tb_repeat        (tb_repeat),
             .tb_first         (tb_first),
+            .tb_grade         (tb_grade),
             .run_transparent  (run_transparent),
+            .run_ecc          (run_ecc),
             .type_test        (collar_active && collar_test),
             .user_bg_a        (user_bg_a),
             .user_bg_b        (user_bg_b),
@@ -225,6 +322,7 @@ module tb_collar_env #(
             .compare_repeat   (compare_repeat),
             .compare_polarity (compare_polarity),
             .compare_first    (compare_first),
+            .compare_grade    (compare_grade),
             .compare_enabled  (compare_enabled)
         );
 
@@ -252,6 +350,7 @@ module tb_collar_env #(
             .collar_invalid   (collar_invalid),
             .collar_active    (collar_active),
             .run_transparent  (run_transparent),
+            .run_ecc          (run_ecc),
             .pass_predict     (pass_predict),
             .pass_end         (pass_end),
             .user_bg_a        (user_bg_a),
@@ -264,9 +363,11 @@ module tb_collar_env #(
             .compare_repeat   (compare_repeat),
             .compare_polarity (compare_polarity),
             .compare_first    (compare_first),
+            .compare_grade    (compare_grade),
             .compare_enabled  (compare_enabled),
             .fail_flag        (fail_flag),
             .fail_bits        (fail_bits),
+            .fail_uncorrectable(fail_uncorrectable),
             .ring_cmd         (ring_cmd),
             .ring_reg         (ring_reg),
             .ring_si          (ring_chain[position]),
@@ -337,8 +438,10 @@ module tb_collar_env #(
     logic [2:0]       operation;
     logic [3:0]       repeat_index;
     bit               first;
+    bit               grade;
     bit               check;
     bit               transparent;
+    bit               ecc;
     bit               predict;
     logic [MAX_W-1:0] base;
     logic [MAX_W-1:0] flip;
@@ -382,14 +485,20 @@ module tb_collar_env #(
   logic [     31:0] model_prediction;
   bit               model_signature_fail;
   bit               model_altered;
+  bit               model_status_fail;
+  bit               model_corrected;
+  logic [     63:0] model_ecc;
+  ecc_event_t       ecc_line            [2];
   logic [MAX_W-1:0] model_base;
   bit               model_flag;
   logic [MAX_W-1:0] model_bits;
+  bit               model_uncorrectable;
   int               compares_seen;
   int               fails_seen;
   int               firsts_seen;
   int               checks_seen;
   int               check_fails_seen;
+  int               ecc_events_seen     [4];
 
   function automatic logic [MAX_W-1:0] wide(logic [W-1:0] value);
     logic [MAX_W-1:0] result = '0;
@@ -402,6 +511,7 @@ module tb_collar_env #(
         op.row, op.col, op.bg, op.pol, wide(user_bg_a), wide(user_bg_b)
     );
     if (op.masked) word ^= ~wide(user_mask);
+    if (op.ecc && SPEC_ECC[T]) word = encoded(word);
     return word & ((MAX_W'(1) << DW) - 1);
   endfunction
 
@@ -423,13 +533,14 @@ module tb_collar_env #(
       3'd1:
       return {
         48'd0,
-        7'd0,
+        6'd0,
+        model_corrected,
         model_altered,
         model_signature_fail,
         1'b0,
         repair_state,
         model_invalid,
-        model_fail || model_signature_fail,
+        model_status_fail || model_signature_fail,
         model_pass,
         model_done
       };
@@ -458,6 +569,7 @@ module tb_collar_env #(
       };
       3'd4: return {32'd0, model_signature};
       3'd6: return {32'd0, model_prediction};
+      3'd7: return model_ecc;
       default:
       return {
         6'd0,
@@ -491,6 +603,26 @@ module tb_collar_env #(
     model_bit_count = '0;
     model_signature_fail = 0;
     model_altered = 0;
+    model_status_fail = 0;
+    model_corrected = 0;
+  endtask
+
+  // ECC register: a clear, then the event that reaches it in the same cycle
+  task automatic ecc_register(bit clear, ecc_event_t event_);
+    if (!SPEC_ECC[T]) return;
+    if (clear) model_ecc = '0;
+    if (event_.corrected && model_ecc[15:0] != 16'hFFFF) model_ecc[15:0]++;
+    if (event_.failing && model_ecc[31:16] != 16'hFFFF) model_ecc[31:16]++;
+    if ((event_.corrected || event_.failing) && !model_ecc[32]) begin
+      model_ecc[32] = 1;
+      model_ecc[33] = event_.slice;
+      model_ecc[41:34] = event_.syndrome;
+      model_ecc[43:42] = event_.failing ? 2'd2 : 2'd1;
+      model_ecc[44] = event_.latent;
+      model_ecc[60:45] = event_.address;
+    end
+    if (event_.corrected || event_.failing)
+      ecc_events_seen[{event_.latent, event_.failing}]++;
   endtask
 
   // A register update that the collar takes in this cycle
@@ -533,6 +665,7 @@ module tb_collar_env #(
               op.row, op.col, op.bg, op.pol, wide(user_bg_a), wide(user_bg_b)
           );
           logic [MAX_W-1:0] mask = op.masked && !op.transparent ? wide(user_mask) : '1;
+          if (op.ecc && SPEC_ECC[T]) data = encoded(data);
           if (op.transparent) data = op.base ^ ones(op.pol);
           if (mem_wdata !== data[DW-1:0])
             fail($sformatf("write data %h, expected %h", mem_wdata, data[DW-1:0]));
@@ -551,6 +684,9 @@ module tb_collar_env #(
            model_flag,
            model_bits[W-1:0]
            ));
+
+    if (fail_uncorrectable !== model_uncorrectable)
+      fail($sformatf("fail_uncorrectable %0b, expected %0b", fail_uncorrectable, model_uncorrectable));
 
     // Repair hook, at the update itself
     expect_resource_write = rst_n && update_allowed() && ring_reg == 3'd5 && SPEC_REPAIRABLE[T];
@@ -572,6 +708,9 @@ module tb_collar_env #(
       model_prediction = '0;
       model_flag = 0;
       model_bits = '0;
+      model_uncorrectable = 0;
+      model_ecc = '0;
+      foreach (ecc_line[k]) ecc_line[k] = '{default: 0};
       return;
     end
 
@@ -588,6 +727,12 @@ module tb_collar_env #(
       model_prediction = '0;
     end
 
+    // ECC register two edges behind the compare register
+    ecc_register(run_start && (collar_test || collar_invalid) && run_ecc
+                     || write_allowed && ring_reg == 3'd7, ecc_line[1]);
+    ecc_line[1] = ecc_line[0];
+    ecc_line[0] = '{default: 0};
+
     if (tb_valid && collar_active && collar_test) begin
       model_element = tb_element;
       model_operation = tb_operation;
@@ -598,6 +743,7 @@ module tb_collar_env #(
     // Compare stage
     model_flag = 0;
     model_bits = '0;
+    model_uncorrectable = 0;
     if (read_arrives(issue)) begin
       op_t op = history_op[issue%HISTORY];
       logic [MAX_W-1:0] data = wide(W'(mem_rdata));
@@ -610,6 +756,15 @@ module tb_collar_env #(
       if (compare) compares_seen++;
       model_bits = bits;
       model_flag = bits != 0;
+      model_uncorrectable = model_flag;
+      if (op.ecc && SPEC_ECC[T]) begin
+        logic [15:0] address = spec_address(op.bank, op.row, op.col);
+        if (first && op.grade) ecc_line[0] = grade_base(data ^ ones(op.pol), address);
+        else if (compare) ecc_line[0] = grade_error(bits, address);
+        model_uncorrectable = ecc_line[0].failing && !first;
+        if (model_flag && !model_uncorrectable) model_corrected = 1;
+      end
+      if (model_uncorrectable) model_status_fail = 1;
       if (first) begin
         model_base = data ^ ones(op.pol);
         firsts_seen++;
@@ -644,6 +799,7 @@ module tb_collar_env #(
       if (model_signature != model_prediction) begin
         check_fails_seen++;
         model_flag = 1;
+        model_uncorrectable = 1;
         model_signature_fail = 1;
       end
     end
@@ -653,7 +809,7 @@ module tb_collar_env #(
       model_signature  = '0;
     end else if (pass_end && collar_active) begin
       model_done = 1;
-      model_pass = !model_fail && !model_signature_fail && !model_invalid;
+      model_pass = !model_status_fail && !model_signature_fail && !model_invalid;
       model_altered = 0;
     end
 
@@ -682,8 +838,10 @@ module tb_collar_env #(
     op.operation = tb_operation;
     op.repeat_index = tb_repeat;
     op.first = tb_first;
+    op.grade = tb_grade;
     op.check = tb_sigcheck && collar_active && collar_test;
     op.transparent = run_transparent;
+    op.ecc = run_ecc;
     op.predict = pass_predict;
     op.base = model_base;
     op.flip = drive_flip;
@@ -763,6 +921,7 @@ module tb_collar_env #(
     tb_operation = 3'($urandom);
     tb_repeat = 4'($urandom);
     tb_first = 1'($urandom);
+    tb_grade = 1'($urandom);
     tb_sigcheck = 0;
     drive_flip = '0;
     drive_clean = 0;
@@ -798,6 +957,7 @@ module tb_collar_env #(
     tb_operation = op.operation;
     tb_repeat = op.repeat_index;
     tb_first = op.first;
+    tb_grade = op.grade;
     tb_sigcheck = 0;
     drive_flip = op.flip;
     drive_clean = op.clean;
@@ -821,6 +981,7 @@ module tb_collar_env #(
     op.operation = 3'($urandom);
     op.repeat_index = 4'($urandom);
     op.first = 0;
+    op.grade = 0;
     op.check = 0;
     op.flip = op.compare && $urandom_range(0, 4) == 0 ? random_flip() : '0;
     op.clean = 0;
@@ -877,6 +1038,7 @@ module tb_collar_env #(
     collar_test = 0;
     collar_invalid = 0;
     run_transparent = 0;
+    run_ecc = 0;
     pass_predict = 0;
     drive_idle();
   endtask
@@ -919,7 +1081,7 @@ module tb_collar_env #(
 
     @(negedge clk);
     hold = model_hold;
-    length = hold && register >= 3'd1 && register <= 3'd6 ? register_length(register) : 1;
+    length = hold && register != 3'd0 ? register_length(register) : 1;
     snapshot = length > 1 ? register_image(register) : '0;
     ring_cmd = 2'd1;
     ring_reg = register;
@@ -1224,6 +1386,10 @@ module tb_collar_env #(
   localparam int FAULT_PREDICTION = 3;
 
   bit transparent_mode;
+  bit ecc_mode;
+
+  // Transparent runs below are ECC runs when this is set
+  bit ecc_run = 0;
 
   function automatic logic [AW-1:0] word_address(op_t op);
     logic [15:0] address = spec_address(op.bank, op.row, op.col);
@@ -1259,6 +1425,7 @@ module tb_collar_env #(
 
     distinct_words(coordinate);
     run_transparent = 1;
+    run_ecc = ecc_run;
     pass_predict = 1;
     start_run(1, 0);
     collar_active = 1;
@@ -1305,6 +1472,7 @@ module tb_collar_env #(
             repeat (GAP_BASE > operation ? GAP_BASE - operation : 0) drive_idle();
           end
           op = program_op(coordinate[a], element, operation);
+          op.grade = ecc_run && element == 0 && operation == 0;
           if (fault == FAULT_COMPARED && element == 2 && a == 3 && operation == 1
               || fault == FAULT_UNCOMPARED && element == 1 && a == 5 && operation == 1) begin
             op.flip = random_flip();
@@ -1322,6 +1490,7 @@ module tb_collar_env #(
       drive_idle();
       collar_test = 0;
       run_transparent = 0;
+      run_ecc = 0;
       drive_idle();
       return;
     end
@@ -1339,6 +1508,7 @@ module tb_collar_env #(
   // reads, signature checks and read faults anywhere
   task automatic transparent_random(input int length);
     run_transparent = 1;
+    run_ecc = ecc_run;
     pass_predict = 1;
     start_run(1, 0);
     collar_active = 1;
@@ -1356,6 +1526,7 @@ module tb_collar_env #(
             if (pass_predict) op.write = 0;
             if (!op.write) begin
               op.first = $urandom_range(0, 2) == 0;
+              op.grade = ecc_run && !pass_predict && op.first && $urandom_range(0, 1) == 0;
               op.compare = !pass_predict && !op.first && $urandom_range(0, 3) != 0;
               op.flip = $urandom_range(0, 5) == 0 ? random_flip() : '0;
             end
@@ -1445,9 +1616,316 @@ module tb_collar_env #(
     end
   endtask
 
+  // ECC runs on the bench's own operations. Every read is compared, and an
+  // ECC run holds no masked operation.
+  function automatic op_t ecc_op(op_t coordinate, bit write, bit polarity,
+                                 logic [2:0] background);
+    op_t op = coordinate;
+    op.write = write;
+    op.compare = !write;
+    op.masked = 0;
+    op.pol = polarity;
+    op.bg = background;
+    op.first = 0;
+    op.grade = 0;
+    op.element = 5'd1;
+    op.operation = write ? 3'd0 : 3'd1;
+    op.repeat_index = '0;
+    op.flip = '0;
+    op.clean = 1;
+    op.example = 0;
+    return op;
+  endfunction
+
+  task automatic ecc_start();
+    run_ecc = 1;
+    start_run(1, 0);
+    collar_active = 1;
+  endtask
+
+  task automatic check_ecc_registers(input string what);
+    check_register(3'd1, {"status ", what});
+    check_register(3'd2, {"exec status ", what});
+    check_register(3'd3, {"diagnosis ", what});
+    check_register(3'd7, {"ECC register ", what});
+  endtask
+
+  function automatic logic [MAX_W-1:0] slice_bit(int slice, int position);
+    return MAX_W'(1) << (72 * slice + position);
+  endfunction
+
+  // Every background at both polarities: each write carries the encoder's
+  // check bits and reads back clean
+  task automatic ecc_backgrounds();
+    op_t coordinate[8];
+    distinct_words(coordinate);
+    ecc_start();
+    for (int background = 0; background < 6; background++) begin
+      for (int polarity = 0; polarity < 2; polarity++) begin
+        for (int a = 0; a < 8; a++) issue(ecc_op(coordinate[a], 1, polarity[0], 3'(background)));
+        for (int a = 0; a < 8; a++) issue(ecc_op(coordinate[a], 0, polarity[0], 3'(background)));
+      end
+    end
+    end_pass();
+    check_ecc_registers("after the backgrounds");
+    if (!model_pass || model_corrected || model_ecc != 0) fail("encoded backgrounds did not pass clean");
+  endtask
+
+  // One written word read back with the given flips, in a run of its own
+  task automatic ecc_case(input string what, input logic [MAX_W-1:0] flip, input int read_class,
+                          input bit slice, input logic [7:0] syndrome);
+    op_t coordinate[8];
+    op_t op;
+    distinct_words(coordinate);
+    ecc_start();
+    op = ecc_op(coordinate[0], 1, 1'($urandom), 3'($urandom_range(0, 5)));
+    issue(op);
+    op = ecc_op(coordinate[0], 0, op.pol, op.bg);
+    op.flip = flip;
+    op.clean = 0;
+    issue(op);
+    end_pass();
+    check_ecc_registers(what);
+    if (model_ecc[32] != 1 || model_ecc[43:42] != 2'(read_class) || model_ecc[33] != slice
+        || model_ecc[41:34] != syndrome || model_ecc[44] != 0)
+      fail($sformatf("%s: ECC register %h, expected class %0d slice %0d syndrome %h", what,
+                     model_ecc, read_class, slice, syndrome));
+    if (model_ecc[15:0] != 16'(read_class == 1) || model_ecc[31:16] != 16'(read_class == 2))
+      fail($sformatf("%s: ECC counts %h", what, model_ecc[31:0]));
+    if (!model_fail || model_corrected != (read_class == 1) || model_status_fail != (read_class == 2)
+        || model_pass != (read_class == 1))
+      fail($sformatf("%s: STATUS and fail fields wrong", what));
+  endtask
+
+  task automatic ecc_flips();
+    for (int s = 0; s < SLICES; s++) begin
+      int data_bit = $urandom_range(0, 63);
+      int check_bit = $urandom_range(0, 7);
+      int other_bit = (data_bit + $urandom_range(1, 70)) % 72;
+      ecc_case($sformatf("data bit %0d of slice %0d", data_bit, s), slice_bit(s, data_bit), 1,
+               s != 0, SPEC_COLUMN[data_bit]);
+      ecc_case($sformatf("check bit %0d of slice %0d", check_bit, s), slice_bit(s, 64 + check_bit),
+               1, s != 0, 8'(1 << check_bit));
+      ecc_case($sformatf("two bits of slice %0d", s),
+               slice_bit(s, data_bit) | slice_bit(s, other_bit), 2, s != 0,
+               column_of(data_bit) ^ column_of(other_bit));
+
+      // 07 ^ 0B ^ 13 is 1F, the column of data bit 56
+      ecc_case($sformatf("three bits of slice %0d with a column syndrome", s),
+               slice_bit(s, 0) | slice_bit(s, 1) | slice_bit(s, 2), 2, s != 0, 8'h1F);
+    end
+    if (SLICES == 2) begin
+      int low = $urandom_range(0, 71);
+      int high = $urandom_range(0, 71);
+      int other = (high + $urandom_range(1, 70)) % 72;
+      ecc_case("one bit in each slice", slice_bit(0, low) | slice_bit(1, high), 1, 0,
+               column_of(low));
+      ecc_case("one bit in slice 1", slice_bit(1, high), 1, 1, column_of(high));
+      ecc_case("one bit in slice 0, two in slice 1",
+               slice_bit(0, low) | slice_bit(1, high) | slice_bit(1, other), 2, 1,
+               column_of(high) ^ column_of(other));
+    end
+
+    // The STATUS clear takes corrected
+    ecc_case("a corrected read before the clear", slice_bit(0, 5), 1, 0, SPEC_COLUMN[5]);
+    ring_write(3'd1, 64'h40);
+    check_register(3'd1, "status after clearing corrected");
+  endtask
+
+  // Counts saturate, a write in test is refused, and only a write, an ECC
+  // run start with the collar enabled or rst_n clears the register
+  task automatic ecc_counts();
+    op_t coordinate[8];
+    op_t op;
+    logic [63:0] kept;
+    distinct_words(coordinate);
+    ecc_start();
+    issue(ecc_op(coordinate[0], 1, 0, 3'd1));
+    issue(ecc_op(coordinate[1], 1, 1, 3'd2));
+    fork
+      begin
+        for (int n = 0; n < 65540; n++) begin
+          op = ecc_op(coordinate[0], 0, 0, 3'd1);
+          op.flip = slice_bit($urandom_range(0, SLICES - 1), $urandom_range(0, 71));
+          op.clean = 0;
+          issue(op);
+        end
+        for (int n = 0; n < 65540; n++) begin
+          op = ecc_op(coordinate[1], 0, 1, 3'd2);
+          op.flip = slice_bit(0, n % 72) | slice_bit(0, (n + 1 + (n / 72) % 71) % 72);
+          op.clean = 0;
+          issue(op);
+        end
+      end
+      begin
+        repeat (300) @(negedge clk);
+        ring_write(3'd7, {$urandom, $urandom});
+        check_register(3'd7, "ECC register after a write in test");
+        if (model_ecc[15:0] == 0) fail("ECC register cleared by a write in test");
+      end
+    join
+    end_pass();
+    check_ecc_registers("after saturation");
+    if (model_ecc[31:0] != 32'hFFFF_FFFF) fail("ECC counts did not saturate");
+
+    // An ordinary run and a run start without the collar leave it alone
+    kept = model_ecc;
+    start_run(1, 0);
+    collar_active = 1;
+    for (int i = 0; i < 100; i++) issue(random_op());
+    end_pass();
+    run_ecc = 1;
+    start_run(0, 0);
+    end_pass();
+    check_register(3'd7, "ECC register after runs that do not clear it");
+    if (model_ecc != kept) fail("ECC register changed by an ordinary run");
+
+    // A write clears it, whatever its data
+    ring_write(3'd7, {$urandom, $urandom} | 64'h1);
+    check_register(3'd7, "ECC register after a write");
+    if (model_ecc != 0) fail("ECC register not cleared by a write");
+
+    // rst_n clears it
+    ecc_case("a corrected read before reset", slice_bit(0, 70), 1, 0, 8'h40);
+    @(negedge clk);
+    rst_n = 0;
+    repeat (2) drive_idle();
+    rst_n = 1;
+    repeat (2) drive_idle();
+    check_ecc_registers("after reset");
+    if (model_ecc != 0) fail("ECC register not cleared by reset");
+  endtask
+
+  // Graded first reads of a transparent ECC run on contents set through the
+  // back door: up(r0 graded, r0, w1) up(r1, r1, w0)
+  task automatic ecc_graded();
+    op_t coordinate[8];
+    op_t op;
+    logic [MAX_W-1:0] found[8];
+    int expected_corrected;
+    int program_reads[2] = '{2, 2};
+    distinct_words(coordinate);
+    run_transparent = 1;
+    run_ecc = 1;
+    pass_predict = 1;
+    start_run(1, 0);
+    collar_active = 1;
+    repeat (4) drive_idle();
+
+    // Clean codewords but for: 2 one data bit, 3 one check bit, 4 two bits,
+    // and on type A 6 one bit of slice 1 and 7 one bit in each slice
+    for (int a = 0; a < 8; a++) begin
+      logic [MAX_W-1:0] word = '0;
+      for (int i = 0; i < DW; i++) word[i] = 1'($urandom);
+      word = encoded(word);
+      case (a)
+        2: word ^= slice_bit(0, 17);
+        3: word ^= slice_bit(0, 66);
+        4: word ^= slice_bit(0, 3) | slice_bit(0, 40);
+        6: if (SLICES == 2) word ^= slice_bit(1, 60);
+        7: if (SLICES == 2) word ^= slice_bit(0, 9) | slice_bit(1, 71);
+        default: ;
+      endcase
+      found[a] = word & ((MAX_W'(1) << DW) - 1);
+      u_sram.array[word_address(coordinate[a])] = found[a][DW-1:0];
+    end
+    expected_corrected = SLICES == 2 ? 4 : 2;
+
+    for (int predict = 1; predict >= 0; predict--) begin
+      for (int element = 0; element < 2; element++) begin
+        for (int a = 0; a < 8; a++) begin
+          for (int operation = 0; operation < 3; operation++) begin
+            if (operation == 2 && predict) continue;
+            if (operation == 2) repeat (GAP_BASE - 2) drive_idle();
+            op = ecc_op(coordinate[a], operation == 2, element != 0, 3'($urandom_range(0, 5)));
+            if (operation == 2) op.pol = element == 0;
+            op.element = 5'(element + 1);
+            op.operation = 3'(operation);
+            op.first = operation == 0;
+            op.compare = operation == 1 && !predict;
+            op.grade = element == 0 && operation == 0 && !predict;
+            issue(op);
+          end
+        end
+      end
+      if (predict) end_prediction();
+    end
+    drive_check();
+    last_issue = cycle;
+    end_pass();
+
+    for (int a = 0; a < 8; a++) begin
+      if (u_sram.array[word_address(coordinate[a])] !== found[a][DW-1:0])
+        fail($sformatf("transparent ECC run left word %0d changed", a));
+    end
+    check_ecc_registers("after graded first reads");
+    check_register(3'd4, "signature after graded first reads");
+    if (!model_pass || model_corrected || model_fail || model_signature_fail)
+      fail("graded first reads changed STATUS");
+    if (model_ecc[15:0] != 16'(expected_corrected) || model_ecc[31:16] != 16'd1
+        || model_ecc[32] != 1 || model_ecc[44] != 1 || model_ecc[43:42] != 2'd1
+        || model_ecc[41:34] != SPEC_COLUMN[17]
+        || model_ecc[60:45] != spec_address(coordinate[2].bank, coordinate[2].row, coordinate[2].col))
+      fail($sformatf("graded first reads: ECC register %h", model_ecc));
+  endtask
+
+  // Random ECC traffic with flips of one to three bits and whole words
+  task automatic ecc_random(input int length);
+    ecc_start();
+    for (int i = 0; i < length; i++) begin
+      op_t op = random_op();
+      op.masked = 0;
+      if ($urandom_range(0, 4) == 0) drive_idle();
+      else issue(op);
+    end
+    end_pass();
+    check_ecc_registers("after random ECC traffic");
+  endtask
+
+  task automatic ecc_tests();
+    check_register(3'd7, "ECC register after reset");
+    if (!SPEC_ECC[T]) begin
+      // No codewords: register 7 reads 0 and ignores writes, and the
+      // uncorrectable line follows the fail line
+      ring_write(3'd7, {$urandom, $urandom});
+      check_register(3'd7, "ECC register after a write");
+      start_run(1, 0);
+      collar_active = 1;
+      for (int i = 0; i < 500; i++) issue(random_op());
+      end_pass();
+      check_register(3'd1, "status after an ordinary run");
+      return;
+    end
+
+    ecc_backgrounds();
+    ecc_flips();
+    ecc_graded();
+    ecc_counts();
+    for (int run = 0; run < 3; run++) ecc_random(400);
+
+    // Transparent ECC runs: graded first reads of random contents, a failing
+    // compare, and random traffic
+    ecc_run = 1;
+    transparent_run(FAULT_NONE, -1);
+    check_ecc_registers("after a transparent ECC run");
+    transparent_run(FAULT_COMPARED, -1);
+    check_ecc_registers("after a transparent ECC run with a failing compare");
+    for (int run = 0; run < 2; run++) begin
+      transparent_random(300);
+      check_ecc_registers("after random transparent ECC traffic");
+    end
+    ecc_run = 0;
+
+    for (int kind = 0; kind < 4; kind++) begin
+      if (ecc_events_seen[kind] == 0) fail($sformatf("no ECC event of kind %0d", kind));
+    end
+  endtask
+
   // Test sequence
   initial begin
     transparent_mode = $test$plusargs("transparent");
+    ecc_mode = $test$plusargs("ecc");
+    foreach (ecc_events_seen[kind]) ecc_events_seen[kind] = 0;
     finished = 0;
     errors = 0;
     compares_seen = 0;
@@ -1457,7 +1935,9 @@ module tb_collar_env #(
     collar_invalid = 0;
     collar_active = 0;
     run_transparent = 0;
+    run_ecc = 0;
     pass_predict = 0;
+    model_ecc = '0;
     ring_cmd = 0;
     ring_reg = 0;
     ring_si = 0;
@@ -1481,7 +1961,8 @@ module tb_collar_env #(
         fail("reference model disagrees with the worked example");
     end
 
-    if (transparent_mode) transparent_tests();
+    if (ecc_mode) ecc_tests();
+    else if (transparent_mode) transparent_tests();
     else ordinary_tests();
 
     repeat (10) drive_idle();
