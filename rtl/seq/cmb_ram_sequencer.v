@@ -48,6 +48,7 @@ module cmb_ram_sequencer #(
     output [3:0] tb_repeat,
     output tb_first,
     output tb_sigcheck,
+    output tb_grade,
     output run_start,
     output [COLLARS-1:0] collar_test,
     output [COLLARS-1:0] collar_invalid,
@@ -60,6 +61,7 @@ module cmb_ram_sequencer #(
     output run_analysis,
     output run_apply_end,
     output run_transparent,
+    output run_ecc,
     output pass_predict,
     output program_long,
     output [cmb_group_width(GROUP)-1:0] user_bg_a,
@@ -69,6 +71,10 @@ module cmb_ram_sequencer #(
     input fail_flag,
     input [cmb_group_width(GROUP)-1:0] fail_bits,
     input [COLLARS-1:0] collar_fail,
+    // verilator lint_off UNUSEDSIGNAL
+    input fail_uncorrectable,
+    input [COLLARS-1:0] collar_uncorrectable,
+    // verilator lint_on UNUSEDSIGNAL
 
     input [1:0] credit_return,
     output credit_stall,
@@ -409,6 +415,23 @@ module cmb_ram_sequencer #(
       cmb_ram_sequencer_collar_count_out_of_range u_out_of_range ();
     end
   endgenerate
+
+  // ECC run flag and grading, held at 0 until ECC runs are issued
+  reg run_ecc_reg;
+  reg tb_grade_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_ecc_reg  <= 1'b0;
+      tb_grade_reg <= 1'b0;
+    end else begin
+      run_ecc_reg  <= 1'b0;
+      tb_grade_reg <= 1'b0;
+    end
+  end
+
+  assign run_ecc = run_ecc_reg;
+  assign tb_grade = tb_grade_reg;
 
   assign program_long = truncated && run_logging;
   assign credit_stall = status_stalled;
