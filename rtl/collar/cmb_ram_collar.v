@@ -355,7 +355,7 @@ module cmb_ram_collar (
 
   generate
     if (ECC != 0) begin : g_ecc
-      reg [DW-1:0] encoded_data;
+      wire [DW-1:0] encoded_data;
       reg [SLICES-1:0] slice_error;
       reg [SLICES-1:0] slice_multiple;
       reg uncorrectable_reg;
@@ -377,14 +377,16 @@ module cmb_ram_collar (
       reg event_slice;
       reg [CMB_ECC_CHECK_W-1:0] event_syndrome;
       integer slice;
+      genvar slice_index;
 
       // Write data: each slice's check bits from the encoder
-      always @(*) begin
-        encoded_data = issue_data;
-        for (slice = 0; slice < SLICES; slice = slice + 1) begin
-          encoded_data[slice*CMB_ECC_SLICE_W+CMB_ECC_DATA_W+:CMB_ECC_CHECK_W] =
-              cmb_ecc_encode(issue_data[slice*CMB_ECC_SLICE_W+:CMB_ECC_DATA_W]);
-        end
+      for (slice_index = 0; slice_index < SLICES; slice_index = slice_index + 1) begin : g_slice
+        localparam integer DATA_AT = slice_index * CMB_ECC_SLICE_W;
+
+        assign encoded_data[DATA_AT+:CMB_ECC_DATA_W] = issue_data[DATA_AT+:CMB_ECC_DATA_W];
+        assign encoded_data[DATA_AT+CMB_ECC_DATA_W+:CMB_ECC_CHECK_W] = cmb_ecc_encode(
+            issue_data[DATA_AT+:CMB_ECC_DATA_W]
+        );
       end
 
       assign write_data = run_ecc && !run_transparent ? encoded_data : issue_data;

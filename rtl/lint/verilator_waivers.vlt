@@ -6,7 +6,3 @@
 // The group leaves open the shadow outputs that feed the diagnosis capture,
 // which is not built yet
 lint_off -rule PINCONNECTEMPTY -file "*/top/cmb_ram_group.v"
-
-// The group does not connect the sequencer's ECC ports yet. Remove this
-// waiver when the group wires them.
-lint_off -rule PINMISSING -file "*/top/cmb_ram_group.v"

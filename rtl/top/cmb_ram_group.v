@@ -7,7 +7,8 @@
 // The top passes the slice widths, because the inventory functions are not
 // yet visible in the port list.
 // The fail return is the OR of every collar's compare register, which is safe
-// because a pass only ever runs one memory type. The sequencer window hands
+// because a pass only ever runs one memory type, and the uncorrectable line
+// of the ECC runs is returned the same way. The sequencer window hands
 // its datalog page to the diagnosis capture and its syndrome page to the
 // syndrome table. Collars 0 to 7 of groups 0 to 2 each carry an analyser and
 // a repair register, and the group's stages of the repair chain run from
@@ -127,11 +128,13 @@ module cmb_ram_group #(
   wire [  3:0] tb_repeat;
   wire         tb_first;
   wire         tb_sigcheck;
+  wire         tb_grade;
   wire         run_start;
   wire [COLLARS-1:0] collar_test;
   wire [COLLARS-1:0] collar_invalid;
   wire [COLLARS-1:0] collar_active;
   wire         run_transparent;
+  wire         run_ecc;
   wire         pass_predict;
   wire         pass_end;
   wire [W-1:0] user_bg_a;
@@ -141,8 +144,10 @@ module cmb_ram_group #(
   // Fail return and shadow
   wire [COLLARS-1:0] collar_fail_flag;
   wire [W-1:0] collar_fail_bits [0:COLLARS-1];
+  wire [COLLARS-1:0] collar_uncorrectable;
   reg          fail_flag;
   reg  [W-1:0] fail_bits;
+  reg          fail_uncorrectable;
   wire         shadow_valid;
   wire         shadow_loggable;
   wire [ 33:0] shadow_cycle;
@@ -219,83 +224,87 @@ module cmb_ram_group #(
       .COLLARS  (COLLARS),
       .LOG_DEPTH(LOG_DEPTH)
   ) u_sequencer (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_reg_valid      (seq_reg_valid),
-      .s_reg_write      (s_reg_write),
-      .s_reg_addr       (s_reg_addr),
-      .s_reg_wdata      (s_reg_wdata),
-      .s_reg_done       (seq_reg_done),
-      .s_reg_error      (seq_reg_error),
-      .s_reg_rdata      (seq_reg_rdata),
-      .ctrl_start       (ctrl_start),
-      .ctrl_abort       (ctrl_abort),
-      .cfg_locked       (cfg_locked),
-      .ctrl_busy        (ctrl_busy),
-      .ctrl_done        (ctrl_done),
-      .ctrl_fail        (ctrl_fail),
-      .ctrl_error       (ctrl_error),
-      .seq_collar_enable(seq_collar_enable),
-      .seq_sequential   (seq_sequential),
-      .analysis_busy    (analysis_busy),
-      .repair_busy      (repair_busy),
-      .tb_valid         (tb_valid),
-      .tb_write         (tb_write),
-      .tb_compare       (tb_compare),
-      .tb_masked        (tb_masked),
-      .tb_bank          (tb_bank),
-      .tb_row           (tb_row),
-      .tb_col           (tb_col),
-      .tb_background    (tb_background),
-      .tb_polarity      (tb_polarity),
-      .tb_element       (tb_element),
-      .tb_operation     (tb_operation),
-      .tb_repeat        (tb_repeat),
-      .tb_first         (tb_first),
-      .tb_sigcheck      (tb_sigcheck),
-      .run_start        (run_start),
-      .collar_test      (collar_test),
-      .collar_invalid   (collar_invalid),
-      .collar_active    (collar_active),
-      .pass_end         (pass_end),
-      .run_logging      (run_logging),
-      .run_drop         (run_drop),
-      .run_bitmap       (run_bitmap),
-      .run_resume       (run_resume),
-      .run_analysis     (run_analysis),
-      .run_apply_end    (run_apply_end),
-      .run_transparent  (run_transparent),
-      .pass_predict     (pass_predict),
-      .program_long     (program_long),
-      .user_bg_a        (user_bg_a),
-      .user_bg_b        (user_bg_b),
-      .user_mask        (user_mask),
-      .fail_flag        (fail_flag),
-      .fail_bits        (fail_bits),
-      .collar_fail      (collar_fail_flag),
-      .credit_return    (credit_return),
-      .credit_stall     (credit_stall),
-      .resume_collar    (resume_collar),
-      .log_overflow     (log_overflow),
-      .syn_overflow     (syn_overflow),
-      .shadow_valid     (shadow_valid),
-      .shadow_loggable  (shadow_loggable),
-      .shadow_cycle     (shadow_cycle),
-      .shadow_element   (shadow_element),
-      .shadow_operation (shadow_operation),
-      .shadow_repeat    (shadow_repeat),
-      .shadow_read_index(shadow_read_index),
-      .shadow_bank      (shadow_bank),
-      .shadow_row       (shadow_row),
-      .shadow_col       (shadow_col),
-      .shadow_collar    (shadow_collar),
-      .shadow_fail_bits (shadow_fail_bits),
-      .shadow_fail      (shadow_fail),
-      .ring_cmd         (ring_cmd),
-      .ring_reg         (ring_reg),
-      .ring_si          (ring_chain[0]),
-      .ring_so          (ring_chain[COLLARS]),
-      .resource_update  (resource_update)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_reg_valid         (seq_reg_valid),
+      .s_reg_write         (s_reg_write),
+      .s_reg_addr          (s_reg_addr),
+      .s_reg_wdata         (s_reg_wdata),
+      .s_reg_done          (seq_reg_done),
+      .s_reg_error         (seq_reg_error),
+      .s_reg_rdata         (seq_reg_rdata),
+      .ctrl_start          (ctrl_start),
+      .ctrl_abort          (ctrl_abort),
+      .cfg_locked          (cfg_locked),
+      .ctrl_busy           (ctrl_busy),
+      .ctrl_done           (ctrl_done),
+      .ctrl_fail           (ctrl_fail),
+      .ctrl_error          (ctrl_error),
+      .seq_collar_enable   (seq_collar_enable),
+      .seq_sequential      (seq_sequential),
+      .analysis_busy       (analysis_busy),
+      .repair_busy         (repair_busy),
+      .tb_valid            (tb_valid),
+      .tb_write            (tb_write),
+      .tb_compare          (tb_compare),
+      .tb_masked           (tb_masked),
+      .tb_bank             (tb_bank),
+      .tb_row              (tb_row),
+      .tb_col              (tb_col),
+      .tb_background       (tb_background),
+      .tb_polarity         (tb_polarity),
+      .tb_element          (tb_element),
+      .tb_operation        (tb_operation),
+      .tb_repeat           (tb_repeat),
+      .tb_first            (tb_first),
+      .tb_sigcheck         (tb_sigcheck),
+      .tb_grade            (tb_grade),
+      .run_start           (run_start),
+      .collar_test         (collar_test),
+      .collar_invalid      (collar_invalid),
+      .collar_active       (collar_active),
+      .pass_end            (pass_end),
+      .run_logging         (run_logging),
+      .run_drop            (run_drop),
+      .run_bitmap          (run_bitmap),
+      .run_resume          (run_resume),
+      .run_analysis        (run_analysis),
+      .run_apply_end       (run_apply_end),
+      .run_transparent     (run_transparent),
+      .run_ecc             (run_ecc),
+      .pass_predict        (pass_predict),
+      .program_long        (program_long),
+      .user_bg_a           (user_bg_a),
+      .user_bg_b           (user_bg_b),
+      .user_mask           (user_mask),
+      .fail_flag           (fail_flag),
+      .fail_bits           (fail_bits),
+      .collar_fail         (collar_fail_flag),
+      .fail_uncorrectable  (fail_uncorrectable),
+      .collar_uncorrectable(collar_uncorrectable),
+      .credit_return       (credit_return),
+      .credit_stall        (credit_stall),
+      .resume_collar       (resume_collar),
+      .log_overflow        (log_overflow),
+      .syn_overflow        (syn_overflow),
+      .shadow_valid        (shadow_valid),
+      .shadow_loggable     (shadow_loggable),
+      .shadow_cycle        (shadow_cycle),
+      .shadow_element      (shadow_element),
+      .shadow_operation    (shadow_operation),
+      .shadow_repeat       (shadow_repeat),
+      .shadow_read_index   (shadow_read_index),
+      .shadow_bank         (shadow_bank),
+      .shadow_row          (shadow_row),
+      .shadow_col          (shadow_col),
+      .shadow_collar       (shadow_collar),
+      .shadow_fail_bits    (shadow_fail_bits),
+      .shadow_fail         (shadow_fail),
+      .ring_cmd            (ring_cmd),
+      .ring_reg            (ring_reg),
+      .ring_si             (ring_chain[0]),
+      .ring_so             (ring_chain[COLLARS]),
+      .resource_update     (resource_update)
   );
 
   cmb_diag_capture #(
@@ -371,6 +380,7 @@ module cmb_ram_group #(
   integer collar_index;
   always @(*) begin
     fail_flag = |collar_fail_flag;
+    fail_uncorrectable = |collar_uncorrectable;
     fail_bits = {W{1'b0}};
     for (collar_index = 0; collar_index < COLLARS; collar_index = collar_index + 1) begin
       fail_bits = fail_bits | collar_fail_bits[collar_index];
@@ -388,6 +398,7 @@ module cmb_ram_group #(
   wire [CMB_TYPES*4-1:0] type_repeat;
   wire [CMB_TYPES-1:0] type_polarity;
   wire [CMB_TYPES-1:0] type_first;
+  wire [CMB_TYPES-1:0] type_grade;
   wire [CMB_TYPES-1:0] type_compare;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -426,7 +437,9 @@ module cmb_ram_group #(
             .tb_operation     (tb_operation),
             .tb_repeat        (tb_repeat),
             .tb_first         (tb_first),
+            .tb_grade         (tb_grade),
             .run_transparent  (run_transparent),
+            .run_ecc          (run_ecc),
             .type_test        (type_test),
             .user_bg_a        (user_bg_a),
             .user_bg_b        (user_bg_b),
@@ -438,6 +451,7 @@ module cmb_ram_group #(
             .compare_repeat   (type_repeat[mem_type*4+:4]),
             .compare_polarity (type_polarity[mem_type]),
             .compare_first    (type_first[mem_type]),
+            .compare_grade    (type_grade[mem_type]),
             .compare_enabled  (type_compare[mem_type])
         );
 
@@ -455,6 +469,7 @@ module cmb_ram_group #(
         assign type_repeat[mem_type*4+:4] = 4'd0;
         assign type_polarity[mem_type] = 1'b0;
         assign type_first[mem_type] = 1'b0;
+        assign type_grade[mem_type] = 1'b0;
         assign type_compare[mem_type] = 1'b0;
       end
     end
@@ -506,63 +521,66 @@ module cmb_ram_group #(
           .GROUP (GROUP),
           .COLLAR(collar)
       ) u_collar (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .tb_valid         (tb_valid),
-          .tb_write         (tb_write),
-          .tb_compare       (tb_compare),
-          .tb_masked        (tb_masked),
-          .tb_bank          (tb_bank),
-          .tb_row           (tb_row),
-          .tb_col           (tb_col),
-          .tb_background    (tb_background),
-          .tb_polarity      (tb_polarity),
-          .tb_element       (tb_element),
-          .tb_operation     (tb_operation),
-          .tb_repeat        (tb_repeat),
-          .tb_sigcheck      (tb_sigcheck),
-          .run_start        (run_start),
-          .collar_test      (collar_test[collar]),
-          .collar_invalid   (collar_invalid[collar]),
-          .collar_active    (collar_active[collar]),
-          .run_transparent  (run_transparent),
-          .pass_predict     (pass_predict),
-          .pass_end         (pass_end),
-          .user_bg_a        (user_bg_a),
-          .user_bg_b        (user_bg_b),
-          .user_mask        (user_mask),
-          .compare_expected (type_expected[MEM_TYPE*CMB_WORD_W+:DW]),
-          .compare_address  (type_address[MEM_TYPE*CMB_LADDR_W+:AW]),
-          .compare_element  (type_element[MEM_TYPE*5+:5]),
-          .compare_operation(type_operation[MEM_TYPE*3+:3]),
-          .compare_repeat   (type_repeat[MEM_TYPE*4+:4]),
-          .compare_polarity (type_polarity[MEM_TYPE]),
-          .compare_first    (type_first[MEM_TYPE]),
-          .compare_enabled  (type_compare[MEM_TYPE]),
-          .fail_flag        (collar_fail_flag[collar]),
-          .fail_bits        (collar_fail_bits[collar]),
-          .ring_cmd         (ring_cmd),
-          .ring_reg         (ring_reg),
-          .ring_si          (ring_chain[collar]),
-          .ring_so          (ring_chain[collar+1]),
-          .func_me          (func_me[collar]),
-          .func_we          (func_we[collar]),
-          .func_addr        (func_addr[ADDR_AT+:AW]),
-          .func_waddr       (collar_func_waddr),
-          .func_wdata       (func_wdata[DATA_AT+:DW]),
-          .func_bmask       (collar_func_bmask),
-          .mem_me           (mem_me[collar]),
-          .mem_we           (mem_we[collar]),
-          .mem_addr         (mem_addr[ADDR_AT+:AW]),
-          .mem_waddr        (collar_mem_waddr),
-          .mem_wdata        (mem_wdata[DATA_AT+:DW]),
-          .mem_bmask        (collar_mem_bmask),
-          .mem_rdata        (mem_rdata[DATA_AT+:DW]),
-          .mem_test         (mem_test[collar]),
-          .repair_bundle    (repair_bundle),
-          .repair_state     (repair_state),
-          .resource_write   (resource_write),
-          .resource_data    (resource_data)
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .tb_valid          (tb_valid),
+          .tb_write          (tb_write),
+          .tb_compare        (tb_compare),
+          .tb_masked         (tb_masked),
+          .tb_bank           (tb_bank),
+          .tb_row            (tb_row),
+          .tb_col            (tb_col),
+          .tb_background     (tb_background),
+          .tb_polarity       (tb_polarity),
+          .tb_element        (tb_element),
+          .tb_operation      (tb_operation),
+          .tb_repeat         (tb_repeat),
+          .tb_sigcheck       (tb_sigcheck),
+          .run_start         (run_start),
+          .collar_test       (collar_test[collar]),
+          .collar_invalid    (collar_invalid[collar]),
+          .collar_active     (collar_active[collar]),
+          .run_transparent   (run_transparent),
+          .run_ecc           (run_ecc),
+          .pass_predict      (pass_predict),
+          .pass_end          (pass_end),
+          .user_bg_a         (user_bg_a),
+          .user_bg_b         (user_bg_b),
+          .user_mask         (user_mask),
+          .compare_expected  (type_expected[MEM_TYPE*CMB_WORD_W+:DW]),
+          .compare_address   (type_address[MEM_TYPE*CMB_LADDR_W+:AW]),
+          .compare_element   (type_element[MEM_TYPE*5+:5]),
+          .compare_operation (type_operation[MEM_TYPE*3+:3]),
+          .compare_repeat    (type_repeat[MEM_TYPE*4+:4]),
+          .compare_polarity  (type_polarity[MEM_TYPE]),
+          .compare_first     (type_first[MEM_TYPE]),
+          .compare_grade     (type_grade[MEM_TYPE]),
+          .compare_enabled   (type_compare[MEM_TYPE]),
+          .fail_flag         (collar_fail_flag[collar]),
+          .fail_bits         (collar_fail_bits[collar]),
+          .fail_uncorrectable(collar_uncorrectable[collar]),
+          .ring_cmd          (ring_cmd),
+          .ring_reg          (ring_reg),
+          .ring_si           (ring_chain[collar]),
+          .ring_so           (ring_chain[collar+1]),
+          .func_me           (func_me[collar]),
+          .func_we           (func_we[collar]),
+          .func_addr         (func_addr[ADDR_AT+:AW]),
+          .func_waddr        (collar_func_waddr),
+          .func_wdata        (func_wdata[DATA_AT+:DW]),
+          .func_bmask        (collar_func_bmask),
+          .mem_me            (mem_me[collar]),
+          .mem_we            (mem_we[collar]),
+          .mem_addr          (mem_addr[ADDR_AT+:AW]),
+          .mem_waddr         (collar_mem_waddr),
+          .mem_wdata         (mem_wdata[DATA_AT+:DW]),
+          .mem_bmask         (collar_mem_bmask),
+          .mem_rdata         (mem_rdata[DATA_AT+:DW]),
+          .mem_test          (mem_test[collar]),
+          .repair_bundle     (repair_bundle),
+          .repair_state      (repair_state),
+          .resource_write    (resource_write),
+          .resource_data     (resource_data)
       );
 
       // Analyser and repair register
