@@ -6,8 +6,7 @@
 // derived in two stages behind the compare register of the first failing
 // read. SIGNATURE is a CRC-32 of whole read words. The end of a prediction
 // pass moves it to PREDICTION, and the signature check of the test pass
-// compares the two. The ECC register of types A, B and D counts the graded
-// reads of ECC runs and keeps the first of them.
+// compares the two. Types A, B and D add the ECC register.
 module cmb_ring_node (
     clk,
     rst_n,
@@ -85,10 +84,7 @@ module cmb_ring_node (
   localparam integer ELEMENTS = 32;
   localparam integer BIT_INDEX_W = 8;
   localparam integer REPAIR_LSB = 16;
-  localparam integer COUNT_W = 16;
   localparam integer SYNDROME_W = 8;
-  localparam [1:0] CLASS_CORRECTED = 2'd1;
-  localparam [1:0] CLASS_FAILING = 2'd2;
 
   // Fail summary chunks
   localparam integer CHUNK_W = 16;
@@ -177,8 +173,8 @@ module cmb_ring_node (
   reg pass_next;
   reg fail_reg;
   reg fail_next;
-  reg status_fail_reg;
-  reg status_fail_next;
+  reg read_fail_reg;
+  reg read_fail_next;
   reg corrected_reg;
   reg corrected_next;
   reg invalid_reg;
@@ -250,7 +246,7 @@ module cmb_ring_node (
   // EXEC_STATUS and DIAGNOSIS keep to failing reads. In an ECC run STATUS
   // fail takes only uncorrectable reads, and EXEC_STATUS and DIAGNOSIS also
   // take corrected ones. Collars without codewords keep one fail flop.
-  wire status_fail = ECC != 0 ? status_fail_reg : fail_reg;
+  wire read_failed = ECC != 0 ? read_fail_reg : fail_reg;
   wire status_corrected = ECC != 0 ? corrected_reg : 1'b0;
   wire [STATUS_W-1:0] status_image = {
     6'd0,
@@ -260,7 +256,7 @@ module cmb_ring_node (
     1'b0,
     repair_state,
     invalid_reg,
-    status_fail || signature_fail_reg,
+    fail_reg || signature_fail_reg,
     pass_reg,
     done_reg
   };
@@ -268,7 +264,7 @@ module cmb_ring_node (
     10'd0,
     element_fail_reg,
     invalid_reg,
-    fail_reg,
+    read_failed,
     fail_operation_reg,
     fail_element_reg,
     repeat_reg,
@@ -283,7 +279,7 @@ module cmb_ring_node (
     fail_repeat_reg,
     fail_operation_reg,
     fail_element_reg,
-    fail_reg
+    read_failed
   };
   wire [SHIFT_W-1:0] resource_image = {6'd0, repair_bundle, RESOURCE_SHAPE[REPAIR_LSB-1:0]};
   wire [SHIFT_W-1:0] ecc_image;
@@ -394,13 +390,13 @@ module cmb_ring_node (
   assign signature_mismatch = signature_reg != prediction_reg;
 
   // Status, execution status and first failure
-  wire first_fail = compare_fail && (clear || !fail_reg);
+  wire first_fail = compare_fail && (clear || !read_failed);
 
   always @(*) begin
     done_next = done_reg;
     pass_next = pass_reg;
     fail_next = fail_reg;
-    status_fail_next = status_fail_reg;
+    read_fail_next = read_fail_reg;
     corrected_next = corrected_reg;
     invalid_next = invalid_reg;
     signature_fail_next = signature_fail_reg;
@@ -418,7 +414,7 @@ module cmb_ring_node (
       done_next = 1'b0;
       pass_next = 1'b0;
       fail_next = 1'b0;
-      status_fail_next = 1'b0;
+      read_fail_next = 1'b0;
       corrected_next = 1'b0;
       invalid_next = 1'b0;
       signature_fail_next = 1'b0;
@@ -449,12 +445,12 @@ module cmb_ring_node (
     end
 
     if (compare_fail) begin
-      fail_next = 1'b1;
+      read_fail_next = 1'b1;
       element_fail_next[compare_element] = 1'b1;
     end
 
     if (compare_uncorrectable) begin
-      status_fail_next = 1'b1;
+      fail_next = 1'b1;
     end
 
     if (compare_fail && !compare_uncorrectable) begin
@@ -474,8 +470,7 @@ module cmb_ring_node (
 
     if (test_pass_done) begin
       done_next = 1'b1;
-      pass_next = !(ECC != 0 ? status_fail_next : fail_next) && !signature_fail_next
-          && !invalid_next;
+      pass_next = !fail_next && !signature_fail_next && !invalid_next;
       altered_next = 1'b0;
     end
   end
@@ -576,99 +571,23 @@ module cmb_ring_node (
 
   // ECC register
   // A ring write clears it whatever its data, and so does the start of an
-  // ECC run. A clear and an event in one cycle keep the event.
+  // ECC run.
   generate
     if (ECC != 0) begin : g_ecc
       wire write_ecc = write_allowed && ring_reg == REG_ECC;
-      wire ecc_clear = write_ecc || (run_clear && run_ecc);
-      reg [COUNT_W-1:0] corrected_count_reg;
-      reg [COUNT_W-1:0] corrected_count_next;
-      reg [COUNT_W-1:0] failing_count_reg;
-      reg [COUNT_W-1:0] failing_count_next;
-      reg event_valid_reg;
-      reg event_valid_next;
-      reg event_slice_reg;
-      reg event_slice_next;
-      reg [SYNDROME_W-1:0] event_syndrome_reg;
-      reg [SYNDROME_W-1:0] event_syndrome_next;
-      reg [1:0] event_class_reg;
-      reg [1:0] event_class_next;
-      reg event_latent_reg;
-      reg event_latent_next;
-      reg [CMB_LADDR_W-1:0] event_address_reg;
-      reg [CMB_LADDR_W-1:0] event_address_next;
 
-      always @(*) begin
-        corrected_count_next = corrected_count_reg;
-        failing_count_next = failing_count_reg;
-        event_valid_next = event_valid_reg;
-        event_slice_next = event_slice_reg;
-        event_syndrome_next = event_syndrome_reg;
-        event_class_next = event_class_reg;
-        event_latent_next = event_latent_reg;
-        event_address_next = event_address_reg;
-
-        if (ecc_clear) begin
-          corrected_count_next = {COUNT_W{1'b0}};
-          failing_count_next = {COUNT_W{1'b0}};
-          event_valid_next = 1'b0;
-          event_slice_next = 1'b0;
-          event_syndrome_next = {SYNDROME_W{1'b0}};
-          event_class_next = 2'd0;
-          event_latent_next = 1'b0;
-          event_address_next = {CMB_LADDR_W{1'b0}};
-        end
-
-        if (ecc_corrected && corrected_count_next != {COUNT_W{1'b1}}) begin
-          corrected_count_next = corrected_count_next + 1'b1;
-        end
-        if (ecc_failing && failing_count_next != {COUNT_W{1'b1}}) begin
-          failing_count_next = failing_count_next + 1'b1;
-        end
-
-        if ((ecc_corrected || ecc_failing) && !event_valid_next) begin
-          event_valid_next = 1'b1;
-          event_slice_next = ecc_slice;
-          event_syndrome_next = ecc_syndrome;
-          event_class_next = ecc_failing ? CLASS_FAILING : CLASS_CORRECTED;
-          event_latent_next = ecc_latent;
-          event_address_next = ecc_address;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          corrected_count_reg <= {COUNT_W{1'b0}};
-          failing_count_reg <= {COUNT_W{1'b0}};
-          event_valid_reg <= 1'b0;
-          event_slice_reg <= 1'b0;
-          event_syndrome_reg <= {SYNDROME_W{1'b0}};
-          event_class_reg <= 2'd0;
-          event_latent_reg <= 1'b0;
-          event_address_reg <= {CMB_LADDR_W{1'b0}};
-        end else begin
-          corrected_count_reg <= corrected_count_next;
-          failing_count_reg <= failing_count_next;
-          event_valid_reg <= event_valid_next;
-          event_slice_reg <= event_slice_next;
-          event_syndrome_reg <= event_syndrome_next;
-          event_class_reg <= event_class_next;
-          event_latent_reg <= event_latent_next;
-          event_address_reg <= event_address_next;
-        end
-      end
-
-      assign ecc_image = {
-        3'd0,
-        event_address_reg,
-        event_latent_reg,
-        event_class_reg,
-        event_syndrome_reg,
-        event_slice_reg,
-        event_valid_reg,
-        failing_count_reg,
-        corrected_count_reg
-      };
+      cmb_ecc_register u_ecc_register (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .clear         (write_ecc || (run_clear && run_ecc)),
+          .read_corrected(ecc_corrected),
+          .read_failing  (ecc_failing),
+          .read_slice    (ecc_slice),
+          .read_syndrome (ecc_syndrome),
+          .read_latent   (ecc_latent),
+          .read_address  (ecc_address),
+          .image         (ecc_image)
+      );
     end else begin : g_no_ecc
       assign ecc_image = {SHIFT_W{1'b0}};
     end
@@ -689,7 +608,7 @@ module cmb_ring_node (
       done_reg <= 1'b0;
       pass_reg <= 1'b0;
       fail_reg <= 1'b0;
-      status_fail_reg <= 1'b0;
+      read_fail_reg <= 1'b0;
       corrected_reg <= 1'b0;
       invalid_reg <= 1'b0;
       signature_fail_reg <= 1'b0;
@@ -719,7 +638,7 @@ module cmb_ring_node (
       done_reg <= done_next;
       pass_reg <= pass_next;
       fail_reg <= fail_next;
-      status_fail_reg <= status_fail_next;
+      read_fail_reg <= read_fail_next;
       corrected_reg <= corrected_next;
       invalid_reg <= invalid_next;
       signature_fail_reg <= signature_fail_next;

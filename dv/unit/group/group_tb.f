@@ -14,6 +14,7 @@
 ../../../rtl/collar/cmb_addr_scramble.v
 ../../../rtl/collar/cmb_data_gen.v
 ../../../rtl/collar/cmb_signature_crc.v
+../../../rtl/collar/cmb_ecc_register.v
 ../../../rtl/collar/cmb_ring_node.v
 ../../../rtl/collar/cmb_compare_desc.v
 ../../../rtl/collar/cmb_ram_collar.v
