@@ -55,7 +55,16 @@ module cmb_ram_sequencer_checker #(
     input logic        run_analysis,
     input logic        run_apply_end,
     input logic        in_gap,
-    input logic        in_check
+    input logic        in_check,
+    input logic        fail_uncorrectable,
+    input logic [COLLARS-1:0] collar_uncorrectable,
+    input logic        return_fail,
+    input logic        return_uncorrectable,
+    input logic        corrected,
+    input logic        ctrl_fail,
+    input logic        run_ecc,
+    input logic        tb_grade,
+    input logic [ 3:0] tb_repeat
 );
 
   initial begin
@@ -94,6 +103,26 @@ module cmb_ram_sequencer_checker #(
   // Per-collar fail return
   collar_fail_matches_flag :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) fail_flag == |collar_fail);
+
+  collar_uncorrectable_matches_line :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      fail_uncorrectable == |collar_uncorrectable);
+
+  uncorrectable_is_failing :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      (collar_uncorrectable & ~collar_fail) == '0);
+
+  // Outside ECC runs the two lines are one
+  uncorrectable_outside_ecc :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      !run_ecc |-> fail_uncorrectable == fail_flag);
+
+  corrected_from_fail_return :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) $rose(
+      corrected
+  ) |-> $past(
+      return_fail && !return_uncorrectable
+  ));
 
   fail_map_under_test :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
@@ -198,6 +227,22 @@ module cmb_ram_sequencer_checker #(
   check_slot_in_test_pass :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
       in_check |-> run_transparent && !pass_predict);
+
+  // ECC runs
+  run_ecc_per_run :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) $changed(run_ecc) |-> run_start);
+
+  grade_on_first_read :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_grade |-> tb_valid && tb_first && run_ecc && run_transparent && !pass_predict
+      && tb_repeat == 4'd0);
+
+  cover_corrected_run :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      ctrl_done && run_ecc && corrected && !ctrl_fail);
+
+  cover_graded_read :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) tb_grade);
 
   cover_transparent_gap :
   cover property (@(posedge clk) disable iff (!armed || !rst_n) in_gap);
@@ -340,5 +385,14 @@ bind cmb_ram_sequencer cmb_ram_sequencer_checker #(
     .run_analysis  (run_analysis),
     .run_apply_end (run_apply_end),
     .in_gap        (u_issue.in_gap),
-    .in_check      (u_issue.in_check)
+    .in_check      (u_issue.in_check),
+    .fail_uncorrectable(fail_uncorrectable),
+    .collar_uncorrectable(collar_uncorrectable),
+    .return_fail   (u_issue.return_fail),
+    .return_uncorrectable(u_issue.return_uncorrectable),
+    .corrected     (u_pass.corrected_reg),
+    .ctrl_fail     (ctrl_fail),
+    .run_ecc       (run_ecc),
+    .tb_grade      (tb_grade),
+    .tb_repeat     (tb_repeat)
 );

@@ -1,7 +1,8 @@
 // RAM sequencer of one collar group. It runs the selected March program on
 // the group's enabled collars in passes, one operation a cycle on the test
 // bus, and takes the collars' compare results both ORed and one bit per
-// collar (for FAIL_MAP). Its parts are the register block, the microcode
+// collar. The outcome of the run (SEQ_STATUS.fail, FAIL_MAP, ctrl_fail)
+// follows the uncorrectable lines, and the datalog side the fail line. Its parts are the register block, the microcode
 // store, the run and pass control, the issue stage and the collar ring
 // master. LOG_DEPTH 0 takes the group's datalog depth from the memory map.
 // A group of fewer than 16 collars holds the first COLLARS of its row of the
@@ -70,11 +71,13 @@ module cmb_ram_sequencer #(
 
     input fail_flag,
     input [cmb_group_width(GROUP)-1:0] fail_bits,
-    input [COLLARS-1:0] collar_fail,
+    // The maps follow the uncorrectable lines, which equal the fail lines
+    // outside ECC runs, so the per-collar fail line is left unused
     // verilator lint_off UNUSEDSIGNAL
+    input [COLLARS-1:0] collar_fail,
+    // verilator lint_on UNUSEDSIGNAL
     input fail_uncorrectable,
     input [COLLARS-1:0] collar_uncorrectable,
-    // verilator lint_on UNUSEDSIGNAL
 
     input [1:0] credit_return,
     output credit_stall,
@@ -113,6 +116,7 @@ module cmb_ram_sequencer #(
   wire sequential_mode;
   wire [4:0] run_options;
   wire transparent_mode;
+  wire ecc_mode;
   wire [COLLARS-1:0] collar_enable;
   wire [5:0] user_length;
   wire [23:0] pause0;
@@ -120,6 +124,7 @@ module cmb_ram_sequencer #(
   wire [23:0] pause2;
   wire status_done;
   wire status_fail;
+  wire status_corrected;
   wire status_aborted;
   wire status_invalid;
   wire status_stalled;
@@ -150,6 +155,7 @@ module cmb_ram_sequencer #(
   // Pass control
   wire slots_done;
   wire return_fail;
+  wire return_uncorrectable;
   wire pass_prime;
   wire pass_setup;
   wire issue_stop;
@@ -191,6 +197,7 @@ module cmb_ram_sequencer #(
       .status_aborted (status_aborted),
       .status_invalid (status_invalid),
       .status_stalled (status_stalled),
+      .status_corrected(status_corrected),
       .status_collar  (pass_collar),
       .status_type    (pass_type),
       .done_map       (done_map),
@@ -207,6 +214,7 @@ module cmb_ram_sequencer #(
       .sequential_mode(sequential_mode),
       .run_options    (run_options),
       .transparent_mode(transparent_mode),
+      .ecc_mode       (ecc_mode),
       .collar_enable  (collar_enable),
       .user_length    (user_length),
       .pause0         (pause0),
@@ -248,6 +256,7 @@ module cmb_ram_sequencer #(
       .read_ops        (read_ops),
       .program_select  (program_select),
       .transparent_mode(transparent_mode),
+      .ecc_mode        (ecc_mode),
       .user_length     (user_length),
       .pause0          (pause0),
       .pause1          (pause1),
@@ -282,13 +291,15 @@ module cmb_ram_sequencer #(
       .collar_valid     (collar_valid),
       .sequential_mode  (sequential_mode),
       .transparent_mode (transparent_mode),
+      .ecc_mode         (ecc_mode),
       .run_options      (run_options),
       .resume_collar    (resume_collar),
       .diagnosis        (diagnosis),
       .analysis_busy    (analysis_busy),
       .slots_done       (slots_done),
       .fail_flag        (return_fail),
-      .collar_fail      (collar_fail),
+      .fail_uncorrectable(return_uncorrectable),
+      .collar_uncorrectable(collar_uncorrectable),
       .pass_prime       (pass_prime),
       .pass_setup       (pass_setup),
       .issue_stop       (issue_stop),
@@ -310,9 +321,11 @@ module cmb_ram_sequencer #(
       .run_analysis     (run_analysis),
       .run_apply_end    (run_apply_end),
       .run_transparent  (run_transparent),
+      .run_ecc          (run_ecc),
       .pass_predict     (pass_predict),
       .status_done      (status_done),
       .status_fail      (status_fail),
+      .status_corrected (status_corrected),
       .status_aborted   (status_aborted),
       .status_invalid   (status_invalid),
       .done_map         (done_map),
@@ -331,6 +344,7 @@ module cmb_ram_sequencer #(
       .rst_n            (rst_n),
       .run_start        (run_start),
       .run_transparent  (run_transparent),
+      .run_ecc          (run_ecc),
       .pass_predict     (pass_predict),
       .credit_mode      (credit_mode),
       .pass_prime       (pass_prime),
@@ -366,10 +380,13 @@ module cmb_ram_sequencer #(
       .tb_repeat        (tb_repeat),
       .tb_first         (tb_first),
       .tb_sigcheck      (tb_sigcheck),
+      .tb_grade         (tb_grade),
       .fail_flag        (fail_flag),
+      .fail_uncorrectable(fail_uncorrectable),
       .fail_bits        (fail_bits),
       .credit_return    (credit_return),
       .return_fail      (return_fail),
+      .return_uncorrectable(return_uncorrectable),
       .shadow_valid     (shadow_valid),
       .shadow_loggable  (shadow_loggable),
       .shadow_cycle     (shadow_cycle),
@@ -415,23 +432,6 @@ module cmb_ram_sequencer #(
       cmb_ram_sequencer_collar_count_out_of_range u_out_of_range ();
     end
   endgenerate
-
-  // ECC run flag and grading, held at 0 until ECC runs are issued
-  reg run_ecc_reg;
-  reg tb_grade_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      run_ecc_reg  <= 1'b0;
-      tb_grade_reg <= 1'b0;
-    end else begin
-      run_ecc_reg  <= 1'b0;
-      tb_grade_reg <= 1'b0;
-    end
-  end
-
-  assign run_ecc = run_ecc_reg;
-  assign tb_grade = tb_grade_reg;
 
   assign program_long = truncated && run_logging;
   assign credit_stall = status_stalled;

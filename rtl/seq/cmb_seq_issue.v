@@ -7,7 +7,8 @@
 // pass's memory type. Diagnosis elements take datalog credits per address.
 // In a transparent run the prediction pass issues only the reads, and the
 // test pass puts empty slots before each address's first write and ends on a
-// signature check slot.
+// signature check slot. An ECC test pass also marks the first reads of the
+// first repeat of its first element with operations for grading.
 module cmb_seq_issue #(
     parameter integer GROUP = 0,
     parameter integer CREDIT_DEPTH = 18
@@ -17,6 +18,7 @@ module cmb_seq_issue #(
 
     input run_start,
     input run_transparent,
+    input run_ecc,
     input pass_predict,
     input credit_mode,
     input pass_prime,
@@ -54,11 +56,14 @@ module cmb_seq_issue #(
     output [3:0] tb_repeat,
     output tb_first,
     output tb_sigcheck,
+    output tb_grade,
 
     input fail_flag,
+    input fail_uncorrectable,
     input [cmb_group_width(GROUP)-1:0] fail_bits,
     input [1:0] credit_return,
     output return_fail,
+    output return_uncorrectable,
     output shadow_valid,
     output shadow_loggable,
     output [33:0] shadow_cycle,
@@ -445,6 +450,23 @@ module cmb_seq_issue #(
   // base and is never compared
   wire issue = slot && in_ops;
   wire first_read = run_transparent && op_reg == 3'd0;
+
+  // Grading window
+  // Every element with operations of a valid transparent program begins with
+  // a read, so the window closes at the end of the first address sweep
+  // of the pass and pure pauses in front of it leave it open.
+  reg grade_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grade_open_reg <= 1'b0;
+    end else if (pass_setup) begin
+      grade_open_reg <= test_pass && run_ecc;
+    end else if (repeat_end && in_ops) begin
+      grade_open_reg <= 1'b0;
+    end
+  end
+
   reg tb_valid_reg;
   reg tb_write_reg;
   reg tb_compare_reg;
@@ -459,6 +481,7 @@ module cmb_seq_issue #(
   reg [3:0] tb_repeat_reg;
   reg tb_first_reg;
   reg tb_sigcheck_reg;
+  reg tb_grade_reg;
   reg issue_loggable_reg;
   reg [INDEX_W-1:0] issue_read_index_reg;
   reg [CYCLE_W-1:0] issue_cycle_reg;
@@ -479,12 +502,14 @@ module cmb_seq_issue #(
       tb_repeat_reg <= 4'd0;
       tb_first_reg <= 1'b0;
       tb_sigcheck_reg <= 1'b0;
+      tb_grade_reg <= 1'b0;
       issue_loggable_reg <= 1'b0;
       issue_read_index_reg <= {INDEX_W{1'b0}};
       issue_cycle_reg <= {CYCLE_W{1'b0}};
     end else begin
       tb_valid_reg <= issue;
       tb_sigcheck_reg <= slot && in_check;
+      tb_grade_reg <= issue && first_read && grade_open_reg;
       if (issue) begin
         tb_write_reg <= !nibble[OP_READ];
         tb_compare_reg <= nibble[OP_READ] && nibble[OP_COMPARE] && !first_read && !pass_predict;
@@ -553,14 +578,17 @@ module cmb_seq_issue #(
 
   // Fail return register
   reg fail_flag_reg;
+  reg fail_uncorrectable_reg;
   reg [W-1:0] fail_bits_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fail_flag_reg <= 1'b0;
+      fail_uncorrectable_reg <= 1'b0;
       fail_bits_reg <= {W{1'b0}};
     end else begin
       fail_flag_reg <= fail_flag;
+      fail_uncorrectable_reg <= fail_uncorrectable;
       fail_bits_reg <= fail_bits;
     end
   end
@@ -585,8 +613,10 @@ module cmb_seq_issue #(
   assign tb_repeat = tb_repeat_reg;
   assign tb_first = tb_first_reg;
   assign tb_sigcheck = tb_sigcheck_reg;
+  assign tb_grade = tb_grade_reg;
 
   assign return_fail = fail_flag_reg;
+  assign return_uncorrectable = fail_uncorrectable_reg;
   assign shadow_valid = shadow_valid_reg[SHADOW_DEPTH-1];
   assign {shadow_loggable, shadow_cycle, shadow_element, shadow_operation, shadow_repeat,
           shadow_read_index, shadow_bank, shadow_row, shadow_col} = shadow_out;

@@ -5,7 +5,9 @@
 // fail return register before the next pass begins or the run ends. An
 // abort stops issue at once and ends the run after the deepest latency.
 // In a transparent run every pass is run twice, first as a prediction pass
-// and then as the test pass, with the same collars.
+// and then as the test pass, with the same collars. The run's outcome
+// follows the uncorrectable line, which equals the fail line outside ECC
+// runs, and a read that fails without it counts as corrected.
 module cmb_seq_pass #(
     parameter integer GROUP = 0,
     parameter integer COLLARS = 16
@@ -26,6 +28,7 @@ module cmb_seq_pass #(
     input [COLLARS-1:0] collar_valid,
     input sequential_mode,
     input transparent_mode,
+    input ecc_mode,
     input [4:0] run_options,
     input [3:0] resume_collar,
     input diagnosis,
@@ -33,7 +36,8 @@ module cmb_seq_pass #(
 
     input slots_done,
     input fail_flag,
-    input [COLLARS-1:0] collar_fail,
+    input fail_uncorrectable,
+    input [COLLARS-1:0] collar_uncorrectable,
     output pass_prime,
     output pass_setup,
     output issue_stop,
@@ -56,10 +60,12 @@ module cmb_seq_pass #(
     output run_analysis,
     output run_apply_end,
     output run_transparent,
+    output run_ecc,
     output pass_predict,
 
     output status_done,
     output status_fail,
+    output status_corrected,
     output status_aborted,
     output status_invalid,
     output [COLLARS-1:0] done_map,
@@ -161,6 +167,8 @@ module cmb_seq_pass #(
   reg done_next;
   reg fail_reg;
   reg fail_next;
+  reg corrected_reg;
+  reg corrected_next;
   reg aborted_reg;
   reg aborted_next;
   reg invalid_reg;
@@ -172,7 +180,7 @@ module cmb_seq_pass #(
   reg [COLLARS-1:0] invalid_map_reg;
   reg [COLLARS-1:0] invalid_map_next;
   reg seq_sequential_reg;
-  reg [COLLARS-1:0] collar_fail_reg;
+  reg [COLLARS-1:0] collar_uncorrectable_reg;
   reg run_logging_reg;
   reg run_drop_reg;
   reg run_bitmap_reg;
@@ -180,6 +188,7 @@ module cmb_seq_pass #(
   reg run_analysis_reg;
   reg run_apply_end_reg;
   reg run_transparent_reg;
+  reg run_ecc_reg;
   reg pass_predict_reg;
   reg pass_predict_next;
 
@@ -263,6 +272,7 @@ module cmb_seq_pass #(
     pass_predict_next = pass_predict_reg;
     done_next = done_reg;
     fail_next = fail_reg;
+    corrected_next = corrected_reg;
     aborted_next = aborted_reg;
     invalid_next = invalid_reg;
     done_map_next = done_map_reg;
@@ -278,11 +288,14 @@ module cmb_seq_pass #(
     end
 
     // Failures of the passes, aborted ones included
-    if (busy && fail_flag) begin
+    if (busy && fail_uncorrectable) begin
       fail_next = 1'b1;
     end
+    if (busy && fail_flag && !fail_uncorrectable) begin
+      corrected_next = 1'b1;
+    end
     if (busy) begin
-      fail_map_next = fail_map_reg | (collar_fail_reg & collar_test_reg);
+      fail_map_next = fail_map_reg | (collar_uncorrectable_reg & collar_test_reg);
     end
 
     if (abort_run) begin
@@ -367,6 +380,7 @@ module cmb_seq_pass #(
       pass_predict_next = 1'b0;
       done_next = 1'b0;
       fail_next = 1'b0;
+      corrected_next = 1'b0;
       aborted_next = 1'b0;
       invalid_next = (run_collars & ~collar_valid) != {COLLARS{1'b0}};
       done_map_next = run_collars & ~collar_valid;
@@ -385,6 +399,7 @@ module cmb_seq_pass #(
       run_analysis_reg <= 1'b0;
       run_apply_end_reg <= 1'b0;
       run_transparent_reg <= 1'b0;
+      run_ecc_reg <= 1'b0;
     end else if (start_run) begin
       run_logging_reg <= diagnosis && !transparent_mode;
       run_drop_reg <= run_options[OPTION_DROP];
@@ -393,6 +408,7 @@ module cmb_seq_pass #(
       run_analysis_reg <= run_options[OPTION_ANALYSIS] && !resume_mode && !transparent_mode;
       run_apply_end_reg <= run_options[OPTION_APPLY_END] && !diagnosis && !transparent_mode;
       run_transparent_reg <= transparent_mode;
+      run_ecc_reg <= ecc_mode;
     end
   end
 
@@ -413,13 +429,14 @@ module cmb_seq_pass #(
       pass_predict_reg <= 1'b0;
       done_reg <= 1'b0;
       fail_reg <= 1'b0;
+      corrected_reg <= 1'b0;
       aborted_reg <= 1'b0;
       invalid_reg <= 1'b0;
       done_map_reg <= {COLLARS{1'b0}};
       fail_map_reg <= {COLLARS{1'b0}};
       invalid_map_reg <= {COLLARS{1'b0}};
       seq_sequential_reg <= 1'b0;
-      collar_fail_reg <= {COLLARS{1'b0}};
+      collar_uncorrectable_reg <= {COLLARS{1'b0}};
     end else begin
       state_reg <= state_next;
       count_reg <= count_next;
@@ -436,13 +453,14 @@ module cmb_seq_pass #(
       pass_predict_reg <= pass_predict_next;
       done_reg <= done_next;
       fail_reg <= fail_next;
+      corrected_reg <= corrected_next;
       aborted_reg <= aborted_next;
       invalid_reg <= invalid_next;
       done_map_reg <= done_map_next;
       fail_map_reg <= fail_map_next;
       invalid_map_reg <= invalid_map_next;
       seq_sequential_reg <= sequential_run;
-      collar_fail_reg <= collar_fail;
+      collar_uncorrectable_reg <= collar_uncorrectable;
     end
   end
 
@@ -475,10 +493,12 @@ module cmb_seq_pass #(
   assign run_analysis = run_analysis_reg;
   assign run_apply_end = run_apply_end_reg;
   assign run_transparent = run_transparent_reg;
+  assign run_ecc = run_ecc_reg;
   assign pass_predict = pass_predict_reg;
 
   assign status_done = done_reg || finishing;
   assign status_fail = fail_reg;
+  assign status_corrected = corrected_reg;
   assign status_aborted = aborted_reg;
   assign status_invalid = invalid_reg;
   assign done_map = done_map_reg;

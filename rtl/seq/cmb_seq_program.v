@@ -22,6 +22,7 @@ module cmb_seq_program #(
 
     input [ 1:0] program_select,
     input        transparent_mode,
+    input        ecc_mode,
     input [ 5:0] user_length,
     input [23:0] pause0,
     input [23:0] pause1,
@@ -144,7 +145,8 @@ module cmb_seq_program #(
           0: value = cmb_type_row_bits(mem_type);
           1: value = cmb_type_col_bits(mem_type);
           2: value = cmb_type_bank_bits(mem_type);
-          default: value = cmb_type_bit_mask(mem_type);
+          3: value = cmb_type_bit_mask(mem_type);
+          default: value = cmb_type_ecc(mem_type);
         endcase
         collar_shape_table[slot*4+:4] = value[3:0];
       end
@@ -156,6 +158,7 @@ module cmb_seq_program #(
   localparam [COLLARS*4-1:0] COLLAR_COL_BITS = collar_shape_table(GROUP, 1);
   localparam [COLLARS*4-1:0] COLLAR_BANK_BITS = collar_shape_table(GROUP, 2);
   localparam [COLLARS*4-1:0] COLLAR_BIT_MASK = collar_shape_table(GROUP, 3);
+  localparam [COLLARS*4-1:0] COLLAR_ECC = collar_shape_table(GROUP, 4);
 
   // Store write stage
   // We hold the port write here for a cycle before it reaches the store,
@@ -552,7 +555,8 @@ module cmb_seq_program #(
           && (column_strides_reg >> col_bits) == {STRIDES{1'b0}}
           && (bank_strides_reg >> bank_bits) == {STRIDES{1'b0}}
           && !(masked_used_reg && COLLAR_BIT_MASK[collar*4] == 1'b0)
-          && !(transparent_mode && !transparent_ok);
+          && !(transparent_mode && !transparent_ok)
+          && !(ecc_mode && (COLLAR_ECC[collar*4] == 1'b0 || masked_used_reg));
     end
   end
 

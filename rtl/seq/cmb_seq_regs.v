@@ -27,6 +27,7 @@ module cmb_seq_regs #(
     input status_aborted,
     input status_invalid,
     input status_stalled,
+    input status_corrected,
     input [3:0] status_collar,
     input [2:0] status_type,
     input [COLLARS-1:0] done_map,
@@ -44,6 +45,7 @@ module cmb_seq_regs #(
     output sequential_mode,
     output [4:0] run_options,
     output transparent_mode,
+    output ecc_mode,
     output [COLLARS-1:0] collar_enable,
     output [5:0] user_length,
     output [23:0] pause0,
@@ -117,8 +119,8 @@ module cmb_seq_regs #(
   localparam [2:0] REG_STATUS = 3'd1;
   localparam [2:0] REG_SIGNATURE = 3'd4;
   localparam [2:0] REG_RESOURCE = 3'd5;
-  localparam [2:0] REG_INVALID = 3'd7;
-  localparam integer RUN_CFG_W = 9;
+  localparam [2:0] REG_ECC = 3'd7;
+  localparam integer RUN_CFG_W = 10;
 
   reg [RUN_CFG_W-1:0] run_cfg_reg;
   reg [COLLARS-1:0] collar_enable_reg;
@@ -193,10 +195,11 @@ module cmb_seq_regs #(
   wire ring_request_start = wdata[9];
   wire ring_request_write = wdata[8];
   wire ring_register_writable = ring_request_register == REG_STATUS
-      || ring_request_register == REG_SIGNATURE || ring_request_register == REG_RESOURCE;
+      || ring_request_register == REG_SIGNATURE || ring_request_register == REG_RESOURCE
+      || ring_request_register == REG_ECC;
   // A write to EXEC_STATUS, DIAGNOSIS or PREDICTION fails like a register
   // number out of range, so it leaves RING_CTRL.error alone
-  wire ring_register_bad = ring_request_register == 3'd0 || ring_request_register == REG_INVALID
+  wire ring_register_bad = ring_request_register == 3'd0
       || (ring_request_write && !ring_register_writable);
   wire ring_collar_missing = !COLLAR_PRESENT[ring_request_collar];
   wire ring_request_bad = ring_register_bad || ring_collar_missing;
@@ -217,7 +220,8 @@ module cmb_seq_regs #(
     9'd0,
     status_type,
     status_collar,
-    7'd0,
+    6'd0,
+    status_corrected,
     status_stalled,
     syn_overflow,
     log_overflow,
@@ -429,6 +433,7 @@ module cmb_seq_regs #(
   assign sequential_mode = run_cfg_reg[2];
   assign run_options = run_cfg_reg[7:3];
   assign transparent_mode = run_cfg_reg[8];
+  assign ecc_mode = run_cfg_reg[9];
   assign collar_enable = collar_enable_reg;
   assign user_length = length_reg;
   assign pause0 = pause0_reg;

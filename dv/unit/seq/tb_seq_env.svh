@@ -51,16 +51,19 @@ class tb_seq_env #(
   // Configuration
   task automatic configure(input int program_index, input bit run_sequential, input int enable,
                            input int pause0 = 0, input int pause1 = 0, input int pause2 = 0,
-                           input bit run_transparent = 0, input logic [4:0] options = 0);
+                           input bit run_transparent = 0, input logic [4:0] options = 0,
+                           input bit run_ecc = 0);
     program_select = program_index;
     sequential = run_sequential;
     transparent = run_transparent;
+    ecc = run_ecc;
     run_options = options;
     collar_enable = enable & COLLAR_MASK;
     pause[0] = pause0;
     pause[1] = pause1;
     pause[2] = pause2;
-    reg_write(RUN_CFG, {23'd0, run_transparent, options, run_sequential, 2'(program_index)});
+    reg_write(RUN_CFG, {22'd0, run_ecc, run_transparent, options, run_sequential,
+                        2'(program_index)});
     reg_write(COLLAR_EN, enable);
     reg_write(PAUSE0, pause0);
     reg_write(PAUSE0 + 4, pause1);
@@ -122,6 +125,8 @@ class tb_seq_env #(
     check(status[3] == (abort_cycle >= 0), "SEQ_STATUS.aborted");
     check(status[4] == (expected_invalid != 0), "SEQ_STATUS.invalid");
     check(status[5] == (program_reads() > 64), "SEQ_STATUS.truncated");
+    check(status[9] == expect_corrected, $sformatf("SEQ_STATUS.corrected %0d, expected %0d",
+                                                   status[9], expect_corrected));
     // The collar field is defined for sequential runs only
     if (passes.size() > 0 && abort_cycle < 0) begin
       check(status[22:20] == 3'(passes[pass_index].mem_type), "SEQ_STATUS.type");
@@ -271,15 +276,16 @@ class tb_seq_env #(
           ) * banks_of(passes[0].mem_type) + 16 * 53, "pause slot count");
   endtask
 
-  // An element of k operations on type A spans k x N issue cycles
-  task automatic test_timing();
+  // An element of k operations on type A spans k x N issue cycles, also in
+  // an ECC run
+  task automatic test_timing(input bit run_ecc = 0);
     int span;
     if (GROUP > 1) return;
     write_element(0, 24'h000003, 32'h0000_0752);
     write_element(1, 24'h000014, 32'h0000_2755);
     write_element(2, 24'h000002, 32'h0000_0075);
     write_length(3);
-    configure(2, 0, 16'h000F);
+    configure(2, 0, 16'h000F, 0, 0, 0, 0, 0, run_ecc);
     measure_element = 1;
     run_checked();
     span = measure_last - measure_first + 1;
@@ -370,7 +376,7 @@ class tb_seq_env #(
     int read_only_a = 3 % COLLARS;
     int read_only_b = 12 % COLLARS;
     for (int c = 0; c < COLLARS; c++) begin
-      for (int r = 1; r <= 6; r++) begin
+      for (int r = 1; r <= 7; r++) begin
         ring_value[c][r] = {$urandom, $urandom} & (REG_LENGTH[r] == 64 ? '1
           : (64'd1 << REG_LENGTH[r]) - 1);
       end
@@ -379,7 +385,7 @@ class tb_seq_env #(
     // Reads of every register of a few collars, and SELECT left on the collar
     for (int k = 0; k < 6; k++) begin
       int c = k == 0 ? 0 : k == 1 ? COLLARS - 1 : $urandom_range(0, COLLARS - 1);
-      for (int r = 1; r <= 6; r++) begin
+      for (int r = 1; r <= 7; r++) begin
         ring_access(c, r, 0, 0);
         reg_read(RING_DATA_LO, low);
         reg_read(RING_DATA_HI, high);
@@ -408,12 +414,22 @@ class tb_seq_env #(
     ring_access(0, 1, 1, data);
     check(ring_value[0][1] == data, "STATUS write");
 
+    // A write to ECC clears it
+    begin
+      int c = $urandom_range(0, COLLARS - 1);
+      ring_access(c, 7, 1, 64'hFFFF_FFFF_FFFF_FFFF);
+      check(ring_value[c][7] == 0, "ECC write");
+      ring_access(c, 7, 0, 0);
+      reg_read(RING_DATA_LO, low);
+      reg_read(RING_DATA_HI, high);
+      check({high, low} == 0, "ECC read after its write");
+    end
+
     // Read-only registers, then bad starts and writes while busy
     ring_read_only_write(read_only_a, 2);
     ring_read_only_write(read_only_b, 3);
     ring_read_only_write(read_only_a, 6);
     reg_write(RING_CTRL, (1 << 9) | (0 << 4) | read_only_a, 1);
-    reg_write(RING_CTRL, (1 << 9) | (7 << 4) | read_only_a, 1);
     reg_write(RING_CTRL, (1 << 9) | (2 << 4) | read_only_a);
     reg_write(RING_CTRL, (1 << 9) | (2 << 4) | 4, 1);
     reg_write(RING_DATA_LO, 0, 1);
@@ -468,6 +484,9 @@ class tb_seq_env #(
         check(ring_value[9][4] == data, "refused ring write changed the register");
         ring_access(9, 1, 1, 64'h40, 1);
         ring_access(9, 5, 1, 64'h40, 1);
+        data = ring_value[9][7];
+        ring_access(9, 7, 1, 64'h0, 1);
+        check(ring_value[9][7] == data, "refused ECC write cleared the register");
         ring_access(GROUP <= 1 ? 4 : 15, 4, 1, 64'h5A5A, 0);
         check(ring_value[GROUP<=1?4 : 15][4] == 64'h5A5A, "ring write to a disabled collar");
         ring_read_only_write(9, 2);
@@ -503,6 +522,9 @@ class tb_seq_env #(
         check(ring_value[0][4] == data, "refused ring write changed the register");
         ring_access(0, 1, 1, 64'h40, 1);
         ring_access(0, 5, 1, 64'h40, 1);
+        data = ring_value[0][7];
+        ring_access(0, 7, 1, 64'h0, 1);
+        check(ring_value[0][7] == data, "refused ECC write cleared the register");
         if (COLLARS > 1) begin
           ring_access(spare, 4, 1, 64'h5A5A, 0);
           check(ring_value[spare][4] == 64'h5A5A, "ring write to a disabled collar");
@@ -555,7 +577,7 @@ class tb_seq_env #(
     // Field checks
     reg_write(RUN_CFG, 3, 1);
     reg_write(RUN_CFG, 32'hFFFF_FF02);
-    reg_expect(RUN_CFG, 32'h0000_0102);
+    reg_expect(RUN_CFG, 32'h0000_0302);
     reg_write(RUN_CFG, 0);
     reg_write(PROG_LENGTH, 0, 1);
     reg_write(PROG_LENGTH, 33, 1);
@@ -862,6 +884,202 @@ class tb_seq_env #(
     check_transparent_counts();
   endtask
 
+  // ECC runs
+
+  // Collars that hold codewords (A, B, D) and a few that do not
+  function automatic int ecc_enable();
+    if (COLLARS < 16) return COLLAR_MASK;
+    return GROUP <= 1 ? 16'h0FF0 : GROUP == 2 ? 16'h03FF : 16'h8181;
+  endfunction
+
+  function automatic int words_of(int t);
+    return banks_of(t) * rows_of(t) * cols_of(t);
+  endfunction
+
+  task automatic test_ecc_regs();
+    logic [31:0] value;
+    reg_expect(RUN_CFG, 32'h0);
+    reg_write(RUN_CFG, 32'h0000_0202);
+    reg_expect(RUN_CFG, 32'h0000_0202);
+    reg_write(RUN_CFG, 32'hFFFF_FE01);
+    reg_expect(RUN_CFG, 32'h0000_0201);
+    reg_write(RUN_CFG, 32'h0000_0301);
+    reg_expect(RUN_CFG, 32'h0000_0301);
+    reg_write(RUN_CFG, 32'h0000_0203, 1);
+    reg_expect(RUN_CFG, 32'h0000_0301);
+    reg_write(RUN_CFG, 32'h0000_0001);
+    reg_expect(RUN_CFG, 32'h0000_0001);
+    reg_read(SEQ_STATUS, value);
+    check(value[9] == 0, "SEQ_STATUS.corrected after reset");
+
+    // Locked by the scheduler
+    reg_write(RUN_CFG, 32'h0000_0200);
+    vif.cfg_locked <= 1;
+    @(posedge vif.clk);
+    reg_write(RUN_CFG, 32'h0000_0000, 1);
+    reg_write(RUN_CFG, 32'h0000_0201, 1);
+    vif.cfg_locked <= 0;
+    @(posedge vif.clk);
+    reg_expect(RUN_CFG, 32'h0000_0200);
+
+    // Locked by the sequencer's own run, which keeps run_ecc to its end
+    configure(0, 0, ecc_enable(), 0, 0, 0, 0, 0, 1);
+    fork
+      run_checked();
+      begin
+        repeat (30) @(posedge vif.clk);
+        vif.cfg_locked <= 0;
+        reg_write(RUN_CFG, 32'h0000_0000, 1);
+        check(vif.run_ecc, "run_ecc during the run");
+        vif.cfg_locked <= 1;
+      end
+    join
+    reg_expect(RUN_CFG, 32'h0000_0200);
+    check(vif.run_ecc, "run_ecc after the run");
+    configure(0, 0, ecc_enable());
+    run_checked();
+    check(!vif.run_ecc, "run_ecc after an ordinary run");
+  endtask
+
+  // Rule 5 leaves only types A, B and D, and rule 6 nothing when the program
+  // masks
+  task automatic test_ecc_invalid();
+    logic [15:0] no_code = 0;
+    for (int c = 0; c < COLLARS; c++) begin
+      if (!(type_of(c) == 0 || type_of(c) == 1 || type_of(c) == 3)) no_code[c] = 1;
+    end
+    for (int variant = 0; variant < 2; variant++) begin
+      configure(0, variant, COLLAR_MASK, 0, 0, 0, 0, 0, 1);
+      run_checked();
+      check(expected_invalid == no_code, $sformatf("ECC March C-: invalid %h, expected %h",
+                                                   expected_invalid, no_code));
+      if (GROUP <= 1 && COLLARS == 16) begin
+        check(expected_invalid == 16'hFF00 && passes.size() == (variant ? 8 : 2),
+              "group 0 ECC passes");
+      end
+      if (GROUP == 3) check(passes.size() == 0, "group 3 ECC run has a pass");
+    end
+
+    // A masked read after a masked write, valid on A, B and D without ECC
+    write_element(0, 24'h000002, 32'h0000_0D08);
+    write_element(1, 24'h000011, 32'h0000_0005);
+    write_length(2);
+    configure(2, 0, ecc_enable(), 0, 0, 0, 0, 0, 1);
+    run_checked();
+    check(passes.size() == 0 && expected_invalid == 16'(collar_enable), "ECC masked program");
+    configure(2, 1, ecc_enable());
+    run_checked();
+    if (GROUP <= 2) check(passes.size() > 0, "masked program without ECC");
+
+    // Transparent ECC runs add the polarity rules
+    configure(0, 0, ecc_enable(), 0, 0, 0, 1, 0, 1);
+    run_checked();
+    check(expected_invalid == (no_code & 16'(collar_enable)), "transparent ECC March C-");
+    write_element(0, 24'h000002, 32'h0000_0025);
+    write_length(1);
+    configure(2, 0, ecc_enable(), 0, 0, 0, 1, 0, 1);
+    run_checked();
+    check(passes.size() == 0 && expected_invalid == 16'(collar_enable),
+          "transparent ECC run ending at 1");
+  endtask
+
+  // SEQ_STATUS.fail, FAIL_MAP and ctrl_fail follow the uncorrectable lines,
+  // and a read that fails without them sets SEQ_STATUS.corrected
+  task automatic test_ecc_outcome();
+    bit has_code = 0;
+    for (int c = 0; c < COLLARS; c++) begin
+      if (type_of(c) == 0 || type_of(c) == 1 || type_of(c) == 3) has_code = 1;
+    end
+
+    ecc_fail_mode = 1;
+    configure(0, 0, ecc_enable(), 0, 0, 0, 0, 0, 1);
+    run_checked();
+    if (has_code) check(expect_corrected && !expect_fail, "no corrected read in a corrected run");
+    ecc_fail_mode = 2;
+    run_checked();
+    if (has_code) check(!expect_corrected && expect_fail, "no failing read in a failing run");
+
+    // Mixed, where some collars only correct
+    ecc_fail_mode = 0;
+    for (int variant = 0; variant < 2; variant++) begin
+      configure(0, variant, ecc_enable(), 0, 0, 0, 0, 0, 1);
+      run_checked();
+      $display("group %0d: ECC run corrected %0d failed %0d FAIL_MAP %h", GROUP,
+               expect_corrected, expect_fail, expect_fail_map);
+    end
+
+    // An ordinary run clears corrected, and a transparent ECC run grades
+    // reads and signature checks alike
+    configure(0, 0, ecc_enable());
+    run_checked();
+    configure(0, 0, ecc_enable(), 0, 0, 0, 1, 0, 1);
+    run_checked();
+    configure(0, 1, ecc_enable(), 0, 0, 0, 1, 0, 1);
+    run_checked();
+  endtask
+
+  // tb_grade marks the first reads of repeat 0 of the first element with
+  // reads, once per address, in the test pass only
+  task automatic check_grades();
+    int expected = 0;
+    foreach (passes[i]) if (passes[i].kind == PASS_TEST) expected += words_of(passes[i].mem_type);
+    check(grade_count == expected, $sformatf("%0d graded reads, expected %0d", grade_count,
+                                             expected));
+  endtask
+
+  task automatic test_ecc_grade();
+    configure(0, 0, ecc_enable(), 0, 0, 0, 1, 0, 1);
+    run_checked();
+    check_grades();
+    configure(0, 1, ecc_enable(), 0, 0, 0, 1, 0, 1);
+    run_checked();
+    check_grades();
+
+    // A leading pure pause, then (r0,w1,r1,w0) three times, then elements
+    // with reads that are not graded
+    write_element(0, 24'h020000 | (24'd1 << 19), 32'h0);
+    write_element(1, 24'h020004 | (24'd2 << 19), 32'h0000_0725);
+    write_element(2, 24'h000001, 32'h0000_0005);
+    write_element(3, 24'h000012, 32'h0000_0025);
+    write_element(4, 24'h000002, 32'h0000_0007);
+    write_length(5);
+    program_select = 2;
+    check(transparent_ok(), "graded program breaks the polarity rules");
+    configure(2, 0, ecc_enable(), 7, 0, 0, 1, 0, 1);
+    run_checked();
+    check_grades();
+    if (passes.size() > 0) check(grade_element == 1, "graded element");
+    configure(2, 1, ecc_enable(), 7, 0, 0, 1, 0, 1);
+    run_checked();
+    check_grades();
+
+    // The same runs without ECC, or not transparent, grade nothing
+    configure(2, 0, ecc_enable(), 7, 0, 0, 1);
+    run_checked();
+    check(grade_count == 0, "graded read without ECC");
+    configure(2, 0, ecc_enable(), 7, 0, 0, 0, 0, 1);
+    run_checked();
+    check(grade_count == 0, "graded read in an ordinary ECC run");
+  endtask
+
+  task automatic test_ecc_random();
+    for (int run = 0; run < 6; run++) begin
+      int pauses[3];
+      for (int p = 0; p < 3; p++) pauses[p] = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 50);
+      ecc_fail_mode = $urandom_range(0, 2);
+      if (run % 2 == 0) random_program(run % 4 == 2);
+      else random_transparent_program();
+      // Rule 6 would leave most programs without a pass
+      if (run % 4 == 0) begin
+        for (int e = 0; e < user_length; e++) write_element(e, user_cfg[e], user_ops[e] & ~32'h8888_8888);
+      end
+      configure(2, $urandom_range(0, 1), random_enable(), pauses[0], pauses[1], pauses[2], run % 2,
+                0, 1);
+      run_checked();
+      if (transparent) check_transparent_counts();
+    end
+  endtask
+
   task automatic test_reset();
     logic [31:0] value;
     bit error;
@@ -919,6 +1137,8 @@ class tb_seq_env #(
     program_select = 0;
     sequential = 0;
     transparent = 0;
+    ecc = 0;
+    ecc_fail_mode = 0;
     run_options = 0;
     collar_enable = 16'hFFFF;
     user_length = 1;
@@ -952,6 +1172,12 @@ class tb_seq_env #(
       "invalid": test_invalid();
       "pause": test_pause();
       "timing": test_timing();
+      "ecc_timing": test_timing(1);
+      "ecc_regs": test_ecc_regs();
+      "ecc_invalid": test_ecc_invalid();
+      "ecc_outcome": test_ecc_outcome();
+      "ecc_grade": test_ecc_grade();
+      "ecc_random": test_ecc_random();
       "abort": test_abort();
       "credit": test_credit();
       "ring": test_ring();

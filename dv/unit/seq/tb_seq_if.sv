@@ -36,6 +36,7 @@ interface tb_seq_if #(
   logic [3:0] tb_repeat;
   logic tb_first;
   logic tb_sigcheck;
+  logic tb_grade;
   logic run_start;
   logic run_logging;
   logic run_drop;
@@ -44,6 +45,7 @@ interface tb_seq_if #(
   logic run_analysis;
   logic run_apply_end;
   logic run_transparent;
+  logic run_ecc;
   logic pass_predict;
   logic program_long;
   logic [15:0] collar_test;
@@ -56,6 +58,8 @@ interface tb_seq_if #(
   logic fail_flag;
   logic [W-1:0] fail_bits;
   logic [15:0] collar_fail;
+  logic fail_uncorrectable;
+  logic [15:0] collar_uncorrectable;
   logic [1:0] credit_return;
   logic credit_hold;
   logic [1:0] held_return;

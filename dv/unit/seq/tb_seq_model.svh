@@ -80,6 +80,7 @@ class tb_seq_model #(
   int program_select;
   bit sequential;
   bit transparent;
+  bit ecc;
   logic [4:0] run_options;
   int collar_enable;
   int user_length;
@@ -143,10 +144,14 @@ class tb_seq_model #(
     prog_length = program_select == 0 ? 6 : program_select == 1 ? 10 : user_length;
   endfunction
 
-  // Validity rules, from the program and the collar's shape
+  // Validity rules, from the program and the collar's shape. An ECC run
+  // needs codewords (types A, B and D) and no masked operation.
   function automatic bit collar_valid(int collar);
     int t = type_of(collar);
+    logic [16:0] summary = program_summary();
     if (transparent && !transparent_ok()) return 0;
+    if (ecc && !(t == 0 || t == 1 || t == 3)) return 0;
+    if (ecc && summary[2]) return 0;
     load_program();
     for (int e = 0; e < prog_length; e++) begin
       logic [23:0] cfg = prog_cfg[e];
@@ -291,6 +296,7 @@ class tb_seq_model #(
     logic loggable;
     logic [3:0] need;
     logic first;
+    logic grade;
     logic sigcheck;
   } slot_t;
 
@@ -309,8 +315,10 @@ class tb_seq_model #(
     int count;
   } pass_t;
 
-  // Slots of every pass of the run, back to back
+  // Slots of every pass of the run, back to back. The graded element of an
+  // ECC test pass is the first in program order with a read.
   slot_t slots[$];
+  int grade_element;
   pass_t passes[$];
   logic [15:0] expected_test;
   logic [15:0] expected_invalid;
@@ -330,6 +338,11 @@ class tb_seq_model #(
     pass.kind = kind;
     pass.active = active;
     pass.first = slots.size();
+    grade_element = -1;
+    for (int e = 0; e < prog_length && grade_element < 0; e++) begin
+      if (kind != PASS_ORDINARY && program_select == 0 && e == 0) continue;
+      for (int j = 0; j < int'(prog_cfg[e][3:0]); j++) if (prog_ops[e][4*j]) grade_element = e;
+    end
     for (int e = 0; e < prog_length; e++) begin
       logic [23:0] cfg = prog_cfg[e];
       logic [31:0] ops = prog_ops[e];
@@ -376,6 +389,7 @@ class tb_seq_model #(
             s.loggable = cfg[23] && nibble[0] && nibble[2];
             s.need = j == 0 ? need : 0;
             s.first = kind != PASS_ORDINARY && j == 0;
+            s.grade = kind == PASS_TEST && ecc && e == grade_element && r == 0 && j == 0;
             s.sigcheck = 0;
             slots.push_back(s);
           end
@@ -479,12 +493,32 @@ class tb_seq_model #(
     end
   endfunction
 
+  // ECC grading of a failing read: mixed (0), every read corrected (1) or
+  // every read uncorrectable (2). In mixed mode some collars only ever
+  // correct, so FAIL_MAP leaves them out.
+  int ecc_fail_mode;
+
+  function automatic logic [15:0] uncorrectable_of(input logic [15:0] failing, input int element,
+                                                   input int operation, input int repeat_index,
+                                                   input int bank, input int row, input int col);
+    logic [15:0] result = 0;
+    if (!ecc || ecc_fail_mode == 2) return failing;
+    if (ecc_fail_mode == 1) return 0;
+    for (int c = 0; c < COLLARS; c++) begin
+      if (failing[c] && mix(fail_seed ^ (c * 613)) % 2 == 0) begin
+        result[c] = op_hash(c, element, operation, repeat_index, bank, row, col) / FAIL_RATE % 2;
+      end
+    end
+    return result;
+  endfunction
+
   // Fail return schedule, indexed by cycle
+  logic [15:0] uncorrectable_schedule[int];
   logic [15:0] fail_schedule[int];
   logic [W-1:0] fail_bits_schedule[int];
 
   // Ring model
-  int REG_LENGTH[8] = '{1, 16, 64, 64, 32, 64, 32, 1};
+  int REG_LENGTH[8] = '{1, 16, 64, 64, 32, 64, 32, 64};
   logic [63:0] ring_value[16][8];
   bit select_hold[16];
   int ring_commands;
@@ -494,7 +528,7 @@ class tb_seq_model #(
   logic [63:0] data_path[16];
 
   function automatic bit ring_selected(int c, int reg_index);
-    return select_hold[c] && reg_index >= 1 && reg_index <= 6;
+    return select_hold[c] && reg_index >= 1 && reg_index <= 7;
   endfunction
 
   function automatic logic [63:0] length_mask(int length);
@@ -535,6 +569,10 @@ class tb_seq_model #(
               && !vif.collar_test[c]) begin
                 ring_value[c][vif.ring_reg] = data_path[c] & length_mask(REG_LENGTH[vif.ring_reg]);
               end
+              // A write to ECC clears it, whatever the data
+              if (select_hold[c] && vif.ring_reg == 7 && !vif.collar_test[c]) begin
+                ring_value[c][7] = 0;
+              end
               select_hold[c] = select_stage[c];
             end
             default: begin
@@ -565,6 +603,8 @@ class tb_seq_model #(
   int model_slots;
   int last_pass_slots;
   bit expect_fail;
+  bit expect_corrected;
+  int grade_count;
   bit expect_logging;
   bit expect_long;
   logic [15:0] expect_fail_map;
@@ -606,6 +646,7 @@ class tb_seq_model #(
     shadow_queue = {};
     fail_schedule.delete();
     fail_bits_schedule.delete();
+    uncorrectable_schedule.delete();
     active_now = 0;
     run_ended  = 0;
   endtask
@@ -625,9 +666,12 @@ class tb_seq_model #(
       vif.fail_flag   <= fail_schedule.exists(t + 1) ? |fail_schedule[t+1] : 1'b0;
       vif.collar_fail <= fail_schedule.exists(t + 1) ? fail_schedule[t+1] : 16'd0;
       vif.fail_bits   <= fail_bits_schedule.exists(t + 1) ? fail_bits_schedule[t+1] : '0;
+      vif.fail_uncorrectable <= fail_schedule.exists(t + 1) ? |uncorrectable_schedule[t+1] : 1'b0;
+      vif.collar_uncorrectable <= fail_schedule.exists(t + 1) ? uncorrectable_schedule[t+1] : 16'd0;
       if (fail_schedule.exists(t)) begin
         fail_schedule.delete(t);
         fail_bits_schedule.delete(t);
+        uncorrectable_schedule.delete(t);
       end
 
       // The issue register clears at the first edge in reset
@@ -659,6 +703,7 @@ class tb_seq_model #(
           got.loggable = expect_slot.loggable;
           got.need = expect_slot.need;
           got.first = vif.tb_first;
+          got.grade = vif.tb_grade;
           if (got != expect_slot) begin
             fail_check($sformatf(
                        "cycle %0d pass %0d slot %0d: bus %p, expected %p",
@@ -674,6 +719,7 @@ class tb_seq_model #(
           begin
             shadow_t shadow;
             logic [15:0] failing;
+            logic [15:0] uncorrectable;
             logic [W-1:0] bits;
             bit flag;
             int latency = current_latency();
@@ -684,6 +730,8 @@ class tb_seq_model #(
               bits = '0;
             end
             flag = failing != 0;
+            uncorrectable = uncorrectable_of(failing, vif.tb_element, vif.tb_operation,
+                                             vif.tb_repeat, vif.tb_bank, vif.tb_row, vif.tb_col);
             shadow.due = t + 4 + latency;
             shadow.slot = expect_slot;
             shadow.test_cycle = expect_cycle;
@@ -693,8 +741,10 @@ class tb_seq_model #(
             if (flag) begin
               fail_schedule[t+3+latency] = failing;
               fail_bits_schedule[t+3+latency] = bits;
-              expect_fail = 1;
-              expect_fail_map |= failing;
+              uncorrectable_schedule[t+3+latency] = uncorrectable;
+              if (uncorrectable != 0) expect_fail = 1;
+              else expect_corrected = 1;
+              expect_fail_map |= uncorrectable;
             end
           end
         end
@@ -704,6 +754,8 @@ class tb_seq_model #(
               "cycle %0d: tb_sigcheck %0d, expected %0d", t, vif.tb_sigcheck, expect_sigcheck));
         check(!(vif.tb_sigcheck && vif.tb_valid), $sformatf(
               "cycle %0d: tb_valid in a signature check", t));
+        check(!vif.tb_grade || vif.tb_valid, $sformatf("cycle %0d: tb_grade without tb_valid", t));
+        if (vif.tb_grade) grade_count++;
         if (vif.tb_sigcheck && expect_sigcheck) begin
           logic [15:0] failing = 0;
           for (int c = 0; c < COLLARS; c++) begin
@@ -715,6 +767,7 @@ class tb_seq_model #(
           if (failing != 0) begin
             fail_schedule[t+3+current_latency()] = failing;
             fail_bits_schedule[t+3+current_latency()] = '0;
+            uncorrectable_schedule[t+3+current_latency()] = failing;
             expect_fail = 1;
             expect_fail_map |= failing;
           end
@@ -759,6 +812,8 @@ class tb_seq_model #(
           pass_end_due = -1;
           done_due = passes.size() == 0 ? t + 2 : -1;
           expect_fail = 0;
+          expect_corrected = 0;
+          grade_count = 0;
           expect_fail_map = 0;
           expect_done_map = expected_invalid;
           stall_count = 0;
@@ -830,6 +885,7 @@ class tb_seq_model #(
                     vif.run_apply_end));
               check(vif.run_transparent == transparent, $sformatf(
                     "cycle %0d: run_transparent %0d", t, vif.run_transparent));
+              check(vif.run_ecc == ecc, $sformatf("cycle %0d: run_ecc %0d", t, vif.run_ecc));
             end
           end else if (t > start_cycle) begin
             check(vif.collar_test == 0 && vif.collar_active == 0, $sformatf(
