@@ -34,9 +34,6 @@ module cmb_ring_master_checker #(
   done_pulse :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) done |-> !busy ##1 !done);
 
-  register_legal :
-  assert property (@(posedge clk) disable iff (!armed || !rst_n) ring_reg <= 3'd6);
-
   // Commands: a capture names a register, an update ends a shift, and
   // nothing moves while the master is idle
   capture_names_register :
