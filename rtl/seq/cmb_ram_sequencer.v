@@ -1,12 +1,12 @@
 // RAM sequencer of one collar group. It runs the selected March program on
 // the group's enabled collars in passes, one operation a cycle on the test
 // bus, and takes the collars' compare results both ORed and one bit per
-// collar. The outcome of the run (SEQ_STATUS.fail, FAIL_MAP, ctrl_fail)
-// follows the uncorrectable lines, and the datalog side the fail line. Its parts are the register block, the microcode
-// store, the run and pass control, the issue stage and the collar ring
-// master. LOG_DEPTH 0 takes the group's datalog depth from the memory map.
-// A group of fewer than 16 collars holds the first COLLARS of its row of the
-// inventory, and one collar is the dedicated case.
+// collar. The run's outcome follows the uncorrectable lines, and the datalog
+// side the fail line. Its parts are the register block, the microcode store,
+// the run and pass control, the issue stage and the collar ring master.
+// LOG_DEPTH 0 takes the group's datalog depth from the memory map. A group of
+// fewer than 16 collars holds the first COLLARS of its row of the inventory,
+// and one collar is the dedicated case.
 module cmb_ram_sequencer #(
     parameter integer GROUP = 0,
     parameter integer COLLARS = 16,
