@@ -6,6 +6,7 @@
   localparam int REG_SIGNATURE = 4;
   localparam int REG_RESOURCE = 5;
   localparam int REG_PREDICTION = 6;
+  localparam int REG_ECC = 7;
 
   localparam int DLOG_WORDS = 8;
   localparam bit [15:0] ALL_COLLARS = 16'((1 << COLLARS) - 1);
@@ -564,6 +565,8 @@
                                            repair.registers[repair_index(GROUP, c)] : '0));
       ring_read(c, REG_STATUS, wide);
       check($sformatf("STATUS collar %0d after reset", c), wide, 0);
+      ring_read(c, REG_ECC, wide);
+      check($sformatf("ECC collar %0d after reset", c), wide, 0);
     end
 
     // A failing run sets STATUS, and a STATUS clear takes it back. During
@@ -581,6 +584,10 @@
     check("STATUS write in a run, error", error, 1);
     read_reg(RING_CTRL, ctrl);
     check("RING_CTRL after a refused start", ctrl[17:16], 2'b10);
+    ring_start(COLLARS - 1, REG_ECC, 1, error);
+    check("ECC write in a run, error", error, 1);
+    read_reg(RING_CTRL, ctrl);
+    check("RING_CTRL after a refused ECC write", ctrl[17:16], 2'b10);
     foreach (missing[k]) begin
       ring_start(missing[k], REG_SIGNATURE, 0, error);
       check($sformatf("read start of missing collar %0d, error", missing[k]), error, 1);
@@ -607,6 +614,13 @@
       check($sformatf("EXEC_STATUS collar %0d after clear", c), wide, model.collars[c].exec_word());
       ring_read(c, REG_DIAG, wide);
       check($sformatf("DIAGNOSIS collar %0d after clear", c), wide, model.collars[c].diag_word());
+
+      // An ordinary run leaves ECC alone, and a write of any data clears it
+      ring_read(c, REG_ECC, wide);
+      check($sformatf("ECC collar %0d after an ordinary run", c), wide, 0);
+      ring_write(c, REG_ECC, {$urandom, $urandom});
+      ring_read(c, REG_ECC, wide);
+      check($sformatf("ECC collar %0d after a write", c), wide, 0);
     end
 
     // Missing collars after the run too
