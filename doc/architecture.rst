@@ -309,6 +309,63 @@ the words of the collar in test partly complemented, and its STATUS
 ``altered`` bit stays set to say so. A reset in mid-run clears the status
 along with everything else, and software sees the reset itself.
 
+ECC runs
+~~~~~~~~
+
+Types A, B and D hold SECDED codewords, 64 data and 8 check bits of a
+(72,64) Hsiao code in every 72-bit slice, two slices on type A. The SoC's
+encoder and decoder sit on the functional side of the collar, so an ordinary
+run drives the stored bits raw. That remains the default and the
+manufacturing test, because it reaches every cell with the physical
+backgrounds. An ECC run (``RUN_CFG.ecc``) instead writes and expects
+codewords and tells software what the decoder would have made of each
+failing read.
+
+ECC is a setting of the whole run. If one element wrote raw and the next read
+through the code, a fault-free memory would fail: raw all ones carries check
+bits 8'hFF, and the code gives all-ones data 8'h00. For the same reason a
+masked operation makes an ECC run invalid for every collar, and types C, E, F
+and G, which hold no codewords, are invalid in it.
+
+On the write path the collar takes each slice's 64 data bits from the
+background and replaces the check-bit positions with the encoder's output in
+front of the input register. That is one XOR tree of up to 27 inputs per
+check bit and no new stage. For reads we could encode the regenerated
+expected word in the compare cycle, but on type D the array access already
+sits in that cycle. So the compare line encodes the expected check bits one
+stage earlier from the descriptor it already holds and carries 8 bits per
+slice into the compare stage, which only substitutes them.
+
+The expected word is a codeword, so the decoder's outcome follows from the
+error vector ``e`` alone. A slice with no error bit is clean, one error bit is
+corrected, and two or more fail (three may mis-correct in the SoC, and we
+still call them failing). The compare stage adds a two-or-more reduction per
+slice beside the any-bit reduction it already had. The fail line keeps its
+meaning of any error bit, because the datalog and its credits are built on
+it: a corrected read in a diagnosis element still makes a record and keeps
+its credit until the record is popped. A second line, ``fail_uncorrectable``,
+returns beside it and decides the outcome of the run, and a read with the
+fail line high and that line low sets a corrected bit in the sequencer's and
+the collar's status. Both lines come from the compare register, so the fail
+return keeps its cycle and an ECC element keeps ``k x N + 6``.
+
+One stage after the compare register the collar computes the syndrome of
+each slice of the registered ``e``, off the compare path, and one stage later
+updates its ECC register in the ring: saturating counts of corrected and
+failing reads and the first event's slice, syndrome, class and logical
+address. The analysers and the records see ``e`` exactly as in a raw run.
+
+A transparent ECC run has a twist. The first read of an address has no
+expected word, and in the elements that read the complement its syndrome
+would always be 8'hFF. So only the first reads of the first element with
+reads are graded, in the test pass, and their syndrome is taken from the
+base, which is the word as found. A syndrome of zero is clean, one equal to a
+column of the matrix is a correctable latent error, and any other is an
+uncorrectable one. Latent errors count in the ECC register with a flag of
+their own and do not fail the run, because they live in the contents and not
+in the memory, and the base stays the raw word so the contents are still
+left exactly as found.
+
 Clocking and resets
 -------------------
 

@@ -810,8 +810,9 @@ Bits   +0   +1   +2   +3   +4   +5   +6   +7
 56-63  1F   3E   7C   F8   F1   E3   C7   8F
 ====== ==== ==== ==== ==== ==== ==== ==== ====
 
-Data bits 0 to 55 take the 56 columns of weight 3 in increasing order, and
-data bits 56 to 63 the eight rotations of 8'h1F. The 72 columns are distinct
+Data bits 0 to 55 take the 56 columns of weight 3, ordered by their set bit
+positions read lowest first (bits 0, 1, 2, then 0, 1, 3, up to 5, 6, 7), and
+data bits 56 to 63 take the eight rotations of 8'h1F. The 72 columns are distinct
 and of odd weight. The syndrome of a slice ``v`` is the XOR of the columns of
 its set bits, and the encoder sets the check bits so that a codeword's
 syndrome is 0:
@@ -848,9 +849,9 @@ check bits from the encoder, ``enc`` of those 64 data bits. The generated
 values of the check-bit positions are not used. A compare-enabled read
 expects the same encoded word, so a fault-free memory reads back exactly what
 it was written. For example, the solid background at polarity 1 writes all
-ones to the data bits of a type B word and 8'h00 to its check bits, and a
-checkerboard writes a codeword whose check bits follow from the row and
-column of the address.
+ones to the data bits of a word without inverted cells and 8'h00 to its check
+bits, and a checkerboard writes a codeword whose check bits follow from the
+row and column of the address.
 
 Error vector and classes
 ~~~~~~~~~~~~~~~~~~~~~~~~
