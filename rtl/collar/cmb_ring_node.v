@@ -1,12 +1,12 @@
 // Collar registers and their segment of the collar ring. A capture loads the
 // addressed register into the shift stage when this collar is selected, and
 // the one-bit bypass otherwise. An update writes STATUS, SIGNATURE or
-// RESOURCE from the shift stage, except while the collar is in test. The
-// lowest failing bit and the failing-bit count of DIAGNOSIS are derived in
-// two stages behind the compare register of the first failing read.
-// SIGNATURE is a CRC-32 of whole read words. The end of a prediction pass
-// moves it to PREDICTION, and the signature check of the test pass compares
-// the two.
+// RESOURCE from the shift stage, or clears ECC, except while the collar is in
+// test. The lowest failing bit and the failing-bit count of DIAGNOSIS are
+// derived in two stages behind the compare register of the first failing
+// read. SIGNATURE is a CRC-32 of whole read words. The end of a prediction
+// pass moves it to PREDICTION, and the signature check of the test pass
+// compares the two. Types A, B and D add the ECC register.
 module cmb_ring_node (
     clk,
     rst_n,
@@ -18,6 +18,7 @@ module cmb_ring_node (
     run_clear,
     run_invalid,
     run_transparent,
+    run_ecc,
     pass_done,
     pass_predict,
     op_received,
@@ -26,6 +27,7 @@ module cmb_ring_node (
     op_repeat,
     write_received,
     compare_fail,
+    compare_uncorrectable,
     check_fail,
     signature_feed,
     signature_flip,
@@ -36,6 +38,12 @@ module cmb_ring_node (
     compare_repeat,
     compare_address,
     fail_bits,
+    ecc_corrected,
+    ecc_failing,
+    ecc_slice,
+    ecc_syndrome,
+    ecc_latent,
+    ecc_address,
     repair_bundle,
     repair_state,
     resource_write,
@@ -48,6 +56,7 @@ module cmb_ring_node (
 
   localparam integer DATA_W = cmb_type_width(MEM_TYPE);
   localparam integer REPAIRABLE = cmb_type_repairable(MEM_TYPE);
+  localparam integer ECC = cmb_type_ecc(MEM_TYPE);
 
   // Ring commands and registers
   localparam [1:0] CMD_CAPTURE = 2'd1;
@@ -61,6 +70,7 @@ module cmb_ring_node (
   localparam [2:0] REG_SIGNATURE = 3'd4;
   localparam [2:0] REG_RESOURCE = 3'd5;
   localparam [2:0] REG_PREDICTION = 3'd6;
+  localparam [2:0] REG_ECC = 3'd7;
 
   localparam integer SHIFT_W = 64;
   localparam integer STATUS_W = 16;
@@ -74,6 +84,7 @@ module cmb_ring_node (
   localparam integer ELEMENTS = 32;
   localparam integer BIT_INDEX_W = 8;
   localparam integer REPAIR_LSB = 16;
+  localparam integer SYNDROME_W = 8;
 
   // Fail summary chunks
   localparam integer CHUNK_W = 16;
@@ -105,6 +116,9 @@ module cmb_ring_node (
   input run_clear;
   input run_invalid;
   input run_transparent;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input run_ecc;
+  /* verilator lint_on UNUSEDSIGNAL */
   input pass_done;
   input pass_predict;
 
@@ -115,6 +129,7 @@ module cmb_ring_node (
   input write_received;
 
   input compare_fail;
+  input compare_uncorrectable;
   input check_fail;
   input signature_feed;
   input signature_flip;
@@ -125,6 +140,16 @@ module cmb_ring_node (
   input [REPEAT_W-1:0] compare_repeat;
   input [CMB_LADDR_W-1:0] compare_address;
   input [DATA_W-1:0] fail_bits;
+
+  // Graded read two edges after its compare register, on types A, B and D
+  /* verilator lint_off UNUSEDSIGNAL */
+  input ecc_corrected;
+  input ecc_failing;
+  input ecc_slice;
+  input [SYNDROME_W-1:0] ecc_syndrome;
+  input ecc_latent;
+  input [CMB_LADDR_W-1:0] ecc_address;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   input [CMB_REPAIR_W-1:0] repair_bundle;
   input [1:0] repair_state;
@@ -148,6 +173,10 @@ module cmb_ring_node (
   reg pass_next;
   reg fail_reg;
   reg fail_next;
+  reg read_fail_reg;
+  reg read_fail_next;
+  reg corrected_reg;
+  reg corrected_next;
   reg invalid_reg;
   reg invalid_next;
   reg signature_fail_reg;
@@ -195,7 +224,7 @@ module cmb_ring_node (
   wire cmd_capture = ring_cmd == CMD_CAPTURE;
   wire cmd_shift = ring_cmd == CMD_SHIFT;
   wire cmd_update = ring_cmd == CMD_UPDATE;
-  wire reg_addressed = ring_reg >= REG_STATUS && ring_reg <= REG_PREDICTION;
+  wire reg_addressed = ring_reg != REG_SELECT;
   wire path_register = select_hold_reg && reg_addressed;
 
   // A register update needs this collar selected before the update, and is
@@ -214,9 +243,14 @@ module cmb_ring_node (
 
   // Register images
   // STATUS fail covers the signature check, while the fail fields of
-  // EXEC_STATUS and DIAGNOSIS keep to failing reads.
+  // EXEC_STATUS and DIAGNOSIS keep to failing reads. In an ECC run STATUS
+  // fail takes only uncorrectable reads, and EXEC_STATUS and DIAGNOSIS also
+  // take corrected ones. Collars without codewords keep one fail flop.
+  wire read_failed = ECC != 0 ? read_fail_reg : fail_reg;
+  wire status_corrected = ECC != 0 ? corrected_reg : 1'b0;
   wire [STATUS_W-1:0] status_image = {
-    7'd0,
+    6'd0,
+    status_corrected,
     altered_reg,
     signature_fail_reg,
     1'b0,
@@ -230,7 +264,7 @@ module cmb_ring_node (
     10'd0,
     element_fail_reg,
     invalid_reg,
-    fail_reg,
+    read_failed,
     fail_operation_reg,
     fail_element_reg,
     repeat_reg,
@@ -245,9 +279,10 @@ module cmb_ring_node (
     fail_repeat_reg,
     fail_operation_reg,
     fail_element_reg,
-    fail_reg
+    read_failed
   };
   wire [SHIFT_W-1:0] resource_image = {6'd0, repair_bundle, RESOURCE_SHAPE[REPAIR_LSB-1:0]};
+  wire [SHIFT_W-1:0] ecc_image;
 
   reg [SHIFT_W-1:0] capture_image;
 
@@ -258,6 +293,7 @@ module cmb_ring_node (
       REG_DIAGNOSIS:   capture_image = diagnosis_image;
       REG_SIGNATURE:   capture_image = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, signature_reg};
       REG_PREDICTION:  capture_image = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, prediction_reg};
+      REG_ECC:         capture_image = ecc_image;
       default:         capture_image = resource_image;
     endcase
   end
@@ -354,12 +390,14 @@ module cmb_ring_node (
   assign signature_mismatch = signature_reg != prediction_reg;
 
   // Status, execution status and first failure
-  wire first_fail = compare_fail && (clear || !fail_reg);
+  wire first_fail = compare_fail && (clear || !read_failed);
 
   always @(*) begin
     done_next = done_reg;
     pass_next = pass_reg;
     fail_next = fail_reg;
+    read_fail_next = read_fail_reg;
+    corrected_next = corrected_reg;
     invalid_next = invalid_reg;
     signature_fail_next = signature_fail_reg;
     altered_next = altered_reg;
@@ -376,6 +414,8 @@ module cmb_ring_node (
       done_next = 1'b0;
       pass_next = 1'b0;
       fail_next = 1'b0;
+      read_fail_next = 1'b0;
+      corrected_next = 1'b0;
       invalid_next = 1'b0;
       signature_fail_next = 1'b0;
       altered_next = 1'b0;
@@ -405,8 +445,16 @@ module cmb_ring_node (
     end
 
     if (compare_fail) begin
-      fail_next = 1'b1;
+      read_fail_next = 1'b1;
       element_fail_next[compare_element] = 1'b1;
+    end
+
+    if (compare_uncorrectable) begin
+      fail_next = 1'b1;
+    end
+
+    if (compare_fail && !compare_uncorrectable) begin
+      corrected_next = 1'b1;
     end
 
     if (check_fail) begin
@@ -521,6 +569,30 @@ module cmb_ring_node (
     summary_ready_next = summary_start_reg && !clear;
   end
 
+  // ECC register
+  // A ring write clears it whatever its data, and so does the start of an
+  // ECC run.
+  generate
+    if (ECC != 0) begin : g_ecc
+      wire write_ecc = write_allowed && ring_reg == REG_ECC;
+
+      cmb_ecc_register u_ecc_register (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .clear         (write_ecc || (run_clear && run_ecc)),
+          .read_corrected(ecc_corrected),
+          .read_failing  (ecc_failing),
+          .read_slice    (ecc_slice),
+          .read_syndrome (ecc_syndrome),
+          .read_latent   (ecc_latent),
+          .read_address  (ecc_address),
+          .image         (ecc_image)
+      );
+    end else begin : g_no_ecc
+      assign ecc_image = {SHIFT_W{1'b0}};
+    end
+  endgenerate
+
   // A RESOURCE update lands in the repair register at the update itself, so
   // a run that starts in the next cycle already sees it. An update that
   // meets rst_n is dropped.
@@ -536,6 +608,8 @@ module cmb_ring_node (
       done_reg <= 1'b0;
       pass_reg <= 1'b0;
       fail_reg <= 1'b0;
+      read_fail_reg <= 1'b0;
+      corrected_reg <= 1'b0;
       invalid_reg <= 1'b0;
       signature_fail_reg <= 1'b0;
       altered_reg <= 1'b0;
@@ -564,6 +638,8 @@ module cmb_ring_node (
       done_reg <= done_next;
       pass_reg <= pass_next;
       fail_reg <= fail_next;
+      read_fail_reg <= read_fail_next;
+      corrected_reg <= corrected_next;
       invalid_reg <= invalid_next;
       signature_fail_reg <= signature_fail_next;
       altered_reg <= altered_next;
