@@ -298,6 +298,14 @@
         ring_try(g, c, REG_ECC, 1, '1, refused, error_flag, wide);
         check("ECC write in test, refused", refused, 1);
         check("ECC write in test, RING_CTRL.error", error_flag, 1);
+
+        // Collar 8 is invalid and so not in test, but the run has it in COLLAR_EN
+        ring_try(g, RING_TYPE_C_COLLAR, REG_ECC, 0, '0, refused, error_flag, wide);
+        check("type C read during the run, refused", refused, 0);
+        check("type C read during the run", wide, 0);
+        ring_try(g, RING_TYPE_C_COLLAR, REG_ECC, 1, '1, refused, error_flag, wide);
+        check("type C write while enabled in the run, refused", refused, 1);
+        check("type C write while enabled in the run, RING_CTRL.error", error_flag, 1);
       end
       read_reg(SCHED_STATUS, status);
     end while (!status[1]);
