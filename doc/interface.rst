@@ -935,7 +935,9 @@ write to register 7 clears the whole register, whatever its data. It is also
 cleared by rst_n and at ``run_start`` of an ECC run with the collar enabled,
 and an ordinary run leaves it alone. Collars of types C, E, F and G read 0
 in register 7 and ignore its writes. Writes are refused while the collar is
-in test, as for STATUS.
+in test, as for STATUS. A clear and an event in the same cycle apply the
+clear first and keep the event. A signature check is not a read, so a failing
+one never counts here.
 
 STATUS ``corrected`` and ``SEQ_STATUS.corrected`` are cleared with the other
 status bits at the start of a run, and ``corrected`` by the STATUS clear.
