@@ -912,6 +912,14 @@ class tb_seq_env #(
     reg_read(SEQ_STATUS, value);
     check(value[9] == 0, "SEQ_STATUS.corrected after reset");
 
+    // Ring register 7 takes a write while idle, which clears it
+    begin
+      int collar = $urandom_range(0, COLLARS - 1);
+      ring_value[collar][7] = {$urandom, $urandom} | 64'h1;
+      ring_access(collar, 7, 1, {$urandom, $urandom});
+      check(ring_value[collar][7] == 0, "ECC write while idle");
+    end
+
     // Locked by the scheduler
     reg_write(RUN_CFG, 32'h0000_0200);
     vif.cfg_locked <= 1;
@@ -932,6 +940,18 @@ class tb_seq_env #(
         reg_write(RUN_CFG, 32'h0000_0000, 1);
         check(vif.run_ecc, "run_ecc during the run");
         vif.cfg_locked <= 1;
+
+        // An enabled collar refuses a write of ring register 7
+        begin
+          int enabled = ecc_enable();
+          int collar = 0;
+          logic [63:0] kept;
+          while (!enabled[collar]) collar++;
+          ring_value[collar][7] = {$urandom, $urandom} | 64'h1;
+          kept = ring_value[collar][7];
+          ring_access(collar, 7, 1, 64'h0, 1);
+          check(ring_value[collar][7] == kept, "ECC write during an ECC run");
+        end
       end
     join
     reg_expect(RUN_CFG, 32'h0000_0200);
