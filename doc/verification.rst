@@ -938,12 +938,14 @@ what the load changes.
 Mutants
 ~~~~~~~
 
-The table has had 69 rows drawn. Nine have left it, each with its reason in
+The table has had 79 rows drawn. Nine have left it, each with its reason in
 ``dv/mutants/mutants.tsv``: m06, m07, m11, m19, m30, m40 and m41 because
 their lines are gone, and m52 and m56 because they do not build. In the CI
 run of commit e4d94ab, 40 of the 51 rows then in the table were killed, 10
 were proved equivalent (see "Surviving mutants") and m09 is waived, with its
-reason in ``dv/mutants/waivers.txt``. No mutant survived.
+reason in ``dv/mutants/waivers.txt``. No mutant survived. Of the 70 rows in
+the table now, 57 are killed by their tests, 12 are proved equivalent and m09
+is waived, each row as last measured below.
 
 Rows m61 to m69 were drawn over the transparent runs alone. With
 ``MUTANT_BASE`` set to a commit, ``draw.sh`` only draws lines that ``git
@@ -994,6 +996,76 @@ m69    ``cmb_ring_node.v`` 225    data    ``STATUS`` fail needs both a killed by
                                           signature check              a read fault without compare
 ====== ========================== ======= ============================ ==============================
 
+Rows m70 to m79 cover the ECC runs. They were drawn the same way with
+``MUTANT_BASE=9032418``, the commit before the ECC RTL, from
+``dv/mutants/units_ecc.txt``. The collar rows run against ``collar_ecc`` and
+the sequencer rows against the ECC test of their file (``seq0_ecc_outcome``,
+``seq0_ecc_grade``, ``seq0_ecc_invalid`` or ``seq0_ecc_regs``), which take
+under a minute each. ``draw.sh`` reads an include file like any other, so
+``cmb_ecc_code.vh`` got a row, and the runner accepts it because Verilator
+lists the mutated copy among the files it read. Every share counts the rows
+that a file already holds, and the changed files held nine control rows
+against eight data rows, so no new draw over them alone could be half
+control. The list therefore also names ``cmb_ram_sequencer.v`` at its one
+data row (m50), with no row to draw, and the ten new rows split five to five.
+``dv/mutants/units.txt`` now holds the two new files and the raised shares,
+and a plain draw still only refills the shares of the removed rows.
+
+m79 survived ``seq0_ecc_regs`` at first, because the test never started a
+ring write of register 7. It now writes the register while the sequencer is
+idle and expects the write to clear it, and writes it for an enabled collar
+during an ECC run and expects the start to be refused. m78 swaps the bit mask
+and ECC columns of the sequencer's collar shape tables. They are equal on
+the types of groups 0 and 1, so ``dv/mutants/benches.txt`` builds the row's
+bench for group 2 (``-GGROUP=2``), where type E has a bit mask and no
+codewords.
+
+We ran the ten rows two at a time on the shared machine with
+``taskset -c 0-5 make mutants JOBS=2 MUTANT_BASELINE=build/sim/results.tsv
+MUTANTS="m70 m71 m72 m73 m74 m75 m76 m77 m78 m79"``, where the results file
+held the four ``seq0`` tests run on the clean RTL. Nine were killed and m72 was
+proved equivalent. The rows took 525 s of processor time, 88 s of it for
+m78's group 2 build and test, plus a clean-RTL baseline of about 80 s for the
+group 2 bench.
+
+====== ========================== ======= ============================ ==============================
+Mutant Line                       Class   Fault                        Result
+====== ========================== ======= ============================ ==============================
+m70    ``cmb_ram_collar.v`` 357   control The ECC block is left out of killed by ``collar_ecc``,
+                                          the types with codewords, so through the collar checker's
+                                          type A writes raw words      encoded write assertion
+m71    ``cmb_ram_collar.v`` 527   data    The signature flips every    killed by ``collar_ecc``,
+                                          word of polarity 1, not      through the fail line and
+                                          only in the prediction pass  STATUS of a transparent run
+m72    ``cmb_compare_desc.v`` 270 data    A compare line without       proved equivalent by
+                                          codewords marks every read   ``m72.sby``
+                                          as graded
+m73    ``cmb_ecc_register.v`` 96  control The ECC register is held in  killed by ``collar_ecc``,
+                                          reset outside reset          through the ring node
+                                                                       checker's assertion that
+                                                                       ties the class to the valid
+                                                                       bit
+m74    ``cmb_ecc_register.v`` 101 data    The first event's syndrome   killed by ``collar_ecc``,
+                                          resets to 8'hFF              through the same assertion
+m75    ``cmb_ecc_code.vh`` 62     control Every syndrome, zero         killed by ``collar_ecc``,
+                                          included, counts as a        which reads the ECC register
+                                          column                       after graded first reads
+m76    ``cmb_seq_pass.v`` 456     data    ``corrected_reg`` holds its  killed by ``seq0_ecc_outcome``,
+                                          value                        through ``SEQ_STATUS``
+m77    ``cmb_seq_issue.v`` 463    control The grading window stays     killed by ``seq0_ecc_grade``,
+                                          open for the whole test      through the sequencer
+                                          pass                         checker's graded read
+                                                                       assertion
+m78    ``cmb_seq_program.v`` 148  data    The bit mask and ECC shape   killed by ``seq0_ecc_invalid``
+                                          tables are swapped           on group 2, where type E
+                                                                       is tested in an ECC run,
+                                                                       after ``collar_invalid``
+                                                                       errors and the cycle
+                                                                       watchdog
+m79    ``cmb_seq_regs.v`` 199     control A ring start that writes     killed by ``seq0_ecc_regs``
+                                          ECC or RESOURCE is refused
+====== ========================== ======= ============================ ==============================
+
 Each mutant is compiled in a bench of its own. ``dv/mutants/benches.txt`` can
 narrow a build for the mutant runner by extra Verilator flags, either for
 every row whose test uses that build or for one row. The row's test then runs
@@ -1001,8 +1073,8 @@ on the narrowed bench, which gets its own clean-RTL baseline build, so a kill
 still needs a test that passes on the clean RTL in the same bench. The collar
 bench (``tb_collar``) takes a mask of its eight environments, and the collar
 rows build only type A (``-GENABLE=1``). Type A alone kills m10, m12, m13,
-m14, m47, m57, m58 and m66 to m69, and m09 survives as waived, with about
-50 s of processor time a build instead of the whole bench.
+m14, m47, m57, m58, m66 to m71 and m73 to m75, and m09 survives as waived,
+with about 50 s of processor time a build instead of the whole bench.
 
 Mutant builds compile through ccache, in ``build/mutants/ccache``, which the
 runner makes afresh at each start. Its base folder is ``build/mutants``, so
@@ -1479,6 +1551,16 @@ rejected a copy whose read decode admits the operation at ``op_count`` and
 one whose count adds 2 with every operation that is not a read, each with a
 counterexample.
 
+m72 sets the grade output of a compare line whose type holds no codewords.
+``cmb_ram_group`` feeds that output only to the collars of the same type, and
+a collar of type C, E, F or G never reads it. ``m72.sby`` joins one compare
+line to one collar of its type in a small wrapper of its own, with every
+other port free, for each of the four types, and proves the two copies equal
+by the 1-induction of m25, one check a compared port. That the group wires
+the output to nothing else was read in the RTL, not proved. The same file
+rejected a copy whose compare line inverts its expected word, with a failed
+induction step in all four tasks.
+
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result
 ====== ===================================== ========= ==========================
@@ -1493,6 +1575,7 @@ m25    ``m25.sby``, three tasks, group 0     142 s     proved equivalent
 m42    ``m42.sby``, types A, B and D         69 s      proved equivalent
 m60    ``m60.ys``, types A, B and D          190 s     proved equivalent
 m62    ``m62.sby``                           1 s       proved equivalent
+m72    ``m72.sby``, types C, E, F and G      5 s       proved equivalent
 ====== ===================================== ========= ==========================
 
 Redundancy analyser
