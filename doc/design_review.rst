@@ -8,8 +8,8 @@ step and reported only faults they could show. A second look at the plan
 added cases 19 to 24, and the two protocol models added cases 25 to 31. The
 specification carries the fixes of cases 1 to 31. Case 32 is a fault of the
 RTL against a rule that the specification already had. The plan for the later
-work (transparent runs and ECC) was reviewed in the same way, and cases 33 and
-34 are the ones that concern transparent runs.
+work (transparent runs and ECC) was reviewed in the same way. Cases 33 and 34
+concern transparent runs, and cases 35 to 38 ECC runs.
 
 The last column names the test, proof or run that covers the case. Every
 named test is in ``dv/tests.txt`` and runs in CI, and so do the proofs of
@@ -276,3 +276,54 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
      - ``transparent_timing_a`` (7 x 16,384 + 6 cycles on type A),
        ``seq0_transparent_timing``, ``seq1_transparent_timing``,
        ``element_timing_a``
+   * - 35
+     - A transparent ECC run of March C- on a fault-free type B memory of
+       valid codewords C grades every first read. Element 2 reads ~C first
+       at each address, and its syndrome H·~C = H·C XOR H·1 = 8'hFF is
+       neither zero nor a column, so 2N latent errors a slice are counted.
+     - serious
+     - The first read's syndrome is taken from the base (read word XOR its
+       polarity, the word as found), and only the first reads of repeat 0
+       of the first element with reads in the test pass are graded
+       (``tb_grade``). A latent error counts in the ECC register with its
+       own flag and leaves the contents as found.
+     - ``ecc_transparent_latent``, ``ecc_field_latent_a``,
+       ``ecc_field_latent_b``, ``seq0_ecc_grade`` to ``seq3_ecc_grade``,
+       ``collar_ecc``
+   * - 36
+     - Raw and ECC elements mixed in one program fail a fault-free memory.
+       After ⇕(w0) ⇑(r0,w1) raw, an ECC ⇑(r1,w0) expects enc(all ones) =
+       8'h00 where the raw w1 left check bits 8'hFF, and every address
+       fails.
+     - serious
+     - ECC is a setting of the whole run (``RUN_CFG[9]``). A masked
+       operation makes an ECC run invalid for every collar, and types C,
+       E, F and G are invalid in it.
+     - ``ecc_marchc_backgrounds_1`` and ``_2`` (every background on types
+       A, B and D, fault-free), ``ecc_group0_parallel``,
+       ``ecc_group0_sequential``, ``ecc_masked_invalid``,
+       ``seq0_ecc_invalid`` to ``seq3_ecc_invalid``
+   * - 37
+     - A corrected read counted as passing returns its credit at its result
+       and again when its record is popped. After 18 corrected records the
+       credit count still shows room, and the next record meets a full
+       buffer under the stall policy.
+     - serious
+     - The fail line keeps its meaning (any error bit) for the datalog and
+       the credits, and the uncorrectable flag returns on a line of its
+       own, ``fail_uncorrectable``, which decides the run's outcome.
+     - ``ecc_field_stall_log`` (stuck I/O on type B under the stall policy,
+       every record equal to the model's), the datalog no-loss proof of
+       ``make formal``
+   * - 38
+     - Regenerating the expected word and then encoding its check bits in
+       the compare cycle puts about 17 logic levels and, on type D, the
+       array access in one 2.222 ns cycle, and an added stage would break
+       k x N + 6 on type A.
+     - serious
+     - The compare line encodes the expected check bits one stage early
+       from the descriptor it already holds and carries 8 bits a slice, so
+       the compare cycle adds only the two-or-more reduction.
+     - ``make synth-units`` of the type A and type D collars and compare
+       lines with ECC, ``make synth``, ``make pnr PNR_UNIT=collar_g0_a``,
+       ``ecc_element_timing_a`` (3 x 16,384 + 6 cycles)

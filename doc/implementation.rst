@@ -5,7 +5,7 @@ Implementation
 We take the block to gates with Yosys and OpenSTA at the ASAP7 slow corner
 (``make synth``), and lay out every unit type at its largest parameter set
 with the stock OpenROAD flow for ASAP7 (``make pnr``). The whole block has
-about 707,000 cells, far more than the machine can place and route in one
+about 742,000 cells, far more than the machine can place and route in one
 run, so the layout goes unit by unit. Both flows use the test clock at
 2.222 ns (450 MHz) and TCK at 20 ns (50 MHz).
 
@@ -43,16 +43,16 @@ clocks and every port of cmb_top at 30% of its clock's period.
 =========================== =========================================================
 Figure                      ``make synth``
 =========================== =========================================================
-Cells                       707,355
-Flops                       86,403
-Area                        96,616.8 µm²
+Cells                       742,471
+Flops                       89,008
+Area                        101,510.6 µm²
 Worst setup slack, clk      +505.7 ps (flash engine's timer into the fail
                             counter, 27 cells)
 Worst setup slack, TCK      +3,866.1 ps (``tdo_en`` to its port)
 Worst hold slack            -17.4 ps, from ports with a minimum delay of 0 straight
                             into a flop, which hold repair fixes at placement
-Run time                    10 minutes in all with two unit syntheses at a
-                            time, beside a layout run
+Run time                    about 12 minutes in all with two unit syntheses
+                            at a time, beside three layout runs
 =========================== =========================================================
 
 Every clk path holds more than the 222 ps (10% of the period) that we keep as
@@ -63,23 +63,23 @@ flops, and now holds +622 ps. The worst path between each pair of units:
 ============================================== ============ ===== ==========================================================
 Path between units                             Slack        Cells Worst path
 ============================================== ============ ===== ==========================================================
-Collars into the analysers                     +704.2 ps    29    collar 1 failing bits to its analyser's encode stage
-Sequencer into the analysers                   +1,104.5 ps  27    run-analysis flag to the sequencer's store index
-Analysers into the repair registers            +937.0 ps    16    warm reset to the analyser's pending result
-Analysis results into the repair controller    +1,688.2 ps  12    analyser result to the repair controller's read data
+Collars into the analysers                     +825.7 ps    30    group 2 collar 7 failing bits to its analyser's encode stage
+Sequencer into the analysers                   +1,111.5 ps  26    ``pass_end`` to the sequencer's background register
+Analysers into the repair registers            +944.3 ps    16    warm reset to the analyser's pending result
+Analysis results into the repair controller    +1,687.8 ps  12    analyser result to the repair controller's read data
 Repair chain into the repair controller        +1,848.9 ps  8     repair register chain output to the CRC
 Repair controller to the repair registers      +1,639.2 ps  8     chain update to a repair register
 Flash controller to its collars                +1,982.6 ps  4     ``ctrl_abort`` to the collar's pulse register
 Flash collars to the controller                +1,000.9 ps  20    collar read data to the fail counter
-Flash controller into the scheduler            +2,036.4 ps  3     ``ctrl_done`` into the scheduler's abort logic
-Groups 0, 1, 2 and 3 into the scheduler        +1,213.6 ps  11    warm reset to the scheduler's abort logic
-Collar enables into the scheduler              +1,836.8 ps  9     sequencer configuration to the scheduler's enable register
-Scheduler to the controllers                   +975.4 ps    23    ``ctrl_abort`` into the sequencer's test cycle
-Fail return OR, collars to the sequencer       +1,869.2 ps  6     collar 7 failing bits to the issue stage
-Expected word of a compare line to its collars +1,126.8 ps  20    type A line's polarity into collar 0's ring node
-Test bus, sequencer to the collars             +1,481.2 ps  11    issue background into a collar's write data
-Ring, master through the collars and back      +1,473.2 ps  13    ring register into collar 1's select stage
-Warm reset into the units                      +566.8 ps    27    reset to a sequencer's program store index
+Flash controller into the scheduler            +2,050.1 ps  3     ``ctrl_done`` into the scheduler's abort logic
+Groups 0, 1, 2 and 3 into the scheduler        +1,259.3 ps  10    warm reset to the scheduler's abort logic
+Collar enables into the scheduler              +1,834.3 ps  9     sequencer configuration to the scheduler's enable register
+Scheduler to the controllers                   +946.1 ps    25    ``ctrl_abort`` into the sequencer's test cycle
+Fail return OR, collars to the sequencer       +1,853.5 ps  6     collar 7 failing bits to the issue stage
+Expected word of a compare line to its collars +1,095.1 ps  25    type A line's descriptor into collar 0's ring node
+Test bus, sequencer to the collars             +1,196.4 ps  16    issue background into a type B collar's encoded write data
+Ring, master through the collars and back      +1,142.8 ps  18    ring register into collar 4's ECC register image
+Warm reset into the units                      +582.7 ps    27    reset to a sequencer's background register
 TCK, TAP to the crossing                       +19,575.2 ps 9     instruction register to the pending address
 ============================================== ============ ===== ==========================================================
 
@@ -89,31 +89,31 @@ synthesized once):
 ======================== ========= ======== ======= ==========
 Unit                     Instances Cells    Flops   Area (µm²)
 ======================== ========= ======== ======= ==========
-Collar, type A           8         8,739    919     1,217.6
-Collar, type B           8         5,180    582     726.0
-Collar, type C           16        3,045    348     423.8
-Collar, type D           8         5,140    582     724.8
-Collar, type E, group 2  8         4,739    536     665.0
-Collar, type F           4         7,361    712     1,020.0
-Collar, type E, group 3  4         4,795    536     669.1
-Collar, type G           8         3,260    380     451.3
-Compare lines, all 11    11        9,488    1,254   1,304.9
-Analyser, type A         8         6,702    358     770.5
-Analyser, type B         8         4,945    325     586.1
-Analyser, type D         8         5,024    338     600.1
-Repair register, A/B/D   8 each    521/468/ 85/81/  73.2/68.3/
-                                   486      83      70.5
-Sequencer, groups 0, 1   2         28,013   4,073   3,873.9
-Sequencer, group 2       1         26,133   3,641   3,582.7
-Sequencer, group 3       1         28,063   4,149   3,893.5
-Diagnosis capture, 0, 1  2         19,975   4,492   3,056.6
-Diagnosis capture, 2     1         12,282   2,757   1,879.9
-Diagnosis capture, 3     1         19,615   4,492   3,041.5
+Collar, type A           8         10,481   1,035   1,464.2
+Collar, type B           8         6,307    679     879.9
+Collar, type C           16        3,029    348     423.9
+Collar, type D           8         6,263    682     877.8
+Collar, type E, group 2  8         4,734    536     667.9
+Collar, type F           4         7,341    712     1,018.6
+Collar, type E, group 3  4         4,790    536     671.9
+Collar, type G           8         3,222    380     450.2
+Compare lines, all 11    11        12,860   1,331   1,721.9
+Analyser, type A         8         6,712    358     780.2
+Analyser, type B         8         4,909    325     577.6
+Analyser, type D         8         4,999    338     596.6
+Repair register, A/B/D   8 each    521/470/ 85/81/  73.2/68.4/
+                                   491      83      70.7
+Sequencer, groups 0, 1   2         28,135   4,079   3,880.5
+Sequencer, group 2       1         26,193   3,647   3,583.5
+Sequencer, group 3       1         28,053   4,155   3,898.8
+Diagnosis capture, 0, 1  2         20,033   4,492   3,059.3
+Diagnosis capture, 2     1         12,277   2,757   1,878.6
+Diagnosis capture, 3     1         19,636   4,492   3,042.5
 Syndrome table           4         4,217    853     646.6
 Repair controller        1         4,751    242     534.3
 Flash BIST               1         19,066   2,713   2,640.5
 Flash collar             2         507      151     85.6
-Scheduler                1         8,503    959     1,157.8
+Scheduler                1         8,917    959     1,176.0
 Register arbiter         1         679      104     99.1
 TAP                      1         274      58      44.3
 TAP register interface   1         1,486    383     240.2
@@ -121,17 +121,24 @@ APB slave                1         423      87      61.3
 ======================== ========= ======== ======= ==========
 
 Every table of this section comes from one run on the RTL of commit
-c7eb35e, the last that changed logic in ``rtl/``, which added transparent
-runs and the CRC signature. The collars grew by about 57% against the run
-on commit 7c8020f that this table replaces, because each holds a base register at its own width and a CRC
-that takes the whole read word in one cycle, a tree of up to 88 inputs for
-each of its 32 bits. They now take 44% of the cells.
+d48c17e, which added ECC runs. Against the run on commit c7eb35e (transparent
+runs) that it replaces, the type A collar grew by 20% and the type B and D
+collars by about 22%. Each now holds the write encoder, a two-or-more
+reduction per slice beside the compare, the syndrome stage and its ECC
+register. The compare lines of types A, B and D encode the expected check
+bits one stage early, which takes them to 12,860 cells in all. Types C, E, F
+and G build none of this, and their collars and lines are the same size as
+before, within the noise of synthesis. The unchanged units also moved by
+up to 0.8% between runs.
 ``make synth-units`` runs the same unit syntheses with a timing run of each
 unit alone, every port at 30% of its clock's period, and
-``make synth-unit-<row>`` runs one of them. Alone, the type A collar keeps
-+615.4 ps of setup slack (``compare_first`` into the DIAGNOSIS fields), its
-compare line +761.1 ps, and the group 0 sequencer +459.5 ps (``ctrl_abort``
-into the test cycle counter).
+``make synth-unit-<row>`` runs one of them. Alone, with ECC, the type A
+collar keeps +627.1 ps of setup slack (ring register select to ``ring_so``),
+the type D collar +681.0 ps, the type A compare line +701.0 ps (``user_mask``
+into ``compare_expected``), the type D compare line +702.3 ps, and the group 0
+sequencer +377.4 ps (``ctrl_abort`` into the test cycle counter). Without
+ECC, on commit c7eb35e, the figures were +615.4 ps for the type A collar,
++761.1 ps for its compare line and +459.5 ps for the group 0 sequencer.
 
 Place and route by unit
 -----------------------
