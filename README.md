@@ -9,9 +9,10 @@ controllers under a power budget. Failures are logged cycle by cycle,
 analysed for the spare rows and columns of the 24 repairable SRAMs, and the
 repair is held in soft repair registers that a fuse chain stores and loads.
 
-This is release 1.1, which adds transparent runs for periodic tests in the
-field. The `ID` register at offset 0x000 reads 0xC3B10101 (part number
-0xC3B1, major version 1, minor version 1), and the TAP IDCODE is
+This is release 1.2. Release 1.1 added transparent runs for periodic tests in
+the field, and 1.2 adds ECC runs with syndrome capture on the memories that
+store SECDED codewords. The `ID` register at offset 0x000 reads 0xC3B10102
+(part number 0xC3B1, major version 1, minor version 2), and the TAP IDCODE is
 0x1C3B1001, whose version field is 1.
 
 ```
@@ -74,7 +75,7 @@ register header.
 | `make gate GATE_UNIT=<unit>` | a netlist of `make pnr` (or of `make synth` with `GATE_UNIT=cmb_top`) in Icarus with the ASAP7 cell models, from X through reset, then the unit test if it has one (outside CI) |
 | `make gate-top GATE_BUILD=<row>` | top-level tests of one row of `dv/gate/tests.txt` in Verilator, with unit netlists in place of their RTL (outside CI) |
 
-The block has about 707,000 cells, so `make pnr` lays it out unit by unit,
+The block has about 742,000 cells, so `make pnr` lays it out unit by unit,
 each unit type at its largest parameters, from one configuration and one SDC.
 Synthesis, layout and the gate targets need `FLOW_HOME` set to the OpenROAD
 flow folder.
@@ -107,6 +108,16 @@ machine image.
   that the address's first read loaded, then checks its signature against
   the prediction. A program check refuses, before anything is written, any
   program that would leave the contents complemented.
+- **ECC runs.** Types A, B and D store (72,64) Hsiao codewords. An ECC run
+  writes codewords with the collar's encoder and compares each read against
+  the encoded expected word, whose check bits the compare line encodes one
+  stage early. Each 72-bit slice is graded clean, corrected or failing from
+  its error bits. Only failing reads fail the run, and corrected ones set a
+  status bit. The datalog and the analysers still see every error bit. Each
+  ECC collar counts corrected and failing reads and captures the first
+  event's slice, syndrome, class and address in a ring register. A
+  transparent ECC run grades the contents as found at each address once and
+  counts latent errors without touching them. Raw runs stay the default.
 - **Diagnosis capture.** Every failing read gets a cycle-exact record.
   Credits stall the sequencer only between address groups, and a resume run
   completes a log after drops. Bitmap mode and March syndromes are included.
@@ -126,10 +137,8 @@ machine image.
 
 ## Measured results
 
-The simulation figures are checked by the tests of the CI run of commit
-38cc07c, the first with transparent runs, and the synthesis and
-netlist rows are of their RTL (commit c7eb35e, the last that changed logic
-in `rtl/`) unless a row names another. The detail is in
+The simulation figures are checked by the tests of `make test` on the RTL
+with ECC runs, and the synthesis and layout rows name the commit of their RTL. The detail is in
 `doc/implementation.rst` and `doc/verification.rst`.
 
 | Figure | Target | Measured | Make target |
@@ -138,6 +147,14 @@ in `rtl/`) unless a row names another. The detail is in
 | Parallel March C- of group 0, each pass at the pins | 10 x N cycles, no idle cycle | exactly 10 x N on types A, B and C (163,840, 40,960 and 5,120 cycles) | `make test` (`parallel_group0_faults`) |
 | Pure-pause element, 16 repeats of a 37-cycle pause | exact to the cycle | 592 pause cycles | `make test` (`pause_repeat16`) |
 | Transparent (r0,w1) element over 16,384 type A words | (k + max(0, 3 + I + O - j)) x N + 6 = 114,694 cycles, the specification's count | 114,694 cycles | `make test` (`transparent_timing_a`) |
+| ECC element of 3 operations over 16,384 type A words | at most k x N + 6 = 49,158 cycles, no idle cycle | 49,158 cycles | `make test` (`ecc_element_timing_a`) |
+| ECC March C- on types A, B and D with each of the six backgrounds, fault-free | passes with no count | passes, every ECC register at 0, and every write at the pins a codeword in each slice by the testbench's own encoder | `make test` (`ecc_marchc_backgrounds_1`, `_2`) |
+| ECC run with one stuck data bit, one stuck check bit, two or three faulty bits in a slice, and one in each type A slice | corrected or failing as the code says, with the model's counts, first syndrome, slice, class and address | every case as the model predicts, including three errors whose syndrome 8'h1F is a column, graded failing | `make test` (`ecc_single_bit`, `ecc_multi_bit`, `ecc_type_a_slices`) |
+| ECC diagnosis run under the stall policy with a stuck I/O on type B | the buffer fills and stalls, every record equal to the model's | 2,048 corrected reads, each with a record equal to the model's, none dropped, 155,195 stall cycles, the run passing with `corrected` set | `make test` (`ecc_field_stall_log`) |
+| Repair from an ECC run on type B, apply, rerun | the rerun passes | pending result equal to the model's (a spare row and a spare column), and the ECC rerun passes with its ECC register at 0 | `make test` (`ecc_field_repair_b`) |
+| Group 0 in an ECC run, parallel and sequential, and a masked program | type C collars invalid, A and B tested; a masked program invalid for all | as specified in both runs, with no pin activity on invalid collars | `make test` (`ecc_group0_parallel`, `ecc_group0_sequential`, `ecc_masked_invalid`) |
+| Transparent ECC March C- on codeword contents | nothing counted when fault-free; a latent single error counted once with its syndrome, a latent double error counted as failing; contents unchanged | as specified on types A (slices 0 and 1) and B, every word left bit for bit as found | `make test` (`ecc_transparent_latent`, `ecc_field_latent_a`, `ecc_field_latent_b`) |
+| ECC collars and compare lines alone, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns | type A collar +627.1 ps, type D collar +681.0 ps, type A compare line +701.0 ps, type D compare line +702.3 ps, with no added stage | `make synth-units` |
 | Transparent March C- from random contents, every group, parallel and sequential passes, fault-free | passes, every word as found, the pin stream equal to the model's | passes on every memory type, every word of all 64 memories as found, the stream, STATUS, SIGNATURE and PREDICTION equal to the model's | `make test` (`transparent_marchc_parallel`, `transparent_marchc_sequential`) |
 | Fault primitives under transparent March C- on types A, B, C and F, one per memory | detected where the model says, every word outside the fault's cells as found | all nine primitives on each of the four types (36 faults, one per memory in a run) and 6 spare-cell faults, over three tests. Each result and both signatures equal the model's, and contents are as found outside the fault's cells | `make test` (`transparent_faults_1` to `_3`) |
 | Word corrupted before an element's first read (read-destructive cell in the prediction pass, retention across a pause) | caught by the signature alone | STATUS reads 'h0085 (done, fail, signature_fail) with no failing compare, in both cases | `make test` (`transparent_signature_only`) |
@@ -154,7 +171,7 @@ in `rtl/`) unless a row names another. The detail is in
 | Source-line program disturb, solid pattern | caught by the blank check, which a READ sweep before PROGRAM misses | caught on both banks, and the READ sweep logs nothing | `make test` (`flash_top_blank_disturb`) |
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
-| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 707,355 cells on the RTL with transparent runs (commit c7eb35e), worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +566.8 ps between units | `make synth` |
+| Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 742,471 cells on the RTL with ECC runs (commit d48c17e), worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +582.7 ps between units | `make synth` |
 | Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The type A collar (+418.6 ps), its compare line (+663.5 ps) and the group 0 sequencer (+64.6 ps) were laid out again on the RTL with transparent runs, and the flash BIST (+370.3 ps) on the release RTL. The scheduler's layout predates only its new `ID` constant | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high, on the netlist of commit c7eb35e (707,355 cells, with transparent runs) | `make gate GATE_UNIT=cmb_top` |
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On commit c7eb35e the five builds whose units changed passed all nine of their tests, `transparent_marchc_sequential` and `transparent_programs` among them, so every unit type has run as a netlist of that RTL except the flash and repair units, which are unchanged since. The largest build (group 0, 211,442 cell instances) took 860 s and 3.6 GB. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since | `make gate-top GATE_BUILD=<row>` |
@@ -201,6 +218,14 @@ in `rtl/`) unless a row names another. The detail is in
   equivalent mutants. The eleven proofs are SymbiYosys miters and, for three
   rows, Yosys's equivalence passes, because eqy's partitioner had not
   finished after ten minutes on the 4,352-bit buses of their scope.
+- **Grading of latent errors** (limitation). A transparent ECC run grades a
+  word as found by its syndrome, as the SoC's decoder would, so a latent
+  error of three or more bits whose syndrome equals a column is counted as
+  corrected. A compared read is graded by its count of error bits and never
+  has this blind spot.
+- **ECC register in the shared checks** (limitation). The top-level tests'
+  common end-of-run check does not read ring register 7. Each ECC test reads
+  and checks it itself, so an ordinary test would not notice a stray count.
 - **Group bench** (limitation). Its repair side is tied off, so APPLY, CLEAR
   and a short repair chain are tested only on groups of 16.
 - **Longest pause** (limitation). The whole block takes about 55 minutes to
