@@ -59,6 +59,18 @@ check. ``group_model.predict_contents`` gives the contents that a run leaves
 in a fault-free memory from the contents it found, optionally cut at an
 abort cycle.
 
+An ECC run (``run_config.ecc``) has the model write and expect codewords.
+Its encoder and syndrome function (``ecc_encode``, ``ecc_syndrome_of``) are
+typed from the specification's column table, and the testbench's own encoder
+(``dv/tb/cmb_tb_ecc_pkg.sv``) is a second copy of that table, so the two
+check each other in ``ecc_model_check``. The plan applies validity rules 5
+and 6, and the collar model grades each compared read from its error bits
+(``ecc_grade_error``), drives ``fail_uncorrectable``, the ``corrected`` bits
+and ``FAIL_MAP`` from it and keeps the ECC register (``ecc_word``). In a
+transparent ECC run the slots of the first element with reads carry
+``slot_t.grade`` in the test pass, and the collar model grades the base of
+those reads by its syndrome (``ecc_grade_word``).
+
 The diagnosis capture has its own model (``capture_model``, one per
 sequencer). It is fed every compared read of a logging run in issue order, at
 its issue cycle, together with the cycles in which the test's ``DLOG_POP``
@@ -276,6 +288,42 @@ APB unless the test names the TAP.
    * - ``transparent_field_flow``
      - Random data written through ``func_*`` to group 0 collars 4 and 8, then a transparent run of them through the scheduler beside an ordinary March C- of group 3 collar 8 and a flash read, with demands of 3, 2 and 2 against a budget of 5, so the flash controller waits for group 3. The scheduler run is checked as in the scheduler tests, both groups against the model, and every functional read returns the data written before.
      - in-field flow over APB
+     - passes
+   * - ``ecc_model_check``
+     - The code's properties (distinct odd columns, rows of 26 ones, enc(all ones) = 0), the model's encoder against the testbench's, and ideal ECC runs played into the memory models with the fault files of the ECC tests and with latent errors.
+     - ECC model against the specification
+     - passes
+   * - ``ecc_marchc_backgrounds_1``, ``ecc_marchc_backgrounds_2``
+     - ECC March C- on one type A, one type B and one type D collar at once (groups 0, 1 and 2), three backgrounds a test. Every collar passes, the stream equals the model's, every write at the pins is a codeword by the testbench's encoder, ``SEQ_STATUS.corrected`` is 0 and every ECC register reads 0.
+     - review case 36 (raw and ECC mixed)
+     - passes
+   * - ``ecc_single_bit``, ``ecc_multi_bit``, ``ecc_type_a_slices``
+     - Stuck cells from ``dv/tests/cases/ecc_*.flt``: one data bit on type B and one check bit on type D (corrected, counted, first syndrome, slice, class and address equal to the model's, and a ring write clears the register), two bits in one slice and three whose syndrome 8'h1F is a column (failing), and one bit in each slice of a type A word (corrected).
+     - classes, fail lines, ECC register
+     - passes
+   * - ``ecc_group0_parallel``, ``ecc_group0_sequential``, ``ecc_masked_invalid``
+     - Group 0 in an ECC run: type C collars invalid with no pin activity, A and B tested, in both pass orders. A user program with a masked write is invalid for every collar.
+     - validity rules 5 and 6
+     - passes
+   * - ``ecc_element_timing_a``
+     - ``element_timing_a`` in an ECC run. The span is 3 x 16,384 + 6 = 49,158 cycles.
+     - review case 38 (no added stage)
+     - passes
+   * - ``ecc_transparent_latent``, ``ecc_field_latent_a``, ``ecc_field_latent_b``
+     - Transparent ECC March C- (or a one-element transparent program on type A) on codeword contents from the testbench's encoder, fault-free and with latent errors of one, two and three bits, in either slice of type A. Each latent error is counted once with ``latent`` set, its syndrome, slice and address, the run passes, and every word is left bit for bit as found.
+     - review case 35 (transparent ECC grading)
+     - passes
+   * - ``ecc_field_stall_log``
+     - A stuck I/O on type B under the stall policy in an ECC diagnosis element with a checkerboard: 2,048 corrected reads, each a record equal to the model's, none dropped, 155,195 stall cycles, and the run passes with ``corrected`` set.
+     - review case 37 (credits of corrected reads)
+     - passes
+   * - ``ecc_field_repair_b``
+     - An ECC March C- with the analyser on a type B memory with a stuck check-bit I/O and a faulty bit in row 300. The pending result equals the model's, and after APPLY the ECC rerun passes with its ECC register at 0.
+     - repair from an ECC run
+     - passes
+   * - ``ecc_field_ring_register``
+     - Ring register 7 read during and after a run, cleared by a write, refused in test, counted from zero by the next ECC run and left alone by an ordinary one, and 0 on a type C collar.
+     - ECC register access
      - passes
    * - ``diag_last_address``
      - A stuck-at-1 cell on the last address of two diagnosis elements, on type A (group 0) and type F (group 3). The second record comes from the last slot of the pass.
