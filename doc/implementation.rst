@@ -182,9 +182,9 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``tap_regif``          1,911  48.7% 0        0   +1,199.4  +28.9    +1,394.7  +8.1     7 min   1.6 GB 3d5886a pass
 ``tap``                359    45.3% 0        0   +3,740.7  +23.3    +3,881.7  +16.0    6 min   1.2 GB 3d5886a pass
 ``apb_slave``          836    65.9% 0        0   +580.0    +30.2    +736.1    +11.1    5 min   1.2 GB 3d5886a pass
-``scheduler``          12,553 43.4% 0        0   +457.6    +89.1    +824.4    +24.8    48 min  4.2 GB a16bf94 pass
-``collar_g0_a``        14,080 54.3% 0        0   +418.6    +64.3    +697.0    +28.0    27 min  4.1 GB c7eb35e pass
-``compare_desc_g0_a``  2,415  52.0% 0        0   +663.5    +42.5    +787.3    +18.7    14 min  1.6 GB c7eb35e pass
+``scheduler``          12,409 43.2% 0        0   +421.4    +96.3    +823.9    +27.1    51 min  4.0 GB 9032418 pass
+``collar_g0_a``        16,146 52.6% 0        0   +459.3    +64.5    +680.1    +29.8    73 min  4.6 GB 79ba35c pass
+``compare_desc_g0_a``  3,141  46.0% 0        0   +654.5    +27.9    +781.7    +13.0    15 min  1.4 GB 79ba35c pass
 ``analyzer_a``         7,637  40.8% 0        0   +289.1    +65.8    +768.2    +23.7    67 min  2.9 GB 806348f pass
 ``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB 3d5886a pass
 ``flash_collar``       1,809  88.7% 0        0   +788.5    +27.1    +843.0    +14.8    9 min   4.1 GB 3d5886a pass
@@ -196,14 +196,15 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
 Slacks are in ps. The RTL column names the last commit that had changed
-``rtl/`` when the unit was laid out. The type A collar, its compare line
-and the group 0 sequencer were laid out again on the RTL with transparent
-runs (c7eb35e),
-and the flash BIST on the release RTL (4f7c193), whose flash units have not
-changed since. Every other row is of an older commit, whose unit RTL is
-unchanged since, with two small exceptions. The scheduler now differs from
-its layout's RTL only in the ``ID`` constant, and the TAP register interface
-only in a comment.
+``rtl/`` when the unit was laid out. The type A collar and its compare line
+were laid out again on the RTL with ECC runs (79ba35c), with one layout run
+on one core each, and the scheduler on its new ``ID`` constant (9032418).
+The group 0 sequencer's row is still of the RTL with transparent runs
+(c7eb35e), because its layout on the RTL with ECC runs is listed in the known
+issues of the README. The flash BIST was laid out on the release RTL
+(4f7c193), whose flash units have not changed since. Every other row is of
+an older commit, whose unit RTL is unchanged since, except the TAP register
+interface, which differs only in a comment.
 The wall times ran from 5 minutes on an
 idle machine to two hours on one loaded one and a half to two times over its
 cores. The TAP has no clk port, so its figures are those of TCK, and its
