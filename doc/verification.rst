@@ -1637,11 +1637,11 @@ Unrepairable by the solver, marked         757 of 757
 Gate-level checks
 -----------------
 
-The whole-block netlist of ``make synth`` (707,355 ASAP7 RVT cells,
-synthesized from the RTL of commit c7eb35e, with transparent runs and the
-CRC signature) is simulated with the PDK's typical-corner cell models and
-no timing, because Icarus and Verilator both skip the models' specify blocks.
-Every flop starts unknown in Icarus and at a random value in Verilator.
+The whole-block netlist of ``make synth`` (742,471 ASAP7 RVT cells,
+synthesized from the RTL of commit d48c17e, with ECC runs) is simulated
+with the PDK's typical-corner cell models and no timing, because Icarus and
+Verilator both skip the models' specify blocks. Every flop starts unknown in
+Icarus and at a random value in Verilator.
 
 ``make gate GATE_UNIT=cmb_top`` runs the reset check of ``dv/gate/gate_tb.py``
 on this netlist in Icarus. The testbench holds every input at 0 and
@@ -1652,9 +1652,11 @@ idle cycle. The run is made once with ``fuse_autoload`` low and once high
 (``+fuse_autoload=1``), and both passed with every output known, so
 ``cmb_top`` needs no row in ``dv/gate/unknown_outputs.tsv``. The memory and
 flash outputs follow their functional inputs in reset, which are held at 0
-here. The Icarus build took 103 s and 6.6 GB, and the two runs 65 s and 66 s.
-The netlist of the release RTL (575,213 cells, commit 4f7c193) had passed the
-same two runs, with a build of 2 minutes and 5.4 GB.
+here. The Icarus build took 107 s and 7.0 GB, the two runs 85 s and 81 s,
+and the target 4 minutes 34 s in all. The second run peaked at 3.2 GB. The
+netlists of commit c7eb35e (707,355 cells, a build of 103 s and 6.6 GB) and
+of the release RTL (575,213 cells, commit 4f7c193, 2 minutes and 5.4 GB)
+had passed the same two runs.
 
 The top-level testbench did not build in Verilator on the whole-block
 netlist of the release RTL, and it has not been tried on the larger one. With Verilator's default inlining the build failed with
