@@ -319,29 +319,37 @@ address space, and we built with two compile jobs, one build at a time.
 
 The table gives the builds. The unit netlists were synthesized by
 ``make synth``, and the RTL column gives the commit they were synthesized
-from. Every row but flash_repair ran on commit c7eb35e, the RTL with
-transparent runs and the CRC signature. The flash_repair row ran on netlists of commit
-0b2a41a, and none of its unit types has changed since. Cells count the cell
-instances of the chosen types' netlists in the block. Build time is the wall
+from. The collars_g0 and group0 rows ran on commit d48c17e, the RTL with
+ECC runs, with ``make gate-top GATE_BUILD=collars_g0`` and
+``GATE_BUILD=group0``. The access, collars_g23 and groups23 rows last ran on
+commit c7eb35e, the RTL with transparent runs and the CRC signature. The
+collars, sequencers and compare lines of groups 2 and 3 changed for ECC runs,
+so the collars_g23 and groups23 rows have not run on the current RTL yet. The
+scheduler of the access row differs from c7eb35e only in its identification
+value. The flash_repair row ran on netlists of commit 0b2a41a, and none of
+its unit types has changed since. Cells count the cell instances of the
+chosen types' netlists in the block. Build time is the wall
 time of the Verilator build and its C++ compile, processor is the processor
 time of that build, and memory is the largest resident size of any process
 of the build and its tests. Run is the wall time of each test. The machine
 was shared with a layout, other simulations and CI runs. The load average
-was 3 to 20 during the c7eb35e builds, and the group0 build took 860 s of
-wall time for 759 s of processor time because the load peaked while it ran.
-The load average was 1 to 4 during the flash_repair build, and 1 to 24
-during the builds of the release RTL.
+was 4 to 8 during the d48c17e builds, with two layouts and other
+simulations on the same cores. It was 3 to 20 during the c7eb35e builds, 1
+to 4 during the flash_repair build, and 1 to 24 during the builds of the
+release RTL.
 
 ============ ============================================ ======= ======= ================================= ====== ========== ========= ====== ========
 Build        Types                                        Cells   RTL     Test                              Result Build time Processor Memory Run
 ============ ============================================ ======= ======= ================================= ====== ========== ========= ====== ========
-collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        160,072 c7eb35e ``fault_free_marchc``             pass   382 s      595 s     3.6 GB 401.3 s
-collars_g0                                                                ``transparent_marchc_sequential`` pass                               1,149.7 s
-group0       sequencer_g0, diag_capture_g0,               211,442 c7eb35e ``parallel_group0_faults``        pass   860 s      759 s     3.6 GB 580.3 s
+collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        182,768 d48c17e ``fault_free_marchc``             pass   495 s      754 s     4.2 GB 460.4 s
+collars_g0                                                                ``transparent_marchc_sequential`` pass                               1,266.4 s
+collars_g0                                                                ``ecc_type_a_slices``             pass                               357.2 s
+group0       sequencer_g0, diag_capture_g0,               214,284 d48c17e ``parallel_group0_faults``        pass   433 s      622 s     3.7 GB 519.7 s
              diag_syndrome, compare_desc_g0_a,
              compare_desc_g0_b, compare_desc_g0_c,
              analyzer_a, analyzer_b
-group0                                                                    ``transparent_programs``          pass                               642.4 s
+group0                                                                    ``transparent_programs``          pass                               569.3 s
+group0                                                                    ``ecc_group0_sequential``         pass                               211.7 s
 access       tap, tap_regif, reg_arbiter, apb_slave,      11,365  c7eb35e ``sched_admit_all``               pass   451 s      511 s     1.4 GB 193.1 s
              scheduler
 access                                                                    ``marchc_c_tap``                  pass                               181.1 s
@@ -360,29 +368,47 @@ flash_repair                                                              ``repa
 ============ ============================================ ======= ======= ================================= ====== ========== ========= ====== ========
 
 The transparent datapath and the CRC signature made the collars much
-larger. On the release RTL the collars_g0 row held 100,648 cell instances and
-the group0 row 204,506, and on c7eb35e they hold 160,072 and 211,442. The
-collars_g23 row grew from 94,312 to 153,736.
+larger, and ECC runs added to them again. The collars_g0 row held 100,648
+cell instances on the release RTL, 160,072 on c7eb35e and 182,768 on
+d48c17e, and the group0 row 204,506, 211,442 and 214,284. The collars_g23
+row grew from 94,312 to 153,736 and then to 162,276, and the groups23 row
+holds 130,899 on d48c17e.
 
 Every test in the table passed with seed 1, and every test log showed the
 expected number of netlist instances of each chosen type. Between them the
 six builds put every unit type of ``syn/units.tsv`` into a top-level test as
-a netlist, and the five builds whose units changed did so on c7eb35e. The two access tests took 181 s and 193 s of wall time for 243 s of
-processor time between them, because the load average was 10 to 13 while
-they ran.
+a netlist. With ECC runs, only the units of the collars_g0 and group0 rows
+have done so yet. The two access tests took 181 s and 193 s of wall time
+for 243 s of processor time between them, because the load average was 10
+to 13 while they ran.
 
 The collars_g0 build runs ``transparent_marchc_sequential`` beside
 ``fault_free_marchc``. It makes a transparent March C- run on collars of
 every group one after another (types A, B and C in groups 0 and 1) and
 checks each collar's prediction register and the contents of every memory
 afterwards. The transparent datapath and the CRC signature of all three
-group 0 collar types therefore run as netlists. The test took 1,150 s, about
-ten times its 118 s on the RTL, and is the longest of ``make gate-top``. In
-the group0 build, ``transparent_programs`` has the sequencers' netlists refuse
-six programs that break the transparent program check, with no operation at
-the pins, and then run a valid user program on one collar of group 0 and one
-of group 1. ``parallel_group0_faults`` measured exactly 10 x N cycles at the
+group 0 collar types therefore run as netlists. The test took 1,266 s on
+d48c17e (1,150 s on c7eb35e, about ten times its 118 s on the RTL), and is
+the longest of ``make gate-top``. In the group0 build,
+``transparent_programs`` has the sequencers' netlists refuse six programs
+that break the transparent program check, with no operation at the pins,
+and then run a valid user program on one collar of group 0 and one of
+group 1. ``parallel_group0_faults`` measured exactly 10 x N cycles at the
 pins for each parallel pass on types A, B and C, as it does on the RTL.
+
+Each of these two rows runs one ECC test as well, chosen for its short run.
+In the collars_g0 build, ``ecc_type_a_slices`` makes an ECC run on type A
+collar 0 with one stuck cell in each 72-bit slice of one word. The collar's
+netlist must correct both, count three corrected reads in its ECC register,
+capture the first event with slice 0 and syndrome 8'h85, and pass. In the
+group0 build, ``ecc_group0_sequential`` makes a sequential ECC run on group
+0 with a type A, a type B and two type C collars enabled. The sequencer's
+netlist skips the type C collars as invalid and runs one pass on type A and
+one on type B, whose compare lines are netlists as well. The two tests took
+357 s and 212 s. On the RTL, ``dv/tests.txt`` gives 13 s to 62 s for the
+stuck-cell ECC tests and 26 s and 28 s for the two group 0 ones. The
+whole-block netlist of d48c17e also passed the reset check of ``make gate
+GATE_UNIT=cmb_top`` (see ``doc/verification.rst``).
 
 In the access build, ``sched_admit_all`` checks the scheduler's admissions,
 start cycles and power budget against the reference model for a parallel
