@@ -319,14 +319,13 @@ address space, and we built with two compile jobs, one build at a time.
 
 The table gives the builds. The unit netlists were synthesized by
 ``make synth``, and the RTL column gives the commit they were synthesized
-from. The collars_g0 and group0 rows ran on commit d48c17e, the RTL with
-ECC runs, with ``make gate-top GATE_BUILD=collars_g0`` and
-``GATE_BUILD=group0``. The access, collars_g23 and groups23 rows last ran on
-commit c7eb35e, the RTL with transparent runs and the CRC signature. The
-collars, sequencers and compare lines of groups 2 and 3 changed for ECC runs,
-so the collars_g23 and groups23 rows have not run on the current RTL yet. The
-scheduler of the access row differs from c7eb35e only in its identification
-value. The flash_repair row ran on netlists of commit 0b2a41a, and none of
+from. The collars_g0, group0 and collars_g23 rows ran on commit d48c17e,
+the RTL with ECC runs, with ``make gate-top GATE_BUILD=<row>``. The access
+and groups23 rows last ran on commit c7eb35e, the RTL with transparent runs
+and the CRC signature. The sequencers and compare lines of groups 2 and 3
+changed for ECC runs, so the groups23 row has not run on the current RTL
+yet. The scheduler of the access row differs from c7eb35e only in its
+identification value. The flash_repair row ran on netlists of commit 0b2a41a, and none of
 its unit types has changed since. Cells count the cell instances of the
 chosen types' netlists in the block. Build time is the wall
 time of the Verilator build and its C++ compile, processor is the processor
@@ -353,8 +352,9 @@ group0                                                                    ``ecc_
 access       tap, tap_regif, reg_arbiter, apb_slave,      11,365  c7eb35e ``sched_admit_all``               pass   451 s      511 s     1.4 GB 193.1 s
              scheduler
 access                                                                    ``marchc_c_tap``                  pass                               181.1 s
-collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       153,736 c7eb35e ``fault_free_marchc``             pass   462 s      618 s     3.6 GB 357.5 s
+collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       162,276 d48c17e ``fault_free_marchc``             pass   491 s      754 s     3.8 GB 671.6 s
              collar_g3_e, collar_g3_g
+collars_g23                                                               ``ecc_single_bit``                pass                               431.5 s
 groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 130,351 c7eb35e ``faults_diagnosis_log``          pass   726 s      768 s     3.0 GB 392.4 s
              diag_capture_g3, compare_desc_g2_d,
              compare_desc_g2_e, compare_desc_g3_f,
@@ -372,14 +372,15 @@ larger, and ECC runs added to them again. The collars_g0 row held 100,648
 cell instances on the release RTL, 160,072 on c7eb35e and 182,768 on
 d48c17e, and the group0 row 204,506, 211,442 and 214,284. The collars_g23
 row grew from 94,312 to 153,736 and then to 162,276, and the groups23 row
-holds 130,899 on d48c17e.
+holds 130,899 on d48c17e. In collars_g23, ``fault_free_marchc`` took 672 s of
+wall time and about as much processor time, against 358 s on c7eb35e.
 
 Every test in the table passed with seed 1, and every test log showed the
 expected number of netlist instances of each chosen type. Between them the
 six builds put every unit type of ``syn/units.tsv`` into a top-level test as
-a netlist. With ECC runs, only the units of the collars_g0 and group0 rows
-have done so yet. The two access tests took 181 s and 193 s of wall time
-for 243 s of processor time between them, because the load average was 10
+a netlist. With ECC runs, the units of the collars_g0, group0 and
+collars_g23 rows have done so, and those of groups23 have not yet. The two
+access tests took 181 s and 193 s of wall time for 243 s of processor time between them, because the load average was 10
 to 13 while they ran.
 
 The collars_g0 build runs ``transparent_marchc_sequential`` beside
@@ -396,7 +397,7 @@ and then run a valid user program on one collar of group 0 and one of
 group 1. ``parallel_group0_faults`` measured exactly 10 x N cycles at the
 pins for each parallel pass on types A, B and C, as it does on the RTL.
 
-Each of these two rows runs one ECC test as well, chosen for its short run.
+Each of these rows runs one ECC test as well, chosen for its short run.
 In the collars_g0 build, ``ecc_type_a_slices`` makes an ECC run on type A
 collar 0 with one stuck cell in each 72-bit slice of one word. The collar's
 netlist must correct both, count three corrected reads in its ECC register,
@@ -406,7 +407,11 @@ group0 build, ``ecc_group0_sequential`` makes a sequential ECC run on group
 netlist skips the type C collars as invalid and runs one pass on type A and
 one on type B, whose compare lines are netlists as well. The two tests took
 357 s and 212 s. On the RTL, ``dv/tests.txt`` gives 13 s to 62 s for the
-stuck-cell ECC tests and 26 s and 28 s for the two group 0 ones. The
+stuck-cell ECC tests and 26 s and 28 s for the two group 0 ones. In the
+collars_g23 build, ``ecc_single_bit`` makes two ECC runs with a stuck data
+bit on type B collar 4 of group 0 (RTL in this build) and a stuck check bit
+on type D collar 1 of group 2, whose netlist must correct five reads and
+capture syndrome 8'h08, and it took 432 s. The
 whole-block netlist of d48c17e also passed the reset check of ``make gate
 GATE_UNIT=cmb_top`` (see ``doc/verification.rst``).
 

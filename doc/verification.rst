@@ -1666,12 +1666,15 @@ module of its own it stayed in one Verilator pass at 5.8 GB for more than
 netlists of a few unit types in place of their RTL, one row of
 ``dv/gate/tests.txt`` at a time, with the cells inlined into each unit
 netlist. The six rows together put every unit type of ``syn/units.tsv`` into
-a top-level test as a netlist. On the RTL of commit c7eb35e the collars_g0,
-group0, access, groups23 and collars_g23 rows ran, the first two with a
-transparent test added (``transparent_marchc_sequential`` and
-``transparent_programs``), and all nine of their tests passed with seed 1.
-The flash_repair row's tests passed on netlists of commit 0b2a41a, whose
-units are unchanged since. The builds and results are in the gate-level section of
+a top-level test as a netlist. On the RTL of commit d48c17e, with ECC runs,
+the collars_g0, group0 and collars_g23 rows ran with one ECC test added to
+each (``ecc_type_a_slices``, ``ecc_group0_sequential`` and
+``ecc_single_bit``), and all eight of their tests passed with seed 1. The
+groups23 row has not run on this RTL, although its sequencers and compare
+lines changed, and its two tests last passed on commit c7eb35e. So did the
+access row's, whose scheduler has changed only in its identification value
+since. The flash_repair row's tests passed on netlists of commit 0b2a41a,
+whose units are unchanged since. The builds and results are in the gate-level section of
 ``doc/implementation.rst``.
 
 The unit netlists of ``make pnr`` get the same reset check. It passed on
