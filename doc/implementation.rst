@@ -380,8 +380,8 @@ expected number of netlist instances of each chosen type. Between them the
 six builds put every unit type of ``syn/units.tsv`` into a top-level test as
 a netlist. With ECC runs, the units of the collars_g0, group0 and
 collars_g23 rows have done so, and those of groups23 have not yet. The two
-access tests took 181 s and 193 s of wall time for 243 s of processor time between them, because the load average was 10
-to 13 while they ran.
+access tests took 181 s and 193 s of wall time for 243 s of processor time
+between them, because the load average was 10 to 13 while they ran.
 
 The collars_g0 build runs ``transparent_marchc_sequential`` beside
 ``fault_free_marchc``. It makes a transparent March C- run on collars of
