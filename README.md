@@ -177,9 +177,9 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On commit c7eb35e the five builds whose units changed passed all nine of their tests, `transparent_marchc_sequential` and `transparent_programs` among them, so every unit type has run as a netlist of that RTL except the flash and repair units, which are unchanged since. The largest build (group 0, 211,442 cell instances) took 860 s and 3.6 GB. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
-| RTL line and branch coverage, 42 exclusions | 90% of each, every cover point hit | 99.6% of lines (3,247 of 3,259), 99.0% of branches (1,242 of 1,254) and all 39 cover points, over 290 tests | `make test COVERAGE=1` |
+| RTL line and branch coverage, 44 exclusions | 90% of each, every cover point hit | 99.7% of lines (3,434 of 3,446), 99.1% of branches (1,293 of 1,305) and all 46 cover points, over 327 tests, in the two-core CI rehearsal of commit dcaec5c | `make test COVERAGE=1` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 60 rows: 48 killed, 11 proved equivalent, 1 waived, in `make mutants` on commit d155053 against that commit's CI test results. In the CI run of commit 38cc07c, at a load average of 10 to 18, m65's test reached its 60 s wall-clock limit before the cycle watchdog that kills it, so its limit is now 240 s | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | with transparent runs, 33 min 15 s on eight cores beside layout and netlist runs, with 11,110 s (185 min) of processor time: 290 tests passed and 59 of 60 mutant rows, the other being m65's wall-clock limit (see the mutants row). About 100 minutes on two cores, estimated from the processor time and the release's two-core run, and not measured. The release's two-core run (commit 7fcb678) passed in 68 min 47 s with 7,660 s of processor time | `.ci/run` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | measured on two pinned cores of a loaded machine: 86 min 38 s for commit 07a5a1f (before ECC runs, passed). For commit dcaec5c with ECC runs, lint and proofs took 186 s, `make test COVERAGE=1` 5,383 s (327 passed) and `make mutants` 1,279 s, about 115 minutes in all, but the run failed on mutant row m10, whose line had moved. The row now names its new line and passes alone; the full run has not been repeated | `.ci/run` |
 
 ## Known issues
 
@@ -218,6 +218,14 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   equivalent mutants. The eleven proofs are SymbiYosys miters and, for three
   rows, Yosys's equivalence passes, because eqy's partitioner had not
   finished after ten minutes on the 4,352-bit buses of their scope.
+- **Sequencer layout with ECC runs** (missed check). The group 0 sequencer
+  was not laid out on the RTL with ECC runs. The first attempt was killed by
+  the machine's out-of-memory killer in detailed routing at 12.8 GB, and the
+  second had not finished routing when the work stopped. Alone before
+  placement it keeps +377.4 ps (`make synth-unit-sequencer_g0`).
+- **Gate-level row groups23** (missed check). It was not rerun on the RTL
+  with ECC runs, so its sequencers and compare lines last ran as netlists on
+  the RTL with transparent runs.
 - **Grading of latent errors** (limitation). A transparent ECC run grades a
   word as found by its syndrome, as the SoC's decoder would, so a latent
   error of three or more bits whose syndrome equals a column is counted as
