@@ -192,16 +192,16 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``diag_syndrome``      5,193  41.5% 0        0   +901.1    +65.5    +1,275.3  +25.2    40 min  2.5 GB 3d5886a pass
 ``repair_ctrl``        9,122  19.8% 0        0   +985.4    +51.0    +1,321.1  +13.0    31 min  3.9 GB 0b2a41a pass
 ``flash_bist``         22,995 42.5% 0        0   +370.3    +96.3    +707.6    +45.4    55 min  7.5 GB 4f7c193 pass
-``sequencer_g0``       36,754 32.8% 0        0   +64.6     +58.3    +541.4    +27.4    93 min  13 GB  c7eb35e pass
+``sequencer_g0``       36,675 32.8% 0        0   +113.0    +61.6    +523.8    +27.7    92 min  13 GB  79ba35c pass
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
 Slacks are in ps. The RTL column names the last commit that had changed
 ``rtl/`` when the unit was laid out. The type A collar and its compare line
 were laid out again on the RTL with ECC runs (79ba35c), with one layout run
 on one core each, and the scheduler on its new ``ID`` constant (9032418).
-The group 0 sequencer's row is still of the RTL with transparent runs
-(c7eb35e), because its layout on the RTL with ECC runs is listed in the known
-issues of the README. The flash BIST was laid out on the release RTL
+The group 0 sequencer was laid out again on the same RTL, with two cores
+and 13.3 GB at its peak, after a first try had been stopped by the machine's
+out-of-memory killer at 12.8 GB beside other jobs. The flash BIST was laid out on the release RTL
 (4f7c193), whose flash units have not changed since. Every other row is of
 an older commit, whose unit RTL is unchanged since, except the TAP register
 interface, which differs only in a comment.
@@ -254,9 +254,11 @@ from ``rst_n`` into the program store. The reset port went through about
 380 ps of input and hold buffers and then a buffer tree to the store's
 1,792 flops. The store now clears from a reset flop of its own, one cycle behind
 ``rst_n``, and the fifth layout passed with +254.3 ps, whose worst path ran
-from ``ctrl_abort`` into the issue stage. The sixth layout (the table's row),
-of the RTL with transparent runs, passes with +64.6 ps at WC, from the
-``analysis_busy`` input through the register lock into a pause register.
+from ``ctrl_abort`` into the issue stage. The sixth layout, of the RTL with transparent runs, passed with +64.6 ps at
+WC, from the ``analysis_busy`` input through the register lock into a pause
+register. The seventh (the table's row), of the RTL with ECC runs, passes
+with +113.0 ps at WC, from the ``analysis_busy`` input to the ``ctrl_busy``
+output.
 The new collar's worst WC path runs from ``run_transparent`` into the
 EXEC_STATUS element fail flags, with +418.6 ps.
 
