@@ -323,12 +323,10 @@ address space, and we built with two compile jobs, one build at a time.
 The table gives the builds. The unit netlists were synthesized by
 ``make synth``, and the RTL column gives the commit they were synthesized
 from. The collars_g0, group0 and collars_g23 rows ran on commit d48c17e,
-the RTL with ECC runs, with ``make gate-top GATE_BUILD=<row>``. The access
-and groups23 rows last ran on commit c7eb35e, the RTL with transparent runs
-and the CRC signature. The sequencers and compare lines of groups 2 and 3
-changed for ECC runs, so the groups23 row has not run on the current RTL
-yet. The scheduler of the access row differs from c7eb35e only in its
-identification value. The flash_repair row ran on netlists of commit 0b2a41a, and none of
+the RTL with ECC runs, with ``make gate-top GATE_BUILD=<row>``. The groups23
+and access rows ran later on commits 2adab40 and 711e56b, whose ``rtl/`` is
+that of d48c17e, each in a fresh clone whose unit netlists were synthesized
+for the run. The flash_repair row ran on netlists of commit 0b2a41a, and none of
 its unit types has changed since. Cells count the cell instances of the
 chosen types' netlists in the block. Build time is the wall
 time of the Verilator build and its C++ compile, processor is the processor
@@ -336,7 +334,8 @@ time of that build, and memory is the largest resident size of any process
 of the build and its tests. Run is the wall time of each test. The machine
 was shared with a layout, other simulations and CI runs. The load average
 was 4 to 8 during the d48c17e builds, with two layouts and other
-simulations on the same cores. It was 3 to 20 during the c7eb35e builds, 1
+simulations on the same cores, and 5 to 7 during the groups23 and access runs.
+It was 3 to 20 during the c7eb35e builds, 1
 to 4 during the flash_repair build, and 1 to 24 during the builds of the
 release RTL.
 
@@ -352,18 +351,18 @@ group0       sequencer_g0, diag_capture_g0,               214,284 d48c17e ``para
              analyzer_a, analyzer_b
 group0                                                                    ``transparent_programs``          pass                               569.3 s
 group0                                                                    ``ecc_group0_sequential``         pass                               211.7 s
-access       tap, tap_regif, reg_arbiter, apb_slave,      11,365  c7eb35e ``sched_admit_all``               pass   451 s      511 s     1.4 GB 193.1 s
+access       tap, tap_regif, reg_arbiter, apb_slave,      11,779  711e56b ``sched_admit_all``               pass   236 s      388 s     1.6 GB 135.8 s
              scheduler
-access                                                                    ``marchc_c_tap``                  pass                               181.1 s
+access                                                                    ``marchc_c_tap``                  pass                               128.4 s
 collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       162,276 d48c17e ``fault_free_marchc``             pass   491 s      754 s     3.8 GB 671.6 s
              collar_g3_e, collar_g3_g
 collars_g23                                                               ``ecc_single_bit``                pass                               431.5 s
-groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 130,351 c7eb35e ``faults_diagnosis_log``          pass   726 s      768 s     3.0 GB 392.4 s
+groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 130,899 2adab40 ``faults_diagnosis_log``          pass   456 s      652 s     3.1 GB 303.1 s
              diag_capture_g3, compare_desc_g2_d,
              compare_desc_g2_e, compare_desc_g3_f,
              compare_desc_g3_e, compare_desc_g3_g,
              analyzer_d
-groups23                                                                  ``repair_maps_d``                 pass                               394.4 s
+groups23                                                                  ``repair_maps_d``                 pass                               331.1 s
 flash_repair flash_bist, flash_collar, repair_ctrl,       36,631  0b2a41a ``flash_top_example_program``     pass   247 s      402 s     1.7 GB 3.1 s
              repair_register_a, repair_register_b,
              repair_register_d
@@ -375,16 +374,14 @@ larger, and ECC runs added to them again. The collars_g0 row held 100,648
 cell instances on the release RTL, 160,072 on c7eb35e and 182,768 on
 d48c17e, and the group0 row 204,506, 211,442 and 214,284. The collars_g23
 row grew from 94,312 to 153,736 and then to 162,276, and the groups23 row
-holds 130,899 on d48c17e. In collars_g23, ``fault_free_marchc`` took 672 s of
+from 130,351 on c7eb35e to 130,899. In collars_g23, ``fault_free_marchc`` took 672 s of
 wall time and about as much processor time, against 358 s on c7eb35e.
 
 Every test in the table passed with seed 1, and every test log showed the
 expected number of netlist instances of each chosen type. Between them the
 six builds put every unit type of ``syn/units.tsv`` into a top-level test as
-a netlist. With ECC runs, the units of the collars_g0, group0 and
-collars_g23 rows have done so, and those of groups23 have not yet. The two
-access tests took 181 s and 193 s of wall time for 243 s of processor time
-between them, because the load average was 10 to 13 while they ran.
+a netlist, and all six rows whose units changed have run on the RTL with
+ECC runs.
 
 The collars_g0 build runs ``transparent_marchc_sequential`` beside
 ``fault_free_marchc``. It makes a transparent March C- run on collars of
