@@ -1718,10 +1718,8 @@ a top-level test as a netlist. On the RTL of commit d48c17e, with ECC runs,
 the collars_g0, group0 and collars_g23 rows ran with one ECC test added to
 each (``ecc_type_a_slices``, ``ecc_group0_sequential`` and
 ``ecc_single_bit``), and all eight of their tests passed with seed 1. The
-groups23 row has not run on this RTL, although its sequencers and compare
-lines changed, and its two tests last passed on commit c7eb35e. So did the
-access row's, whose scheduler has changed only in its identification value
-since. The flash_repair row's tests passed on netlists of commit 0b2a41a,
+groups23 and access rows then passed their two tests each on the same RTL
+(commits 2adab40 and 711e56b). The flash_repair row's tests passed on netlists of commit 0b2a41a,
 whose units are unchanged since. The builds and results are in the gate-level section of
 ``doc/implementation.rst``.
 
