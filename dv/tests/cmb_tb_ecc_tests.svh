@@ -1,24 +1,19 @@
 // ECC runs, included in cmb_tb_tests
 
-  localparam int REG_ECC = 7;
   localparam bit [3:0] OP_W0_MASKED = 4'b1000;
 
   function automatic void check_word(string what, word_t seen, word_t expected);
     if (seen !== expected) fail_case(what, $sformatf("'h%0h", expected), $sformatf("'h%0h", seen));
   endfunction
 
-  // Checks after a run
-  task automatic check_ecc_registers(run_plan plan);
+  // Summary after a run, from the model that check_group compared
+  function automatic void show_ecc_registers(run_plan plan);
     int g = plan.cfg.group;
-    for (int c = 0; c < COLLARS; c++) begin
-      bit [63:0] wide;
-      if (!plan.cfg.collar_en[c]) continue;
-      ring_read(g, c, REG_ECC, wide);
-      check($sformatf("ECC group %0d collar %0d", g, c), wide, models[g].collars[c].ecc_word());
-      $display("group %0d collar %0d: STATUS 'h%04h ECC 'h%016h", g, c, models[g].collar_status(c),
-               wide);
-    end
-  endtask
+    for (int c = 0; c < COLLARS; c++)
+      if (plan.cfg.collar_en[c])
+        $display("group %0d collar %0d: STATUS 'h%04h ECC 'h%016h", g, c, models[g].collar_status(c),
+                 models[g].collars[c].ecc_word());
+  endfunction
 
   // Every write at the pins holds a codeword in each slice, by the
   // testbench's own encoder. Transparent writes are left out, because they
@@ -51,7 +46,7 @@
     run_groups(cfgs, 1, expect_fail, plans);
     foreach (plans[k]) begin
       check_pin_codewords(plans[k]);
-      check_ecc_registers(plans[k]);
+      show_ecc_registers(plans[k]);
     end
   endtask
 

@@ -44,6 +44,7 @@ module cmb_tb_tests;
   localparam int REG_EXEC = 2;
   localparam int REG_DIAG = 3;
   localparam int REG_SIGNATURE = 4;
+  localparam int REG_ECC = 7;
 
   localparam int DLOG_WORDS = 8;
 
@@ -345,6 +346,8 @@ module cmb_tb_tests;
       check($sformatf("DIAGNOSIS group %0d collar %0d", g, c), wide, collar.diag_word());
       ring_read(g, c, REG_SIGNATURE, wide);
       check($sformatf("SIGNATURE group %0d collar %0d", g, c), wide, collar.signature);
+      ring_read(g, c, REG_ECC, wide);
+      check($sformatf("ECC group %0d collar %0d", g, c), wide, collar.ecc_word());
     end
 
     if (check_log && !datalog_missing) begin
