@@ -36,9 +36,12 @@ after issue: the logical address, the write data on the mask-one bits, the
 mask, and the expected read data (the masked read rule included). Read data
 is not predicted. The scoreboard takes the data that each memory actually
 returned from the pin log and hands it to the model's collars, which then
-produce ``STATUS``, ``EXEC_STATUS``, ``DIAGNOSIS`` and ``SIGNATURE``, the
+produce ``STATUS``, ``EXEC_STATUS``, ``DIAGNOSIS``, ``SIGNATURE`` and the ECC
+register, the
 sequencer's ``SEQ_STATUS``, the three maps, the cycle count, the datalog
-records and the March syndromes. Whether a fault is caught therefore follows
+records and the March syndromes. After every run of a top-level test these
+are read back and compared with the model, for each enabled collar. Whether a
+fault is caught therefore follows
 from the read data, and the coverage table below says what the tests require
 of it.
 

@@ -223,9 +223,6 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   error of three or more bits whose syndrome equals a column is counted as
   corrected. A compared read is graded by its count of error bits and never
   has this blind spot.
-- **ECC register in the shared checks** (limitation). The top-level tests'
-  common end-of-run check does not read ring register 7. Each ECC test reads
-  and checks it itself, so an ordinary test would not notice a stray count.
 - **Group bench** (limitation). Its repair side is tied off, so APPLY, CLEAR
   and a short repair chain are tested only on groups of 16.
 - **Longest pause** (limitation). The whole block takes about 55 minutes to
