@@ -39,8 +39,9 @@ returned from the pin log and hands it to the model's collars, which then
 produce ``STATUS``, ``EXEC_STATUS``, ``DIAGNOSIS``, ``SIGNATURE`` and the ECC
 register, the
 sequencer's ``SEQ_STATUS``, the three maps, the cycle count, the datalog
-records and the March syndromes. After every run of a top-level test these
-are read back and compared with the model, for each enabled collar. Whether a
+records and the March syndromes. The top-level tests' common end-of-run check
+reads these back and compares them with the model's, the collar registers
+for each enabled collar. Whether a
 fault is caught therefore follows
 from the read data, and the coverage table below says what the tests require
 of it.
