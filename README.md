@@ -177,9 +177,9 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On the RTL with ECC runs (commit d48c17e) the five builds whose units changed passed all twelve of their tests, `transparent_marchc_sequential`, `ecc_type_a_slices`, `ecc_group0_sequential` and `ecc_single_bit` among them, so every unit type has run as a netlist of that RTL except the flash and repair units, which are unchanged since. The largest build (group 0, 214,284 cell instances) built in 433 s and peaked at 3.7 GB. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
-| RTL line and branch coverage, 44 exclusions | 90% of each, every cover point hit | 99.7% of lines (3,434 of 3,446), 99.1% of branches (1,293 of 1,305) and all 46 cover points, over 327 tests, in the two-core CI rehearsal of commit dcaec5c | `make test COVERAGE=1` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 60 rows: 48 killed, 11 proved equivalent, 1 waived, in `make mutants` on commit d155053 against that commit's CI test results. In the CI run of commit 38cc07c, at a load average of 10 to 18, m65's test reached its 60 s wall-clock limit before the cycle watchdog that kills it, so its limit is now 240 s | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | measured on two pinned cores of a loaded machine: 86 min 38 s for commit 07a5a1f (before ECC runs, passed). For commit dcaec5c with ECC runs, lint and proofs took 186 s, `make test COVERAGE=1` 5,383 s (327 passed) and `make mutants` 1,279 s, about 115 minutes in all, but the run failed on mutant row m10, whose line had moved. The row now names its new line and passes alone; the full run has not been repeated | `.ci/run` |
+| RTL line and branch coverage, 44 exclusions | 90% of each, every cover point hit | 99.7% of lines (3,434 of 3,446), 99.1% of branches (1,293 of 1,305) and all 46 cover points, over 327 tests, in the CI run of commit 3adbff3 | `make test COVERAGE=1` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 70 rows: 57 killed, 12 proved equivalent, 1 waived. In the CI run of commit 3adbff3 all 70 rows passed `make mutants` against that run's test results | `make mutants` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 3adbff3 passed in 56 min 51 s on four pinned cores of a machine loaded with a second CI run and other simulations (lint and proofs 91 s, `make test COVERAGE=1` 2,549 s with 327 passed, `make mutants` 767 s). On two pinned cores, commit 07a5a1f (before ECC runs) took 86 min 38 s, and commit dcaec5c with ECC runs about 115 minutes (lint and proofs 186 s, tests 5,383 s, mutants 1,279 s), which is within the limit by a margin of about 5 minutes. The common check of the ECC register, added since, makes the top-level tests about 5 to 8% longer in simulated time, and the two-core time of the current commit has not been measured to its end | `.ci/run` |
 
 ## Known issues
 
