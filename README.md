@@ -179,7 +179,7 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 44 exclusions | 90% of each, every cover point hit | 99.7% of lines (3,434 of 3,446), 99.1% of branches (1,293 of 1,305) and all 46 cover points, over 327 tests, in the CI run of commit 3adbff3 | `make test COVERAGE=1` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 70 rows: 57 killed, 12 proved equivalent, 1 waived. In the CI run of commit 3adbff3 all 70 rows passed `make mutants` against that run's test results | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 3adbff3 passed in 56 min 51 s on four pinned cores of a machine loaded with a second CI run and other simulations (lint and proofs 91 s, `make test COVERAGE=1` 2,549 s with 327 passed, `make mutants` 767 s). On two pinned cores, commit 07a5a1f (before ECC runs) took 86 min 38 s, and commit dcaec5c with ECC runs about 115 minutes (lint and proofs 186 s, tests 5,383 s, mutants 1,279 s), which is within the limit by a margin of about 5 minutes. The common check of the ECC register, added since, makes the top-level tests about 5 to 8% longer in simulated time, and the two-core time of the current commit has not been measured to its end | `.ci/run` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 3adbff3 passed in 105 min 2 s on two pinned cores of a loaded machine (lint and proofs 149 s, `make test COVERAGE=1` 4,987 s with 327 passed, `make mutants` 1,161 s), and in 56 min 51 s on four pinned cores beside it. Commit 07a5a1f, before ECC runs, took 86 min 38 s on two cores | `.ci/run` |
 
 ## Known issues
 
