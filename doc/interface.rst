@@ -78,27 +78,54 @@ through the block, because the SoC takes it from the macro directly.
 =========== === ============ ================================================
 Port        Dir Width        Meaning
 =========== === ============ ================================================
-func_me     in  64           chip enable (two-port: read enable)
-func_we     in  64           write enable (two-port: write port enable)
-func_addr   in  700          address (two-port: read address)
+func_me     in  64 (66)      chip enable (two-port: read enable)
+func_we     in  64 (66)      write enable (two-port: write port enable)
+func_addr   in  700 (716)    address (two-port: read address)
 func_waddr  in  184          two-port write address
-func_wdata  in  4352         write data
+func_wdata  in  4352 (4482)  write data
 func_bmask  in  3328         bit write mask, 1 = bit written
-mem_me      out 64           as ``func_me``, to the macro
-mem_we      out 64
-mem_addr    out 700
+mem_me      out 64 (66)      as ``func_me``, to the macro
+mem_we      out 64 (66)
+mem_addr    out 700 (716)
 mem_waddr   out 184
-mem_wdata   out 4352
+mem_wdata   out 4352 (4482)
 mem_bmask   out 3328
-mem_rdata   in  4352         read data from the macro
-mem_test    out 64           the collar drives the macro from its test
+mem_rdata   in  4352 (4482)  read data from the macro
+mem_test    out 64 (66)      the collar drives the macro from its test
                              registers; 0 in reset
 mem_repair  out 1008         repair port bundle of each repairable instance
 =========== === ============ ================================================
 
+A width in parentheses is that of release 1.3, in which the two TCAMs of
+`Ternary CAM`_ join these buses through their read/write port.
+
 In reset ``mem_*`` equal ``func_*`` (from the first rising edge of ``clk`` with
 ``rst_n`` low), and ``mem_repair`` keeps its value unless ``por_n`` is low, in
-which case it is 0.
+which case it is 0. This holds for the search pins below as well.
+
+TCAM search pins (release 1.3)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each TCAM adds a search port beside its read/write port. The collar muxes
+``func_search`` and ``func_key`` onto the macro like the other pins, and the
+three results pass straight through the block to the functional side, with
+no flop and no mux, in every mode. While a TCAM is in test the functional
+side therefore sees the results of the test's searches and must ignore them.
+
+============== === ===== ===================================================
+Port           Dir Width Meaning
+============== === ===== ===================================================
+func_search    in  2     search enable of each TCAM
+func_key       in  64    search key, 32 bits a TCAM
+func_hit       out 2     ``mem_hit``, passed through
+func_multi_hit out 2     ``mem_multi_hit``, passed through
+func_index     out 16    ``mem_index``, passed through
+mem_search     out 2     as ``func_search``, to the macro
+mem_key        out 64
+mem_hit        in  2     some valid entry matches the key
+mem_multi_hit  in  2     two or more valid entries match the key
+mem_index      in  16    lowest matching entry, 8 bits a TCAM
+============== === ===== ===================================================
 
 Flash and fuse ports
 ~~~~~~~~~~~~~~~~~~~~
@@ -134,7 +161,8 @@ fuse_sdi       in  1     serial data from the fuse controller
 Memory inventory
 ----------------
 
-The chip has seven memory types. Every dimension is a power of two. A logical
+The chip has seven memory types, and release 1.3 adds an eighth, the ternary
+CAM of type H. Every dimension is a power of two. A logical
 address is split by the type's scrambling table into a physical bank, row and
 column (the column mux select), and data bit ``i`` of column ``c`` sits on
 physical bit line ``pcol(i, c)``.
@@ -150,22 +178,39 @@ D    packet buffer    8192x72    2     1024 4   1    1 / 0 13    yes  yes
 E    descriptor RAM   2048x64    1     256  8   1    0 / 1 11    yes  no
 F    crypto buffer    1024x128   1     512  2   1R1W 3 / 2 10    no   no
 G    scratch RAM      512x32     1     256  2   1    0 / 0 9     yes  no
+H    TCAM (1.3)       256x65     1     256  1   1+S  1 / 1 8     no   no
 ==== ================ ========== ===== ==== === ==== ===== ===== ==== ==========
 
-I and O are the macro's input and output pipeline stages. The type code used
-in registers is 0 for A up to 6 for G.
+I and O are the macro's input and output pipeline stages. Port 1+S is a
+read/write port and a search port. The type code used in registers is 0 for A
+up to 6 for G, and 7 for H.
 
-The 64 instances are numbered ``16 * group + collar``. Four groups share a
-sequencer each.
+The 64 SRAM instances are numbered ``16 * group + collar``. The flash banks
+take the numbers 64 and 65 in the weight table, so the two TCAMs of release
+1.3, collars 16 and 17 of group 2, are instances 66 and 67. Four groups share
+a sequencer each.
 
-===== ===================== ======================= ===========
-Group Use                   Collars                 Widest word
-===== ===================== ======================= ===========
-0     CPU cluster 0         0-3 A, 4-7 B, 8-15 C    144
-1     CPU cluster 1         0-3 A, 4-7 B, 8-15 C    144
-2     network               0-7 D, 8-15 E           72
-3     DMA and security      0-3 F, 4-7 E, 8-15 G    128
-===== ===================== ======================= ===========
+===== ===================== ============================= ===========
+Group Use                   Collars                       Widest word
+===== ===================== ============================= ===========
+0     CPU cluster 0         0-3 A, 4-7 B, 8-15 C          144
+1     CPU cluster 1         0-3 A, 4-7 B, 8-15 C          144
+2     network               0-7 D, 8-15 E, 16-17 H (1.3)  72
+3     DMA and security      0-3 F, 4-7 E, 8-15 G          128
+===== ===================== ============================= ===========
+
+The limits that the inventory sets change with release 1.3 as follows. Every
+table, bus and field sized by them follows.
+
+============================== =========== ===========
+Limit                          Release 1.2 Release 1.3
+============================== =========== ===========
+RAM instances (SRAM and TCAM)  64          66
+memory types                   7           8
+collars in a group             16          16, and 18 in group 2
+weights (RAM and flash)        66          68
+collar index width             4 bits      5 bits
+============================== =========== ===========
 
 The 24 repairable instances (groups 0 to 2, collars 0 to 7) take repair index
 ``r`` 0 to 23 in instance order.
@@ -177,22 +222,35 @@ Each packed bus holds the field of every instance that has it, in instance
 order, with no gaps. An instance's slice starts at the sum of the widths of
 the lower-numbered instances that have the field.
 
-========================== ============================== ===== ==============
-Bus                        Instances                      Total Width each
-========================== ============================== ===== ==============
-``func_addr``, mem_addr    all                            700   address bits
-``func_waddr``, mem_waddr  two-port (C, F)                184   address bits
-``func_wdata``, mem_wdata, all                            4352  word width
+========================== ============================== ============ ==============
+Bus                        Instances                      Total        Width each
+========================== ============================== ============ ==============
+``func_me``, ``func_we``,  all                            64 (66)      1
+mem_me, mem_we, mem_test
+``func_addr``, mem_addr    all                            700 (716)    address bits
+``func_waddr``, mem_waddr  two-port (C, F)                184          address bits
+``func_wdata``, mem_wdata, all                            4352 (4482)  word width
 mem_rdata
-``func_bmask``, mem_bmask  with bit mask (A, B, D, E, G)  3328  word width
-``mem_repair``             repairable (A, B, D)           1008  42
-========================== ============================== ===== ==============
+``func_bmask``, mem_bmask  with bit mask (A, B, D, E, G)  3328         word width
+``mem_repair``             repairable (A, B, D)           1008         42
+``func_search``,           TCAM (H, release 1.3)          2            1
+mem_search
+``func_key``, mem_key      TCAM (H, release 1.3)          64           32
+``func_hit``, mem_hit,     TCAM (H, release 1.3)          2            1
+``func_multi_hit``,
+mem_multi_hit
+``func_index``, mem_index  TCAM (H, release 1.3)          16           8
+========================== ============================== ============ ==============
 
-For example, instance 4 (group 0, collar 4, type B) has its address at
-``mem_addr[67:56]`` (four type A instances of 14 bits come first) and its
-data at ``mem_wdata[647:576]``. ``rtl/include/cmb_memory_map.vh`` computes
-every offset as a constant function, and both the RTL and the testbench take
-them from there.
+A total in parentheses is that of release 1.3. For example, instance 4 (group
+0, collar 4, type B) has its address at ``mem_addr[67:56]`` (four type A
+instances of 14 bits come first) and its data at ``mem_wdata[647:576]``. In
+release 1.3 instance 66, the first TCAM, follows instance 63 directly, because
+the flash banks have none of these fields. It has its enables at bit 64, its
+address at ``mem_addr[707:700]``, its word at ``mem_wdata[4416:4352]``, its key
+at ``mem_key[31:0]`` and its index at ``mem_index[7:0]``.
+``rtl/include/cmb_memory_map.vh`` computes every offset as a constant
+function, and both the RTL and the testbench take them from there.
 
 Scrambling tables
 ~~~~~~~~~~~~~~~~~
@@ -208,7 +266,10 @@ type's own widths. Three steps map it to the logical address and bit lines.
    in the table, with rows taken from ``r'``.
 3. Data interleave. Data bit ``i`` in column ``c`` sits on physical bit line
    ``pcol = i * mux + c``. With mirrored interleave, odd bits use
-   ``pcol = i * mux + (mux - 1 - c)`` instead.
+   ``pcol = i * mux + (mux - 1 - c)`` instead. The paired interleave of type H
+   puts the value and care cells of key bit ``k`` side by side: data bit ``k``
+   (value) on ``pcol = 2k``, data bit ``32 + k`` (care) on ``pcol = 2k + 1``,
+   for ``k`` from 0 to 31, and data bit 64 (valid) on ``pcol = 64``.
 
 A cell stores inverted data when its inversion bit is 1. The inversion bit is
 a physical row bit, a physical bit-line bit, or none.
@@ -227,12 +288,19 @@ E    r'7 ... r'0 c1 c0 c2                  r7 = 1: r' =    plain      ``r[1] = 1
                                            r ^ 8'h7F
 F    r8 ... r0 c0                          none            mirrored   ``pcol[0] = 1``
 G    c0 r7 ... r0                          none            plain      none
+H    r7 ... r0 (release 1.3)               none            paired     none
 ==== ===================================== =============== ========== ====================
 
 Read the address column from the most significant bit. For type A,
 ``L[13] = b1``, ``L[12:6] = r'[8:2]``, ``L[5] = r'[0]``, ``L[4] = r'[1]``,
 ``L[3] = c2``, ``L[2] = b0`` and ``L[1:0] = c[1:0]``. For type E,
 ``L[2] = c1``, ``L[1] = c0`` and ``L[0] = c2``.
+
+Type H maps entry ``i`` to physical row ``i``, because its priority encoder
+works in physical row order. It has no inverted cells. Inversion that depended
+on the row would give entries different value words under one background,
+which the expected index of a search cannot allow (see `Array polarity and
+element forms`_).
 
 Two cells are physical neighbours when they are in the same bank and differ
 by one in ``r`` with the same ``pcol``, or by one in ``pcol`` with the same
@@ -265,6 +333,10 @@ Two-port (1R1W) macros (types C and F) read ``addr`` when ``me`` is 1 and
 write ``wdata`` to ``waddr`` when ``we`` is 1, both in the same cycle if asked.
 A read and a write of the same address in one cycle return the old data. They
 have no bit mask, so a write changes every bit.
+
+The read/write port of a TCAM (type H, release 1.3) follows the single-port
+table without a bit mask, so a write changes all 65 bits of an entry. Its
+search port is given in `TCAM port`_.
 
 The pins are sampled on the rising edge of ``clk``. An operation sampled on
 edge ``E`` reaches the array on edge ``E + I`` (``I`` input stages). A write
@@ -309,8 +381,8 @@ A run executes the selected program on the group's enabled collars, in one or
 more passes. The test cycle counter restarts at 0 in each pass.
 
 * In a parallel run each memory type of the group is one pass, in type order
-  (A to G). Every enabled, valid collar of that type receives every operation
-  of the pass at the type's own shape.
+  (A to G, and H last in release 1.3). Every enabled, valid collar of that
+  type receives every operation of the pass at the type's own shape.
 * In a sequential run each enabled, valid collar is one pass, in collar order.
 * A program that contains a diagnosis element always runs sequentially,
   whatever ``RUN_CFG.sequential`` says.
@@ -365,7 +437,8 @@ Test bus operation
 An issued operation carries its physical bank, row and column, read or write,
 compare, masked, the element's background and the data polarity (the element
 polarity XOR the operation's data value), and its element, operation and
-repeat indices. A pause slot issues nothing.
+repeat indices. An operation of a search element (release 1.3) also carries
+the search flags of `Test bus`_. A pause slot issues nothing.
 
 Abort
 ~~~~~
@@ -434,7 +507,8 @@ A masked write drives ``USER_MASK`` on the bit mask, so only mask-one bits are
 written. A masked read expects the data on mask-one bits and its inverse on
 mask-zero bits, which is what a masked write over an inverse background
 leaves. An unmasked write drives an all-ones mask. A compare-enabled read
-compares every bit of the word. A read without compare updates nothing.
+compares every bit of the word. A read without compare updates nothing. In a
+search element the masked bit has the meaning that `Search elements`_ gives.
 
 Test validity
 -------------
@@ -442,14 +516,23 @@ Test validity
 Before a run the sequencer checks the program against every enabled collar.
 The test is invalid for a collar when any element with operations has:
 
-1. column-fast order on a memory with column mux 1 (type C),
+1. column-fast order on a memory with column mux 1 (types C and H),
 2. bank-fast order on a memory with one bank,
 3. stride mode with an exponent at least ``log2`` of the fast dimension's size,
-4. a masked operation on a memory without a bit mask (types C and F).
+4. a masked operation of an ordinary element (not a search element) on a
+   memory without a bit mask (types C, F and H).
 
 A transparent run adds the rules of `Program check`_, which make the test
-invalid for every enabled collar, and an ECC run adds the rules of `Run
-control and validity`_.
+invalid for every enabled collar, and an ECC run adds rules 5 and 6 of `Run
+control and validity`_. Release 1.3 adds three rules for search elements
+(see `Search elements`_). The test is also invalid for a collar when:
+
+7. the program holds a search element and the collar is not of type H,
+8. the collar is of type H and a search element has a checkerboard or
+   row-stripe background,
+9. the collar is of type H and a search element with hit searches has a mode
+   other than linear, more than one repeat, or neither the up nor the down
+   form of `Array polarity and element forms`_.
 
 An invalid collar is skipped. It receives no operation and stays on its
 functional port. Its ``STATUS`` reads done and invalid, not pass or fail, and
@@ -482,7 +565,11 @@ Bits  Field         Meaning
 18:17 pause         0 none, 1 to 3 ``PAUSE0`` to ``PAUSE2``
 22:19 repeat        repeat count minus 1 (1 to 16 repeats)
 23    diagnosis     0 normal, 1 diagnosis mode
-31:24               reserved, 0
+24    search        release 1.3: 1 makes a search element, see `Search
+                    elements`_; reserved in release 1.2
+25    later_match   release 1.3: hit searches expect the later entries to
+                    match too; reserved in release 1.2
+31:26               reserved, 0
 ===== ============= ==========================================================
 
 A write with ``op_count`` above 8, order 3, mode 3, background 6 or 7, or a
@@ -510,8 +597,9 @@ error. We write operations in March notation, so ``r0`` is nibble 4'b0101,
 Default programs
 ~~~~~~~~~~~~~~~~
 
-Two programs sit in a constant table. Both use row-fast order, linear mode,
-solid background and polarity 0. Every read compares.
+Two programs sit in a constant table, and release 1.3 adds a third, the TCAM
+sequence of `TCAM sequence`_ (program 3). All three use row-fast order, linear
+mode, solid background and polarity 0. Every read compares.
 
 March C- (program 0), normal mode, 10N operations:
 
@@ -639,6 +727,7 @@ D           1   0   4     3, 5
 E           0   1   4     3, 5
 F           3   2   8     7, 9
 G           0   0   3     2, 4
+H (1.3)     1   1   5     4, 6
 =========== === === ===== ===========================================
 
 The slots of one repeat of a transparent element in the test pass are:
@@ -730,16 +819,19 @@ the write's polarity (element polarity XOR data value), in program order.
 5. The program holds a masked operation.
 6. The program holds a diagnosis element (a pure pause with its diagnosis
    bit set counts, as in ``PROG_SUMMARY[3]``).
+7. The program holds a search element (release 1.3), because its exact
+   writes replace the contents.
 
 Pure pause elements are allowed anywhere and do not change the polarity.
 For example, ⇑(r0,w1) ⇑(r0,w0) falls under rule 2, ⇑(r0,w1) with two repeats
 followed by ⇑(r1,w0) under rules 2 and 3, ⇑(r0,w1) alone under rule 4, and
-March C- with its element 0 would fall under rule 1. Program 1 always falls under rule 6.
+March C- with its element 0 would fall under rule 1. Program 1 always falls under rule 6,
+and program 3 under rules 1 and 7.
 
 An invalid run writes nothing. Every enabled collar reads done and invalid,
 its bit is set in ``INVALID_MAP`` and ``SEQ_STATUS.invalid`` is set, as for
 any invalid test. ``PROG_SUMMARY.transparent_ok`` shows the outcome of rules 1
-to 6 for the selected program (for program 0, its transparent form) and is
+to 7 for the selected program (for program 0, its transparent form) and is
 kept up to date as elements are written, so the check costs a few gates at
 run start.
 
@@ -833,12 +925,14 @@ combines with every other ``RUN_CFG`` field, transparent included. It reaches
 the collars as ``run_ecc`` on the test bus. Beside the rules of
 `Test validity`_, an ECC run is invalid
 
-5. for a collar of type C, E, F or G, which holds no codewords, and
-6. for every enabled collar when the program holds a masked operation
-   (``PROG_SUMMARY[2]``).
+5. for a collar of type C, E, F, G or H (H in release 1.3), which holds no
+   codewords, and
+6. for every enabled collar when an ordinary element of the program holds a
+   masked operation (``PROG_SUMMARY[2]``).
 
 In a parallel ECC run of group 0 the type C pass is therefore skipped, and
-group 3 has no valid collar at all.
+group 3 has no valid collar at all. A program with a search element leaves no
+valid collar in an ECC run, by rules 5 and 7.
 
 Encoded write and expected word
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -967,6 +1061,269 @@ left bit for bit as found.
 Without grading, every r1 first read would be graded wrongly: the complement
 of a codeword has the syndrome 8'hFF, which is neither 0 nor a column.
 
+Ternary CAM
+-----------
+
+The ternary CAM is specified here for release 1.3 and is not built in the
+release 1.2 RTL. That RTL has no type H and 16 collars in group 2, treats
+``ELEM_CFG`` bits 24 and 25 as reserved, and refuses program 3. Elsewhere on
+this page the rows and values that belong to release 1.3 are marked so.
+
+The network group identifies streams with two ternary CAMs (TCAMs) of type H,
+collars 16 and 17 of group 2. An entry holds a 32-bit value word, a 32-bit
+care word and a valid bit. A care bit of 0 lets its key bit match either
+value. The read/write port reads and writes all 65 bits of an entry as one
+word, and the search port compares a key with every entry at once.
+
+Ordinary elements see an entry as a 65-bit word on the read/write port. March
+C-, the diagnosis sequence, user programs, transparent runs, datalogs and
+signatures therefore work on type H as on an SRAM without a bit mask, and they
+test the stored cells with every physical background. Searches come only from
+search elements.
+
+Entry word
+~~~~~~~~~~
+
+===== ====== ==============================================================
+Bits  Field  Meaning
+===== ====== ==============================================================
+31:0  value  bit ``k`` is compared with key bit ``k``
+63:32 care   bit ``32 + k`` is the care bit of key bit ``k``: 1 the key bit
+             must equal the value bit, 0 it matches either value
+64    valid  the entry takes part in searches
+===== ====== ==============================================================
+
+Entry ``e`` matches key ``K`` when its valid bit is 1 and, for every ``k``, its
+care bit ``k`` is 0 or its value bit ``k`` equals ``K[k]``. The entry number is
+the logical address, which is also the physical row.
+
+TCAM port
+~~~~~~~~~
+
+The search port takes ``search`` and ``key`` and returns three results. A
+search sampled on edge ``E`` reaches the array on edge ``E + I`` and compares
+the key with every entry as it stands after every write that reached the array
+on an earlier edge. A write that reaches the array on the same edge is not
+seen. The results are on the outputs from edge ``E + I + O`` until the next
+search replaces them.
+
+=========== =================================================================
+Output      Value
+=========== =================================================================
+hit         at least one entry matches
+multi_hit   two or more entries match
+index       the lowest matching entry, 0 when no entry matches
+=========== =================================================================
+
+With the collar's pins driven from its input register in cycle 1, a search
+result is valid in cycle ``2 + I + O``, as read data is. The two ports are
+independent, so the functional side may access an entry and search in one
+cycle, but a collar in test issues one operation a cycle on one of them. The
+TCAM model flags the errors of `SRAM protocol`_ on the read/write port, and an
+unknown ``search``, or an unknown key bit while ``search`` is 1.
+
+TCAM collar
+~~~~~~~~~~~
+
+The TCAM collar muxes ``search`` and ``key`` between the functional side and
+its test registers like its other pins. In test, a cycle without a search
+drives ``search`` at 0 and holds the key. The three results go to the
+functional outputs and to the comparator.
+
+For a search the collar forms the outcome word from the results of cycle
+``2 + I + O``, with hit in bit 0, multi-hit in bit 1 and the index in bits 9:2.
+Its compare register holds the failing bits, which are the outcome word XOR
+the expected outcome of `Search elements`_ in bits 9:0 and 0 above. When the
+expected outcome is a miss the index is not compared and bits 9:2 are 0. The
+fail line is high when any failing bit is set.
+
+A search is a read wherever this page counts or reports reads. A failing
+search sets the fail line, the maps and ``SEQ_STATUS.fail``, EXEC_STATUS and
+DIAGNOSIS (whose address is the entry and whose ``low_bit`` and
+``bit_count`` come from the failing bits), and in a diagnosis element it makes
+a datalog record and a March syndrome bit. Searches take read indices, count
+in the read count of ``PROG_SUMMARY``, and are loggable operations for the
+issue credits. A compare-enabled search feeds its outcome word, as returned
+and zero-extended to 65 bits, to the signature.
+
+Search elements
+~~~~~~~~~~~~~~~
+
+An element with operations and ``ELEM_CFG.search`` set is a search element.
+Its writes use the read/write port and its reads are searches, and the
+``ELEM_OPS`` nibble keeps its bits with these meanings:
+
+======== ========= ==========================================================
+Notation Nibble    Operation
+======== ========= ==========================================================
+w0, w1   4'b0000,  exact write: value ``V``, care all ones, valid 1
+         4'b0010
+d0, d1   4'b1000,  don't-care write: value ``V``, care ``USER_MASK[31:0]``,
+         4'b1010   valid 1
+s0, s1   4'b0101,  hit search: expects a hit at the current entry
+         4'b0111
+n0, n1   4'b1101,  walking-key search: expects a miss
+         4'b1111
+======== ========= ==========================================================
+
+``V`` is the value word, bits 31:0 of the data generator's word at the
+operation's polarity (the element polarity XOR the data value). Under the
+solid and column-stripe backgrounds it is all zeros at polarity 0 and all ones
+at polarity 1, and under a user background it is bits 31:0 of ``USER_BG_A`` or
+``USER_BG_B`` XOR the polarity. The write data of a search element replace
+the generated care and valid bits.
+
+At entry ``i`` the searches use these keys:
+
+* A walking-key search uses ``V`` with bit ``i mod 32`` inverted.
+* A hit search uses ``V``, unless the closest write before it in the element
+  is a don't-care write. It then uses ``V ^ ~USER_MASK[31:0]``, which differs
+  from the entry just written exactly on its don't-care bits.
+
+============ ===== ====================================== =============
+Search       Hit   Multi-hit                              Index
+============ ===== ====================================== =============
+hit          1     1 if ``later_match`` is set and        ``i``
+                   ``i`` is not 255, otherwise 0
+walking key  0     0                                      not compared
+============ ===== ====================================== =============
+
+A search without its compare bit is issued and compares nothing. The
+``later_match`` bit is ignored outside search elements. ``PROG_SUMMARY``
+keeps the masked operations of ordinary elements and of search elements in
+separate bits, and rule 4 of `Test validity`_ takes only the former, because a
+don't-care write and a walking-key search need no bit mask.
+
+Array polarity and element forms
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hit search at entry ``i`` returns index ``i`` only if entry ``i`` matches
+and no entry below it does. The sequencer cannot see the array, so the program
+summary tracks its polarity ``A`` as elements are written, as it tracks the
+polarity of the transparent check. ``A`` starts at 0, and in program order it
+takes the polarity of the last write of every element with a write, ordinary
+or search, exact or don't-care. Under the solid background an ordinary w1
+leaves exact all-ones entries of polarity 1, and an ordinary w0 leaves words
+of all zeros, which are invalid.
+
+Rule 9 of `Test validity`_ names two forms of an element with hit searches:
+
+* Up form. The direction is up, every hit search comes before the element's
+  first write and has polarity ``A``, and the element has at least one write,
+  each of polarity ``~A``.
+* Down form. The direction is down, operation 0 is a write, every hit search
+  has polarity ``~A``, and so does every write before the last hit search.
+
+In the up form the entries below ``i`` have been rewritten to ``~A`` and miss,
+while entry ``i`` and those above it still hold ``A`` and match. In the down
+form entry ``i`` and those above it have been written by the element, and the
+entries below still hold ``A`` and miss. Either way the lowest match is ``i``.
+The entries above ``i`` always match in the up form, and in the down form they
+match when the element's last write has polarity ``~A``. ``later_match``
+states this, and multi-hit is then expected at every entry but physical entry
+255, in both directions. For example, with ``A = 0``, ⇑(s0,w1) and ⇓(w1,s1)
+are valid. ⇓(s0,w1) is not, because the entries below still hold the pattern
+it searches, and neither is ⇓(w1,s1) with ``A = 1``, nor ⇑(s0,w1) in stride
+or complement mode or with two repeats. Under a checkerboard or row stripe
+(rule 8) the value word alternates with the row, so an entry below ``i`` of the
+other row parity, once rewritten, holds exactly the word searched at ``i`` and
+matches first.
+
+The forms make the index exact only if the entries below ``i``, which hold the
+other polarity, miss the key. Invalid entries always miss, and an exact entry
+misses a plain key of the other polarity. A don't-care entry, or a don't-care
+key, misses the other polarity only where ``USER_MASK[31:0]`` has a one bit,
+and matches it when the mask is 0. Don't-care writes therefore belong over
+invalid entries, as in the TCAM sequence. Walking-key searches expect a miss
+in any order and any repeat, and need every entry to be exact or invalid.
+
+A search takes one issue slot, like a read. A search element of ``k``
+operations on type H (I = 1, O = 1) therefore spans ``k * 256 + 5`` cycles from
+its first issue to its last compare register, within ``k * N + 6`` and with no
+idle cycle.
+
+TCAM sequence
+~~~~~~~~~~~~~
+
+Program 3 is the TCAM sequence, 16 elements in normal mode. Every element uses
+row-fast order, linear mode, the solid background, polarity 0 and one repeat,
+and every read and search compares. Elements 0 to 5 are March C- over the
+65-bit word on the read/write port, and elements 6 to 15 are search elements.
+L marks ``later_match``, and A is the array polarity after the element. A pass
+takes 7,168 slots (28 for each entry), and the program has 15 reads and
+searches. Its ``PROG_SUMMARY`` reads 32'h000E_0F00. The only register it reads
+is ``USER_MASK``.
+
+======= ================ ============= ============= =========================== ===
+Element Operations       ELEM_CFG      ELEM_OPS      Every entry after it        A
+======= ================ ============= ============= =========================== ===
+0       ⇑(w0)            32'h0000_0001 32'h0000_0000 all 65 bits 0, invalid      0
+1       ⇑(r0,w1)         32'h0000_0002 32'h0000_0025 all ones, exact and valid   1
+2       ⇑(r1,w0)         32'h0000_0002 32'h0000_0007 all 0                       0
+3       ⇓(r0,w1)         32'h0000_0012 32'h0000_0025 all ones                    1
+4       ⇓(r1,w0)         32'h0000_0012 32'h0000_0007 all 0                       0
+5       ⇑(r0)            32'h0000_0001 32'h0000_0005 all 0                       0
+6       ⇑(n0)            32'h0100_0001 32'h0000_000D all 0                       0
+7       ⇓(d1,s1) L       32'h0300_0012 32'h0000_007A value all ones, care        1
+                                                     ``USER_MASK[31:0]``
+8       ⇑(s1,w0) L       32'h0300_0002 32'h0000_0007 exact, value 0              0
+9       ⇑(n0)            32'h0100_0001 32'h0000_000D exact, value 0              0
+10      ⇑(s0,w1) L       32'h0300_0002 32'h0000_0025 exact, value all ones       1
+11      ⇑(n1)            32'h0100_0001 32'h0000_000F exact, value all ones       1
+12      ⇓(w0,s0) L       32'h0300_0012 32'h0000_0050 exact, value 0              0
+13      ⇓(w1,s1) L       32'h0300_0012 32'h0000_0072 exact, value all ones       1
+14      ⇑(s1,w0) L       32'h0300_0002 32'h0000_0007 exact, value 0              0
+15      ⇓(w1,s1,w0)      32'h0100_0013 32'h0000_0072 exact, value 0              0
+======= ================ ============= ============= =========================== ===
+
+The parts find these faults.
+
+* Elements 0 to 5 test the 65 stored cells of every entry as March C- tests
+  an SRAM word.
+* Element 6 searches entries that are invalid and whose care words are 0, so
+  each would match every key if it were valid. A valid cell stuck at 1 or a
+  match line stuck at match makes a search hit.
+* Element 7 writes don't-care entries over the invalid ones and searches each
+  with the key ``USER_MASK[31:0]``, which differs from its value on every
+  don't-care bit. A care cell that does not mask its comparator makes the
+  entry miss. The element is exact for any mask, because the entries below are
+  invalid, and at the mask's reset value 0 it covers every care cell.
+* Elements 9 and 11 search exact arrays of value 0 and all ones with walking
+  keys. Each search differs from every entry in one bit, so a comparator stuck
+  at match in any entry hits. The 256 searches cover every bit of every entry
+  eight times, with key bit 1 against a stored 0 in element 9 and key bit 0
+  against a stored 1 in element 11.
+* Elements 10, 12, 13 and 14 search every entry's full match, up and down and
+  at both polarities, over exact entries. A comparator or match line stuck at
+  mismatch moves the index up. Together with elements 7 and 8 they give every
+  index in both directions, so each bit of the priority encoder's output is
+  seen at 0 and at 1, and multi-hit is expected set at entries 0 to 254 and
+  clear at 255.
+* Element 15 writes each entry, searches it while it is the only match and
+  writes it back to 0, so multi-hit is expected clear at every entry.
+
+TCAM model
+~~~~~~~~~~
+
+The TCAM model injects the SRAM model's fault primitives on the 65 stored
+cells of an entry through the scrambling table, and a search compares the
+stored contents as the faults leave them. It also injects these faults of the
+search logic, and the reference model predicts every search outcome under
+them.
+
+============================================= ===============================
+Fault                                         Effect on every search
+============================================= ===============================
+comparator of entry ``e``, bit ``k``, stuck   bit ``k`` of ``e`` never
+at match                                      mismatches
+comparator stuck at mismatch                  bit ``k`` of ``e`` mismatches
+                                              whenever its care bit is 1
+match line of entry ``e`` stuck at match      ``e`` matches, valid or not
+match line stuck at mismatch                  ``e`` never matches
+index bit ``b`` stuck at 0 or 1               ``index[b]`` reads that value
+multi-hit stuck at 0 or 1                     ``multi_hit`` reads that value
+============================================= ===============================
+
 Register map
 ------------
 
@@ -1000,7 +1357,9 @@ Global window
 Offset Register      Access Reset        Fields
 ====== ============= ====== ============ =========================================
 0x000  ID            RO     32'hC3B10102 [31:16] part number 16'hC3B1,
-                                         [15:8] major 1, [7:0] minor 2
+                                         [15:8] major 1, [7:0] minor 2;
+                                         release 1.3 reads 32'hC3B10103,
+                                         minor 3
 0x004  SCHED_CTRL    RW     32'h00001F00 [0] start (W), [1] abort (W), [2] parallel,
                                          [12:8] request mask (sequencers 0 to 3,
                                          flash)
@@ -1016,9 +1375,11 @@ Offset Register      Access Reset        Fields
                                          instances ``4w`` to ``4w + 3``, byte
                                          ``k`` = instance ``4w + k``;
                                          instances 64 and 65 are flash banks 0
-                                         and 1, and the two upper bytes of
-                                         WEIGHT16 read 0 and ignore writes;
-                                         locked
+                                         and 1. The two upper bytes of
+                                         WEIGHT16 read 0 and ignore writes in
+                                         release 1.2, and hold the weights of
+                                         the TCAMs, instances 66 and 67, in
+                                         release 1.3; locked
 ====== ============= ====== ============ =========================================
 
 ``SCHED_CTRL`` while the scheduler is busy accepts only a write with
@@ -1064,17 +1425,22 @@ Offset      Register      Access Reset        Fields
 =========== ============= ====== ============ ==================================
 0x000       SEQ_STATUS    RO     0            see below
 0x004       RUN_CFG       RW     0            [1:0] program (0 March C-,
-                                              1 diagnosis, 2 user),
+                                              1 diagnosis, 2 user, 3 TCAM
+                                              sequence in release 1.3),
                                               [2] sequential, [3] log drop
                                               policy, [4] bitmap, [5] resume,
                                               [6] apply at end, [7] analyser
                                               enable, [8] transparent (see
                                               `Transparent runs`_), [9] ecc
                                               (see `ECC runs`_); locked
-0x008       COLLAR_EN     RW     32'h0000FFFF [15:0] enabled collars; locked
+0x008       COLLAR_EN     RW     32'h0000FFFF [15:0] enabled collars; locked.
+                                              In release 1.3 group 2 has
+                                              [17:0], reset 32'h0003FFFF
 0x00C       PROG_LENGTH   RW     1            [5:0] user elements, 1 to 32;
                                               locked
-0x010       DONE_MAP      RO     0            [15:0] collars done
+0x010       DONE_MAP      RO     0            [15:0] collars done ([17:0] in
+                                              group 2 in release 1.3, as for
+                                              every collar map)
 0x014       FAIL_MAP      RO     0            [15:0] collars failed
 0x018       INVALID_MAP   RO     0            [15:0] collars invalid
 0x020       CYCLE_LO      RO     0            test cycle [31:0]
@@ -1095,8 +1461,10 @@ Offset      Register      Access Reset        Fields
 0xA00-0xAFF syndromes     RW     0            see `Diagnosis capture`_
 =========== ============= ====== ============ ==================================
 
-A ``PROG_LENGTH`` write of 0 or above 32, and a ``RUN_CFG`` write with program
-3, complete with an error.
+A ``PROG_LENGTH`` write of 0 or above 32 completes with an error, and so does
+a ``RUN_CFG`` write with program 3 in release 1.2. In release 1.3 program 3 is
+accepted in every group, and on a collar of a type other than H its search
+elements make the test invalid (rule 7).
 
 The window answers every access two cycles after its request. A write takes
 effect in the cycle of its answer. The access checks (the lock, the ring's
@@ -1118,8 +1486,10 @@ Bits   Field        Meaning
 7      syn_overflow mirrors ``SYN_STATUS[8]``
 8      stalled      issue is held for a datalog credit
 9      corrected    an ECC run corrected a read (see `Fail lines`_)
-19:16  collar       collar of the current or last pass (sequential runs)
+19:16  collar       collar of the current or last pass (sequential runs),
+                    bits 3:0
 22:20  type         memory type of the current or last pass
+23     collar_high  bit 4 of the collar index (release 1.3)
 ====== ============ ===========================================================
 
 ``done``, ``fail``, ``aborted``, ``invalid``, ``corrected`` and the three maps are cleared at
@@ -1129,11 +1499,14 @@ failed, also in a parallel run. ``CYCLE_LO`` and ``CYCLE_HI`` show the test cycl
 current pass while running, and the count of slots of the last pass after it.
 
 ``PROG_SUMMARY`` follows the selected program: [0] column-fast used, [1]
-bank-fast used, [2] masked operation used, [3] diagnosis element present, [7:4]
-largest stride exponent used in stride mode, [15:8] compare-enabled read count
-saturated at 255, [16] transparent_ok, the program passes the check of
-`Program check`_ (for March C-, its transparent form).
-The reset value is that of March C-: 32'h0001_0500.
+bank-fast used, [2] masked operation used in an ordinary element, [3]
+diagnosis element present, [7:4] largest stride exponent used in stride mode,
+[15:8] compare-enabled read count saturated at 255, [16] transparent_ok, the
+program passes the check of `Program check`_ (for March C-, its transparent
+form). Release 1.3 adds [17] search element present, [18] masked operation
+used in a search element, and [19] search_ok, every search element meets
+rules 8 and 9 of `Test validity`_ for the array polarity of `Array polarity
+and element forms`_. The reset value is that of March C-: 32'h0001_0500.
 
 Ring window
 ~~~~~~~~~~~
@@ -1144,17 +1517,18 @@ because it takes about a hundred cycles.
 
 ``RING_CTRL``:
 
-====== ========= ==============================================================
-Bits   Field     Meaning
-====== ========= ==============================================================
-3:0    collar    collar index
-6:4    register  1 STATUS, 2 EXEC_STATUS, 3 DIAGNOSIS, 4 SIGNATURE, 5 RESOURCE,
-                 6 PREDICTION, 7 ECC
-8      write     1 write ``RING_DATA`` to the register, 0 read it
-9      start     write 1 to start; reads 0
-16     busy      RO, an access is in progress
-17     error     RO, the last start was refused or its write was dropped
-====== ========= ==============================================================
+====== =========== ==============================================================
+Bits   Field       Meaning
+====== =========== ==============================================================
+3:0    collar      collar index, bits 3:0
+6:4    register    1 STATUS, 2 EXEC_STATUS, 3 DIAGNOSIS, 4 SIGNATURE, 5 RESOURCE,
+                   6 PREDICTION, 7 ECC
+7      collar_high bit 4 of the collar index (release 1.3)
+8      write       1 write ``RING_DATA`` to the register, 0 read it
+9      start       write 1 to start; reads 0
+16     busy        RO, an access is in progress
+17     error       RO, the last start was refused or its write was dropped
+====== =========== ==============================================================
 
 A write to ``RING_CTRL``, ``RING_DATA_LO`` or ``RING_DATA_HI`` while busy
 completes with an error. A start with register 0 completes with an
@@ -1317,7 +1691,7 @@ RESOURCE (64 bits)
 ====== ============= ======= ==================================================
 Bits   Field         Access  Meaning
 ====== ============= ======= ==================================================
-2:0    type          RO      memory type, 0 A to 6 G
+2:0    type          RO      memory type, 0 A to 6 G, and 7 H in release 1.3
 3      two_port      RO
 4      bit_mask      RO
 5      repairable    RO
@@ -1542,7 +1916,8 @@ A controller's end D follows from its pins.
   it sees ``ctrl_abort``, as the sequencer's abort rule under `Test pipeline
   and issue schedule`_ gives. I + O is the largest over every memory type of
   the group, whichever collars are enabled: 3 for groups 0 and 1, 1 for
-  group 2 and 5 for group 3. A sequencer with no pass to run has D = S + 2.
+  group 2 (2 in release 1.3, from type H) and 5 for group 3. A sequencer
+  with no pass to run has D = S + 2.
 * The flash controller's D is the cycle in which its last enabled bank ends.
   A bank that is released ends in its release cycle, the first cycle in which
   its ``fl_test`` is low again. A bank that times out ends in cycle
@@ -1701,22 +2076,23 @@ Every sequencer has its own diagnosis capture. In a logging run it turns each fa
 Records
 ~~~~~~~
 
-A record is pushed in cycle 5 + I + O of the failing read, which is L cycles after its issue slot (L = 8 for type A, 7 for B, 5 for C, 6 for D and E, 10 for F, 5 for G). It is readable from the next cycle. Record bit n appears in window word n / 32, bit n mod 32, so the record below reads as eight 32-bit words. Bits not listed read 0.
+A record is pushed in cycle 5 + I + O of the failing read, which is L cycles after its issue slot (L = 8 for type A, 7 for B, 5 for C, 6 for D and E, 10 for F, 5 for G, and 7 for H in release 1.3). It is readable from the next cycle. Record bit n appears in window word n / 32, bit n mod 32, so the record below reads as eight 32-bit words. Bits not listed read 0.
 
-=========  ==========  ==========  ====================================================================
-Bits       Word        Field       Contents
-=========  ==========  ==========  ====================================================================
-31:0       0 [31:0]    cycle_low   test cycle of the failing read's issue slot, bits 31:0
-35:32      1 [3:0]     collar      collar index within the group
-40:36      1 [8:4]     element     element index
-43:41      1 [11:9]    operation   operation index within the element
-47:44      1 [15:12]   repeat      repeat index of the element
-63:48      1 [31:16]   address     logical word address, zero-extended (normal mode), or the bitmap coordinate
-65:64      2 [1:0]     cycle_high  test cycle, bits 33:32
-66         2 [2]       bitmap      1 when the run used bitmap mode
-95:67      2 [31:3]    (zero)
-W+95:96    3 and up    fail_bits   failing bits, bit i set when data bit i read wrong. Bits at or above the collar's width are 0
-=========  ==========  ==========  ====================================================================
+=========  ==========  ===========  ====================================================================
+Bits       Word        Field        Contents
+=========  ==========  ===========  ====================================================================
+31:0       0 [31:0]    cycle_low    test cycle of the failing read's issue slot, bits 31:0
+35:32      1 [3:0]     collar       collar index within the group, bits 3:0
+40:36      1 [8:4]     element      element index
+43:41      1 [11:9]    operation    operation index within the element
+47:44      1 [15:12]   repeat       repeat index of the element
+63:48      1 [31:16]   address      logical word address, zero-extended (normal mode), or the bitmap coordinate
+65:64      2 [1:0]     cycle_high   test cycle, bits 33:32
+66         2 [2]       bitmap       1 when the run used bitmap mode
+67         2 [3]       collar_high  bit 4 of the collar index (release 1.3; zero in release 1.2)
+95:68      2 [31:4]    (zero)
+W+95:96    3 and up    fail_bits    failing bits, bit i set when data bit i read wrong, or for a search those of `TCAM collar`_. Bits at or above the collar's width are 0
+=========  ==========  ===========  ====================================================================
 
 The failing-bit field is as wide as the group's widest word (W = 144 in groups 0 and 1, 72 in group 2, 128 in group 3). In group 0, words 3 to 6 hold bits 127:0 and word 7 [15:0] holds bits 143:128. In group 2, word 5 [7:0] holds bits 71:64 and words 6 and 7 read 0. In group 3, word 7 reads 0.
 
@@ -1725,8 +2101,8 @@ In bitmap mode (RUN_CFG[4] = 1) the address field carries the physical coordinat
 ==========  ========  ===========================
 Address     Field     Width used by type
 ==========  ========  ===========================
-[2:0]       column    A and E 3, B and D 2, F and G 1, C 0
-[12:3]      row       A 9, B and D 10, C 9, E and G 8, F 9
+[2:0]       column    A and E 3, B and D 2, F and G 1, C and H 0
+[12:3]      row       A 9, B and D 10, C 9, E, G and H 8, F 9
 [14:13]     bank      A 2, D 1, others 0
 [15]        (zero)
 ==========  ========  ===========================
@@ -1736,7 +2112,7 @@ As an example, a type B read in collar 5, element 3, operation 1, repeat 0, at l
 Buffer and credits
 ~~~~~~~~~~~~~~~~~~
 
-Records are held in a first-in first-out buffer of 18 records in groups 0 and 1, 16 in group 2 and 20 in group 3. Software reads the oldest record (the head) through DLOG_HEAD0 to DLOG_HEAD7 and removes it with a write to DLOG_POP. The head changes only on a pop, or when a record is pushed into an empty buffer, so a software read of the eight words between two pops is always consistent.
+Records are held in a first-in first-out buffer of 18 records in groups 0 and 1, 16 in group 2 and 20 in group 3. In release 1.3 group 2 holds 17, because type H's L of 7 is the deepest of that group. A stored record keeps the 68 bits of words 0 to 2 that are not always zero (67 in release 1.2) and the W failing bits, so in release 1.3 the buffers hold 3,816 bits in groups 0 and 1, 2,380 in group 2 and 3,920 in group 3, and stay in flops. Software reads the oldest record (the head) through DLOG_HEAD0 to DLOG_HEAD7 and removes it with a write to DLOG_POP. The head changes only on a pop, or when a record is pushed into an empty buffer, so a software read of the eight words between two pops is always consistent.
 
 Under the stall policy (RUN_CFG[3] = 0) the sequencer issues loggable reads against credits. An address group is the run of up to 8 operations that one element applies to one address in one repeat. Let n be the number of loggable operations in the element. The credit count C is a register, set to the buffer depth by reset and at the start of every run, and it is not touched at pass boundaries. In every cycle t:
 
@@ -1796,13 +2172,13 @@ Offset   Register          Access  Reset        Contents
 0x828    DLOG_PUSHED       RO      0            records pushed in this run, saturating at 0xFFFF_FFFF
 0x82C    DLOG_DROPPED      RO      0            records dropped in this run, saturating
 0x830    DLOG_STALLS       RO      0            stall cycles in this run, saturating
-0x834    DLOG_DROP_MASK    RO      0            [15:0] one bit per collar whose pass dropped a record
-0x840    RESUME_CFG        RW      0            Locked. [3:0] resume collar, [8] suppress enable
+0x834    DLOG_DROP_MASK    RO      0            [15:0] one bit per collar whose pass dropped a record ([17:0] in group 2 in release 1.3)
+0x840    RESUME_CFG        RW      0            Locked. [3:0] resume collar ([4:0] in release 1.3), [8] suppress enable
 0x844    RESUME_CYCLE_LO   RW      0            Locked. Resume cycle bits 31:0
 0x848    RESUME_CYCLE_HI   RW      0            Locked. [1:0] resume cycle bits 33:32
 0xA00    SYN_LOW[e]        RO      0            entry e (0 to 7) at 0xA00 + 16e. Syndrome bits 31:0
 0xA04    SYN_HIGH[e]       RO      0            syndrome bits 63:32
-0xA08    SYN_KEY[e]        RO      0            [15:0] logical address, [19:16] collar, [31] valid
+0xA08    SYN_KEY[e]        RO      0            [15:0] logical address, [19:16] collar ([20:16] in release 1.3), [31] valid
 0xA0C    (reserved)        RO      0            reads 0 without error
 0xA80    SYN_STATUS        RO      0            [3:0] valid entries (0 to 8), [8] overflow, [9] program has more than 64 reads, [10] a read past index 63 failed
 0xA84    SYN_OVERFLOW      RO      0            failing reads that found the table full, saturating
@@ -2464,7 +2840,8 @@ ctrl_done         controller 1     pulse in the cycle the run ends
 ctrl_fail         controller 1     a memory failed; valid with ``done`` and
                                    held until the next start
 ctrl_error        controller 1     aborted or timed out; as ``ctrl_fail``
-seq_collar_enable sequencer  16    ``COLLAR_EN``, for the demand
+seq_collar_enable sequencer  16    ``COLLAR_EN``, for the demand; 18 bits in
+                                   group 2 in release 1.3
 seq_sequential    sequencer  1     the run will be sequential
 flash_bank_enable flash      2     enabled banks, for the demand
 flash_parallel    flash      1     the banks run in parallel
@@ -2488,45 +2865,51 @@ operation in the issue register (cycle 0). Per-run fields are stable from
 ``run_start`` to the end of the run, and per-pass fields through the pass
 until ``pass_end``.
 
-============== ===== ======== ===================================================
-Signal         Width Changes  Meaning
-============== ===== ======== ===================================================
-tb_valid       1     cycle    an operation is issued
-tb_write       1     cycle    1 write, 0 read
-tb_compare     1     cycle    compare the read
-tb_masked      1     cycle    masked write or masked read
-tb_bank        2     cycle    physical bank
-tb_row         10    cycle    physical row
-tb_col         3     cycle    physical column
-tb_background  3     cycle    background select
-tb_polarity    1     cycle    element polarity XOR the operation's data value
-tb_element     5     cycle
-tb_operation   3     cycle
-tb_repeat      4     cycle
-tb_first       1     cycle    the read is the first operation at its address in
-                              its element and repeat of a transparent run;
-                              valid with ``tb_valid``
-tb_sigcheck    1     cycle    signature check of a transparent test pass; comes
-                              with ``tb_valid`` low and is not an operation
-tb_grade       1     cycle    grade the first read's base in a transparent ECC
-                              run (see `Transparent ECC runs`_); only with
-                              ``tb_first``
-run_start      1     pulse    a run starts: enabled collars clear their status
-collar_test    16    run      collars in test mode (enabled and valid)
-collar_invalid 16    run      enabled collars for which the test is invalid
-collar_active  16    pass     collars that execute this pass's operations
-run_transparent 1    run      ``RUN_CFG.transparent`` of the run
-run_ecc        1     run      ``RUN_CFG.ecc`` of the run
-pass_predict   1     pass     the pass is a prediction pass
-pass_end       1     pulse    cycle after the pass's last fail return register;
-                              active collars set done and pass
-user_bg_a      W     run      ``USER_BG_A``
-user_bg_b      W     run      ``USER_BG_B``
-user_mask      W     run      ``USER_MASK``
-============== ===== ======== ===================================================
+=============== ===== ======== ===================================================
+Signal          Width Changes  Meaning
+=============== ===== ======== ===================================================
+tb_valid        1     cycle    an operation is issued
+tb_write        1     cycle    1 write, 0 read
+tb_compare      1     cycle    compare the read
+tb_masked       1     cycle    masked write or masked read (in a search element,
+                               a don't-care write or a walking-key search)
+tb_bank         2     cycle    physical bank
+tb_row          10    cycle    physical row
+tb_col          3     cycle    physical column
+tb_background   3     cycle    background select
+tb_polarity     1     cycle    element polarity XOR the operation's data value
+tb_element      5     cycle
+tb_operation    3     cycle
+tb_repeat       4     cycle
+tb_first        1     cycle    the read is the first operation at its address in
+                               its element and repeat of a transparent run;
+                               valid with ``tb_valid``
+tb_sigcheck     1     cycle    signature check of a transparent test pass; comes
+                               with ``tb_valid`` low and is not an operation
+tb_grade        1     cycle    grade the first read's base in a transparent ECC
+                               run (see `Transparent ECC runs`_); only with
+                               ``tb_first``
+tb_search       1     cycle    release 1.3: the operation belongs to a search
+                               element
+tb_dont_care    1     cycle    release 1.3: a hit search uses the don't-care key
+tb_later        1     cycle    release 1.3: ``later_match`` of the element
+run_start       1     pulse    a run starts: enabled collars clear their status
+collar_test     c     run      collars in test mode (enabled and valid)
+collar_invalid  c     run      enabled collars for which the test is invalid
+collar_active   c     pass     collars that execute this pass's operations
+run_transparent 1     run      ``RUN_CFG.transparent`` of the run
+run_ecc         1     run      ``RUN_CFG.ecc`` of the run
+pass_predict    1     pass     the pass is a prediction pass
+pass_end        1     pulse    cycle after the pass's last fail return register;
+                               active collars set done and pass
+user_bg_a       W     run      ``USER_BG_A``
+user_bg_b       W     run      ``USER_BG_B``
+user_mask       W     run      ``USER_MASK``
+=============== ===== ======== ===================================================
 
-``W`` is the group's widest word. Coordinates are right-aligned at the pass's
-type, and a collar uses only its own low bits. A collar acts on an operation
+``W`` is the group's widest word and ``c`` its collar count, 16, or 18 in
+group 2 in release 1.3. Coordinates are right-aligned at the pass's type, and
+a collar uses only its own low bits. A collar acts on an operation
 when ``tb_valid`` and its ``collar_active`` bit are set, and on a signature
 check when ``tb_sigcheck`` and its ``collar_active`` bit are set. In a
 transparent run ``tb_compare`` is 0 in the prediction pass and on every first
@@ -2560,8 +2943,8 @@ indices, the read index of `March syndromes`_ (``shadow_read_index[7:0]``) and
 the physical coordinate.
 
 The sequencer raises ``credit_stall`` in every stall cycle. The capture holds
-RESUME_CFG and DLOG_STATUS, so it drives ``resume_collar[3:0]`` into the pass
-control and ``log_overflow`` into ``SEQ_STATUS``. The syndrome table drives
+RESUME_CFG and DLOG_STATUS, so it drives ``resume_collar[3:0]`` (``[4:0]`` in
+release 1.3) into the pass control and ``log_overflow`` into ``SEQ_STATUS``. The syndrome table drives
 ``syn_overflow`` (SYN_STATUS[8]) into ``SEQ_STATUS`` the same way.
 
 Run flags
@@ -2617,9 +3000,9 @@ Collar ring
 
 The ring master drives ``ring_cmd[1:0]`` (0 idle, 1 capture, 2 shift, 3
 update) and ``ring_reg[2:0]`` to every collar of its group from flops. Serial
-data runs from the master's ``ring_si`` through collars 0 to 15 and back on
-``ring_so``, one bit a cycle while ``ring_cmd`` is shift, because every stage
-on the chain is a flop.
+data runs from the master's ``ring_si`` through collars 0 to 15 (0 to 17 in
+group 2 in release 1.3) and back on ``ring_so``, one bit a cycle while
+``ring_cmd`` is shift, because every stage on the chain is a flop.
 
 Each collar's segment holds a select stage followed by a data path. The data
 path is the addressed register's shift stage when the collar's SELECT holding
@@ -2642,15 +3025,17 @@ update    SELECT holding bit takes the select stage; if the holding bit was 1
 Register lengths are fixed for every collar (STATUS 16, EXEC_STATUS 64,
 DIAGNOSIS 64, SIGNATURE 32, RESOURCE 64, PREDICTION 32, ECC 64), so the chain length follows from the
 SELECT pattern alone. One access of collar ``j`` takes two scans. The first,
-with ``ring_reg`` 0, shifts 32 bits that leave only collar ``j``'s SELECT set.
-The second, with the addressed register, captures and shifts
-``16 + n + 15`` bits, and is followed by an update only for a write.
+with ``ring_reg`` 0, shifts 32 bits that leave only collar ``j``'s SELECT set
+(36 bits in group 2 in release 1.3). The second, with the addressed register,
+captures and shifts ``16 + n + 15`` bits (``18 + n + 17``), and is followed by
+an update only for a write.
 
 Groups of fewer collars
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The sequencer, its ring master and the RAM group are built for a collar count
-``c`` from 1 to 16. Every group of the product has 16 collars, and a group of
+``c`` from 1 to 16, and up to 18 for group 2 in release 1.3. Every group of the
+product has 16 collars, except group 2 with 18 in release 1.3, and a group of
 one collar is the dedicated case of the ring. A group of ``c`` collars holds
 collars 0 to ``c - 1`` of its row in the inventory, so a dedicated collar of
 group 0 is a type A memory.
@@ -2658,12 +3043,13 @@ group 0 is a type A memory.
 The ring runs from ``ring_si`` through collars 0 to ``c - 1`` and back on
 ``ring_so``. The first scan of an access shifts ``2c`` bits and the second
 ``c + n + c - 1``, which for a dedicated collar is 2 and ``n + 1``.
-``RING_CTRL.collar`` keeps its four bits and takes the values 0 to ``c - 1``.
+The collar index of ``RING_CTRL`` keeps its width (four bits, five with
+``collar_high`` in release 1.3) and takes the values 0 to ``c - 1``.
 A start that names collar ``c`` or above completes with an error, leaves
 ``RING_CTRL.error`` alone and moves nothing on the ring, as a start with
 register 0 does.
 
-Bits ``c`` to 15 of ``COLLAR_EN`` read as 0 and ignore writes, and
+Bits ``c`` and above of ``COLLAR_EN`` read as 0 and ignore writes, and
 ``COLLAR_EN`` resets with its ``c`` low bits set. The same bits of
 ``DONE_MAP``, ``FAIL_MAP``, ``INVALID_MAP`` and ``seq_collar_enable`` are 0.
 ``RUN_CFG`` keeps every field, and a resume run that names collar ``c`` or
@@ -2672,5 +3058,6 @@ same single pass of the collar's type, and ``SEQ_STATUS.collar`` and the
 record's collar field read 0. The per-collar signals of the test bus and the
 fail return (``collar_test``, ``collar_invalid``, ``collar_active`` and the
 compare results) are ``c`` bits wide. The abort timing and the datalog depth
-follow the deepest type of the group's row, which is always the type of
-collar 0, so they do not depend on ``c``.
+follow the deepest type of the group's whole row, so they do not depend on
+``c``. That is the type of collar 0, except in group 2 of release 1.3, where
+type H of collars 16 and 17 is the deepest.
