@@ -118,48 +118,117 @@ package cmb_tb_pkg;
   // Bits left out of mem_compare, by logical address
   word_t excluded_bits[CMB_INSTANCES][int unsigned];
 
+  // Shape of every instance, filled on first use
+  typedef struct {
+    int    mem_type;
+    int    width;
+    int    addr_bits;
+    int    words;
+    int    banks;
+    int    rows;
+    int    mux;
+    bit    mirror;
+    int    inv_kind;
+    int    inv_bit;
+    word_t mask;
+  } shape_t;
+
+  shape_t shapes[CMB_INSTANCES];
+  bit shapes_ready = 0;
+
+  // Fault index over faults[inst]. Every list holds slots of that queue in
+  // queue order, which keeps the order in which the faults act. A word's
+  // entry in victim_list or aggressor_list is 1 + its list in slot_lists,
+  // or 0 for none.
+  typedef int slot_list_t[$];
+  slot_list_t slot_lists[CMB_INSTANCES][$];
+  int victim_list[];
+  int aggressor_list[];
+  int listed_words[CMB_INSTANCES][$];
+  int retention_slots[CMB_INSTANCES][$];
+  int coupling_slots[CMB_INSTANCES][$];
+  int decoder_slot[CMB_INSTANCES][int unsigned];
+  int indexed_faults[CMB_INSTANCES];
+
+  // Stuck spare cells as masks over the spare arrays, the last fault of a
+  // cell giving its value
+  word_t spare_row_stuck[CMB_INSTANCES][SPARES][MAX_MUX];
+  word_t spare_row_stuck_value[CMB_INSTANCES][SPARES][MAX_MUX];
+  logic [SPARES-1:0] spare_cross_stuck[CMB_INSTANCES][SPARES][MAX_MUX];
+  logic [SPARES-1:0] spare_cross_stuck_value[CMB_INSTANCES][SPARES][MAX_MUX];
+  logic [SPARES-1:0] spare_column_stuck[];
+  logic [SPARES-1:0] spare_column_stuck_value[];
+  int stuck_column_words[CMB_INSTANCES][$];
+  int indexed_spare_faults[CMB_INSTANCES];
+
   // Array and fault engine. Verilator inlines a package function at every
   // call site, so the bodies live in a class, whose methods it keeps as
   // C++ functions, and the package exports thin wrappers.
   class memory_engine;
 
     // Shapes
+    static function void fill_shapes();
+      for (int inst = 0; inst < CMB_INSTANCES; inst++) begin
+        int mem_type = cmb_inst_type(inst);
+        shapes[inst].mem_type = mem_type;
+        shapes[inst].width = cmb_type_width(mem_type);
+        shapes[inst].addr_bits = cmb_type_addr_bits(mem_type);
+        shapes[inst].words = 1 << cmb_type_addr_bits(mem_type);
+        shapes[inst].banks = 1 << cmb_type_bank_bits(mem_type);
+        shapes[inst].rows = 1 << cmb_type_row_bits(mem_type);
+        shapes[inst].mux = 1 << cmb_type_col_bits(mem_type);
+        shapes[inst].mirror = cmb_scr_ilv_mirror(mem_type) != 0;
+        shapes[inst].inv_kind = cmb_scr_inv_kind(mem_type);
+        shapes[inst].inv_bit = cmb_scr_inv_bit(mem_type);
+        shapes[inst].mask = '0;
+        for (int i = 0; i < shapes[inst].width; i++) shapes[inst].mask[i] = 1'b1;
+      end
+      shapes_ready = 1;
+    endfunction
+
     static function int inst_type(int inst);
-      return cmb_inst_type(inst);
+      if (!shapes_ready) fill_shapes();
+      return shapes[inst].mem_type;
     endfunction
 
     static function int inst_width(int inst);
-      return cmb_type_width(cmb_inst_type(inst));
+      if (!shapes_ready) fill_shapes();
+      return shapes[inst].width;
     endfunction
 
     static function int inst_addr_bits(int inst);
-      return cmb_type_addr_bits(cmb_inst_type(inst));
+      if (!shapes_ready) fill_shapes();
+      return shapes[inst].addr_bits;
     endfunction
 
     static function int inst_words(int inst);
-      return 1 << inst_addr_bits(inst);
+      if (!shapes_ready) fill_shapes();
+      return shapes[inst].words;
     endfunction
 
     static function int inst_banks(int inst);
-      return 1 << cmb_type_bank_bits(cmb_inst_type(inst));
+      if (!shapes_ready) fill_shapes();
+      return shapes[inst].banks;
     endfunction
 
     static function int inst_rows(int inst);
-      return 1 << cmb_type_row_bits(cmb_inst_type(inst));
+      if (!shapes_ready) fill_shapes();
+      return shapes[inst].rows;
     endfunction
 
     static function int inst_mux(int inst);
-      return 1 << cmb_type_col_bits(cmb_inst_type(inst));
+      if (!shapes_ready) fill_shapes();
+      return shapes[inst].mux;
     endfunction
 
     static function int inst_pcols(int inst);
-      return inst_width(inst) * inst_mux(inst);
+      if (!shapes_ready) fill_shapes();
+      return shapes[inst].width * shapes[inst].mux;
     endfunction
 
     static function word_t width_mask(int inst);
-      word_t mask = '0;
-      for (int i = 0; i < inst_width(inst); i++) mask[i] = 1'b1;
-      return mask;
+      if (!shapes_ready) fill_shapes();
+      return shapes[inst].mask;
     endfunction
 
     // Scrambling, logical address to physical bank, row and column
@@ -171,7 +240,7 @@ package cmb_tb_pkg;
       bank = 0;
       col = 0;
       r = '0;
-      case (cmb_inst_type(inst))
+      case (inst_type(inst))
         CMB_TYPE_A: begin
           col = int'({l[3], l[1], l[0]});
           bank = int'({l[13], l[2]});
@@ -212,7 +281,7 @@ package cmb_tb_pkg;
       logic [9:0] r = row[9:0];
       logic [2:0] c = col[2:0];
       logic [1:0] b = bank[1:0];
-      case (cmb_inst_type(inst))
+      case (inst_type(inst))
         CMB_TYPE_A: begin
           if (b[0]) r[8:0] = r[8:0] ^ 9'h1FF;
           l[13:0] = {b[1], r[8:2], r[0], r[1], c[2], b[0], c[1:0]};
@@ -239,8 +308,7 @@ package cmb_tb_pkg;
     // Bit line of data bit bit_index in column col
     static function int pcol(int inst, int bit_index, int col);
       int mux = inst_mux(inst);
-      if (cmb_scr_ilv_mirror(cmb_inst_type(inst)) != 0 && bit_index % 2 == 1)
-        return bit_index * mux + (mux - 1 - col);
+      if (shapes[inst].mirror && bit_index % 2 == 1) return bit_index * mux + (mux - 1 - col);
       return bit_index * mux + col;
     endfunction
 
@@ -250,13 +318,13 @@ package cmb_tb_pkg;
       int mux = inst_mux(inst);
       bit_index = line / mux;
       col = line % mux;
-      if (cmb_scr_ilv_mirror(cmb_inst_type(inst)) != 0 && bit_index % 2 == 1) col = mux - 1 - col;
+      if (shapes[inst].mirror && bit_index % 2 == 1) col = mux - 1 - col;
     endfunction
 
     static function bit inverted(int inst, int row, int pcol);
       logic [9:0] r = row[9:0];
       logic [10:0] p = pcol[10:0];
-      case (cmb_inst_type(inst))
+      case (inst_type(inst))
         CMB_TYPE_A: return p[1];
         CMB_TYPE_B: return r[0];
         CMB_TYPE_D: return p[0];
@@ -279,25 +347,39 @@ package cmb_tb_pkg;
       return value & width_mask(inst);
     endfunction
 
+    // The index is emptied here because every variable starts random
+    // under +verilator+rand+reset+2.
     static function void init_arrays();
       int total = 0;
       if (arrays_ready) return;
       for (int inst = 0; inst < CMB_INSTANCES; inst++) begin
+        listed_words[inst].delete();
+        stuck_column_words[inst].delete();
+        drop_index(inst);
+        drop_spare_index(inst);
         array_base[inst] = total;
         total += inst_words(inst);
         for (int col = 0; col < inst_mux(inst); col++) begin
           inv_col_mask[inst][col] = '0;
-          if (cmb_scr_inv_kind(cmb_inst_type(inst)) == CMB_INV_PCOL)
+          if (shapes[inst].inv_kind == CMB_INV_PCOL)
             inv_col_mask[inst][col] = word_inv_mask(inst, 0, col);
         end
         repair_state[inst] = '0;
       end
       array_words = new[total];
       spare_cols = new[total];
+      victim_list = new[total];
+      aggressor_list = new[total];
+      spare_column_stuck = new[total];
+      spare_column_stuck_value = new[total];
       for (int inst = 0; inst < CMB_INSTANCES; inst++) begin
         for (int index = 0; index < inst_words(inst); index++) begin
           array_words[array_base[inst]+index] = random_word(inst);
           spare_cols[array_base[inst]+index] = 2'($urandom);
+          victim_list[array_base[inst]+index] = 0;
+          aggressor_list[array_base[inst]+index] = 0;
+          spare_column_stuck[array_base[inst]+index] = '0;
+          spare_column_stuck_value[array_base[inst]+index] = '0;
         end
         for (int spare = 0; spare < SPARES; spare++)
           for (int col = 0; col < MAX_MUX; col++) begin
@@ -313,10 +395,11 @@ package cmb_tb_pkg;
     endfunction
 
     static function word_t row_inv_mask(int inst, int row, int col);
-      case (cmb_scr_inv_kind(cmb_inst_type(inst)))
+      if (!shapes_ready) fill_shapes();
+      case (shapes[inst].inv_kind)
         CMB_INV_PCOL: return inv_col_mask[inst][col];
         CMB_INV_ROW:
-        if (row[cmb_scr_inv_bit(cmb_inst_type(inst))]) return width_mask(inst);
+        if (row[shapes[inst].inv_bit]) return shapes[inst].mask;
         else return '0;
         default: return '0;
       endcase
@@ -338,38 +421,139 @@ package cmb_tb_pkg;
       return -1;
     endfunction
 
+    // I/O that a spare column replaces, or -1 when another spare column
+    // wins it or it lies outside the word
+    static function int spare_col_io(int inst, int spare_col);
+      logic [41:0] bundle = repair_state[inst];
+      int io = spare_col == 0 ? int'(bundle[33:26]) : int'(bundle[41:34]);
+      if (io < inst_width(inst) && spare_col_hit(inst, io) == spare_col) return io;
+      return -1;
+    endfunction
+
+    // Fault index
+    static function int word_list(int inst, bit aggressor, int index);
+      int word = array_base[inst] + index;
+      slot_list_t empty;
+      if ((aggressor ? aggressor_list[word] : victim_list[word]) == 0) begin
+        slot_lists[inst].push_back(empty);
+        if (aggressor) aggressor_list[word] = slot_lists[inst].size();
+        else victim_list[word] = slot_lists[inst].size();
+        listed_words[inst].push_back(word);
+      end
+      return (aggressor ? aggressor_list[word] : victim_list[word]) - 1;
+    endfunction
+
+    static function void drop_index(int inst);
+      foreach (listed_words[inst][n]) begin
+        victim_list[listed_words[inst][n]] = 0;
+        aggressor_list[listed_words[inst][n]] = 0;
+      end
+      listed_words[inst].delete();
+      slot_lists[inst].delete();
+      retention_slots[inst].delete();
+      coupling_slots[inst].delete();
+      decoder_slot[inst].delete();
+      indexed_faults[inst] = 0;
+    endfunction
+
+    static function void index_fault(int inst, int slot);
+      fault_t fault = faults[inst][slot];
+      case (fault.kind)
+        FAULT_AF: if (!decoder_slot[inst].exists(fault.addr)) decoder_slot[inst][fault.addr] = slot;
+        FAULT_CFST: coupling_slots[inst].push_back(slot);
+        FAULT_CFID: slot_lists[inst][word_list(inst, 1, fault.aggressor_index)].push_back(slot);
+        default: begin
+          slot_lists[inst][word_list(inst, 0, fault.index)].push_back(slot);
+          if (fault.kind == FAULT_RET) retention_slots[inst].push_back(slot);
+        end
+      endcase
+    endfunction
+
+    static function void drop_spare_index(int inst);
+      foreach (stuck_column_words[inst][n]) begin
+        spare_column_stuck[stuck_column_words[inst][n]] = '0;
+        spare_column_stuck_value[stuck_column_words[inst][n]] = '0;
+      end
+      stuck_column_words[inst].delete();
+      for (int spare = 0; spare < SPARES; spare++)
+        for (int col = 0; col < MAX_MUX; col++) begin
+          spare_row_stuck[inst][spare][col] = '0;
+          spare_row_stuck_value[inst][spare][col] = '0;
+          spare_cross_stuck[inst][spare][col] = '0;
+          spare_cross_stuck_value[inst][spare][col] = '0;
+        end
+      indexed_spare_faults[inst] = 0;
+    endfunction
+
+    // A fault with a field out of range has already stopped the simulation
+    // through fault_error, and is left out here.
+    static function void index_spare_fault(int inst, int slot);
+      spare_fault_t fault = spare_faults[inst][slot];
+      int word = array_base[inst] + fault.index;
+      if (fault.row_spare < 0 || fault.row_spare >= SPARES || fault.column_spare < 0
+          || fault.column_spare >= SPARES || fault.col < 0 || fault.col >= MAX_MUX)
+        return;
+      case (fault.kind)
+        SPARE_ROW_CELL: begin
+          spare_row_stuck[inst][fault.row_spare][fault.col][fault.bit_index] = 1'b1;
+          spare_row_stuck_value[inst][fault.row_spare][fault.col][fault.bit_index] = fault.value;
+        end
+        SPARE_COLUMN_CELL: begin
+          if (fault.index < 0 || fault.index >= inst_words(inst)) return;
+          if (spare_column_stuck[word] == '0) stuck_column_words[inst].push_back(word);
+          spare_column_stuck[word][fault.column_spare] = 1'b1;
+          spare_column_stuck_value[word][fault.column_spare] = fault.value;
+        end
+        default: begin
+          spare_cross_stuck[inst][fault.row_spare][fault.col][fault.column_spare] = 1'b1;
+          spare_cross_stuck_value[inst][fault.row_spare][fault.col][fault.column_spare] = fault.value;
+        end
+      endcase
+    endfunction
+
+    // Brings the index up to date with faults[inst] and spare_faults[inst],
+    // which only grow or empty
+    static function void update_index(int inst);
+      init_arrays();
+      if (faults[inst].size() != indexed_faults[inst]) begin
+        if (faults[inst].size() < indexed_faults[inst]) drop_index(inst);
+        for (int slot = indexed_faults[inst]; slot < faults[inst].size(); slot++)
+          index_fault(inst, slot);
+        indexed_faults[inst] = faults[inst].size();
+      end
+      if (spare_faults[inst].size() != indexed_spare_faults[inst]) begin
+        if (spare_faults[inst].size() < indexed_spare_faults[inst]) drop_spare_index(inst);
+        for (int slot = indexed_spare_faults[inst]; slot < spare_faults[inst].size(); slot++)
+          index_spare_fault(inst, slot);
+        indexed_spare_faults[inst] = spare_faults[inst].size();
+      end
+    endfunction
+
     static function void clear_faults();
       for (int inst = 0; inst < CMB_INSTANCES; inst++) begin
         faults[inst].delete();
         spare_faults[inst].delete();
+        drop_index(inst);
+        drop_spare_index(inst);
       end
     endfunction
 
     // Spare cells as read, stuck cells included
     static function word_t spare_row_word(int inst, int spare, int col);
-      word_t value = spare_rows[inst][spare][col];
-      foreach (spare_faults[inst][k])
-        if (spare_faults[inst][k].kind == SPARE_ROW_CELL && spare_faults[inst][k].row_spare == spare
-            && spare_faults[inst][k].col == col)
-          value[spare_faults[inst][k].bit_index] = spare_faults[inst][k].value;
-      return value;
+      word_t stuck = spare_row_stuck[inst][spare][col];
+      return (spare_rows[inst][spare][col] & ~stuck) | (spare_row_stuck_value[inst][spare][col] & stuck);
     endfunction
 
     static function bit spare_column_bit(int inst, int row_spare, int column_spare, int col,
                                          int index);
-      bit value;
-      if (row_spare >= 0) value = spare_cross[inst][row_spare][col][column_spare];
-      else value = spare_cols[array_base[inst]+index][column_spare];
-      foreach (spare_faults[inst][k]) begin
-        if (spare_faults[inst][k].column_spare != column_spare) continue;
-        if (row_spare >= 0 && spare_faults[inst][k].kind == SPARE_CROSS_CELL
-            && spare_faults[inst][k].row_spare == row_spare && spare_faults[inst][k].col == col)
-          value = spare_faults[inst][k].value;
-        if (row_spare < 0 && spare_faults[inst][k].kind == SPARE_COLUMN_CELL
-            && spare_faults[inst][k].index == index)
-          value = spare_faults[inst][k].value;
+      int word = array_base[inst] + index;
+      if (row_spare >= 0) begin
+        if (spare_cross_stuck[inst][row_spare][col][column_spare])
+          return spare_cross_stuck_value[inst][row_spare][col][column_spare];
+        return spare_cross[inst][row_spare][col][column_spare];
       end
-      return value;
+      if (spare_column_stuck[word][column_spare]) return spare_column_stuck_value[word][column_spare];
+      return spare_cols[word][column_spare];
     endfunction
 
     static function void set_spare_column_bit(int inst, int row_spare, int column_spare, int col,
@@ -390,44 +574,56 @@ package cmb_tb_pkg;
 
     // Stuck-at cells ignore every change
     static function void cell_set(int inst, int index, int bit_index, bit value);
-      foreach (faults[inst][k]) begin
-        if (faults[inst][k].kind == FAULT_SAF && faults[inst][k].index == index
-            && faults[inst][k].bit_index == bit_index)
-          value = faults[inst][k].value;
-      end
+      int list = victim_list[array_base[inst]+index];
+      if (list != 0)
+        foreach (slot_lists[inst][list-1][n]) begin
+          int k = slot_lists[inst][list-1][n];
+          if (faults[inst][k].kind == FAULT_SAF && faults[inst][k].bit_index == bit_index)
+            value = faults[inst][k].value;
+        end
       array_words[array_base[inst]+index][bit_index] = value;
+    endfunction
+
+    // A word as its stuck-at cells leave it
+    static function word_t stuck_word(int inst, int index, word_t value);
+      int list = victim_list[array_base[inst]+index];
+      if (list != 0)
+        foreach (slot_lists[inst][list-1][n]) begin
+          int k = slot_lists[inst][list-1][n];
+          if (faults[inst][k].kind == FAULT_SAF) value[faults[inst][k].bit_index] = faults[inst][k].value;
+        end
+      return value;
     endfunction
 
     // Retention flips and state coupling, before and after every array operation
     static function void settle(int inst, longint unsigned now);
-      foreach (faults[inst][k]) begin
-        if (faults[inst][k].kind == FAULT_RET
-            && cell_get(inst, faults[inst][k].index, faults[inst][k].bit_index) == faults[inst][k].value
+      foreach (retention_slots[inst][n]) begin
+        int k = retention_slots[inst][n];
+        if (cell_get(inst, faults[inst][k].index, faults[inst][k].bit_index) == faults[inst][k].value
             && now - faults[inst][k].last_write >= faults[inst][k].hold_cycles)
           cell_set(inst, faults[inst][k].index, faults[inst][k].bit_index, !faults[inst][k].value);
       end
-      foreach (faults[inst][k]) begin
-        if (faults[inst][k].kind == FAULT_CFST
-            && cell_get(inst, faults[inst][k].aggressor_index, faults[inst][k].aggressor_bit)
-               == faults[inst][k].value)
+      foreach (coupling_slots[inst][n]) begin
+        int k = coupling_slots[inst][n];
+        if (cell_get(inst, faults[inst][k].aggressor_index, faults[inst][k].aggressor_bit)
+            == faults[inst][k].value)
           cell_set(inst, faults[inst][k].index, faults[inst][k].bit_index, faults[inst][k].forced);
       end
     endfunction
 
-    // Address decoder faults: the words that one logical address reaches
+    // Address decoder faults: the words that one logical address reaches.
+    // The first fault of an address in the queue decides.
     static function void decode(input int inst, input int unsigned addr, output int unsigned first,
                                    output int unsigned second, output bit both);
+      int k;
       first = addr;
       second = addr;
       both = 0;
-      foreach (faults[inst][k]) begin
-        if (faults[inst][k].kind == FAULT_AF && faults[inst][k].addr == addr) begin
-          second = faults[inst][k].other_addr;
-          both = faults[inst][k].also;
-          if (!both) first = second;
-          return;
-        end
-      end
+      if (decoder_slot[inst].size() == 0 || !decoder_slot[inst].exists(addr)) return;
+      k = decoder_slot[inst][addr];
+      second = faults[inst][k].other_addr;
+      both = faults[inst][k].also;
+      if (!both) first = second;
     endfunction
 
     static function word_t read_one(int inst, int unsigned addr, longint unsigned now);
@@ -441,45 +637,46 @@ package cmb_tb_pkg;
       end else begin
         word_t inv = row_inv_mask(inst, row, col);
         word_t deceptive = '0;
-        foreach (faults[inst][k]) begin
-          int bit_index = faults[inst][k].bit_index;
-          if (faults[inst][k].index != index || spare_col_hit(inst, bit_index) >= 0) continue;
-          case (faults[inst][k].kind)
-            FAULT_RDF:
-            if (cell_get(inst, index, bit_index) == faults[inst][k].value)
-              cell_set(inst, index, bit_index, !faults[inst][k].value);
-            FAULT_DRDF:
-            if (cell_get(inst, index, bit_index) == faults[inst][k].value) begin
-              cell_set(inst, index, bit_index, !faults[inst][k].value);
-              deceptive[bit_index] = 1'b1;
-            end
-            FAULT_DYNRDF: begin
-              if (faults[inst][k].read_seen && faults[inst][k].last_read + 1 == now
-                  && cell_get(inst, index, bit_index) == faults[inst][k].value)
+        int list = victim_list[array_base[inst]+index];
+        if (list != 0)
+          foreach (slot_lists[inst][list-1][n]) begin
+            int k = slot_lists[inst][list-1][n];
+            int bit_index = faults[inst][k].bit_index;
+            if (spare_col_hit(inst, bit_index) >= 0) continue;
+            case (faults[inst][k].kind)
+              FAULT_RDF:
+              if (cell_get(inst, index, bit_index) == faults[inst][k].value)
                 cell_set(inst, index, bit_index, !faults[inst][k].value);
-              faults[inst][k].read_seen = 1;
-              faults[inst][k].last_read = now;
-            end
-            default: ;
-          endcase
-        end
+              FAULT_DRDF:
+              if (cell_get(inst, index, bit_index) == faults[inst][k].value) begin
+                cell_set(inst, index, bit_index, !faults[inst][k].value);
+                deceptive[bit_index] = 1'b1;
+              end
+              FAULT_DYNRDF: begin
+                if (faults[inst][k].read_seen && faults[inst][k].last_read + 1 == now
+                    && cell_get(inst, index, bit_index) == faults[inst][k].value)
+                  cell_set(inst, index, bit_index, !faults[inst][k].value);
+                faults[inst][k].read_seen = 1;
+                faults[inst][k].last_read = now;
+              end
+              default: ;
+            endcase
+          end
         value = array_words[array_base[inst]+index];
 
         // Deceptive read returns the value from before the flip
         value = (value ^ deceptive) ^ inv;
       end
       for (int spare_col = 0; spare_col < SPARES; spare_col++) begin
-        logic [41:0] bundle = repair_state[inst];
-        int io = spare_col == 0 ? int'(bundle[33:26]) : int'(bundle[41:34]);
-        if (spare_col_hit(inst, io) == spare_col && io < inst_width(inst))
-          value[io] = spare_column_bit(inst, spare, spare_col, col, index);
+        int io = spare_col_io(inst, spare_col);
+        if (io >= 0) value[io] = spare_column_bit(inst, spare, spare_col, col, index);
       end
       return value & width_mask(inst);
     endfunction
 
     static function void write_one(int inst, int unsigned addr, word_t data, word_t mask,
                                       longint unsigned now);
-      int bank, row, col, index, spare;
+      int bank, row, col, index, spare, victims, aggressors;
       word_t inv, old_value, new_value, main_mask;
       log_to_phys(inst, addr, bank, row, col);
       index = phys_index(inst, bank, row, col);
@@ -488,9 +685,8 @@ package cmb_tb_pkg;
       // Spare columns take their bit first, then a spare row, then the array
       spare = spare_row_hit(inst, bank, row);
       for (int spare_col = 0; spare_col < SPARES; spare_col++) begin
-        logic [41:0] bundle = repair_state[inst];
-        int io = spare_col == 0 ? int'(bundle[33:26]) : int'(bundle[41:34]);
-        if (spare_col_hit(inst, io) == spare_col && io < inst_width(inst) && main_mask[io]) begin
+        int io = spare_col_io(inst, spare_col);
+        if (io >= 0 && main_mask[io]) begin
           set_spare_column_bit(inst, spare, spare_col, col, index, data[io]);
           main_mask[io] = 1'b0;
         end
@@ -503,31 +699,32 @@ package cmb_tb_pkg;
       inv = row_inv_mask(inst, row, col);
       old_value = array_words[array_base[inst]+index];
       new_value = (old_value & ~main_mask) | ((data ^ inv) & main_mask);
-      if (faults[inst].size() == 0) begin
-        array_words[array_base[inst]+index] = new_value;
-        return;
-      end
-      foreach (faults[inst][k]) begin
-        if (faults[inst][k].index != index || !main_mask[faults[inst][k].bit_index]) continue;
-        case (faults[inst][k].kind)
-          FAULT_TF:
-          if (old_value[faults[inst][k].bit_index] != faults[inst][k].rising
-              && new_value[faults[inst][k].bit_index] == faults[inst][k].rising)
-            new_value[faults[inst][k].bit_index] = !faults[inst][k].rising;
-          FAULT_SAF: new_value[faults[inst][k].bit_index] = faults[inst][k].value;
-          FAULT_RET: faults[inst][k].last_write = now;
-          default: ;
-        endcase
-      end
+      victims = victim_list[array_base[inst]+index];
+      if (victims != 0)
+        foreach (slot_lists[inst][victims-1][n]) begin
+          int k = slot_lists[inst][victims-1][n];
+          if (!main_mask[faults[inst][k].bit_index]) continue;
+          case (faults[inst][k].kind)
+            FAULT_TF:
+            if (old_value[faults[inst][k].bit_index] != faults[inst][k].rising
+                && new_value[faults[inst][k].bit_index] == faults[inst][k].rising)
+              new_value[faults[inst][k].bit_index] = !faults[inst][k].rising;
+            FAULT_SAF: new_value[faults[inst][k].bit_index] = faults[inst][k].value;
+            FAULT_RET: faults[inst][k].last_write = now;
+            default: ;
+          endcase
+        end
       array_words[array_base[inst]+index] = new_value;
 
       // Idempotent coupling acts once the aggressor's new value is stored
-      foreach (faults[inst][k]) begin
-        if (faults[inst][k].kind == FAULT_CFID && faults[inst][k].aggressor_index == index
-            && old_value[faults[inst][k].aggressor_bit] != faults[inst][k].rising
-            && new_value[faults[inst][k].aggressor_bit] == faults[inst][k].rising)
-          cell_set(inst, faults[inst][k].index, faults[inst][k].bit_index, faults[inst][k].forced);
-      end
+      aggressors = aggressor_list[array_base[inst]+index];
+      if (aggressors != 0)
+        foreach (slot_lists[inst][aggressors-1][n]) begin
+          int k = slot_lists[inst][aggressors-1][n];
+          if (old_value[faults[inst][k].aggressor_bit] != faults[inst][k].rising
+              && new_value[faults[inst][k].aggressor_bit] == faults[inst][k].rising)
+            cell_set(inst, faults[inst][k].index, faults[inst][k].bit_index, faults[inst][k].forced);
+        end
     endfunction
 
     // Array operations as the memory models perform them
@@ -535,7 +732,7 @@ package cmb_tb_pkg;
       int unsigned first, second;
       bit both;
       word_t value;
-      init_arrays();
+      update_index(inst);
       settle(inst, now);
       decode(inst, addr, first, second, both);
       value = read_one(inst, first, now);
@@ -548,7 +745,7 @@ package cmb_tb_pkg;
                                         longint unsigned now);
       int unsigned first, second;
       bit both;
-      init_arrays();
+      update_index(inst);
       settle(inst, now);
       decode(inst, addr, first, second, both);
       write_one(inst, first, data, mask, now);
@@ -566,40 +763,44 @@ package cmb_tb_pkg;
       spare = spare_row_hit(inst, bank, row);
       if (spare >= 0) value = spare_rows[inst][spare][col];
       else value = array_words[array_base[inst]+index] ^ row_inv_mask(inst, row, col);
-      for (int bit_index = 0; bit_index < inst_width(inst); bit_index++) begin
-        int spare_col = spare_col_hit(inst, bit_index);
-        if (spare_col < 0) continue;
-        if (spare >= 0) value[bit_index] = spare_cross[inst][spare][col][spare_col];
-        else value[bit_index] = spare_cols[array_base[inst]+index][spare_col];
+      for (int spare_col = 0; spare_col < SPARES; spare_col++) begin
+        int io = spare_col_io(inst, spare_col);
+        if (io < 0) continue;
+        if (spare >= 0) value[io] = spare_cross[inst][spare][col][spare_col];
+        else value[io] = spare_cols[array_base[inst]+index][spare_col];
       end
       return value & width_mask(inst);
     endfunction
 
     static function void mem_poke(int inst, int unsigned addr, word_t value);
-      int bank, row, col, index, spare;
-      word_t stored;
-      init_arrays();
+      int bank, row, col, index, spare, victims;
+      word_t stored, mask;
+      update_index(inst);
       log_to_phys(inst, addr, bank, row, col);
       index = phys_index(inst, bank, row, col);
       spare = spare_row_hit(inst, bank, row);
-      value &= width_mask(inst);
+      mask = width_mask(inst);
+      value &= mask;
       if (spare >= 0) spare_rows[inst][spare][col] = value;
-      for (int bit_index = 0; bit_index < inst_width(inst); bit_index++) begin
-        int spare_col = spare_col_hit(inst, bit_index);
-        if (spare_col >= 0)
-          set_spare_column_bit(inst, spare, spare_col, col, index, value[bit_index]);
+      for (int spare_col = 0; spare_col < SPARES; spare_col++) begin
+        int io = spare_col_io(inst, spare_col);
+        if (io >= 0) set_spare_column_bit(inst, spare, spare_col, col, index, value[io]);
       end
-      stored = value ^ row_inv_mask(inst, row, col);
-      for (int bit_index = 0; bit_index < inst_width(inst); bit_index++)
-        cell_set(inst, index, bit_index, stored[bit_index]);
-      foreach (faults[inst][k])
-        if (faults[inst][k].kind == FAULT_RET && faults[inst][k].index == index)
-          faults[inst][k].last_write = cycle;
+      stored = stuck_word(inst, index, value ^ row_inv_mask(inst, row, col));
+      array_words[array_base[inst]+index] = (array_words[array_base[inst]+index] & ~mask)
+          | (stored & mask);
+      victims = victim_list[array_base[inst]+index];
+      if (victims != 0)
+        foreach (slot_lists[inst][victims-1][n]) begin
+          int k = slot_lists[inst][victims-1][n];
+          if (faults[inst][k].kind == FAULT_RET) faults[inst][k].last_write = cycle;
+        end
     endfunction
 
     // Every word and every spare cell to one logical value
     static function void mem_fill(int inst, word_t value);
-      init_arrays();
+      bit [SPARES-1:0] spare_values;
+      update_index(inst);
       value &= width_mask(inst);
       for (int addr = 0; addr < inst_words(inst); addr++) begin
         int bank, row, col, index;
@@ -607,19 +808,16 @@ package cmb_tb_pkg;
         index = phys_index(inst, bank, row, col);
         array_words[array_base[inst]+index] = value ^ row_inv_mask(inst, row, col);
       end
-      for (int index = 0; index < inst_words(inst); index++) begin
-        for (int spare_col = 0; spare_col < SPARES; spare_col++) begin
-          int io = spare_col == 0 ? int'(repair_state[inst][33:26]) : int'(repair_state[inst][41:34]);
-          spare_cols[array_base[inst]+index][spare_col] = io < inst_width(inst) ? value[io] : 1'b0;
-        end
+      for (int spare_col = 0; spare_col < SPARES; spare_col++) begin
+        int io = spare_col == 0 ? int'(repair_state[inst][33:26]) : int'(repair_state[inst][41:34]);
+        spare_values[spare_col] = io < inst_width(inst) ? value[io] : 1'b0;
       end
+      for (int index = 0; index < inst_words(inst); index++)
+        spare_cols[array_base[inst]+index] = spare_values;
       for (int spare = 0; spare < SPARES; spare++)
         for (int col = 0; col < MAX_MUX; col++) begin
           spare_rows[inst][spare][col] = value;
-          for (int spare_col = 0; spare_col < SPARES; spare_col++) begin
-            int io = spare_col == 0 ? int'(repair_state[inst][33:26]) : int'(repair_state[inst][41:34]);
-            spare_cross[inst][spare][col][spare_col] = io < inst_width(inst) ? value[io] : 1'b0;
-          end
+          spare_cross[inst][spare][col] = spare_values;
         end
       foreach (faults[inst][k]) begin
         if (faults[inst][k].kind == FAULT_SAF)
@@ -837,6 +1035,7 @@ package cmb_tb_pkg;
         if (words[4] == "also") fault.also = 1;
         else if (words[4] != "instead") fault_error(where, "mode must be also or instead");
         faults[inst].push_back(fault);
+        update_index(inst);
         return;
       end
 
@@ -895,6 +1094,7 @@ package cmb_tb_pkg;
       end
 
       faults[inst].push_back(fault);
+      update_index(inst);
       if (fault.kind == FAULT_SAF) cell_set(inst, fault.index, fault.bit_index, fault.value);
     endfunction
 
@@ -956,6 +1156,7 @@ package cmb_tb_pkg;
       if (fault.row_spare >= SPARES || fault.column_spare >= SPARES)
         fault_error(where, "spare index must be 0 or 1");
       spare_faults[inst].push_back(fault);
+      update_index(inst);
     endfunction
 
     static function void load_fault_file(string path);
