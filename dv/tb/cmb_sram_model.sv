@@ -25,6 +25,7 @@ module cmb_sram_model #(
   localparam bit HAS_MASK = cmb_type_bit_mask(TYPE) != 0;
   localparam bit REPAIRABLE = cmb_type_repairable(TYPE) != 0;
   localparam longint WORDS = longint'(1) << AW;
+  localparam word_t FULL_MASK = word_t'({W{1'b1}});
 
   typedef struct {
     bit          read;
@@ -35,6 +36,7 @@ module cmb_sram_model #(
     word_t       mask;
     int          log_index;
     int unsigned log_generation;
+    longint unsigned due;
   } array_op_t;
 
   typedef struct {
@@ -44,8 +46,10 @@ module cmb_sram_model #(
     int unsigned     log_generation;
   } read_result_t;
 
+  // Operations only, each with the edge at which it reaches the array
   array_op_t input_pipe[$];
   read_result_t output_pipe[$];
+  longint unsigned edges = 0;
 
   // Protocol checks
   function automatic bit pins_ok(longint unsigned now);
@@ -85,13 +89,13 @@ module cmb_sram_model #(
       op.write = we;
       op.read_addr = int'(addr);
       op.write_addr = int'(waddr);
-      op.mask = width_mask(INST);
+      op.mask = FULL_MASK;
     end else begin
       op.read = me && !we;
       op.write = me && we;
       op.read_addr = int'(addr);
       op.write_addr = int'(addr);
-      op.mask = HAS_MASK ? word_t'(bmask) : width_mask(INST);
+      op.mask = HAS_MASK ? word_t'(bmask) : FULL_MASK;
     end
     op.data = word_t'(wdata);
     return op;
@@ -132,36 +136,45 @@ module cmb_sram_model #(
     pin_op_t entry;
 
     now = cycle;
+    edges++;
     repair_state[INST] = REPAIRABLE ? repair : '0;
 
-    op = sample_pins(now);
-    log_op(op, now);
-    input_pipe.push_back(op);
-
-    // Array access, read before write
-    if (input_pipe.size() > IN_STAGES) begin
-      op = input_pipe.pop_front();
-      if (op.read) begin
-        result.data = W'(array_read(INST, op.read_addr, now));
-        result.due = now + longint'(OUT_STAGES);
-        result.log_index = op.log_index;
-        result.log_generation = op.log_generation;
-        output_pipe.push_back(result);
+    // Idle pins and empty pipes
+    if (!me && !(TWO_PORT && we) && input_pipe.size() == 0 && output_pipe.size() == 0) begin
+      void'(pins_ok(now));
+    end else begin
+      op = sample_pins(now);
+      log_op(op, now);
+      if (op.read || op.write) begin
+        op.due = edges + longint'(IN_STAGES);
+        input_pipe.push_back(op);
       end
-      if (op.write) array_write(INST, op.write_addr, op.data, op.mask, now);
-    end
 
-    // Output stages
-    if (output_pipe.size() > 0 && output_pipe[0].due == now) begin
-      result = output_pipe.pop_front();
-      rdata <= result.data;
-      if (result.log_index >= 0 && result.log_generation == pin_log_generation[INST]
-          && result.log_index < pin_log[INST].size()) begin
-        entry = pin_log[INST][result.log_index];
-        entry.has_rdata = 1;
-        entry.rdata = word_t'(result.data);
-        entry.rdata_cycle = now;
-        pin_log[INST][result.log_index] = entry;
+      // Array access, read before write
+      if (input_pipe.size() > 0 && input_pipe[0].due == edges) begin
+        op = input_pipe.pop_front();
+        if (op.read) begin
+          result.data = W'(array_read(INST, op.read_addr, now));
+          result.due = now + longint'(OUT_STAGES);
+          result.log_index = op.log_index;
+          result.log_generation = op.log_generation;
+          output_pipe.push_back(result);
+        end
+        if (op.write) array_write(INST, op.write_addr, op.data, op.mask, now);
+      end
+
+      // Output stages
+      if (output_pipe.size() > 0 && output_pipe[0].due == now) begin
+        result = output_pipe.pop_front();
+        rdata <= result.data;
+        if (result.log_index >= 0 && result.log_generation == pin_log_generation[INST]
+            && result.log_index < pin_log[INST].size()) begin
+          entry = pin_log[INST][result.log_index];
+          entry.has_rdata = 1;
+          entry.rdata = word_t'(result.data);
+          entry.rdata_cycle = now;
+          pin_log[INST][result.log_index] = entry;
+        end
       end
     end
   end
