@@ -344,6 +344,17 @@ act on the main array only, so a repaired row or bit hides them. The spares
 take stuck-at cells only, by logical value, and these show only while their
 spare is in use.
 
+The faults of instance ``i`` are held in ``cmb_tb_pkg::faults[i]`` and
+``spare_faults[i]`` in the order they were added, and tests read them there.
+The engine also indexes them by physical word, so an array access looks only at
+the faults whose victim lies in the word it reads or writes and at the
+idempotent couplings whose aggressor lies in it. Retention and state coupling
+faults are checked before and after every operation on their instance, and an
+address decoder fault is looked up by its address. Faults on one cell act in
+the order of the queue, so the last stuck-at fault of a cell decides its value.
+The index follows every fault added with ``add_fault_text()`` or a fault file
+and is emptied by ``clear_faults()``. Tests must not edit the queues directly.
+
 Fault file
 ~~~~~~~~~~
 
