@@ -548,6 +548,21 @@ priorities on types A and B, and that every fault file in ``dv/tests/cases``
 loads. Its ``+test`` names are ``scramble``, ``protocol``, ``faults``,
 ``repair``, ``fault_file`` and ``all``.
 
+A second bench there, ``tb_engine_compare``, runs the memory engine beside the
+engine it replaced, which scanned every fault of the instance on each access
+and is kept in ``tb_engine_reference_pkg``. Each scenario puts random faults of
+every primitive, spare cells included, in a small window of one instance of
+types A to G, often several on one cell, and then sends the same random reads,
+writes, peeks, pokes, fills and repair changes to both engines. Every read and
+peek must agree, and after each scenario so must every array word, spare cell
+and fault record of the instance. It is not in ``dv/tests.txt`` and is run by
+hand:
+
+.. code-block:: text
+
+   verilator --binary --top-module tb_engine_compare -F dv/unit/sram_model/engine_compare.f
+   obj_dir/Vtb_engine_compare +scenarios=20000 +verilator+rand+reset+2 +verilator+seed+1
+
 Repair unit bench
 -----------------
 
