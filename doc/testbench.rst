@@ -344,6 +344,17 @@ act on the main array only, so a repaired row or bit hides them. The spares
 take stuck-at cells only, by logical value, and these show only while their
 spare is in use.
 
+The faults of instance ``i`` are held in ``cmb_tb_pkg::faults[i]`` and
+``spare_faults[i]`` in the order they were added, and tests read them there.
+The engine also indexes them by physical word, so an array access looks only at
+the faults whose victim lies in the word it reads or writes and at the
+idempotent couplings whose aggressor lies in it. Retention and state coupling
+faults are checked before and after every operation on their instance, and an
+address decoder fault is looked up by its address. Faults on one cell act in
+the order of the queue, so the last stuck-at fault of a cell decides its value.
+The index follows every fault added with ``add_fault_text()`` or a fault file
+and is emptied by ``clear_faults()``. Tests must not edit the queues directly.
+
 Fault file
 ~~~~~~~~~~
 
@@ -536,6 +547,21 @@ C, E, F and G (pipelined and two-port ones included), the repair port with its
 priorities on types A and B, and that every fault file in ``dv/tests/cases``
 loads. Its ``+test`` names are ``scramble``, ``protocol``, ``faults``,
 ``repair``, ``fault_file`` and ``all``.
+
+A second bench there, ``tb_engine_compare``, runs the memory engine beside the
+engine it replaced, which scanned every fault of the instance on each access
+and is kept in ``tb_engine_reference_pkg``. Each scenario puts random faults of
+every primitive, spare cells included, in a small window of one instance of
+types A to G, often several on one cell, and then sends the same random reads,
+writes, peeks, pokes, fills and repair changes to both engines. Every read and
+peek must agree, and after each scenario so must every array word, spare cell
+and fault record of the instance. It is not in ``dv/tests.txt`` and is run by
+hand:
+
+.. code-block:: text
+
+   verilator --binary --top-module tb_engine_compare -F dv/unit/sram_model/engine_compare.f
+   obj_dir/Vtb_engine_compare +scenarios=20000 +verilator+rand+reset+2 +verilator+seed+1
 
 Repair unit bench
 -----------------
