@@ -92,9 +92,11 @@ $(ELAB_TARGETS): elab-%:
 # missing. Only rtl/ is counted.
 COVERAGE ?=
 SIM_DIR = $(BUILD_DIR)/sim
+# Compiler cache of the simulation builds, kept for the next run and for make mutants
+SIM_CACHE ?= $(BUILD_DIR)/ccache
 test:
 	@status=0; \
-	python3 dv/run_tests.py --build-dir $(SIM_DIR) -j $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage) \
+	python3 dv/run_tests.py --build-dir $(SIM_DIR) --cache $(SIM_CACHE) -j $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage) \
 	  $(if $(SEED),--seed $(SEED)) $(TESTS) || status=$$?; \
 	$(if $(filter 1,$(COVERAGE)),python3 dv/coverage_report.py --build-dir $(SIM_DIR) $(TESTS) || status=1;) \
 	exit $$status

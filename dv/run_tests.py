@@ -2,11 +2,12 @@
 """Build and run the Verilator tests listed in dv/tests.txt."""
 
 import argparse
-import concurrent.futures
 import fnmatch
+import math
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -19,6 +20,8 @@ REPO = Path(__file__).resolve().parent.parent
 BUILDS_FILE = REPO / "dv" / "builds.txt"
 TESTS_FILE = REPO / "dv" / "tests.txt"
 KNOWN_FAILURES_FILE = REPO / "dv" / "known_failures.txt"
+COSTS_FILE = REPO / "dv" / "costs.txt"
+CACHE_DIR = REPO / "build" / "ccache"
 
 DEFAULT_SEED = 1
 TAIL_LINES = 30
@@ -292,6 +295,53 @@ def select_tests(tests, patterns):
     ]
 
 
+def read_costs(path=COSTS_FILE):
+    """Processor seconds by (kind, name), kind being build or test."""
+    costs = {}
+    if not path.is_file():
+        return costs
+    for number, fields in list_lines(path):
+        where = f"{path.relative_to(REPO)}:{number}"
+        if len(fields) != 3 or fields[0] not in ("build", "test"):
+            raise ListError(f"{where}: expected build or test, name and seconds")
+        try:
+            costs[fields[0], fields[1]] = float(fields[2])
+        except ValueError:
+            raise ListError(f"{where}: {fields[2]} is not a number of seconds") from None
+    return costs
+
+
+def write_costs(run_dir, builds, tests, path=COSTS_FILE):
+    """Take the processor seconds of a run into the table, keeping the rest."""
+    costs = read_costs(path)
+    for kind, listing in (("build", "builds.tsv"), ("test", "results.tsv")):
+        if not (run_dir / listing).is_file():
+            raise ListError(f"{listing} not found in {run_dir}")
+        for line in (run_dir / listing).read_text().splitlines():
+            fields = line.split("\t")
+            costs[kind, fields[0]] = float(fields[3])
+    lines = [
+        "# Processor seconds of each build and test in make test COVERAGE=1, written",
+        "# from its results by python3 dv/run_tests.py --write-costs build/sim.",
+        "# The longest work starts first, and what is missing here counts as long.",
+    ]
+    width = max(len(name) for name in [*builds, *tests])
+    for kind, names in (("build", builds), ("test", tests)):
+        lines.append("")
+        lines += [f"{kind:5}  {name:{width}}  {costs[kind, name]:.0f}" for name in names if (kind, name) in costs]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def cache_counts(cache):
+    """Hits and compilations so far in the compiler cache."""
+    result = subprocess.run(
+        ["ccache", "--print-stats"], env=verilator_env(cache), capture_output=True, text=True, check=False
+    )
+    counters = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    hits = sum(int(counters.get(name, 0)) for name in ("direct_cache_hit", "preprocessed_cache_hit"))
+    return hits, hits + int(counters.get("cache_miss", 0))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("patterns", nargs="*", metavar="TEST", help="test names or shell patterns")
@@ -305,6 +355,14 @@ def main():
         action="store_true",
         help="build with line and user coverage and keep one data file a test",
     )
+    parser.add_argument("--cache", type=Path, default=CACHE_DIR, help="ccache folder for the builds")
+    parser.add_argument("--no-cache", action="store_true", help="compile without ccache")
+    parser.add_argument(
+        "--write-costs",
+        type=Path,
+        metavar="BUILD_DIR",
+        help=f"write {COSTS_FILE.relative_to(REPO)} from the results of a run in BUILD_DIR and exit",
+    )
     args = parser.parse_args()
     jobs = max(1, args.jobs)
     build_dir = args.build_dir if args.build_dir.is_absolute() else REPO / args.build_dir
@@ -315,10 +373,21 @@ def main():
         tests = read_tests(builds, tests_file)
         # Known failures may name tests of the main list as well
         known = read_known_failures({**read_tests(builds), **tests})
+        costs = read_costs()
     except ListError as error:
         print(f"error: {error}")
         print("0 passed, 0 failed")
         return 2
+
+    if args.write_costs:
+        run_dir = args.write_costs if args.write_costs.is_absolute() else REPO / args.write_costs
+        try:
+            write_costs(run_dir, builds, read_tests(builds))
+        except ListError as error:
+            print(f"error: {error}")
+            return 2
+        print(f"wrote {COSTS_FILE.relative_to(REPO)}")
+        return 0
 
     selected = select_tests(tests, args.patterns)
     if args.list:
@@ -330,18 +399,19 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
-    # Builds of the whole block start first and share the cores between
-    # them, because they take far longer than any unit build. The tests of a
-    # build start as soon as it is done, so a long unit test does not wait
-    # for the whole block.
-    needed = sorted({test.build for test in selected}, key=lambda name: (not is_block(builds[name]), name))
+    cache = None
+    if not args.no_cache:
+        if shutil.which("ccache"):
+            cache = args.cache if args.cache.is_absolute() else REPO / args.cache
+            (cache / "tmp").mkdir(parents=True, exist_ok=True)
+        else:
+            print("ccache is not on PATH, so every build compiles in full")
+    cache_before = cache_counts(cache) if cache else None
+
+    needed = [name for name in builds if any(test.build == name for test in selected)]
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     if args.coverage:
         (build_dir / "coverage").mkdir(parents=True, exist_ok=True)
-    parallel_builds = min(jobs, len(needed))
-    block_builds = sum(1 for name in needed if is_block(builds[name]))
-    block_jobs = max(1, jobs // max(1, block_builds))
-    small_jobs = max(1, jobs // parallel_builds)
     print_lock = threading.Lock()
     counts = {"passed": 0, "failed": 0, "known": 0, "built": 0}
     processor = {"builds": 0.0, "tests": 0.0}
@@ -384,47 +454,89 @@ def main():
             test, builds[test.build], build_dir, args.seed, args.coverage
         )
         report(test, reason, output, seed, seconds, test_processor)
+        return True
 
-    with concurrent.futures.ThreadPoolExecutor(jobs) as test_pool:
-        test_runs = []
-
-        def do_build(name):
-            started = time.monotonic()
-            ok, output, build_processor = build_one(
-                builds[name],
-                build_dir,
-                block_jobs if is_block(builds[name]) else small_jobs,
-                args.coverage,
-            )
-            seconds = time.monotonic() - started
-            with print_lock:
-                processor["builds"] += build_processor
-                with builds_path.open("a") as listing:
-                    listing.write(f"{name}\t{'built' if ok else 'failed'}\t{seconds:.1f}\t{build_processor:.1f}\n")
-                if ok:
-                    counts["built"] += 1
-                    print(f"BUILT {name} ({seconds:.0f} s, processor {build_processor:.0f} s)", flush=True)
-                else:
-                    print(f"BUILD FAILED {name}, log in {build_dir / name / 'build.log'}")
-                    print(tail(output), flush=True)
-                    for test in selected:
-                        if test.build == name:
-                            counts["failed"] += 1
-                            print(f"FAIL {test.name}: build {name} failed", flush=True)
-            # Longest time limit first, so the longest tests do not start last
+    def do_build(name):
+        # A build of the whole block, or the only build, may use every core.
+        # The others keep to one and give way to the tests.
+        build_jobs = jobs if is_block(builds[name]) or len(needed) == 1 else 1
+        started = time.monotonic()
+        ok, output, build_processor = build_one(builds[name], build_dir, build_jobs, args.coverage, cache)
+        seconds = time.monotonic() - started
+        with print_lock:
+            processor["builds"] += build_processor
+            with builds_path.open("a") as listing:
+                listing.write(f"{name}\t{'built' if ok else 'failed'}\t{seconds:.1f}\t{build_processor:.1f}\n")
             if ok:
-                ready = sorted((test for test in selected if test.build == name), key=lambda test: -test.timeout)
-                test_runs.extend(test_pool.submit(do_test, test) for test in ready)
+                counts["built"] += 1
+                print(f"BUILT {name} ({seconds:.0f} s, processor {build_processor:.0f} s)", flush=True)
+            else:
+                print(f"BUILD FAILED {name}, log in {build_dir / name / 'build.log'}")
+                print(tail(output), flush=True)
+                for test in selected:
+                    if test.build == name:
+                        counts["failed"] += 1
+                        print(f"FAIL {test.name}: build {name} failed", flush=True)
+        return ok
 
-        with concurrent.futures.ThreadPoolExecutor(parallel_builds) as build_pool:
-            list(build_pool.map(do_build, needed))
-        for run in test_runs:
-            run.result()
+    # List scheduling on the cores. Each step takes one core, and the ready
+    # step that heads the longest remaining chain goes first: a build counts
+    # its own cost and that of its longest test. The longest tests therefore
+    # start early and the run ends on short ones, and the unit builds fill
+    # the cores while the block builds.
+    def cost(kind, name):
+        return costs.get((kind, name), math.inf)
+
+    order = {name: index for index, name in enumerate([*needed, *(test.name for test in selected)])}
+    tests_of = {name: [test for test in selected if test.build == name] for name in needed}
+    chain = {
+        name: cost("build", name) + max(cost("test", test.name) for test in tests_of[name]) for name in needed
+    }
+    ready = [("build", name, chain[name]) for name in needed]
+    state = {"builds_left": len(needed)}
+    errors = []
+    changed = threading.Condition()
+
+    def worker():
+        while True:
+            with changed:
+                while not ready and state["builds_left"]:
+                    changed.wait()
+                if not ready:
+                    changed.notify_all()
+                    return
+                step = min(ready, key=lambda item: (-item[2], order[item[1]]))
+                ready.remove(step)
+            kind, name, _ = step
+            ok = False
+            try:
+                ok = do_build(name) if kind == "build" else do_test(tests[name])
+            except Exception as error:
+                errors.append(error)
+                raise
+            finally:
+                with changed:
+                    if kind == "build":
+                        state["builds_left"] -= 1
+                        if ok:
+                            ready.extend(("test", test.name, cost("test", test.name)) for test in tests_of[name])
+                    changed.notify_all()
+
+    workers = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    if errors:
+        raise errors[0]
 
     passed = counts["passed"]
     failed = counts["failed"]
     known_failed = counts["known"]
     print(f"processor time: builds {processor['builds']:.0f} s, tests {processor['tests']:.0f} s")
+    if cache:
+        hits, compilations = (after - before for after, before in zip(cache_counts(cache), cache_before))
+        print(f"compiler cache: {hits} of {compilations} compilations were hits")
     if known_failed:
         print(f"{known_failed} known failures")
     print(f"{passed} passed, {failed} failed")
