@@ -27,6 +27,8 @@ PROOFS_FILE = HERE / "proofs.txt"
 BENCHES_FILE = HERE / "benches.txt"
 MAX_WAIVERS = 2
 PROOF_TIMEOUT = 600
+# Proofs take a second to a minute, and are ordered as if they took a minute
+PROOF_ESTIMATE = 60.0
 PROOF_TOOLS = {".sby": "sby", ".ys": "yosys"}
 COLUMNS = ("id", "file", "line", "class", "old", "new", "test")
 
@@ -144,15 +146,40 @@ def bench_for(mutant, test, builds, benches):
     return dataclasses.replace(build, name=f"{build.name}_{suffix}", flags=build.flags + flags)
 
 
-def cache_hits(cache):
-    """Hits and compilations of the mutant builds, from ccache's counters."""
+def cache_counters(cache):
+    """ccache's counters for the folder cache, as {name: count}."""
     result = subprocess.run(["ccache", "--print-stats"], env=run_tests.verilator_env(cache),
                             capture_output=True, text=True, check=False)
-    counters = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
-    hits = sum(int(counters.get(name, 0)) for name in ("direct_cache_hit", "preprocessed_cache_hit"))
-    misses = int(counters.get("cache_miss", 0))
-    without_header = int(counters.get("could_not_use_precompiled_header", 0))
+    counters = {}
+    for line in result.stdout.splitlines():
+        name, _, value = line.partition("\t")
+        if value.strip().isdigit():
+            counters[name] = int(value)
+    return counters
+
+
+def cache_hits(before, after):
+    """Hits and compilations between two readings of the counters."""
+    def count(*names):
+        return sum(after.get(name, 0) - before.get(name, 0) for name in names)
+
+    hits = count("direct_cache_hit", "preprocessed_cache_hit")
+    misses = count("cache_miss")
+    without_header = count("could_not_use_precompiled_header")
     return f"{hits} hits of {hits + misses} compilations, {without_header} refused for the precompiled header"
+
+
+def read_seconds(path):
+    """{first field: seconds of the third} from a results, builds or rows file."""
+    seconds = {}
+    if path and path.is_file():
+        for text in path.read_text().splitlines():
+            fields = text.split("\t")
+            try:
+                seconds[fields[0]] = float(fields[2])
+            except (IndexError, ValueError):
+                pass
+    return seconds
 
 
 def relocate(path, rtl_copy):
@@ -217,12 +244,14 @@ def sources_read(build, build_dir):
     return files
 
 
-def build_and_run(test, build, build_dir, jobs, cache):
+def build_and_run(test, build, build_dir, jobs, cache, on_built=None):
     """Return (verdict, detail, build seconds, test seconds, processor seconds) for one test build."""
     (build_dir / "logs").mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
     built, output, build_processor = run_tests.build_one(build, build_dir, jobs, cache=cache)
     build_seconds = time.monotonic() - started
+    if on_built:
+        on_built()
     if not built:
         lines = [line for line in output.splitlines() if line.startswith("%Error")]
         return "build-error", (lines or ["see build.log"])[0], build_seconds, 0.0, build_processor
@@ -362,7 +391,7 @@ def run_proof(mutant, proof, build_dir, jobs):
                        proof_seconds=seconds, processor=processor)
 
 
-def run_mutant(mutant, test, build, build_dir, jobs, cache):
+def run_mutant(mutant, test, build, build_dir, jobs, cache, on_built=None):
     work = build_dir / mutant.id
     shutil.rmtree(work, ignore_errors=True)
     rtl_copy = work / "rtl"
@@ -371,7 +400,8 @@ def run_mutant(mutant, test, build, build_dir, jobs, cache):
         return target
 
     mutated = on_copy(build, rtl_copy, work / "filelists")
-    verdict, detail, build_seconds, test_seconds, processor = build_and_run(test, mutated, work, jobs, cache)
+    verdict, detail, build_seconds, test_seconds, processor = build_and_run(
+        test, mutated, work, jobs, cache, on_built)
     if verdict != "build-error":
         # Any file still read from rtl/ means the clean RTL was tested
         read = sources_read(mutated, work)
@@ -401,6 +431,9 @@ def main():
     parser.add_argument("--proofs", type=Path, default=PROOFS_FILE)
     parser.add_argument("--benches", type=Path, default=BENCHES_FILE)
     parser.add_argument("--no-cache", action="store_true", help="compile without ccache")
+    parser.add_argument("--cache", type=Path,
+                        help="ccache folder, by default the test run's: ccache beside the baseline results, "
+                             "or build/sim/ccache")
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "mutants")
     parser.add_argument("--baseline-results", type=Path,
                         help="results.tsv of a test run on this same RTL; its passed tests need no baseline build")
@@ -435,26 +468,24 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
-    jobs = max(1, args.jobs)
-    parallel = min(jobs, len(selected))
-    build_jobs = max(1, run_tests.cores() // parallel)
-
-    # A build of the whole block gets half the cores, as in the test runner
-    def jobs_for(build):
-        return max(build_jobs, run_tests.cores() // 2) if run_tests.is_block(build) else build_jobs
     build_dir.mkdir(parents=True, exist_ok=True)
     print_lock = threading.Lock()
 
-    # Mutant builds share one compiler cache, made afresh with the build folder
+    # The cache is shared with the test run and never emptied here, so its
+    # counters are read before and after
     cache = None
     if not args.no_cache:
         if not shutil.which("ccache"):
             print("error: ccache is not on PATH (or run with --no-cache)")
             print("0 passed, 0 failed")
             return 2
-        cache = build_dir / "ccache"
-        shutil.rmtree(cache, ignore_errors=True)
-        (cache / "tmp").mkdir(parents=True)
+        cache = args.cache
+        if cache is None:
+            test_dir = args.baseline_results.parent if args.baseline_results else build_dir.parent / "sim"
+            cache = test_dir / "ccache"
+        cache = cache.resolve()
+        (cache / "tmp").mkdir(parents=True, exist_ok=True)
+        counters = cache_counters(cache)
     outcomes = {}
 
     # A mutant only counts as killed by a test that passes on the clean RTL
@@ -478,6 +509,49 @@ def main():
             if not needed[name][1]:
                 del needed[name]
 
+    # Longest rows first, so that no long row starts near the end. The
+    # seconds come from this folder's last run, or else from the test run's
+    # build and test times.
+    rows_file = build_dir / "rows.tsv"
+    last_run = read_seconds(rows_file)
+    test_seconds = read_seconds(args.baseline_results)
+    build_seconds = read_seconds(args.baseline_results.parent / "builds.tsv") if args.baseline_results else {}
+
+    def estimate(mutant):
+        if mutant.id in last_run:
+            return last_run[mutant.id]
+        if mutant.id in proofs:
+            return PROOF_ESTIMATE
+        if mutant.test not in tests:
+            return 0.0
+        return build_seconds.get(tests[mutant.test].build, 0.0) + test_seconds.get(mutant.test, 0.0)
+
+    # Baselines start first, because rows on their benches wait for them
+    def baseline_estimate(name):
+        return build_seconds.get(tests[min(needed[name][1])].build, 0.0)
+
+    queue = [("baseline", name) for name in sorted(needed, key=lambda name: -baseline_estimate(name))]
+    queue += [("mutant", mutant) for mutant in sorted(selected, key=lambda mutant: -estimate(mutant))]
+
+    # The other rows of a bench wait for its baseline, or else for the build
+    # of its first row, so that they find in the cache what their own
+    # mutant leaves unchanged
+    blocker = {}
+    for kind, item in queue:
+        if kind == "baseline":
+            blocker[item] = item
+        elif item.id in benched:
+            blocker.setdefault(benched[item.id].name, item.id)
+    ready = threading.Condition()
+
+    jobs = max(1, args.jobs)
+    parallel = min(jobs, len(queue))
+    build_jobs = max(1, run_tests.cores() // parallel)
+
+    # A build of the whole block gets half the cores, as in the test runner
+    def jobs_for(build):
+        return max(build_jobs, run_tests.cores() // 2) if run_tests.is_block(build) else build_jobs
+
     def do_baseline(name):
         bench, names = needed[name]
         results, processor = run_baseline(bench, sorted(names), tests, build_dir, jobs_for(bench), cache)
@@ -487,9 +561,6 @@ def main():
             for test_name, (verdict, detail) in sorted(results.items()):
                 if verdict != "passed":
                     print(f"BASELINE {test_name} in {name}: {verdict}, {detail}", flush=True)
-
-    with concurrent.futures.ThreadPoolExecutor(max(1, min(jobs, len(needed)))) as pool:
-        list(pool.map(do_baseline, sorted(needed)))
 
     def do_mutant(mutant):
         if mutant.id in proofs:
@@ -501,7 +572,8 @@ def main():
                               f"{mutant.test} fails on the clean RTL in {benched[mutant.id].name}")
         else:
             bench = benched[mutant.id]
-            outcome = run_mutant(mutant, tests[mutant.test], bench, build_dir, jobs_for(bench), cache)
+            outcome = run_mutant(mutant, tests[mutant.test], bench, build_dir, jobs_for(bench), cache,
+                                 lambda: release(mutant.id))
         if outcome.verdict == "survived" and mutant.id in waivers:
             outcome = dataclasses.replace(outcome, verdict="waived", detail=waivers[mutant.id])
         elif outcome.verdict == "survived" and mutant.id in known:
@@ -521,8 +593,49 @@ def main():
                 flush=True,
             )
 
+    def release(key):
+        with ready:
+            for name in [name for name, waited in blocker.items() if waited == key]:
+                del blocker[name]
+            ready.notify_all()
+
+    def startable(task):
+        kind, item = task
+        if kind == "baseline" or item.id not in benched:
+            return True
+        return blocker.get(benched[item.id].name, item.id) == item.id
+
+    def worker():
+        while True:
+            with ready:
+                task = next((task for task in queue if startable(task)), None)
+                while queue and task is None:
+                    ready.wait()
+                    task = next((task for task in queue if startable(task)), None)
+                if task is None:
+                    return
+                queue.remove(task)
+            kind, item = task
+            try:
+                if kind == "baseline":
+                    do_baseline(item)
+                else:
+                    do_mutant(item)
+            finally:
+                release(item if kind == "baseline" else item.id)
+
     with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
-        list(pool.map(do_mutant, selected))
+        for done in [pool.submit(worker) for _ in range(parallel)]:
+            done.result()
+
+    # Rows that did not run keep their last line
+    lines = {}
+    if rows_file.is_file():
+        lines = {text.split("\t", 1)[0]: text for text in rows_file.read_text().splitlines()}
+    for name, outcome in outcomes.items():
+        seconds = outcome.build_seconds + outcome.test_seconds + outcome.proof_seconds
+        lines[name] = f"{name}\t{outcome.verdict}\t{seconds:.1f}\t{outcome.processor:.1f}"
+    rows_file.write_text("".join(f"{lines[name]}\n" for name in mutants if name in lines))
 
     passed = sum(1 for outcome in outcomes.values()
                  if outcome.verdict in ("killed", "waived", "unexpected-kill", "proved-equivalent"))
@@ -531,7 +644,7 @@ def main():
     print(f"processor time: baseline builds {sum(baseline_processor):.0f} s, "
           f"mutants {sum(outcome.processor for outcome in outcomes.values()):.0f} s")
     if cache:
-        print(f"ccache: {cache_hits(cache)}")
+        print(f"ccache: {cache_hits(counters, cache_counters(cache))}")
     if survivors:
         print(f"{survivors} known survivors")
     print(f"{passed} passed, {failed} failed")
