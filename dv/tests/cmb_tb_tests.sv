@@ -1101,16 +1101,22 @@ module cmb_tb_tests;
   endtask
 
   // Diagnosis capture, repair and flash tests. Each runs in a process of its
-  // own, started by listed_go when the test selection below names it.
+  // own, started by listed_go when the test selection below names it. The
+  // processes of the other tests end as soon as the name is known, because
+  // a waiting wait statement is evaluated again at every step of every time
+  // slot in Verilator, and a hundred of them cost more than the rest of the
+  // testbench.
   string listed_tests[$];
+  bit test_named = 0;
   bit listed_go = 0;
   bit listed_done = 0;
 
   `define CMB_LISTED_TEST(NAME, CALL) \
     initial begin \
       listed_tests.push_back(NAME); \
-      wait (listed_go); \
+      while (!test_named) @(test_named); \
       if (test_name == NAME) begin \
+        wait (listed_go); \
         CALL; \
         listed_done = 1; \
       end \
@@ -1157,6 +1163,7 @@ module cmb_tb_tests;
       $display("TEST FAILED no +test=NAME given");
       $finish;
     end
+    test_named = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     // Every register access of the test through the TAP instead of APB
