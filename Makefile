@@ -124,7 +124,7 @@ test-long:
 MUTANTS ?=
 MUTANT_BASELINE ?=
 mutants:
-	@python3 dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants -j $(JOBS) \
+	@python3 dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --cache $(SIM_CACHE) -j $(JOBS) \
 	  $(if $(MUTANT_BASELINE),--baseline-results $(MUTANT_BASELINE)) $(MUTANTS)
 
 # Murphi models, outside CI

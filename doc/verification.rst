@@ -1119,27 +1119,53 @@ m79    ``cmb_seq_regs.v`` 199     control A ring start that writes     killed by
 ====== ========================== ======= ============================ ==============================
 
 Each mutant is compiled in a bench of its own. ``dv/mutants/benches.txt`` can
-narrow a build for the mutant runner by extra Verilator flags, either for
-every row whose test uses that build or for one row. The row's test then runs
-on the narrowed bench, which gets its own clean-RTL baseline build, so a kill
-still needs a test that passes on the clean RTL in the same bench. The collar
-bench (``tb_collar``) takes a mask of its eight environments, and the collar
-rows build only type A (``-GENABLE=1``). Type A alone kills m10, m12, m13,
-m14, m47, m57, m58, m66 to m71 and m73 to m75, and m09 survives as waived,
-with about 50 s of processor time a build instead of the whole bench.
+narrow a build for the mutant runner, or make it cheaper to build, by extra
+Verilator flags, either for every row whose test uses that build or for one
+row. The row's test then runs unchanged on that bench, which gets its own
+clean-RTL baseline build, so a kill still needs a test that passes on the
+clean RTL in the same bench. The collar bench (``tb_collar``) takes a mask of
+its eight environments, and the collar rows build only type A
+(``-GENABLE=1``). Type A alone kills m10, m12, m13, m14, m47, m57, m58, m66 to
+m71 and m73 to m75, and m09 survives as waived. Verilator's gate optimization
+took 12 s of the 21 s that Verilator spent on the type A bench, so the collar
+rows also leave it out (``-fno-gate``). The generated C++ is no larger,
+``collar_ecc`` runs no slower, and a collar row that finds its unchanged files
+in the cache builds in about 14 s instead of 24 s. The flash rows compile
+their C++ without optimization (``-MAKEFLAGS OPT_FAST=-O0``), because
+``flash_all`` runs in under a second. Their builds took 7 s to 36 s of
+processor time instead of about 78 s.
 
-Mutant builds compile through ccache, in ``build/mutants/ccache``, which the
-runner makes afresh at each start. Its base folder is ``build/mutants``, so
-the same generated file in two mutant folders hashes the same. The verilated
-runtime and every file of a module that the mutated line does not reach are
-then taken from the cache. The runner prints the hits at the end, and fails
-at once if ``ccache`` is not installed. Over the baseline and six ``seq0``
-rows, 55 of 161 compilations were hits, and the builds took 7 s to 61 s of
-processor time against about 60 s for a clean ``seq0`` build. Mutant builds
-are otherwise compiled like the build they come from. Compiled without
+Mutant builds compile through ccache. The runner uses the test run's cache
+(``build/ccache``), or the folder given by ``--cache``. It never empties
+the cache, prints the hits of its own builds at the end, and fails at once if
+``ccache`` is not installed. The C++ of a model is compiled in the model's own
+folder on relative file names, so the verilated runtime and every generated
+file that the mutant leaves unchanged come from the cache. Verilator flattens
+a bench into one model, though, and every generated file includes the model's
+header through the precompiled header. A mutant that adds, removes or renames
+a signal changes that header, and the whole model is then compiled again.
+Most ``seq0`` rows do, for about 30 s of processor time, and so do m14, m47,
+m66 and m70 on the collar bench, for about 85 s, most of it in the one file
+that holds the collar testbench's test process. The other collar rows, the
+diagnosis rows and a few ``seq0`` rows build in 4 s to 15 s. Mutant builds are
+otherwise compiled like the build they come from. Compiled without
 optimization, three sequencer mutants ran past the 300 s limit of
 ``seq0_random_seed1`` before its cycle watchdog, and a time-out is not a kill,
-so the sequencer builds keep ``-Os``.
+so the sequencer builds keep ``-Os``. At ``-O1``, five ``seq0`` rows took as
+long as at ``-Os``.
+
+The runner starts the baseline builds first and then the rows, longest first,
+on ``JOBS`` workers. A row's length is taken from the last run in the same
+build folder (``build/mutants/rows.tsv``), or else from the test run's seconds
+for the row's build and test (``builds.tsv`` and ``results.tsv`` beside the
+baseline results), and a proof counts as 60 s. The other rows of a bench wait
+for its baseline, or for the build of its first row, so that they find its
+unchanged files in the cache. No row builds the whole block, because the
+three rows on top-level tests (m28, m29 and m59) are proved. Their proof,
+``cmb_top_netlist.ys``, spends about 2 s of its 10 s reading the clean design,
+so each row still reads it.
+
+MEASUREMENTS
 
 Run time
 ~~~~~~~~

@@ -48,6 +48,10 @@ VERILATOR_FLAGS = [
     "1000",
     "--output-groups",
     "32",
+    # The runtime library at -O2 rather than -Os, because every assertion
+    # evaluation calls into it. The top-level tests ran about 7% faster.
+    "-MAKEFLAGS",
+    "OPT_GLOBAL=-O2",
     str(REPO / "dv" / "sim.vlt"),
 ]
 

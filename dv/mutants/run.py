@@ -432,8 +432,7 @@ def main():
     parser.add_argument("--benches", type=Path, default=BENCHES_FILE)
     parser.add_argument("--no-cache", action="store_true", help="compile without ccache")
     parser.add_argument("--cache", type=Path,
-                        help="ccache folder, by default the test run's: ccache beside the baseline results, "
-                             "or build/sim/ccache")
+                        help="ccache folder, by default the test run's (build/ccache)")
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "mutants")
     parser.add_argument("--baseline-results", type=Path,
                         help="results.tsv of a test run on this same RTL; its passed tests need no baseline build")
@@ -479,11 +478,7 @@ def main():
             print("error: ccache is not on PATH (or run with --no-cache)")
             print("0 passed, 0 failed")
             return 2
-        cache = args.cache
-        if cache is None:
-            test_dir = args.baseline_results.parent if args.baseline_results else build_dir.parent / "sim"
-            cache = test_dir / "ccache"
-        cache = cache.resolve()
+        cache = (args.cache or run_tests.CACHE_DIR).resolve()
         (cache / "tmp").mkdir(parents=True, exist_ok=True)
         counters = cache_counters(cache)
     outcomes = {}
