@@ -1151,8 +1151,8 @@ diagnosis rows and a few ``seq0`` rows build in 4 s to 15 s. Mutant builds are
 otherwise compiled like the build they come from. Compiled without
 optimization, three sequencer mutants ran past the 300 s limit of
 ``seq0_random_seed1`` before its cycle watchdog, and a time-out is not a kill,
-so the sequencer builds keep ``-Os``. At ``-O1``, five ``seq0`` rows took as
-long as at ``-Os``.
+so the sequencer builds stay optimized (``-O1``). At ``-O1``, five ``seq0``
+rows took as long as at ``-Os``.
 
 The runner starts the baseline builds first and then the rows, longest first,
 on ``JOBS`` workers. A row's length is taken from the last run in the same
@@ -1165,61 +1165,128 @@ three rows on top-level tests (m28, m29 and m59) are proved. Their proof,
 ``cmb_top_netlist.ys``, spends about 2 s of its 10 s reading the clean design,
 so each row still reads it.
 
-MEASUREMENTS
-
 Run time
 ~~~~~~~~
 
-One ``.ci/run`` in a fresh clone with an empty HOME, limited to cores 6 and 7
-with ``taskset``, passed in 68 min 47 s of wall time and 7,660 s (128 min)
-of processor time. Layouts and other builds ran on the machine at the same
-time, not kept off those two cores, at a load average of 4 to 14. It ran
-commit 7fcb678, before the collar ring node's RESOURCE write and the
-sequencer's store reset changed, and before ``release_ring_write_at_start``
-was added.
+``make test`` keeps every core it may use busy to the end of the run. It
+takes ``JOBS`` as its number of cores (by default ``nproc``, which counts
+only the cores that ``taskset`` allows), and each build or test holds one of
+them. Of the steps that are ready, the one at the head of the longest chain
+of processor time starts first, where a build's chain is its own time plus
+that of its longest test. The ``top`` build therefore starts at once, the
+collar, flash and group builds fill the other core beside it, and the longest
+tests (``flash_pause_max`` and the transparent fault runs) start as soon as
+their build is done. The run ends on tests of a few seconds. The times are
+read from ``dv/costs.txt``, which ``python3 dv/run_tests.py --write-costs
+build/sim`` writes from the results of a ``make test COVERAGE=1``. A build or
+test that the table lacks counts as long and starts early.
+
+The ``top`` build runs ``make`` on every core, so it has both cores whenever
+it runs alone. The unit builds compile one file at a time at ``nice`` 10 and
+take what the ``top`` build leaves of the core they share.
+
+Every build compiles through ccache, with its cache in ``build/ccache``
+(``SIM_CACHE`` in the Makefile), which stays for the next run and for ``make
+mutants``. The Verilator runtime library is the same in every build, so it is
+compiled once a run, and so is the ``main`` of builds with the same top
+module. Five small builds (``crc``, ``sched``, ``diag``, ``repair`` and
+``analyzer_a``) took 200 s of processor time without the cache and 137 s with
+the runtime library in it, about 13 s a build. A miss costs about 4% more
+than a plain compilation, because ccache also preprocesses the file.
+
+Each build's ``OPT_FAST`` is in ``dv/builds.txt``, with the figures that
+chose it. The builds with long tests use ``-O1``, which built faster than
+``-O2`` and ``-Os`` and ran about as fast as ``-O2``. The runtime library is
+compiled at ``-O2`` (``OPT_GLOBAL``) instead of ``-Os``, because the
+generated code calls into it at every assertion evaluation. Six top-level
+tests took 409 s of processor time with it against 439 s at ``-Os``.
+
+Where the time goes
+^^^^^^^^^^^^^^^^^^^
+
+We profiled ``make test COVERAGE=1`` of commit d3814bd on this machine, six
+jobs at a time. It took 10,331 s of processor time: 2,427 s of builds and
+7,904 s of tests. The 129 top-level tests took 6,303 s of it and the ``top``
+build 1,026 s, the sequencer benches 1,134 s of tests and 228 s of builds,
+and the collar build 421 s for 107 s of tests. The coverage report takes
+about 40 s.
+
+``perf record`` on the ``top`` binary of that run split each top-level test as
+below. Most of a top-level test is the evaluation of the RTL itself, spread
+over about a thousand generated functions, of which the collar ring nodes and
+the redundancy analysers are nearly half. Tests whose faults put a fault in
+every cell of an instance spent most of their time in the memory models'
+fault engine instead.
+
+====================================== ================ ============= ==========
+Share of processor time                ``fault_free_``  ``transpar-`` ``ecc_``
+                                       ``marchc``       ``ent_``      ``field_``
+                                                        ``faults_1``  ``repair_b``
+====================================== ================ ============= ==========
+RTL evaluation                         74%              81%           46%
+Verilator's process scheduling         11%              5%            3%
+assertion control in the runtime       7%               7%            4%
+memory models and fault engine         3%               3%            43%
+other testbench processes              5%               4%            4%
+====================================== ================ ============= ==========
+
+What was changed
+^^^^^^^^^^^^^^^^
+
+Every test keeps its seed, stimulus, checks and cycle count, and every build
+keeps coverage, assertions and random initial state.
+
+* The fault engine indexes faults by physical word and keeps each instance's
+  shape in a table (see ``doc/testbench.rst``), and a memory model does
+  nothing but its protocol check on a clock edge with idle pins and empty
+  pipes. ``ecc_field_repair_b`` went from 65 s to 33 s, the transparent fault
+  runs by 7% to 19%, and the fault-free runs did not change.
+* The top-level test module started a process for each of about a hundred
+  listed tests, each waiting for the test's start. Verilator evaluates a
+  waiting ``wait`` again at every step of every time slot, which took about a
+  sixth of a fault-free March run. The processes of the tests not named now
+  end as soon as the name is known.
+* The runtime library is compiled at ``-O2``, the sequencer and flash benches
+  at ``-O1``, every build goes through one ccache folder, and the runner
+  schedules by the cost table, as described above.
+* The mutant runner reuses the test run's cache and starts its longest rows
+  first (see `Mutants`_).
+
+Tried and not taken: the ``top`` build at ``-O2`` more than doubled its
+processor time (2,246 s) and ran ``fault_free_marchc`` in 92.5 s against
+93 s. Compiled with clang 19 it took 1,577 s to build and ran no faster. On a
+scratch copy of the RTL, guarding the ring node's fail-summary logic with the
+registers that start and finish the summary (a change with the same function)
+made ``fault_free_marchc`` 5% and ``transparent_faults_1`` about 27% faster.
+That is a change of the shipped RTL, with its synthesis and layout to redo,
+so it is not in this release.
+
+Measured runs
+^^^^^^^^^^^^^
+
+``.ci/run`` of commit 833fc3c in a fresh clone with an empty HOME, limited
+to cores 2 to 7 with ``taskset``, passed in 65 min 13 s. The machine's other
+two cores ran the same commit's two-core run, and helper builds and tests ran
+beside it on the same six cores, at a load average of about 14, so its
+processor times are higher than on a quiet machine.
 
 ========================= ========= ============= ==================================
 Stage                     Wall      Processor     Note
 ========================= ========= ============= ==================================
-lint, elab and formal     227 s     427 s         all eleven proof tasks pass
-``make test COVERAGE=1``  3,228 s   6,075 s       builds 2,277 s, tests 3,775 s,
-                                                  249 passed
-``make mutants``          666 s     1,150 s       51 rows pass, 375 of 829
+lint, elab and formal     283 s     330 s         all eleven proof tasks pass
+``make test COVERAGE=1``  2,960 s   9,534 s       builds 2,393 s, tests 7,104 s,
+                                                  327 passed, 90 of 696
+                                                  compilations from ccache
+``make mutants``          661 s     2,088 s       70 rows pass, 658 of 1,287
                                                   compilations from ccache
 ========================= ========= ============= ==================================
 
-An earlier two-core run, of commit bc963f3 with every other process kept off
-its cores, took 79 min 18 s and 9,354 s, with the ``top`` and group builds
-still at ``-Os``. Before that work a run took about 309 minutes of processor
-time on eight cores. The mutant stage gave the largest saving. Each of the
-eight collar rows rebuilt the whole collar bench for about 430 s, and they
-now take about 120 s together. The scheduler proof costs about 320 s, not
-the 2,863 s that an older table gave, because sby's per-task figures overlap
-within one call.
-
-On eight cores, beside one layout run and two netlist checks (a load average
-of 8 to 24), ``.ci/run`` of commit e4d94ab (the
-release RTL, commit 4f7c193, with later changes to documents only) passed in
-20 min 45 s of wall time and 6,804 s of processor time: lint, elab and formal
-127 s, ``make test COVERAGE=1`` 863 s with 250 tests passed, 99.6% of lines
-and 99.0% of branches, and ``make mutants`` 252 s with 51 rows passed.
-
-With transparent runs, ``.ci/run`` of commit 38cc07c on eight cores, beside
-a layout and two netlist builds (a load average of 10 to 18), took 33 min
-15 s of wall time and 11,110 s of processor time. We have not run it on two
-cores. From the release's two-core run, which took 8% longer than half its
-processor time, we expect about 100 minutes there.
-
-========================= ========= ============= ==================================
-Stage                     Wall      Processor     Note
-========================= ========= ============= ==================================
-lint, elab and formal     244 s     396 s         all eleven proof tasks pass
-``make test COVERAGE=1``  1,298 s   8,507 s       290 passed
-``make mutants``          443 s     2,201 s       59 of 60 rows pass. m65's test
-                                                  hit its 60 s wall-clock limit
-                                                  before its cycle watchdog, so
-                                                  the limit is now 240 s
-========================= ========= ============= ==================================
+The two-core run of the same commit, on cores 0 and 1, shared those cores
+with a helper's two-core mutant run for most of its test stage, which
+halved each test's share of a core, and it had not finished when this page
+was written. The last complete two-core figure is that of commit 3adbff3,
+before these changes: 105 min 2 s, with lint and proofs in 149 s,
+``make test COVERAGE=1`` in 4,987 s and ``make mutants`` in 1,161 s.
 
 
 Fault coverage of the default programs

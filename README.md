@@ -82,9 +82,11 @@ flow folder.
 
 `.ci/run` installs the Debian packages it needs and runs lint, elab and the
 proofs side by side, then `make test COVERAGE=1`, then the mutants against
-that run's results. Verilator 5.052, slang, Yosys, SymbiYosys with Yices and
-Bitwuzla, Icarus Verilog and OpenROAD's ASAP7 platform come with the
-machine image.
+that run's results. The test runner starts the longest builds and tests
+first from the cost table `dv/costs.txt`, and every simulation build of both
+stages compiles through one ccache folder (`build/ccache`). Verilator 5.052,
+slang, Yosys, SymbiYosys with Yices and Bitwuzla, Icarus Verilog and
+OpenROAD's ASAP7 platform come with the machine image.
 
 ## Features
 
@@ -177,12 +179,28 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On the RTL with ECC runs (commit d48c17e) the five builds whose units changed passed all twelve of their tests, `transparent_marchc_sequential`, `ecc_type_a_slices`, `ecc_group0_sequential` and `ecc_single_bit` among them, so every unit type has run as a netlist of that RTL except the flash and repair units, which are unchanged since. The largest build (group 0, 214,284 cell instances) built in 433 s and peaked at 3.7 GB. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
-| RTL line and branch coverage, 44 exclusions | 90% of each, every cover point hit | 99.7% of lines (3,434 of 3,446), 99.1% of branches (1,293 of 1,305) and all 46 cover points, over 327 tests, in the CI run of commit 3adbff3 | `make test COVERAGE=1` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 70 rows: 57 killed, 12 proved equivalent, 1 waived. In the CI run of commit 3adbff3 all 70 rows passed `make mutants` against that run's test results | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 3adbff3 passed in 105 min 2 s on two pinned cores of a loaded machine (lint and proofs 149 s, `make test COVERAGE=1` 4,987 s with 327 passed, `make mutants` 1,161 s), and in 56 min 51 s on four pinned cores beside it. Commit 07a5a1f, before ECC runs, took 86 min 38 s on two cores | `.ci/run` |
+| RTL line and branch coverage, 44 exclusions | 90% of each, every cover point hit | 99.7% of lines (3,434 of 3,446), 99.1% of branches (1,293 of 1,305) and all 46 cover points, over 327 tests, in the CI run of commit 833fc3c | `make test COVERAGE=1` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 70 rows: 57 killed, 12 proved equivalent, 1 waived. In the CI run of commit 833fc3c all 70 rows passed `make mutants` against that run's test results | `make mutants` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 833fc3c passed in 65 min 13 s on six pinned cores of a machine loaded by other runs (load average about 14): lint and proofs 283 s, `make test COVERAGE=1` 2,960 s with 327 passed, `make mutants` 661 s with all 70 rows passing. Its two-core run had not finished when this was written (see the known issues). Commit 3adbff3, before the testbench and runner changes, took 105 min 2 s on two pinned cores | `.ci/run` |
 
 ## Known issues
 
+- **CI time on two cores** (missed target). The goal is `.ci/run` in at
+  most 60 minutes on two pinned cores. The testbench and runner changes of
+  commit 833fc3c cut the cost of the memory models' fault engine, a hundred idle test
+  processes and the runtime library's assertion control, and the build and
+  mutant stages share one compiler cache. Most of a top-level test is now the
+  evaluation of the RTL itself (about three quarters, see
+  `doc/verification.rst`), which no testbench change reaches. The two-core
+  run of commit 833fc3c shared its cores with another run for most of its
+  test stage and had not finished when this was written, so the last
+  complete two-core figure is still 105 minutes (commit 3adbff3).
+- **Ternary CAM** (feature not yet built). The ternary CAM of release 1.3
+  (memory type H as collars 16 and 17 of group 2, search elements and the
+  TCAM sequence as program 3) is specified in `doc/interface.rst`, where every
+  row and value that belongs to it is marked. The RTL, the models and the
+  tests do not have it yet, so a `RUN_CFG` write with program 3 still
+  completes with an error.
 - **Transparent element timing** (limitation). A transparent element with
   a write leaves `max(0, 3 + I + O - j)` empty slots before its first write
   (at index `j`) at every address, so an (r0,w1) element on type A takes
