@@ -1266,7 +1266,7 @@ Measured runs
 
 ``.ci/run`` of commit 833fc3c in a fresh clone with an empty HOME, limited
 to cores 2 to 7 with ``taskset``, passed in 65 min 13 s. The machine's other
-two cores ran the same commit's two-core run, and helper builds and tests ran
+two cores ran the same commit's two-core run, and other builds and tests ran
 beside it on the same six cores, at a load average of about 14, so its
 processor times are higher than on a quiet machine.
 
@@ -1282,7 +1282,7 @@ lint, elab and formal     283 s     330 s         all eleven proof tasks pass
 ========================= ========= ============= ==================================
 
 The two-core run of the same commit, on cores 0 and 1, shared those cores
-with a helper's two-core mutant run for most of its test stage, which
+with another two-core mutant run for most of its test stage, which
 halved each test's share of a core, and it had not finished when this page
 was written. The last complete two-core figure is that of commit 3adbff3,
 before these changes: 105 min 2 s, with lint and proofs in 149 s,
