@@ -49,6 +49,13 @@ class tb_seq_model #(
     if (!ok) fail_check(what);
   endfunction
 
+  // The same count for a check made every cycle, whose caller formats its
+  // message only when it failed
+  function automatic bit failed(bit ok);
+    checks++;
+    return !ok;
+  endfunction
+
   // Memory shapes from the specification's inventory
   function automatic int type_of(int collar);
     return cmb_collar_type(GROUP, collar);
@@ -550,7 +557,7 @@ class tb_seq_model #(
         if (vif.ring_cmd != 0) ring_commands++;
         if (vif.ring_cmd == 2) ring_shifts++;
         if (vif.ring_cmd == 3) ring_updates++;
-        for (int c = COLLARS - 1; c >= 0; c--) begin
+        for (int c = COLLARS - 1; c >= 0 && vif.ring_cmd != 0; c--) begin
           int length = ring_selected(c, vif.ring_reg) ? REG_LENGTH[vif.ring_reg] : 1;
           bit si = c == 0 ? vif.ring_si : data_path[c-1][0];
           case (vif.ring_cmd)
@@ -580,7 +587,7 @@ class tb_seq_model #(
           endcase
         end
       end
-      vif.ring_so <= data_path[COLLARS-1][0];
+      if (vif.ring_so !== data_path[COLLARS-1][0]) vif.ring_so <= data_path[COLLARS-1][0];
     end
   endtask
 
@@ -662,12 +669,22 @@ class tb_seq_model #(
       t = cycle;
       cycle++;
 
-      // Fail return of the behavioural collars
-      vif.fail_flag   <= fail_schedule.exists(t + 1) ? |fail_schedule[t+1] : 1'b0;
-      vif.collar_fail <= fail_schedule.exists(t + 1) ? fail_schedule[t+1] : 16'd0;
-      vif.fail_bits   <= fail_bits_schedule.exists(t + 1) ? fail_bits_schedule[t+1] : '0;
-      vif.fail_uncorrectable <= fail_schedule.exists(t + 1) ? |uncorrectable_schedule[t+1] : 1'b0;
-      vif.collar_uncorrectable <= fail_schedule.exists(t + 1) ? uncorrectable_schedule[t+1] : 16'd0;
+      // Fail return of the behavioural collars. Each write through the
+      // interface runs as a process of its own, so a line is written only
+      // when its value changes.
+      begin
+        bit due = fail_schedule.exists(t + 1);
+        logic [15:0] fail_next = due ? fail_schedule[t+1] : 16'd0;
+        logic [W-1:0] bits_next = fail_bits_schedule.exists(t + 1) ? fail_bits_schedule[t+1] : '0;
+        logic [15:0] uncorrectable_next = due ? uncorrectable_schedule[t+1] : 16'd0;
+        if (vif.fail_flag !== |fail_next) vif.fail_flag <= |fail_next;
+        if (vif.collar_fail !== fail_next) vif.collar_fail <= fail_next;
+        if (vif.fail_bits !== bits_next) vif.fail_bits <= bits_next;
+        if (vif.fail_uncorrectable !== |uncorrectable_next)
+          vif.fail_uncorrectable <= |uncorrectable_next;
+        if (vif.collar_uncorrectable !== uncorrectable_next)
+          vif.collar_uncorrectable <= uncorrectable_next;
+      end
       if (fail_schedule.exists(t)) begin
         fail_schedule.delete(t);
         fail_bits_schedule.delete(t);
@@ -677,14 +694,15 @@ class tb_seq_model #(
       // The issue register clears at the first edge in reset
       if (!vif.rst_n) begin
         model_reset();
-        check(!vif.tb_valid || !in_reset, "tb_valid in reset");
+        if (failed(!vif.tb_valid || !in_reset)) fail_check("tb_valid in reset");
         in_reset = 1;
       end else begin
         in_reset = 0;
 
         // Test bus against the model
-        check(vif.tb_valid == expect_issue, $sformatf(
-              "cycle %0d: tb_valid %0d, expected %0d", t, vif.tb_valid, expect_issue));
+        if (failed(vif.tb_valid == expect_issue))
+          fail_check($sformatf("cycle %0d: tb_valid %0d, expected %0d", t, vif.tb_valid,
+                               expect_issue));
         if (vif.tb_valid && expect_issue) begin
           slot_t got;
           got = '0;
@@ -750,11 +768,13 @@ class tb_seq_model #(
         end
 
         // Signature check slot, failing now and then on a faulty collar
-        check(vif.tb_sigcheck == expect_sigcheck, $sformatf(
-              "cycle %0d: tb_sigcheck %0d, expected %0d", t, vif.tb_sigcheck, expect_sigcheck));
-        check(!(vif.tb_sigcheck && vif.tb_valid), $sformatf(
-              "cycle %0d: tb_valid in a signature check", t));
-        check(!vif.tb_grade || vif.tb_valid, $sformatf("cycle %0d: tb_grade without tb_valid", t));
+        if (failed(vif.tb_sigcheck == expect_sigcheck))
+          fail_check($sformatf("cycle %0d: tb_sigcheck %0d, expected %0d", t, vif.tb_sigcheck,
+                               expect_sigcheck));
+        if (failed(!(vif.tb_sigcheck && vif.tb_valid)))
+          fail_check($sformatf("cycle %0d: tb_valid in a signature check", t));
+        if (failed(!vif.tb_grade || vif.tb_valid))
+          fail_check($sformatf("cycle %0d: tb_grade without tb_valid", t));
         if (vif.tb_grade) grade_count++;
         if (vif.tb_sigcheck && expect_sigcheck) begin
           logic [15:0] failing = 0;
@@ -776,26 +796,24 @@ class tb_seq_model #(
         // Shadow at the fail return register
         if (shadow_queue.size() > 0 && shadow_queue[0].due == t) begin
           shadow_t shadow = shadow_queue.pop_front();
-          check(vif.shadow_valid, $sformatf("cycle %0d: shadow_valid missing", t));
-          check(
-              vif.shadow_cycle == shadow.test_cycle && vif.shadow_element == shadow.slot.element
-            && vif.shadow_operation == shadow.slot.operation
-            && vif.shadow_repeat == shadow.slot.repeat_index && vif.shadow_bank == shadow.slot.bank
-            && vif.shadow_row == shadow.slot.row && vif.shadow_col == shadow.slot.col
-            && vif.shadow_loggable == shadow.slot.loggable,
-              $sformatf(
-              "cycle %0d: shadow fields cycle %0d element %0d, expected %0d %0d",
-              t,
-              vif.shadow_cycle,
-              vif.shadow_element,
-              shadow.test_cycle,
-              shadow.slot.element
-              ));
-          check(vif.shadow_fail == shadow.fail && vif.shadow_fail_bits == shadow.bits, $sformatf(
-                "cycle %0d: shadow fail %0d, expected %0d", t, vif.shadow_fail, shadow.fail));
+          if (failed(vif.shadow_valid)) fail_check($sformatf("cycle %0d: shadow_valid missing", t));
+          if (failed(
+                  vif.shadow_cycle == shadow.test_cycle && vif.shadow_element == shadow.slot.element
+                  && vif.shadow_operation == shadow.slot.operation
+                  && vif.shadow_repeat == shadow.slot.repeat_index
+                  && vif.shadow_bank == shadow.slot.bank && vif.shadow_row == shadow.slot.row
+                  && vif.shadow_col == shadow.slot.col
+                  && vif.shadow_loggable == shadow.slot.loggable))
+            fail_check($sformatf("cycle %0d: shadow fields cycle %0d element %0d, expected %0d %0d",
+                                 t, vif.shadow_cycle, vif.shadow_element, shadow.test_cycle,
+                                 shadow.slot.element));
+          if (failed(vif.shadow_fail == shadow.fail && vif.shadow_fail_bits == shadow.bits))
+            fail_check($sformatf("cycle %0d: shadow fail %0d, expected %0d", t, vif.shadow_fail,
+                                 shadow.fail));
           check(vif.shadow_collar == 4'(passes[pass_index].collar), "shadow_collar");
         end else begin
-          check(!vif.shadow_valid, $sformatf("cycle %0d: unexpected shadow_valid", t));
+          if (failed(!vif.shadow_valid))
+            fail_check($sformatf("cycle %0d: unexpected shadow_valid", t));
         end
 
         // Run start
@@ -833,8 +851,8 @@ class tb_seq_model #(
         end
 
         // Pass end and run end
-        check(vif.pass_end == (model_on && t == pass_end_due), $sformatf(
-              "cycle %0d: pass_end %0d, due %0d", t, vif.pass_end, pass_end_due));
+        if (failed(vif.pass_end == (model_on && t == pass_end_due)))
+          fail_check($sformatf("cycle %0d: pass_end %0d, due %0d", t, vif.pass_end, pass_end_due));
         if (model_on && t == pass_end_due) begin
           if (passes[pass_index].kind != PASS_PREDICT) expect_done_map |= passes[pass_index].active;
           last_pass_slots = model_slots;
@@ -848,48 +866,48 @@ class tb_seq_model #(
             passes_done = 1;
           end
         end
-        check(vif.ctrl_done == (model_on && t == done_due), $sformatf(
-              "cycle %0d: ctrl_done %0d, due %0d", t, vif.ctrl_done, done_due));
+        if (failed(vif.ctrl_done == (model_on && t == done_due)))
+          fail_check($sformatf("cycle %0d: ctrl_done %0d, due %0d", t, vif.ctrl_done, done_due));
         if (model_on && t == done_due) begin
           run_ended = 1;
-          check(vif.ctrl_fail == expect_fail, $sformatf(
-                "ctrl_fail %0d, expected %0d", vif.ctrl_fail, expect_fail));
+          if (failed(vif.ctrl_fail == expect_fail))
+            fail_check($sformatf("ctrl_fail %0d, expected %0d", vif.ctrl_fail, expect_fail));
           check(vif.ctrl_error == (abort_cycle >= 0), "ctrl_error");
         end
 
         // Run fields and busy
         if (model_on && start_cycle >= 0) begin
-          check(vif.run_start == (t == start_cycle + 1), $sformatf("cycle %0d: run_start", t));
+          if (failed(vif.run_start == (t == start_cycle + 1)))
+            fail_check($sformatf("cycle %0d: run_start", t));
           if (t > start_cycle && (done_due < 0 || t <= done_due)) begin
-            check(vif.collar_test == expected_test && vif.collar_invalid == expected_invalid,
-                  $sformatf(
-                  "cycle %0d: collar_test %h invalid %h, expected %h %h",
-                  t,
-                  vif.collar_test,
-                  vif.collar_invalid,
-                  expected_test,
-                  expected_invalid
-                  ));
-            check(vif.ctrl_busy == (done_due < 0 || t < done_due), $sformatf("cycle %0d: busy", t));
+            if (failed(vif.collar_test == expected_test && vif.collar_invalid == expected_invalid))
+              fail_check($sformatf("cycle %0d: collar_test %h invalid %h, expected %h %h", t,
+                                   vif.collar_test, vif.collar_invalid, expected_test,
+                                   expected_invalid));
+            if (failed(vif.ctrl_busy == (done_due < 0 || t < done_due)))
+              fail_check($sformatf("cycle %0d: busy", t));
 
             // Run flags, from run_start on
             if (t > start_cycle) begin
-              check(vif.run_logging == expect_logging && vif.program_long == expect_long,
-                    $sformatf("cycle %0d: run_logging %0d program_long %0d, expected %0d %0d", t,
-                              vif.run_logging, vif.program_long, expect_logging, expect_long));
-              check({vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
-                     vif.run_apply_end} == {run_options[0], run_options[1], expect_flags[0], expect_flags[1],
-                     expect_flags[2]}, $sformatf(
-                    "cycle %0d: run flags drop %0d bitmap %0d resume %0d analysis %0d apply %0d",
-                    t, vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
-                    vif.run_apply_end));
-              check(vif.run_transparent == transparent, $sformatf(
-                    "cycle %0d: run_transparent %0d", t, vif.run_transparent));
-              check(vif.run_ecc == ecc, $sformatf("cycle %0d: run_ecc %0d", t, vif.run_ecc));
+              if (failed(vif.run_logging == expect_logging && vif.program_long == expect_long))
+                fail_check($sformatf(
+                           "cycle %0d: run_logging %0d program_long %0d, expected %0d %0d", t,
+                           vif.run_logging, vif.program_long, expect_logging, expect_long));
+              if (failed({vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
+                          vif.run_apply_end} == {run_options[0], run_options[1], expect_flags[0],
+                                                 expect_flags[1], expect_flags[2]}))
+                fail_check($sformatf(
+                           "cycle %0d: run flags drop %0d bitmap %0d resume %0d analysis %0d apply %0d",
+                           t, vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
+                           vif.run_apply_end));
+              if (failed(vif.run_transparent == transparent))
+                fail_check($sformatf("cycle %0d: run_transparent %0d", t, vif.run_transparent));
+              if (failed(vif.run_ecc == ecc))
+                fail_check($sformatf("cycle %0d: run_ecc %0d", t, vif.run_ecc));
             end
           end else if (t > start_cycle) begin
-            check(vif.collar_test == 0 && vif.collar_active == 0, $sformatf(
-                  "cycle %0d: run fields left", t));
+            if (failed(vif.collar_test == 0 && vif.collar_active == 0))
+              fail_check($sformatf("cycle %0d: run fields left", t));
           end
         end
 
@@ -900,10 +918,12 @@ class tb_seq_model #(
           expect_predict = passes[pass_index].kind == PASS_PREDICT;
         end
         if (model_on && start_cycle >= 0 && t > start_cycle && (done_due < 0 || t <= done_due)) begin
-          check(vif.collar_active == expect_active, $sformatf(
-                "cycle %0d: collar_active %h, expected %h", t, vif.collar_active, expect_active));
-          check(vif.pass_predict == expect_predict, $sformatf(
-                "cycle %0d: pass_predict %0d, expected %0d", t, vif.pass_predict, expect_predict));
+          if (failed(vif.collar_active == expect_active))
+            fail_check($sformatf("cycle %0d: collar_active %h, expected %h", t, vif.collar_active,
+                                 expect_active));
+          if (failed(vif.pass_predict == expect_predict))
+            fail_check($sformatf("cycle %0d: pass_predict %0d, expected %0d", t, vif.pass_predict,
+                                 expect_predict));
         end
         active_now = expect_active;
         if (vif.tb_valid && !vif.pass_predict && int'(vif.tb_element) == measure_element) begin
@@ -940,7 +960,7 @@ class tb_seq_model #(
         end
         if (model_on && t == start_cycle + 1) credits = LOG_DEPTH;
         else credits += vif.credit_return;
-        check(credits <= LOG_DEPTH, "credits above depth");
+        if (failed(credits <= LOG_DEPTH)) fail_check("credits above depth");
       end
     end
   endtask
@@ -953,7 +973,7 @@ class tb_seq_model #(
       @(posedge vif.clk);
       if (!vif.rst_n || !credit_hold) begin
         credit_pool = 0;
-        vif.held_return <= 0;
+        if (vif.held_return !== 2'd0) vif.held_return <= 0;
       end else begin
         int pool = credit_pool + (vif.shadow_valid && vif.shadow_loggable ? 1 : 0)
           - int'(vif.held_return);
@@ -962,9 +982,9 @@ class tb_seq_model #(
           give = pool > 1 && $urandom_range(0, 1) ? 2 : 1;
         end
         credit_pool = pool;
-        vif.held_return <= 2'(give);
+        if (vif.held_return !== 2'(give)) vif.held_return <= 2'(give);
       end
-      vif.credit_hold <= credit_hold;
+      if (vif.credit_hold !== credit_hold) vif.credit_hold <= credit_hold;
     end
   endtask
 
