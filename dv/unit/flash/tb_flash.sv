@@ -70,6 +70,31 @@ module tb_flash;
   logic          ctrl_start = 1'b0;
   logic          ctrl_abort = 1'b0;
   logic          cfg_locked = 1'b0;
+
+  // Register and control port values as the tests set them. The block below
+  // passes each change on to the port as a nonblocking assignment in the
+  // same time step. Nonblocking assignments in the tests' own tasks cost
+  // most of the run time, because each copy that Verilator expands at a
+  // call site has a commit check of its own at every clock edge.
+  logic          port_valid = 1'b0;
+  logic          port_write = 1'b0;
+  logic [  11:0] port_addr = '0;
+  logic [  31:0] port_wdata = '0;
+  logic          port_start = 1'b0;
+  logic          port_abort = 1'b0;
+  logic          port_locked = 1'b0;
+
+  always @(port_valid or port_write or port_addr or port_wdata or port_start or port_abort
+           or port_locked) begin
+    s_reg_valid <= port_valid;
+    s_reg_write <= port_write;
+    s_reg_addr  <= port_addr;
+    s_reg_wdata <= port_wdata;
+    ctrl_start  <= port_start;
+    ctrl_abort  <= port_abort;
+    cfg_locked  <= port_locked;
+  end
+
   wire           ctrl_busy;
   wire           ctrl_done;
   wire           ctrl_fail;
@@ -273,12 +298,12 @@ module tb_flash;
   task automatic access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                         output logic [31:0] rdata, output bit error);
     @(posedge clk);
-    s_reg_valid <= 1'b1;
-    s_reg_write <= write;
-    s_reg_addr  <= addr;
-    s_reg_wdata <= wdata;
+    port_valid = 1'b1;
+    port_write = write;
+    port_addr  = addr;
+    port_wdata = wdata;
     @(posedge clk);
-    s_reg_valid <= 1'b0;
+    port_valid = 1'b0;
     while (!s_reg_done) @(posedge clk);
     rdata = s_reg_rdata;
     error = s_reg_error;
@@ -348,19 +373,19 @@ module tb_flash;
     trace.delete();
     done_cycle = -1;
     @(posedge clk);
-    cfg_locked <= 1'b1;
+    port_locked = 1'b1;
     @(posedge clk);
-    ctrl_start <= 1'b1;
+    port_start = 1'b1;
     @(posedge clk);
     start_cycle = cycle;
-    ctrl_start <= 1'b0;
+    port_start = 1'b0;
   endtask
 
   task automatic abort_at(input longint at);
     while (cycle - start_cycle < at - 1) @(posedge clk);
-    ctrl_abort <= 1'b1;
+    port_abort = 1'b1;
     @(posedge clk);
-    ctrl_abort <= 1'b0;
+    port_abort = 1'b0;
   endtask
 
   task automatic wait_done(input int limit = WATCHDOG_CYCLES);
@@ -371,7 +396,7 @@ module tb_flash;
     end
     if (done_cycle < 0) fail("run did not end");
     @(posedge clk);
-    cfg_locked <= 1'b0;
+    port_locked = 1'b0;
     @(posedge clk);
   endtask
 
@@ -1128,11 +1153,11 @@ module tb_flash;
     expect_reg(FL_STEP, 32'd0, "FL_STEP[0] after a write to FL_STEP + 2");
     read_reg(FL_BANK_STATUS + 12'h001, value, 1'b1);
     read_reg(FL_LOG + 12'h003, value, 1'b1);
-    cfg_locked <= 1'b1;
+    port_locked = 1'b1;
     write_reg(FL_PAUSE, 32'd7, 1'b1);
     write_reg(FL_STEP, 32'd1, 1'b1);
     read_reg(FL_PAUSE, value);
-    cfg_locked <= 1'b0;
+    port_locked = 1'b0;
     check("locked write", value, 0);
   endtask
 
@@ -1152,17 +1177,17 @@ module tb_flash;
     #(HALF_PERIOD / 2);
     if (fl_test !== 2'b00 || fl_pulse !== 2'b00) fail("reset does not release both banks at once");
     repeat (2) @(posedge clk);
-    cfg_locked <= 1'b0;
+    port_locked = 1'b0;
 
     // A write in the first cycle after the reset
     @(posedge clk);
     rst_n <= 1'b1;
-    s_reg_valid <= 1'b1;
-    s_reg_write <= 1'b1;
-    s_reg_addr <= FL_PAUSE;
-    s_reg_wdata <= 32'd9;
+    port_valid = 1'b1;
+    port_write = 1'b1;
+    port_addr = FL_PAUSE;
+    port_wdata = 32'd9;
     @(posedge clk);
-    s_reg_valid <= 1'b0;
+    port_valid = 1'b0;
     @(posedge clk);
     if (!s_reg_done || s_reg_error) fail("write in the first cycle after reset not served");
     expect_reg(FL_PAUSE, 32'd9, "FL_PAUSE written in the first cycle after reset");
@@ -1197,7 +1222,7 @@ module tb_flash;
   task automatic reset_all();
     @(posedge clk);
     rst_n <= 1'b0;
-    cfg_locked <= 1'b0;
+    port_locked = 1'b0;
     repeat (3) @(posedge clk);
     for (int b = 0; b < 2; b++) begin
       if (b == 0) begin
