@@ -1175,9 +1175,7 @@ class tb_seq_env #(
     void'($urandom(seed * 4 + GROUP + 1));
     fail_seed = seed * 7919 + GROUP;
     fork
-      ring_model();
-      schedule_model();
-      credit_model();
+      run_models();
     join_none
     repeat (4) @(posedge vif.clk);
     vif.rst_n <= 1;

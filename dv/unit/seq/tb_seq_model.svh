@@ -545,50 +545,47 @@ class tb_seq_model #(
   // Collars are updated from the far end of the chain, so every stage still
   // takes its neighbour's value from before the edge.
   task automatic ring_model();
-    forever begin
-      @(posedge vif.clk);
-      if (!vif.rst_n) begin
-        for (int c = 0; c < COLLARS; c++) begin
-          select_hold[c] = 0;
-          select_stage[c] = 0;
-          data_path[c] = 0;
-        end
-      end else begin
-        if (vif.ring_cmd != 0) ring_commands++;
-        if (vif.ring_cmd == 2) ring_shifts++;
-        if (vif.ring_cmd == 3) ring_updates++;
-        for (int c = COLLARS - 1; c >= 0 && vif.ring_cmd != 0; c--) begin
-          int length = ring_selected(c, vif.ring_reg) ? REG_LENGTH[vif.ring_reg] : 1;
-          bit si = c == 0 ? vif.ring_si : data_path[c-1][0];
-          case (vif.ring_cmd)
-            2'd1: begin
-              select_stage[c] = select_hold[c];
-              data_path[c] = ring_selected(c, vif.ring_reg) ? ring_value[c][vif.ring_reg] : 64'd0;
-            end
-            2'd2: begin
-              logic [63:0] shifted = data_path[c] >> 1;
-              shifted[length-1] = select_stage[c];
-              select_stage[c] = si;
-              data_path[c] = shifted;
-            end
-            2'd3: begin
-              if (select_hold[c] && (vif.ring_reg == 1 || vif.ring_reg == 4 || vif.ring_reg == 5)
-              && !vif.collar_test[c]) begin
-                ring_value[c][vif.ring_reg] = data_path[c] & length_mask(REG_LENGTH[vif.ring_reg]);
-              end
-              // A write to ECC clears it, whatever the data
-              if (select_hold[c] && vif.ring_reg == 7 && !vif.collar_test[c]) begin
-                ring_value[c][7] = 0;
-              end
-              select_hold[c] = select_stage[c];
-            end
-            default: begin
-            end
-          endcase
-        end
+    if (!vif.rst_n) begin
+      for (int c = 0; c < COLLARS; c++) begin
+        select_hold[c] = 0;
+        select_stage[c] = 0;
+        data_path[c] = 0;
       end
-      if (vif.ring_so !== data_path[COLLARS-1][0]) vif.ring_so <= data_path[COLLARS-1][0];
+    end else begin
+      if (vif.ring_cmd != 0) ring_commands++;
+      if (vif.ring_cmd == 2) ring_shifts++;
+      if (vif.ring_cmd == 3) ring_updates++;
+      for (int c = COLLARS - 1; c >= 0 && vif.ring_cmd != 0; c--) begin
+        int length = ring_selected(c, vif.ring_reg) ? REG_LENGTH[vif.ring_reg] : 1;
+        bit si = c == 0 ? vif.ring_si : data_path[c-1][0];
+        case (vif.ring_cmd)
+          2'd1: begin
+            select_stage[c] = select_hold[c];
+            data_path[c] = ring_selected(c, vif.ring_reg) ? ring_value[c][vif.ring_reg] : 64'd0;
+          end
+          2'd2: begin
+            logic [63:0] shifted = data_path[c] >> 1;
+            shifted[length-1] = select_stage[c];
+            select_stage[c] = si;
+            data_path[c] = shifted;
+          end
+          2'd3: begin
+            if (select_hold[c] && (vif.ring_reg == 1 || vif.ring_reg == 4 || vif.ring_reg == 5)
+            && !vif.collar_test[c]) begin
+              ring_value[c][vif.ring_reg] = data_path[c] & length_mask(REG_LENGTH[vif.ring_reg]);
+            end
+            // A write to ECC clears it, whatever the data
+            if (select_hold[c] && vif.ring_reg == 7 && !vif.collar_test[c]) begin
+              ring_value[c][7] = 0;
+            end
+            select_hold[c] = select_stage[c];
+          end
+          default: begin
+          end
+        endcase
+      end
     end
+    if (vif.ring_so !== data_path[COLLARS-1][0]) vif.ring_so <= data_path[COLLARS-1][0];
   endtask
 
   // Credits held back by the test
@@ -663,305 +660,302 @@ class tb_seq_model #(
   endfunction
 
   task automatic schedule_model();
-    forever begin
-      int t;
-      @(posedge vif.clk);
-      t = cycle;
-      cycle++;
+    int t;
+    t = cycle;
+    cycle++;
 
-      // Fail return of the behavioural collars. Each write through the
-      // interface runs as a process of its own, so a line is written only
-      // when its value changes.
-      begin
-        bit due = fail_schedule.exists(t + 1);
-        logic [15:0] fail_next = due ? fail_schedule[t+1] : 16'd0;
-        logic [W-1:0] bits_next = fail_bits_schedule.exists(t + 1) ? fail_bits_schedule[t+1] : '0;
-        logic [15:0] uncorrectable_next = due ? uncorrectable_schedule[t+1] : 16'd0;
-        if (vif.fail_flag !== |fail_next) vif.fail_flag <= |fail_next;
-        if (vif.collar_fail !== fail_next) vif.collar_fail <= fail_next;
-        if (vif.fail_bits !== bits_next) vif.fail_bits <= bits_next;
-        if (vif.fail_uncorrectable !== |uncorrectable_next)
-          vif.fail_uncorrectable <= |uncorrectable_next;
-        if (vif.collar_uncorrectable !== uncorrectable_next)
-          vif.collar_uncorrectable <= uncorrectable_next;
-      end
-      if (fail_schedule.exists(t)) begin
-        fail_schedule.delete(t);
-        fail_bits_schedule.delete(t);
-        uncorrectable_schedule.delete(t);
-      end
+    // Fail return of the behavioural collars. Each write through the
+    // interface runs as a process of its own, so a line is written only
+    // when its value changes.
+    begin
+      bit due = fail_schedule.exists(t + 1);
+      logic [15:0] fail_next = due ? fail_schedule[t+1] : 16'd0;
+      logic [W-1:0] bits_next = fail_bits_schedule.exists(t + 1) ? fail_bits_schedule[t+1] : '0;
+      logic [15:0] uncorrectable_next = due ? uncorrectable_schedule[t+1] : 16'd0;
+      if (vif.fail_flag !== |fail_next) vif.fail_flag <= |fail_next;
+      if (vif.collar_fail !== fail_next) vif.collar_fail <= fail_next;
+      if (vif.fail_bits !== bits_next) vif.fail_bits <= bits_next;
+      if (vif.fail_uncorrectable !== |uncorrectable_next)
+        vif.fail_uncorrectable <= |uncorrectable_next;
+      if (vif.collar_uncorrectable !== uncorrectable_next)
+        vif.collar_uncorrectable <= uncorrectable_next;
+    end
+    if (fail_schedule.exists(t)) begin
+      fail_schedule.delete(t);
+      fail_bits_schedule.delete(t);
+      uncorrectable_schedule.delete(t);
+    end
 
-      // The issue register clears at the first edge in reset
-      if (!vif.rst_n) begin
-        model_reset();
-        if (failed(!vif.tb_valid || !in_reset)) fail_check("tb_valid in reset");
-        in_reset = 1;
-      end else begin
-        in_reset = 0;
+    // The issue register clears at the first edge in reset
+    if (!vif.rst_n) begin
+      model_reset();
+      if (failed(!vif.tb_valid || !in_reset)) fail_check("tb_valid in reset");
+      in_reset = 1;
+    end else begin
+      in_reset = 0;
 
-        // Test bus against the model
-        if (failed(vif.tb_valid == expect_issue))
-          fail_check($sformatf("cycle %0d: tb_valid %0d, expected %0d", t, vif.tb_valid,
-                               expect_issue));
-        if (vif.tb_valid && expect_issue) begin
-          slot_t got;
-          got = '0;
-          got.is_op = 1;
-          got.element = vif.tb_element;
-          got.operation = vif.tb_operation;
-          got.repeat_index = vif.tb_repeat;
-          got.bank = vif.tb_bank;
-          got.row = vif.tb_row;
-          got.col = vif.tb_col;
-          got.write = vif.tb_write;
-          got.compare = vif.tb_compare;
-          got.masked = vif.tb_masked;
-          got.background = vif.tb_background;
-          got.polarity = vif.tb_polarity;
-          got.loggable = expect_slot.loggable;
-          got.need = expect_slot.need;
-          got.first = vif.tb_first;
-          got.grade = vif.tb_grade;
-          if (got != expect_slot) begin
-            fail_check($sformatf(
-                       "cycle %0d pass %0d slot %0d: bus %p, expected %p",
-                       t,
-                       pass_index,
-                       expect_cycle,
-                       got,
-                       expect_slot
-                       ));
-          end else begin
-            checks++;
-          end
-          begin
-            shadow_t shadow;
-            logic [15:0] failing;
-            logic [15:0] uncorrectable;
-            logic [W-1:0] bits;
-            bit flag;
-            int latency = current_latency();
-            collar_result(active_now, vif.tb_element, vif.tb_operation, vif.tb_repeat, vif.tb_bank,
-                          vif.tb_row, vif.tb_col, failing, bits);
-            if (!vif.tb_compare) begin
-              failing = 0;
-              bits = '0;
-            end
-            flag = failing != 0;
-            uncorrectable = uncorrectable_of(failing, vif.tb_element, vif.tb_operation,
-                                             vif.tb_repeat, vif.tb_bank, vif.tb_row, vif.tb_col);
-            shadow.due = t + 4 + latency;
-            shadow.slot = expect_slot;
-            shadow.test_cycle = expect_cycle;
-            shadow.fail = flag;
-            shadow.bits = bits;
-            shadow_queue.push_back(shadow);
-            if (flag) begin
-              fail_schedule[t+3+latency] = failing;
-              fail_bits_schedule[t+3+latency] = bits;
-              uncorrectable_schedule[t+3+latency] = uncorrectable;
-              if (uncorrectable != 0) expect_fail = 1;
-              else expect_corrected = 1;
-              expect_fail_map |= uncorrectable;
-            end
-          end
-        end
-
-        // Signature check slot, failing now and then on a faulty collar
-        if (failed(vif.tb_sigcheck == expect_sigcheck))
-          fail_check($sformatf("cycle %0d: tb_sigcheck %0d, expected %0d", t, vif.tb_sigcheck,
-                               expect_sigcheck));
-        if (failed(!(vif.tb_sigcheck && vif.tb_valid)))
-          fail_check($sformatf("cycle %0d: tb_valid in a signature check", t));
-        if (failed(!vif.tb_grade || vif.tb_valid))
-          fail_check($sformatf("cycle %0d: tb_grade without tb_valid", t));
-        if (vif.tb_grade) grade_count++;
-        if (vif.tb_sigcheck && expect_sigcheck) begin
-          logic [15:0] failing = 0;
-          for (int c = 0; c < COLLARS; c++) begin
-            if (active_now[c] && collar_faulty(c) && mix(fail_seed ^ (c * 31) ^ (pass_index << 8)
-                ) % 2 == 0) begin
-              failing[c] = 1;
-            end
-          end
-          if (failing != 0) begin
-            fail_schedule[t+3+current_latency()] = failing;
-            fail_bits_schedule[t+3+current_latency()] = '0;
-            uncorrectable_schedule[t+3+current_latency()] = failing;
-            expect_fail = 1;
-            expect_fail_map |= failing;
-          end
-        end
-
-        // Shadow at the fail return register
-        if (shadow_queue.size() > 0 && shadow_queue[0].due == t) begin
-          shadow_t shadow = shadow_queue.pop_front();
-          if (failed(vif.shadow_valid)) fail_check($sformatf("cycle %0d: shadow_valid missing", t));
-          if (failed(
-                  vif.shadow_cycle == shadow.test_cycle && vif.shadow_element == shadow.slot.element
-                  && vif.shadow_operation == shadow.slot.operation
-                  && vif.shadow_repeat == shadow.slot.repeat_index
-                  && vif.shadow_bank == shadow.slot.bank && vif.shadow_row == shadow.slot.row
-                  && vif.shadow_col == shadow.slot.col
-                  && vif.shadow_loggable == shadow.slot.loggable))
-            fail_check($sformatf("cycle %0d: shadow fields cycle %0d element %0d, expected %0d %0d",
-                                 t, vif.shadow_cycle, vif.shadow_element, shadow.test_cycle,
-                                 shadow.slot.element));
-          if (failed(vif.shadow_fail == shadow.fail && vif.shadow_fail_bits == shadow.bits))
-            fail_check($sformatf("cycle %0d: shadow fail %0d, expected %0d", t, vif.shadow_fail,
-                                 shadow.fail));
-          check(vif.shadow_collar == 4'(passes[pass_index].collar), "shadow_collar");
+      // Test bus against the model
+      if (failed(vif.tb_valid == expect_issue))
+        fail_check($sformatf("cycle %0d: tb_valid %0d, expected %0d", t, vif.tb_valid,
+                             expect_issue));
+      if (vif.tb_valid && expect_issue) begin
+        slot_t got;
+        got = '0;
+        got.is_op = 1;
+        got.element = vif.tb_element;
+        got.operation = vif.tb_operation;
+        got.repeat_index = vif.tb_repeat;
+        got.bank = vif.tb_bank;
+        got.row = vif.tb_row;
+        got.col = vif.tb_col;
+        got.write = vif.tb_write;
+        got.compare = vif.tb_compare;
+        got.masked = vif.tb_masked;
+        got.background = vif.tb_background;
+        got.polarity = vif.tb_polarity;
+        got.loggable = expect_slot.loggable;
+        got.need = expect_slot.need;
+        got.first = vif.tb_first;
+        got.grade = vif.tb_grade;
+        if (got != expect_slot) begin
+          fail_check($sformatf(
+                     "cycle %0d pass %0d slot %0d: bus %p, expected %p",
+                     t,
+                     pass_index,
+                     expect_cycle,
+                     got,
+                     expect_slot
+                     ));
         end else begin
-          if (failed(!vif.shadow_valid))
-            fail_check($sformatf("cycle %0d: unexpected shadow_valid", t));
+          checks++;
         end
-
-        // Run start
-        if (vif.ctrl_start && !vif.ctrl_busy && model_on) begin
-          start_cycle = t;
-          expect_logging = program_has_diagnosis() && !transparent;
-          expect_long = expect_logging && program_reads() > 64;
-          expect_flags[0] = run_options[2] && expect_logging;
-          expect_flags[1] = run_options[4] && !expect_flags[0] && !transparent;
-          expect_flags[2] = run_options[3] && !program_has_diagnosis() && !transparent;
-          pass_index = 0;
-          pass_begin = t + 1;
-          slot_index = 0;
-          pass_end_due = -1;
-          done_due = passes.size() == 0 ? t + 2 : -1;
-          expect_fail = 0;
-          expect_corrected = 0;
-          grade_count = 0;
-          expect_fail_map = 0;
-          expect_done_map = expected_invalid;
-          stall_count = 0;
-          run_ended = 0;
-          passes_done = 0;
-          expect_active = 0;
-          expect_predict = 0;
-          measure_first = -1;
-          measure_last = -1;
-        end
-
-        // Abort
-        if (model_on && vif.ctrl_abort && vif.ctrl_busy && abort_cycle < 0 && !run_ended) begin
-          abort_cycle = t;
-          done_due = t + 5 + MAX_LATENCY;
-          if (pass_end_due > t) pass_end_due = -1;
-        end
-
-        // Pass end and run end
-        if (failed(vif.pass_end == (model_on && t == pass_end_due)))
-          fail_check($sformatf("cycle %0d: pass_end %0d, due %0d", t, vif.pass_end, pass_end_due));
-        if (model_on && t == pass_end_due) begin
-          if (passes[pass_index].kind != PASS_PREDICT) expect_done_map |= passes[pass_index].active;
-          last_pass_slots = model_slots;
-          pass_index++;
-          pass_begin   = t;
-          slot_index   = 0;
-          pass_end_due = -1;
-          if (pass_index == passes.size()) begin
-            done_due = t;
-            pass_index--;
-            passes_done = 1;
+        begin
+          shadow_t shadow;
+          logic [15:0] failing;
+          logic [15:0] uncorrectable;
+          logic [W-1:0] bits;
+          bit flag;
+          int latency = current_latency();
+          collar_result(active_now, vif.tb_element, vif.tb_operation, vif.tb_repeat, vif.tb_bank,
+                        vif.tb_row, vif.tb_col, failing, bits);
+          if (!vif.tb_compare) begin
+            failing = 0;
+            bits = '0;
+          end
+          flag = failing != 0;
+          uncorrectable = uncorrectable_of(failing, vif.tb_element, vif.tb_operation,
+                                           vif.tb_repeat, vif.tb_bank, vif.tb_row, vif.tb_col);
+          shadow.due = t + 4 + latency;
+          shadow.slot = expect_slot;
+          shadow.test_cycle = expect_cycle;
+          shadow.fail = flag;
+          shadow.bits = bits;
+          shadow_queue.push_back(shadow);
+          if (flag) begin
+            fail_schedule[t+3+latency] = failing;
+            fail_bits_schedule[t+3+latency] = bits;
+            uncorrectable_schedule[t+3+latency] = uncorrectable;
+            if (uncorrectable != 0) expect_fail = 1;
+            else expect_corrected = 1;
+            expect_fail_map |= uncorrectable;
           end
         end
-        if (failed(vif.ctrl_done == (model_on && t == done_due)))
-          fail_check($sformatf("cycle %0d: ctrl_done %0d, due %0d", t, vif.ctrl_done, done_due));
-        if (model_on && t == done_due) begin
-          run_ended = 1;
-          if (failed(vif.ctrl_fail == expect_fail))
-            fail_check($sformatf("ctrl_fail %0d, expected %0d", vif.ctrl_fail, expect_fail));
-          check(vif.ctrl_error == (abort_cycle >= 0), "ctrl_error");
-        end
-
-        // Run fields and busy
-        if (model_on && start_cycle >= 0) begin
-          if (failed(vif.run_start == (t == start_cycle + 1)))
-            fail_check($sformatf("cycle %0d: run_start", t));
-          if (t > start_cycle && (done_due < 0 || t <= done_due)) begin
-            if (failed(vif.collar_test == expected_test && vif.collar_invalid == expected_invalid))
-              fail_check($sformatf("cycle %0d: collar_test %h invalid %h, expected %h %h", t,
-                                   vif.collar_test, vif.collar_invalid, expected_test,
-                                   expected_invalid));
-            if (failed(vif.ctrl_busy == (done_due < 0 || t < done_due)))
-              fail_check($sformatf("cycle %0d: busy", t));
-
-            // Run flags, from run_start on
-            if (t > start_cycle) begin
-              if (failed(vif.run_logging == expect_logging && vif.program_long == expect_long))
-                fail_check($sformatf(
-                           "cycle %0d: run_logging %0d program_long %0d, expected %0d %0d", t,
-                           vif.run_logging, vif.program_long, expect_logging, expect_long));
-              if (failed({vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
-                          vif.run_apply_end} == {run_options[0], run_options[1], expect_flags[0],
-                                                 expect_flags[1], expect_flags[2]}))
-                fail_check($sformatf(
-                           "cycle %0d: run flags drop %0d bitmap %0d resume %0d analysis %0d apply %0d",
-                           t, vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
-                           vif.run_apply_end));
-              if (failed(vif.run_transparent == transparent))
-                fail_check($sformatf("cycle %0d: run_transparent %0d", t, vif.run_transparent));
-              if (failed(vif.run_ecc == ecc))
-                fail_check($sformatf("cycle %0d: run_ecc %0d", t, vif.run_ecc));
-            end
-          end else if (t > start_cycle) begin
-            if (failed(vif.collar_test == 0 && vif.collar_active == 0))
-              fail_check($sformatf("cycle %0d: run fields left", t));
-          end
-        end
-
-        // Active collars
-        if (model_on && start_cycle >= 0 && !run_ended && !passes_done && passes.size() > 0
-        && t == pass_begin + 1 && !(abort_cycle >= 0 && abort_cycle <= pass_begin)) begin
-          expect_active  = passes[pass_index].active;
-          expect_predict = passes[pass_index].kind == PASS_PREDICT;
-        end
-        if (model_on && start_cycle >= 0 && t > start_cycle && (done_due < 0 || t <= done_due)) begin
-          if (failed(vif.collar_active == expect_active))
-            fail_check($sformatf("cycle %0d: collar_active %h, expected %h", t, vif.collar_active,
-                                 expect_active));
-          if (failed(vif.pass_predict == expect_predict))
-            fail_check($sformatf("cycle %0d: pass_predict %0d, expected %0d", t, vif.pass_predict,
-                                 expect_predict));
-        end
-        active_now = expect_active;
-        if (vif.tb_valid && !vif.pass_predict && int'(vif.tb_element) == measure_element) begin
-          if (measure_first < 0) measure_first = t;
-          measure_last = t;
-        end
-
-        // Operation for the bus in the next cycle
-        expect_issue = 0;
-        expect_sigcheck = 0;
-        if (model_on && start_cycle >= 0 && !run_ended && done_due < 0 && abort_cycle < 0
-        && passes.size() > 0 && pass_end_due < 0) begin
-          pass_t pass = passes[pass_index];
-          if (t == pass_begin + 1 && pass.count == 0) begin
-            pass_end_due = pass_begin + 7 + latency_of(pass.mem_type);
-            model_slots  = 0;
-          end else if (t >= pass_begin + 2) begin
-            slot_t s = slots[pass.first+slot_index];
-            if (s.is_op && s.need > credits) begin
-              stall_count++;
-            end else begin
-              expect_issue = s.is_op;
-              expect_sigcheck = s.sigcheck;
-              expect_slot  = s;
-              expect_cycle = slot_index;
-              credits -= s.need;
-              slot_index++;
-              if (slot_index == pass.count) begin
-                pass_end_due = t + 6 + latency_of(pass.mem_type);
-                model_slots  = slot_index;
-              end
-            end
-          end
-        end
-        if (model_on && t == start_cycle + 1) credits = LOG_DEPTH;
-        else credits += vif.credit_return;
-        if (failed(credits <= LOG_DEPTH)) fail_check("credits above depth");
       end
+
+      // Signature check slot, failing now and then on a faulty collar
+      if (failed(vif.tb_sigcheck == expect_sigcheck))
+        fail_check($sformatf("cycle %0d: tb_sigcheck %0d, expected %0d", t, vif.tb_sigcheck,
+                             expect_sigcheck));
+      if (failed(!(vif.tb_sigcheck && vif.tb_valid)))
+        fail_check($sformatf("cycle %0d: tb_valid in a signature check", t));
+      if (failed(!vif.tb_grade || vif.tb_valid))
+        fail_check($sformatf("cycle %0d: tb_grade without tb_valid", t));
+      if (vif.tb_grade) grade_count++;
+      if (vif.tb_sigcheck && expect_sigcheck) begin
+        logic [15:0] failing = 0;
+        for (int c = 0; c < COLLARS; c++) begin
+          if (active_now[c] && collar_faulty(c) && mix(fail_seed ^ (c * 31) ^ (pass_index << 8)
+              ) % 2 == 0) begin
+            failing[c] = 1;
+          end
+        end
+        if (failing != 0) begin
+          fail_schedule[t+3+current_latency()] = failing;
+          fail_bits_schedule[t+3+current_latency()] = '0;
+          uncorrectable_schedule[t+3+current_latency()] = failing;
+          expect_fail = 1;
+          expect_fail_map |= failing;
+        end
+      end
+
+      // Shadow at the fail return register
+      if (shadow_queue.size() > 0 && shadow_queue[0].due == t) begin
+        shadow_t shadow = shadow_queue.pop_front();
+        if (failed(vif.shadow_valid)) fail_check($sformatf("cycle %0d: shadow_valid missing", t));
+        if (failed(
+                vif.shadow_cycle == shadow.test_cycle && vif.shadow_element == shadow.slot.element
+                && vif.shadow_operation == shadow.slot.operation
+                && vif.shadow_repeat == shadow.slot.repeat_index
+                && vif.shadow_bank == shadow.slot.bank && vif.shadow_row == shadow.slot.row
+                && vif.shadow_col == shadow.slot.col
+                && vif.shadow_loggable == shadow.slot.loggable))
+          fail_check($sformatf("cycle %0d: shadow fields cycle %0d element %0d, expected %0d %0d",
+                               t, vif.shadow_cycle, vif.shadow_element, shadow.test_cycle,
+                               shadow.slot.element));
+        if (failed(vif.shadow_fail == shadow.fail && vif.shadow_fail_bits == shadow.bits))
+          fail_check($sformatf("cycle %0d: shadow fail %0d, expected %0d", t, vif.shadow_fail,
+                               shadow.fail));
+        check(vif.shadow_collar == 4'(passes[pass_index].collar), "shadow_collar");
+      end else begin
+        if (failed(!vif.shadow_valid))
+          fail_check($sformatf("cycle %0d: unexpected shadow_valid", t));
+      end
+
+      // Run start
+      if (vif.ctrl_start && !vif.ctrl_busy && model_on) begin
+        start_cycle = t;
+        expect_logging = program_has_diagnosis() && !transparent;
+        expect_long = expect_logging && program_reads() > 64;
+        expect_flags[0] = run_options[2] && expect_logging;
+        expect_flags[1] = run_options[4] && !expect_flags[0] && !transparent;
+        expect_flags[2] = run_options[3] && !program_has_diagnosis() && !transparent;
+        pass_index = 0;
+        pass_begin = t + 1;
+        slot_index = 0;
+        pass_end_due = -1;
+        done_due = passes.size() == 0 ? t + 2 : -1;
+        expect_fail = 0;
+        expect_corrected = 0;
+        grade_count = 0;
+        expect_fail_map = 0;
+        expect_done_map = expected_invalid;
+        stall_count = 0;
+        run_ended = 0;
+        passes_done = 0;
+        expect_active = 0;
+        expect_predict = 0;
+        measure_first = -1;
+        measure_last = -1;
+      end
+
+      // Abort
+      if (model_on && vif.ctrl_abort && vif.ctrl_busy && abort_cycle < 0 && !run_ended) begin
+        abort_cycle = t;
+        done_due = t + 5 + MAX_LATENCY;
+        if (pass_end_due > t) pass_end_due = -1;
+      end
+
+      // Pass end and run end
+      if (failed(vif.pass_end == (model_on && t == pass_end_due)))
+        fail_check($sformatf("cycle %0d: pass_end %0d, due %0d", t, vif.pass_end, pass_end_due));
+      if (model_on && t == pass_end_due) begin
+        if (passes[pass_index].kind != PASS_PREDICT) expect_done_map |= passes[pass_index].active;
+        last_pass_slots = model_slots;
+        pass_index++;
+        pass_begin   = t;
+        slot_index   = 0;
+        pass_end_due = -1;
+        if (pass_index == passes.size()) begin
+          done_due = t;
+          pass_index--;
+          passes_done = 1;
+        end
+      end
+      if (failed(vif.ctrl_done == (model_on && t == done_due)))
+        fail_check($sformatf("cycle %0d: ctrl_done %0d, due %0d", t, vif.ctrl_done, done_due));
+      if (model_on && t == done_due) begin
+        run_ended = 1;
+        if (failed(vif.ctrl_fail == expect_fail))
+          fail_check($sformatf("ctrl_fail %0d, expected %0d", vif.ctrl_fail, expect_fail));
+        check(vif.ctrl_error == (abort_cycle >= 0), "ctrl_error");
+      end
+
+      // Run fields and busy
+      if (model_on && start_cycle >= 0) begin
+        if (failed(vif.run_start == (t == start_cycle + 1)))
+          fail_check($sformatf("cycle %0d: run_start", t));
+        if (t > start_cycle && (done_due < 0 || t <= done_due)) begin
+          if (failed(vif.collar_test == expected_test && vif.collar_invalid == expected_invalid))
+            fail_check($sformatf("cycle %0d: collar_test %h invalid %h, expected %h %h", t,
+                                 vif.collar_test, vif.collar_invalid, expected_test,
+                                 expected_invalid));
+          if (failed(vif.ctrl_busy == (done_due < 0 || t < done_due)))
+            fail_check($sformatf("cycle %0d: busy", t));
+
+          // Run flags, from run_start on
+          if (t > start_cycle) begin
+            if (failed(vif.run_logging == expect_logging && vif.program_long == expect_long))
+              fail_check($sformatf(
+                         "cycle %0d: run_logging %0d program_long %0d, expected %0d %0d", t,
+                         vif.run_logging, vif.program_long, expect_logging, expect_long));
+            if (failed({vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
+                        vif.run_apply_end} == {run_options[0], run_options[1], expect_flags[0],
+                                               expect_flags[1], expect_flags[2]}))
+              fail_check($sformatf(
+                         "cycle %0d: run flags drop %0d bitmap %0d resume %0d analysis %0d apply %0d",
+                         t, vif.run_drop, vif.run_bitmap, vif.run_resume, vif.run_analysis,
+                         vif.run_apply_end));
+            if (failed(vif.run_transparent == transparent))
+              fail_check($sformatf("cycle %0d: run_transparent %0d", t, vif.run_transparent));
+            if (failed(vif.run_ecc == ecc))
+              fail_check($sformatf("cycle %0d: run_ecc %0d", t, vif.run_ecc));
+          end
+        end else if (t > start_cycle) begin
+          if (failed(vif.collar_test == 0 && vif.collar_active == 0))
+            fail_check($sformatf("cycle %0d: run fields left", t));
+        end
+      end
+
+      // Active collars
+      if (model_on && start_cycle >= 0 && !run_ended && !passes_done && passes.size() > 0
+      && t == pass_begin + 1 && !(abort_cycle >= 0 && abort_cycle <= pass_begin)) begin
+        expect_active  = passes[pass_index].active;
+        expect_predict = passes[pass_index].kind == PASS_PREDICT;
+      end
+      if (model_on && start_cycle >= 0 && t > start_cycle && (done_due < 0 || t <= done_due)) begin
+        if (failed(vif.collar_active == expect_active))
+          fail_check($sformatf("cycle %0d: collar_active %h, expected %h", t, vif.collar_active,
+                               expect_active));
+        if (failed(vif.pass_predict == expect_predict))
+          fail_check($sformatf("cycle %0d: pass_predict %0d, expected %0d", t, vif.pass_predict,
+                               expect_predict));
+      end
+      active_now = expect_active;
+      if (vif.tb_valid && !vif.pass_predict && int'(vif.tb_element) == measure_element) begin
+        if (measure_first < 0) measure_first = t;
+        measure_last = t;
+      end
+
+      // Operation for the bus in the next cycle
+      expect_issue = 0;
+      expect_sigcheck = 0;
+      if (model_on && start_cycle >= 0 && !run_ended && done_due < 0 && abort_cycle < 0
+      && passes.size() > 0 && pass_end_due < 0) begin
+        pass_t pass = passes[pass_index];
+        if (t == pass_begin + 1 && pass.count == 0) begin
+          pass_end_due = pass_begin + 7 + latency_of(pass.mem_type);
+          model_slots  = 0;
+        end else if (t >= pass_begin + 2) begin
+          slot_t s = slots[pass.first+slot_index];
+          if (s.is_op && s.need > credits) begin
+            stall_count++;
+          end else begin
+            expect_issue = s.is_op;
+            expect_sigcheck = s.sigcheck;
+            expect_slot  = s;
+            expect_cycle = slot_index;
+            credits -= s.need;
+            slot_index++;
+            if (slot_index == pass.count) begin
+              pass_end_due = t + 6 + latency_of(pass.mem_type);
+              model_slots  = slot_index;
+            end
+          end
+        end
+      end
+      if (model_on && t == start_cycle + 1) credits = LOG_DEPTH;
+      else credits += vif.credit_return;
+      if (failed(credits <= LOG_DEPTH)) fail_check("credits above depth");
     end
   endtask
 
@@ -969,22 +963,31 @@ class tb_seq_model #(
   int pool_release;
 
   task automatic credit_model();
+    if (!vif.rst_n || !credit_hold) begin
+      credit_pool = 0;
+      if (vif.held_return !== 2'd0) vif.held_return <= 0;
+    end else begin
+      int pool = credit_pool + (vif.shadow_valid && vif.shadow_loggable ? 1 : 0)
+        - int'(vif.held_return);
+      int give = 0;
+      if (pool > 0 && $urandom_range(0, 99) < pool_release) begin
+        give = pool > 1 && $urandom_range(0, 1) ? 2 : 1;
+      end
+      credit_pool = pool;
+      if (vif.held_return !== 2'(give)) vif.held_return <= 2'(give);
+    end
+    if (vif.credit_hold !== credit_hold) vif.credit_hold <= credit_hold;
+  endtask
+
+  // The models run one after the other at every rising edge, from one
+  // process, because every process that waits on the interface's clock is
+  // evaluated again at each step of the time slot.
+  task automatic run_models();
     forever begin
       @(posedge vif.clk);
-      if (!vif.rst_n || !credit_hold) begin
-        credit_pool = 0;
-        if (vif.held_return !== 2'd0) vif.held_return <= 0;
-      end else begin
-        int pool = credit_pool + (vif.shadow_valid && vif.shadow_loggable ? 1 : 0)
-          - int'(vif.held_return);
-        int give = 0;
-        if (pool > 0 && $urandom_range(0, 99) < pool_release) begin
-          give = pool > 1 && $urandom_range(0, 1) ? 2 : 1;
-        end
-        credit_pool = pool;
-        if (vif.held_return !== 2'(give)) vif.held_return <= 2'(give);
-      end
-      if (vif.credit_hold !== credit_hold) vif.credit_hold <= credit_hold;
+      ring_model();
+      schedule_model();
+      credit_model();
     end
   endtask
 
