@@ -1246,6 +1246,18 @@ keeps coverage, assertions and random initial state.
   waiting ``wait`` again at every step of every time slot, which took about a
   sixth of a fault-free March run. The processes of the tests not named now
   end as soon as the name is known.
+* The sequencer bench formats its per-cycle check messages only when a check
+  fails, writes its fail, ring and credit lines only when they change, and
+  runs its ring, schedule and credit models from one process. The flash
+  bench's tasks set the ports with blocking assignments, and one block
+  passes each change on as a nonblocking assignment, because every copy of a
+  task that Verilator expands had a commit check of its own at every clock
+  edge. Run side by side with the old binaries, the sequencer tests went from
+  1,134 s to 390 s and the flash bench tests from 178 s to 31 s, with the same
+  logs. The flash bench's combinational coverage counts differ, because its
+  combinational logic is evaluated a different number of times per time
+  step, and every clocked point and cover point counts the same. These two
+  changes came after the CI runs below.
 * The runtime library is compiled at ``-O2``, the sequencer and flash benches
   at ``-O1``, every build goes through one ccache folder, and the runner
   schedules by the cost table, as described above.

@@ -189,7 +189,9 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   most 60 minutes on two pinned cores. The testbench and runner changes of
   commit 833fc3c cut the cost of the memory models' fault engine, a hundred idle test
   processes and the runtime library's assertion control, and the build and
-  mutant stages share one compiler cache. Most of a top-level test is now the
+  mutant stages share one compiler cache. Later commits cut the sequencer
+  and flash unit benches' own cost (about 890 s of processor time), and no
+  CI run has measured them yet. Most of a top-level test is now the
   evaluation of the RTL itself (about three quarters, see
   `doc/verification.rst`), which no testbench change reaches. The two-core
   run of commit 833fc3c shared its cores with another run for most of its
