@@ -1293,12 +1293,20 @@ lint, elab and formal     283 s     330 s         all eleven proof tasks pass
                                                   compilations from ccache
 ========================= ========= ============= ==================================
 
-The two-core run of the same commit, on cores 0 and 1, shared those cores
-with another two-core mutant run for most of its test stage, which
-halved each test's share of a core, and it had not finished when this page
-was written. The last complete two-core figure is that of commit 3adbff3,
-before these changes: 105 min 2 s, with lint and proofs in 149 s,
-``make test COVERAGE=1`` in 4,987 s and ``make mutants`` in 1,161 s.
+The two-core run of the same commit, on cores 0 and 1, passed in 108 min
+55 s. Another two-core mutant run was pinned to the same cores for about an
+hour of its test stage, which halved each test's share of a core, so the
+wall times below are no fair figure. Its processor times add up to 11,334 s,
+about 95 minutes on two free cores. Commit 3adbff3, before these changes,
+took 105 min 2 s on two cores of a loaded machine.
+
+========================= ========= ============= ==================================
+Stage                     Wall      Processor     Note
+========================= ========= ============= ==================================
+lint, elab and formal     164 s     321 s         all eleven proof tasks pass
+``make test COVERAGE=1``  5,375 s   9,082 s       327 passed
+``make mutants``          990 s     1,931 s       70 rows pass
+========================= ========= ============= ==================================
 
 
 Fault coverage of the default programs

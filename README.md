@@ -181,7 +181,7 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
 | RTL line and branch coverage, 44 exclusions | 90% of each, every cover point hit | 99.7% of lines (3,434 of 3,446), 99.1% of branches (1,293 of 1,305) and all 46 cover points, over 327 tests, in the CI run of commit 833fc3c | `make test COVERAGE=1` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 70 rows: 57 killed, 12 proved equivalent, 1 waived. In the CI run of commit 833fc3c all 70 rows passed `make mutants` against that run's test results | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 833fc3c passed in 65 min 13 s on six pinned cores of a machine loaded by other runs (load average about 14): lint and proofs 283 s, `make test COVERAGE=1` 2,960 s with 327 passed, `make mutants` 661 s with all 70 rows passing. Its two-core run had not finished when this was written (see the known issues). Commit 3adbff3, before the testbench and runner changes, took 105 min 2 s on two pinned cores | `.ci/run` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 833fc3c passed in 65 min 13 s on six pinned cores of a machine loaded by other runs (load average about 14): lint and proofs 283 s, `make test COVERAGE=1` 2,960 s with 327 passed, `make mutants` 661 s with all 70 rows passing. On two pinned cores the same commit passed in 108 min 55 s (lint and proofs 164 s, `make test COVERAGE=1` 5,375 s and 9,082 s of processor time, `make mutants` 990 s), but another two-core run shared those cores for about an hour of its test stage (see the known issues). Commit 3adbff3, before the testbench and runner changes, took 105 min 2 s on two pinned cores | `.ci/run` |
 
 ## Known issues
 
@@ -194,9 +194,10 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   CI run has measured them yet. Most of a top-level test is now the
   evaluation of the RTL itself (about three quarters, see
   `doc/verification.rst`), which no testbench change reaches. The two-core
-  run of commit 833fc3c shared its cores with another run for most of its
-  test stage and had not finished when this was written, so the last
-  complete two-core figure is still 105 minutes (commit 3adbff3).
+  run of commit 833fc3c passed in 108 min 55 s, but another two-core run
+  was pinned to the same cores for about an hour of its test stage, so it
+  is no fair figure. Its stages took 11,334 s of processor time in all,
+  which on two free cores would be about 95 minutes.
 - **Ternary CAM** (feature not yet built). The ternary CAM of release 1.3
   (memory type H as collars 16 and 17 of group 2, search elements and the
   TCAM sequence as program 3) is specified in `doc/interface.rst`, where every
