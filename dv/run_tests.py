@@ -146,7 +146,21 @@ def tail(text, count=TAIL_LINES):
     return "\n".join(text.splitlines()[-count:])
 
 
-def run_logged(command, log_path, timeout=None, env=None, cwd=REPO):
+def lower_priority(niceness):
+    """Lower the calling process, and its scheduling group, by niceness.
+
+    Each command runs in a session of its own, which the kernel's autogroup
+    scheduling shares out as one task against the other sessions, so a nice
+    value alone would only rank it against its own children.
+    """
+    os.nice(niceness)
+    try:
+        Path("/proc/self/autogroup").write_text(f"{niceness}\n")
+    except OSError:
+        pass
+
+
+def run_logged(command, log_path, timeout=None, env=None, cwd=REPO, niceness=0):
     """Run command in its own process group, writing its output to log_path.
 
     Return (exit status or None on time-out, output, processor seconds). The
@@ -173,6 +187,7 @@ def run_logged(command, log_path, timeout=None, env=None, cwd=REPO):
             cwd=cwd,
             env=env,
             start_new_session=True,
+            preexec_fn=(lambda: lower_priority(niceness)) if niceness else None,
         )
         timer = threading.Timer(timeout, kill, [process]) if timeout else None
         if timer:
@@ -224,17 +239,18 @@ COVERAGE_TIMEOUT_SCALE = 3
 def build_one(build, build_dir, jobs, coverage=False, cache=None):
     out = build_dir / build.name
     out.mkdir(parents=True, exist_ok=True)
-    # Unit builds give way to the block build, which sets the length of the run
     command = (
-        ([] if is_block(build) else ["nice", "-n", "10"])
-        + ["verilator"]
+        ["verilator"]
         + VERILATOR_FLAGS
         + (COVERAGE_FLAGS if coverage else [])
         + ["-j", str(jobs), "--top-module", build.top, "-Mdir", out]
         + build.sources
         + build.flags
     )
-    status, output, processor = run_logged(command, out / "build.log", env=verilator_env(cache))
+    # Unit builds give way to the block build, which sets the length of the run
+    status, output, processor = run_logged(
+        command, out / "build.log", env=verilator_env(cache), niceness=0 if is_block(build) else 10
+    )
     if status == 0 and not build.binary(build_dir).is_file():
         return False, output + "\nbuild produced no binary", processor
     return status == 0, output, processor
