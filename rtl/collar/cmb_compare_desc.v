@@ -225,9 +225,9 @@ module cmb_compare_desc (
       /* verilator lint_on UNUSEDSIGNAL */
       wire [DW-1:0] ahead_data;
       reg [SLICES*CMB_ECC_CHECK_W-1:0] check_bits_reg;
-      reg [SLICES*CMB_ECC_CHECK_W-1:0] check_bits_next;
       reg [DW-1:0] ecc_expected;
       integer slice;
+      integer check_slice;
 
       cmb_data_gen #(
           .MEM_TYPE(MEM_TYPE),
@@ -242,16 +242,13 @@ module cmb_compare_desc (
           .data      (ahead_data)
       );
 
-      always @(*) begin
-        for (slice = 0; slice < SLICES; slice = slice + 1) begin
-          check_bits_next[slice*CMB_ECC_CHECK_W+:CMB_ECC_CHECK_W] =
-              cmb_ecc_encode(ahead_data[slice*CMB_ECC_SLICE_W+:CMB_ECC_DATA_W]);
-        end
-      end
-
+      // Encoded only in the cycle that loads the compare stage
       always @(posedge clk) begin
         if (load_line[LAST]) begin
-          check_bits_reg <= check_bits_next;
+          for (check_slice = 0; check_slice < SLICES; check_slice = check_slice + 1) begin
+            check_bits_reg[check_slice*CMB_ECC_CHECK_W+:CMB_ECC_CHECK_W] <=
+                cmb_ecc_encode(ahead_data[check_slice*CMB_ECC_SLICE_W+:CMB_ECC_DATA_W]);
+          end
         end
       end
 

@@ -42,34 +42,46 @@ module cmb_data_gen (
   // Low bit-line bits of every data bit
   // pcol is data_bit * mux + column, so its bits below COL_BITS are the
   // column select (complemented on mirrored odd bits) and the rest are
-  // constants of the bit index.
+  // constants of the bit index. Each is the column bit, replicated and
+  // XORed with a constant mask, or a constant.
+  function [DATA_W-1:0] bit_mask;
+    input integer kind;
+    integer data_bit;
+    begin
+      for (data_bit = 0; data_bit < DATA_W; data_bit = data_bit + 1) begin
+        case (kind)
+          0:       bit_mask[data_bit] = ILV_MIRROR != 0 && data_bit % 2 == 1;
+          1:       bit_mask[data_bit] = data_bit % 2 == 1;
+          default: bit_mask[data_bit] = ((data_bit << COL_BITS) >> 1) % 2 == 1;
+        endcase
+      end
+    end
+  endfunction
+
+  localparam [DATA_W-1:0] FLIP = bit_mask(0);
+  localparam [DATA_W-1:0] PCOL0_CONST = bit_mask(1);
+  localparam [DATA_W-1:0] PCOL1_CONST = bit_mask(2);
+
   wire [DATA_W-1:0] pcol0;
   wire [DATA_W-1:0] inverted;
 
-  genvar data_bit;
   generate
-    for (data_bit = 0; data_bit < DATA_W; data_bit = data_bit + 1) begin : g_bit
-      localparam FLIP = ILV_MIRROR != 0 && data_bit % 2 == 1;
-      localparam PCOL0_CONST = data_bit % 2 == 1;
-      localparam PCOL1_CONST = ((data_bit << COL_BITS) >> 1) % 2 == 1;
+    if (COL_BITS >= 1) begin : g_pcol0_col
+      assign pcol0 = {DATA_W{col[0]}} ^ FLIP;
+    end else begin : g_pcol0_const
+      assign pcol0 = PCOL0_CONST;
+    end
 
-      if (COL_BITS >= 1) begin : g_pcol0_col
-        assign pcol0[data_bit] = col[0] ^ FLIP;
-      end else begin : g_pcol0_const
-        assign pcol0[data_bit] = PCOL0_CONST;
-      end
-
-      if (INV_KIND == CMB_INV_ROW) begin : g_inv_row
-        assign inverted[data_bit] = row[INV_BIT];
-      end else if (INV_KIND == CMB_INV_PCOL && INV_BIT == 0) begin : g_inv_pcol0
-        assign inverted[data_bit] = pcol0[data_bit];
-      end else if (INV_KIND == CMB_INV_PCOL && COL_BITS >= 2) begin : g_inv_pcol1_col
-        assign inverted[data_bit] = col[1] ^ FLIP;
-      end else if (INV_KIND == CMB_INV_PCOL) begin : g_inv_pcol1_const
-        assign inverted[data_bit] = PCOL1_CONST;
-      end else begin : g_inv_none
-        assign inverted[data_bit] = 1'b0;
-      end
+    if (INV_KIND == CMB_INV_ROW) begin : g_inv_row
+      assign inverted = {DATA_W{row[INV_BIT]}};
+    end else if (INV_KIND == CMB_INV_PCOL && INV_BIT == 0) begin : g_inv_pcol0
+      assign inverted = pcol0;
+    end else if (INV_KIND == CMB_INV_PCOL && COL_BITS >= 2) begin : g_inv_pcol1_col
+      assign inverted = {DATA_W{col[1]}} ^ FLIP;
+    end else if (INV_KIND == CMB_INV_PCOL) begin : g_inv_pcol1_const
+      assign inverted = PCOL1_CONST;
+    end else begin : g_inv_none
+      assign inverted = {DATA_W{1'b0}};
     end
   endgenerate
 

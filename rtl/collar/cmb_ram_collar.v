@@ -267,16 +267,43 @@ module cmb_ram_collar (
     end
   end
 
-  // A transparent write puts back the base at its own polarity
+  // Write word of an ECC run: each slice's check bits from the encoder. A
+  // type without codewords has no slice, and its word is held at least one
+  // slice wide only so that the loop elaborates.
+  localparam integer CODE_W = DW > CMB_ECC_SLICE_W ? DW : CMB_ECC_SLICE_W;
+
+  function [DW-1:0] encoded_word;
+    input [DW-1:0] data;
+    reg [CODE_W-1:0] word;
+    integer slice;
+    begin
+      word = {CODE_W{1'b0}};
+      word[DW-1:0] = data;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin
+        word[slice*CMB_ECC_SLICE_W+CMB_ECC_DATA_W+:CMB_ECC_CHECK_W] =
+            cmb_ecc_encode(word[slice*CMB_ECC_SLICE_W+:CMB_ECC_DATA_W]);
+      end
+      encoded_word = word[DW-1:0];
+    end
+  endfunction
+
+  // A transparent write puts back the base at its own polarity. The write
+  // word is built only when an operation is taken, so the data path stays
+  // still between writes.
   wire [DW-1:0] base_data = base_reg ^ {DW{tb_polarity}};
-  wire [DW-1:0] write_data;
 
   always @(posedge clk) begin
     if (take) begin
       test_addr_reg <= issue_addr;
     end
     if (take_write) begin
-      test_wdata_reg <= run_transparent ? base_data : write_data;
+      if (run_transparent) begin
+        test_wdata_reg <= base_data;
+      end else if (ECC != 0 && run_ecc) begin
+        test_wdata_reg <= encoded_word(issue_data);
+      end else begin
+        test_wdata_reg <= issue_data;
+      end
       test_bmask_reg <= issue_bmask;
     end
   end
@@ -355,7 +382,6 @@ module cmb_ram_collar (
 
   generate
     if (ECC != 0) begin : g_ecc
-      wire [DW-1:0] encoded_data;
       reg [SLICES-1:0] slice_error;
       reg [SLICES-1:0] slice_multiple;
       reg uncorrectable_reg;
@@ -377,26 +403,20 @@ module cmb_ram_collar (
       reg event_slice;
       reg [CMB_ECC_CHECK_W-1:0] event_syndrome;
       integer slice;
-      genvar slice_index;
 
-      // Write data: each slice's check bits from the encoder
-      for (slice_index = 0; slice_index < SLICES; slice_index = slice_index + 1) begin : g_slice
-        localparam integer DATA_AT = slice_index * CMB_ECC_SLICE_W;
-
-        assign encoded_data[DATA_AT+:CMB_ECC_DATA_W] = issue_data[DATA_AT+:CMB_ECC_DATA_W];
-        assign encoded_data[DATA_AT+CMB_ECC_DATA_W+:CMB_ECC_CHECK_W] = cmb_ecc_encode(
-            issue_data[DATA_AT+:CMB_ECC_DATA_W]
-        );
-      end
-
-      assign write_data = run_ecc && !run_transparent ? encoded_data : issue_data;
-
-      // Error bits of each slice: any, and two or more
+      // Error bits of each slice: any, and two or more. Only a compared read
+      // has any, so the reduction is evaluated for compared reads alone.
       always @(*) begin
-        for (slice = 0; slice < SLICES; slice = slice + 1) begin
-          weight = cmb_ecc_weight(compare_diff[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W]);
-          slice_error[slice] = weight[0];
-          slice_multiple[slice] = weight[1];
+        weight = 2'b00;
+        slice_error = {SLICES{1'b0}};
+        slice_multiple = {SLICES{1'b0}};
+        if (compare_valid) begin
+          for (slice = 0; slice < SLICES; slice = slice + 1) begin
+            weight = cmb_ecc_weight(mem_rdata[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W]
+                ^ expected[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W]);
+            slice_error[slice] = weight[0];
+            slice_multiple[slice] = weight[1];
+          end
         end
       end
 
@@ -427,18 +447,26 @@ module cmb_ram_collar (
       // Syndrome stage
       // A graded first read takes the syndrome of the base, the word as
       // found, and classes it as the decoder would. A compared read is
-      // classed by its count of error bits.
+      // classed by its count of error bits. A slice without failing bits
+      // has the syndrome 0, which we take without the encoder.
       always @(*) begin
+        source = {CMB_ECC_SLICE_W{1'b0}};
+        source_syndrome = {CMB_ECC_CHECK_W{1'b0}};
         for (slice = 0; slice < SLICES; slice = slice + 1) begin
-          source = grade_reg ? base_reg[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W]
-              : fail_bits_reg[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W];
-          source_syndrome = cmb_ecc_syndrome(source);
-          syndrome_next[slice*CMB_ECC_CHECK_W+:CMB_ECC_CHECK_W] = source_syndrome;
+          syndrome_next[slice*CMB_ECC_CHECK_W+:CMB_ECC_CHECK_W] = {CMB_ECC_CHECK_W{1'b0}};
           if (grade_reg) begin
+            source = base_reg[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W];
+            source_syndrome = cmb_ecc_syndrome(source);
+            syndrome_next[slice*CMB_ECC_CHECK_W+:CMB_ECC_CHECK_W] = source_syndrome;
             slice_corrected_next[slice] = cmb_ecc_is_column(source_syndrome);
             slice_failing_next[slice] = source_syndrome != {CMB_ECC_CHECK_W{1'b0}}
                 && !cmb_ecc_is_column(source_syndrome);
           end else begin
+            if (fail_bits_reg[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W] != {CMB_ECC_SLICE_W{1'b0}}) begin
+              source = fail_bits_reg[slice*CMB_ECC_SLICE_W+:CMB_ECC_SLICE_W];
+              source_syndrome = cmb_ecc_syndrome(source);
+              syndrome_next[slice*CMB_ECC_CHECK_W+:CMB_ECC_CHECK_W] = source_syndrome;
+            end
             slice_corrected_next[slice] = run_ecc && slice_error_reg[slice]
                 && !slice_multiple_reg[slice];
             slice_failing_next[slice] = run_ecc && slice_multiple_reg[slice];
@@ -483,7 +511,6 @@ module cmb_ram_collar (
       assign ecc_address = {{(CMB_LADDR_W - AW) {1'b0}}, event_address_reg};
       assign fail_uncorrectable = uncorrectable_reg;
     end else begin : g_raw
-      assign write_data = issue_data;
       assign compare_fail = |compare_diff;
       assign compare_uncorrectable = compare_fail;
       assign ecc_corrected = 1'b0;

@@ -284,60 +284,59 @@ module cmb_ring_node (
   wire [SHIFT_W-1:0] resource_image = {6'd0, repair_bundle, RESOURCE_SHAPE[REPAIR_LSB-1:0]};
   wire [SHIFT_W-1:0] ecc_image;
 
-  reg [SHIFT_W-1:0] capture_image;
-
-  always @(*) begin
-    case (ring_reg)
-      REG_STATUS:      capture_image = {{(SHIFT_W - STATUS_W) {1'b0}}, status_image};
-      REG_EXEC_STATUS: capture_image = exec_image;
-      REG_DIAGNOSIS:   capture_image = diagnosis_image;
-      REG_SIGNATURE:   capture_image = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, signature_reg};
-      REG_PREDICTION:  capture_image = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, prediction_reg};
-      REG_ECC:         capture_image = ecc_image;
-      default:         capture_image = resource_image;
-    endcase
-  end
-
-  // Shift toward so, the top of the addressed length takes the select stage
-  reg [SHIFT_W-1:0] shift_image;
-
-  always @(*) begin
-    shift_image = {1'b0, shift_reg[SHIFT_W-1:1]};
-    case (ring_reg)
-      REG_STATUS:     shift_image[STATUS_W-1] = select_stage_reg;
-      REG_SIGNATURE:  shift_image[SIGNATURE_W-1] = select_stage_reg;
-      REG_PREDICTION: shift_image[SIGNATURE_W-1] = select_stage_reg;
-      default:        shift_image[SHIFT_W-1] = select_stage_reg;
-    endcase
-  end
-
   // Ring segment
+  // The shift stage loads only in a capture or a shift through this collar's
+  // register, and only then is the addressed image built.
+  wire shift_load = path_register && (cmd_capture || cmd_shift);
+
   always @(*) begin
     select_hold_next = select_hold_reg;
     select_stage_next = select_stage_reg;
     bypass_next = bypass_reg;
-    shift_next = shift_reg;
 
     if (cmd_capture) begin
       select_stage_next = select_hold_reg;
-      if (path_register) begin
-        shift_next = capture_image;
-      end else begin
+      if (!path_register) begin
         bypass_next = 1'b0;
       end
     end
 
     if (cmd_shift) begin
       select_stage_next = ring_si;
-      if (path_register) begin
-        shift_next = shift_image;
-      end else begin
+      if (!path_register) begin
         bypass_next = select_stage_reg;
       end
     end
 
     if (cmd_update) begin
       select_hold_next = select_stage_reg;
+    end
+  end
+
+  // A capture loads the addressed register. A shift moves toward so, and the
+  // top of the addressed length takes the select stage.
+  always @(*) begin
+    shift_next = shift_reg;
+    if (shift_load) begin
+      if (cmd_capture) begin
+        case (ring_reg)
+          REG_STATUS:      shift_next = {{(SHIFT_W - STATUS_W) {1'b0}}, status_image};
+          REG_EXEC_STATUS: shift_next = exec_image;
+          REG_DIAGNOSIS:   shift_next = diagnosis_image;
+          REG_SIGNATURE:   shift_next = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, signature_reg};
+          REG_PREDICTION:  shift_next = {{(SHIFT_W - SIGNATURE_W) {1'b0}}, prediction_reg};
+          REG_ECC:         shift_next = ecc_image;
+          default:         shift_next = resource_image;
+        endcase
+      end else begin
+        shift_next = {1'b0, shift_reg[SHIFT_W-1:1]};
+        case (ring_reg)
+          REG_STATUS:     shift_next[STATUS_W-1] = select_stage_reg;
+          REG_SIGNATURE:  shift_next[SIGNATURE_W-1] = select_stage_reg;
+          REG_PREDICTION: shift_next[SIGNATURE_W-1] = select_stage_reg;
+          default:        shift_next[SHIFT_W-1] = select_stage_reg;
+        endcase
+      end
     end
   end
 
@@ -475,30 +474,30 @@ module cmb_ring_node (
     end
   end
 
-  // Fail summary, first stage: count and lowest index of each 16-bit chunk
-  reg [PADDED_W-1:0] fail_padded;
-  reg [CHUNK_W-1:0] chunk;
-  reg [CHUNK_COUNT_W-1:0] pair_sum[0:7];
-  reg [CHUNK_COUNT_W-1:0] quad_sum[0:3];
-  reg [CHUNK_COUNT_W-1:0] octet_sum[0:1];
-  reg [CHUNK_INDEX_W-1:0] chunk_low;
-  integer chunk_index;
-  integer position;
+  // Fail summary
+  // Both stages work only in the cycle that loads them, so the adders and
+  // priority searches stay still between summaries.
 
-  always @(*) begin
-    fail_padded = {PADDED_W{1'b0}};
-    fail_padded[DATA_W-1:0] = fail_bits;
-    chunk_count_next = chunk_count_reg;
-    chunk_any_next = chunk_any_reg;
-    chunk_low_next = chunk_low_reg;
+  // Chunk of the failing bits, zero past the word
+  function [CHUNK_W-1:0] fail_chunk;
+    input [DATA_W-1:0] bits;
+    input integer index;
+    reg [PADDED_W-1:0] padded;
+    begin
+      padded = {PADDED_W{1'b0}};
+      padded[DATA_W-1:0] = bits;
+      fail_chunk = padded[index*CHUNK_W+:CHUNK_W];
+    end
+  endfunction
 
-    for (chunk_index = 0; chunk_index < CHUNK_SLOTS; chunk_index = chunk_index + 1) begin
-      if (chunk_index < CHUNKS) begin
-        chunk = fail_padded[chunk_index*CHUNK_W+:CHUNK_W];
-      end else begin
-        chunk = {CHUNK_W{1'b0}};
-      end
-
+  // Set bits of one chunk, summed as pairs, quads and octets
+  function [CHUNK_COUNT_W-1:0] chunk_weight;
+    input [CHUNK_W-1:0] chunk;
+    reg [CHUNK_COUNT_W-1:0] pair_sum[0:7];
+    reg [CHUNK_COUNT_W-1:0] quad_sum[0:3];
+    reg [CHUNK_COUNT_W-1:0] octet_sum[0:1];
+    integer position;
+    begin
       for (position = 0; position < 8; position = position + 1) begin
         pair_sum[position] = {{(CHUNK_COUNT_W - 1) {1'b0}}, chunk[2*position]}
             + {{(CHUNK_COUNT_W - 1) {1'b0}}, chunk[2*position+1]};
@@ -509,57 +508,98 @@ module cmb_ring_node (
       for (position = 0; position < 2; position = position + 1) begin
         octet_sum[position] = quad_sum[2*position] + quad_sum[2*position+1];
       end
+      chunk_weight = octet_sum[0] + octet_sum[1];
+    end
+  endfunction
 
-      chunk_low = {CHUNK_INDEX_W{1'b0}};
+  // Index of the lowest set bit of one chunk, 0 for none
+  function [CHUNK_INDEX_W-1:0] chunk_lowest;
+    input [CHUNK_W-1:0] chunk;
+    integer position;
+    begin
+      chunk_lowest = {CHUNK_INDEX_W{1'b0}};
       for (position = CHUNK_W - 1; position >= 0; position = position - 1) begin
         if (chunk[position]) begin
-          chunk_low = position[CHUNK_INDEX_W-1:0];
+          chunk_lowest = position[CHUNK_INDEX_W-1:0];
         end
       end
+    end
+  endfunction
 
-      if (summary_start_reg) begin
-        chunk_count_next[chunk_index*CHUNK_COUNT_W+:CHUNK_COUNT_W] = octet_sum[0] + octet_sum[1];
-        chunk_any_next[chunk_index] = |chunk;
-        chunk_low_next[chunk_index*CHUNK_INDEX_W+:CHUNK_INDEX_W] = chunk_low;
+  // Sum of the chunk counts
+  function [BIT_INDEX_W-1:0] summary_count;
+    input [CHUNK_SLOTS*CHUNK_COUNT_W-1:0] counts;
+    reg [BIT_INDEX_W-1:0] count_level1[0:7];
+    reg [BIT_INDEX_W-1:0] count_level2[0:3];
+    reg [BIT_INDEX_W-1:0] count_level3[0:1];
+    integer position;
+    begin
+      for (position = 0; position < 8; position = position + 1) begin
+        count_level1[position] = {3'd0, counts[2*position*CHUNK_COUNT_W+:CHUNK_COUNT_W]}
+            + {3'd0, counts[(2*position+1)*CHUNK_COUNT_W+:CHUNK_COUNT_W]};
+      end
+      for (position = 0; position < 4; position = position + 1) begin
+        count_level2[position] = count_level1[2*position] + count_level1[2*position+1];
+      end
+      for (position = 0; position < 2; position = position + 1) begin
+        count_level3[position] = count_level2[2*position] + count_level2[2*position+1];
+      end
+      summary_count = count_level3[0] + count_level3[1];
+    end
+  endfunction
+
+  // Lowest failing bit: the lowest chunk with a failing bit and its index
+  function [BIT_INDEX_W-1:0] summary_low;
+    input [CHUNK_SLOTS-1:0] any;
+    input [CHUNK_SLOTS*CHUNK_INDEX_W-1:0] lows;
+    integer position;
+    begin
+      summary_low = {BIT_INDEX_W{1'b0}};
+      for (position = CHUNK_SLOTS - 1; position >= 0; position = position - 1) begin
+        if (any[position]) begin
+          summary_low = {position[CHUNK_INDEX_W-1:0], lows[position*CHUNK_INDEX_W+:CHUNK_INDEX_W]};
+        end
+      end
+    end
+  endfunction
+
+  // First stage: count and lowest index of each 16-bit chunk. The slots past
+  // the word load zero.
+  reg [CHUNK_W-1:0] chunk;
+  integer chunk_index;
+
+  always @(*) begin
+    chunk_count_next = chunk_count_reg;
+    chunk_any_next = chunk_any_reg;
+    chunk_low_next = chunk_low_reg;
+    chunk = {CHUNK_W{1'b0}};
+
+    if (summary_start_reg) begin
+      for (chunk_index = 0; chunk_index < CHUNK_SLOTS; chunk_index = chunk_index + 1) begin
+        if (chunk_index < CHUNKS) begin
+          chunk = fail_chunk(fail_bits, chunk_index);
+          chunk_count_next[chunk_index*CHUNK_COUNT_W+:CHUNK_COUNT_W] = chunk_weight(chunk);
+          chunk_any_next[chunk_index] = |chunk;
+          chunk_low_next[chunk_index*CHUNK_INDEX_W+:CHUNK_INDEX_W] = chunk_lowest(chunk);
+        end else begin
+          chunk_count_next[chunk_index*CHUNK_COUNT_W+:CHUNK_COUNT_W] = {CHUNK_COUNT_W{1'b0}};
+          chunk_any_next[chunk_index] = 1'b0;
+          chunk_low_next[chunk_index*CHUNK_INDEX_W+:CHUNK_INDEX_W] = {CHUNK_INDEX_W{1'b0}};
+        end
       end
     end
   end
 
-  // Fail summary, second stage: total count and lowest failing bit
-  reg [BIT_INDEX_W-1:0] count_level1[0:7];
-  reg [BIT_INDEX_W-1:0] count_level2[0:3];
-  reg [BIT_INDEX_W-1:0] count_level3[0:1];
-  reg [BIT_INDEX_W-1:0] low_found;
-
+  // Second stage: total count and lowest failing bit
   always @(*) begin
-    for (position = 0; position < 8; position = position + 1) begin
-      count_level1[position] = {3'd0, chunk_count_reg[2*position*CHUNK_COUNT_W+:CHUNK_COUNT_W]}
-          + {3'd0, chunk_count_reg[(2*position+1)*CHUNK_COUNT_W+:CHUNK_COUNT_W]};
-    end
-    for (position = 0; position < 4; position = position + 1) begin
-      count_level2[position] = count_level1[2*position] + count_level1[2*position+1];
-    end
-    for (position = 0; position < 2; position = position + 1) begin
-      count_level3[position] = count_level2[2*position] + count_level2[2*position+1];
-    end
-
-    low_found = {BIT_INDEX_W{1'b0}};
-    for (position = CHUNK_SLOTS - 1; position >= 0; position = position - 1) begin
-      if (chunk_any_reg[position]) begin
-        low_found = {
-          position[CHUNK_INDEX_W-1:0], chunk_low_reg[position*CHUNK_INDEX_W+:CHUNK_INDEX_W]
-        };
-      end
-    end
-
     low_bit_next   = low_bit_reg;
     bit_count_next = bit_count_reg;
     if (clear) begin
       low_bit_next   = {BIT_INDEX_W{1'b0}};
       bit_count_next = {BIT_INDEX_W{1'b0}};
     end else if (summary_ready_reg) begin
-      low_bit_next   = low_found;
-      bit_count_next = count_level3[0] + count_level3[1];
+      low_bit_next   = summary_low(chunk_any_reg, chunk_low_reg);
+      bit_count_next = summary_count(chunk_count_reg);
     end
   end
 
