@@ -133,10 +133,18 @@ up to 0.8% between runs.
 ``make synth-units`` runs the same unit syntheses with a timing run of each
 unit alone, every port at 30% of its clock's period, and
 ``make synth-unit-<row>`` runs one of them. Alone, with ECC, the type A
-collar keeps +627.1 ps of setup slack (ring register select to ``ring_so``),
-the type D collar +681.0 ps, the type A compare line +701.0 ps (``user_mask``
+collar keeps +649.7 ps of setup slack (``compare_polarity`` into the ring
+node's pass flag), the type D collar +716.8 ps (``ring_reg`` into
+``resource_write``), the type A compare line +701.0 ps (``user_mask``
 into ``compare_expected``), the type D compare line +702.3 ps, and the group 0
-sequencer +377.4 ps (``ctrl_abort`` into the test cycle counter). Without
+sequencer +377.4 ps (``ctrl_abort`` into the test cycle counter). Before the
+collar evaluated its idle logic only when used, the collars of types A and D
+kept +627.1 ps and +681.0 ps, both on ``ring_reg`` into ``ring_so``. The
+shift stage now loads through one enable, so that path is 3 to 5 cells in
+every type instead of 4 to 6. Of the eight collar types, only type F lost
+slack, +638.7 ps to +631.8 ps, on the compare of ``compare_first`` into the
+ring node's first-failure fields, whose logic did not change. The collars
+grew by at most 1.1% in cells and the compare lines by at most 1.8%. Without
 ECC, on commit c7eb35e, the figures were +615.4 ps for the type A collar,
 +761.1 ps for its compare line and +459.5 ps for the group 0 sequencer.
 

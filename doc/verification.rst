@@ -1230,6 +1230,15 @@ memory models and fault engine         3%               3%            43%
 other testbench processes              5%               4%            4%
 ====================================== ================ ============= ==========
 
+A build of the ``top`` bench with ``no_inline`` on ``cmb_ram_collar``,
+``cmb_ring_node`` and ``cmb_compare_desc`` (a scratch change to
+``dv/sim.vlt``, so that each module has functions of its own) put 36% of
+``fault_free_marchc`` in the 64 collars before the change below: 21% in
+the ring nodes, most of it the first stage of the fail summary, which
+counted the bits of all 16 chunk slots in every cycle, 14% in the collars,
+mostly the two-or-more reduction of each ECC slice and the syndrome of
+the compare register, and under 1% in the compare lines.
+
 What was changed
 ^^^^^^^^^^^^^^^^
 
@@ -1258,6 +1267,32 @@ keeps coverage, assertions and random initial state.
   combinational logic is evaluated a different number of times per time
   step, and every clocked point and cover point counts the same. These two
   changes came after the CI runs below.
+* The RAM collar, its ring node and the compare line evaluate their idle
+  logic only when it is used, with the same value at every port in every
+  cycle and the same next state in every register. The fail summary's
+  first stage works only when ``summary_start_reg`` is set and its second
+  only when ``summary_ready_reg`` is; the slice reduction of an ECC compare
+  only for a compared read; the syndrome of a slice only for a graded read
+  or a slice with failing bits (otherwise it is 0); the write encoder only
+  for a taken ECC write; the shift stage's image only in a capture or shift
+  through the collar's register (``shift_load``); and the compare line's
+  check bits only when the compare stage loads. The data generator builds
+  its bit-line words from replicated bits and constant masks instead of one
+  assignment a bit. Each test on a core of its own on this machine,
+  ``fault_free_marchc`` went from 76.6 s to 67.5 s of processor time,
+  ``transparent_faults_1`` from 267.6 s to 199.8 s and ``ecc_single_bit``
+  from 67.5 s to 55.8 s. In the ``no_inline`` build the collars went from
+  32.6 s (36%) of a 90.0 s ``fault_free_marchc`` to 16.6 s (25%) of 66.4 s.
+  What they still spend is the per-cycle work that stays: register updates,
+  the compare XOR, the pin multiplexers and the status flags.
+  ``dv/formal/equiv/collar_equiv.sby``
+  (run by hand, not in CI) proves each changed module equal to its version
+  of commit cfcf2be for every parameter set of ``cmb_top``: the collar at
+  its eight unit types, the compare line at its eight, the ring node and
+  the data generator at each memory type. Every register is exposed, both
+  copies start from one free state and every input is free, and the
+  1-induction closes, so the two agree at every port and in every register
+  at any depth from reset. The 30 tasks take about 20 s on two cores.
 * The runtime library is compiled at ``-O2``, the sequencer and flash benches
   at ``-O1``, every build goes through one ccache folder, and the runner
   schedules by the cost table, as described above.
@@ -1270,8 +1305,7 @@ processor time (2,246 s) and ran ``fault_free_marchc`` in 92.5 s against
 scratch copy of the RTL, guarding the ring node's fail-summary logic with the
 registers that start and finish the summary (a change with the same function)
 made ``fault_free_marchc`` 5% and ``transparent_faults_1`` about 27% faster.
-That is a change of the shipped RTL, with its synthesis and layout to redo,
-so it is not in this release.
+It is now part of the collar change above.
 
 Measured runs
 ^^^^^^^^^^^^^
