@@ -139,9 +139,11 @@ node's pass flag), the type D collar +716.8 ps (``ring_reg`` into
 into ``compare_expected``), the type D compare line +702.3 ps, and the group 0
 sequencer +377.4 ps (``ctrl_abort`` into the test cycle counter). Before the
 collar evaluated its idle logic only when used, the collars of types A and D
-kept +627.1 ps and +681.0 ps, both on ``ring_reg`` into ``ring_so``. The
-shift stage now loads through one enable, so that path is 3 to 5 cells in
-every type instead of 4 to 6. Of the eight collar types, only type F lost
+kept +627.1 ps and +681.0 ps, both on ``ring_reg`` into ``ring_so``, the
+worst path of every collar type then. The shift stage now loads through one
+enable, which takes most of the loads off the register select, and where
+the timing run still lists that path it has +717 ps or more. Of the eight
+collar types, only type F lost
 slack, +638.7 ps to +631.8 ps, on the compare of ``compare_first`` into the
 ring node's first-failure fields, whose logic did not change. The collars
 grew by at most 1.1% in cells and the compare lines by at most 1.8%. Without
