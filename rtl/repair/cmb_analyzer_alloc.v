@@ -1,5 +1,7 @@
-// Cover check and next pick of the analyser's final allocation walk
+// Cover check and next pick of the analyser's final allocation walk. The
+// outputs are zero outside the walk, where the analyser reads none of them.
 module cmb_analyzer_alloc (
+    walking,
     list_valid,
     list_row,
     list_io,
@@ -24,6 +26,7 @@ module cmb_analyzer_alloc (
   localparam integer SLOTS = 8;
   localparam integer SPARES = 2;
 
+  input walking;
   input [SLOTS-1:0] list_valid;
   input [SLOTS*PW-1:0] list_row;
   input [SLOTS*IO_W-1:0] list_io;
@@ -35,11 +38,11 @@ module cmb_analyzer_alloc (
   input [1:0] trial_cols;
   input [SPARES*PW-1:0] trial_row;
   input [SPARES*IO_W-1:0] trial_io;
-  output [2:0] orders;
-  output [2:0] walk_length;
-  output walk_covered;
-  output [2:0] pick;
-  output pick_column;
+  output reg [2:0] orders;
+  output reg [2:0] walk_length;
+  output reg walk_covered;
+  output reg [2:0] pick;
+  output reg pick_column;
 
   // Walk orders: bit l is 1 when letter l is C. Orders are listed for each
   // pair of free rows and columns in lexicographic order with R before C.
@@ -85,42 +88,57 @@ module cmb_analyzer_alloc (
   endfunction
   // verilog_format: on
 
-  // Coverage of the list by the trial spares
+  // Coverage of the list by the trial spares, and the next letter
   reg [SLOTS-1:0] uncovered;
   reg [2:0] first_uncovered;
   reg [2:0] first_entry;
+  reg [2:0] letter_count;
+  reg order_end;
+  reg [2:0] letter_order;
+  reg [3:0] letters;
   integer j;
 
   always @* begin
-    for (j = 0; j < SLOTS; j = j + 1) begin
-      uncovered[j] = list_valid[j]
-          && !(trial_rows != 2'd0 && list_row[j*PW+:PW] == trial_row[0+:PW])
-          && !(trial_rows == 2'd2 && list_row[j*PW+:PW] == trial_row[PW+:PW])
-          && !(trial_cols != 2'd0 && list_io[j*IO_W+:IO_W] == trial_io[0+:IO_W])
-          && !(trial_cols == 2'd2 && list_io[j*IO_W+:IO_W] == trial_io[IO_W+:IO_W]);
-    end
+    uncovered = {SLOTS{1'b0}};
     first_uncovered = 3'd0;
     first_entry = 3'd0;
-    for (j = SLOTS - 1; j >= 0; j = j - 1) begin
-      if (uncovered[j]) begin
-        first_uncovered = j[2:0];
+    letter_count = 3'd0;
+    order_end = 1'b0;
+    letter_order = 3'd0;
+    letters = 4'd0;
+    orders = 3'd0;
+    walk_length = 3'd0;
+    walk_covered = 1'b0;
+    pick = 3'd0;
+    pick_column = 1'b0;
+    if (walking) begin
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        uncovered[j] = list_valid[j]
+            && !(trial_rows != 2'd0 && list_row[j*PW+:PW] == trial_row[0+:PW])
+            && !(trial_rows == 2'd2 && list_row[j*PW+:PW] == trial_row[PW+:PW])
+            && !(trial_cols != 2'd0 && list_io[j*IO_W+:IO_W] == trial_io[0+:IO_W])
+            && !(trial_cols == 2'd2 && list_io[j*IO_W+:IO_W] == trial_io[IO_W+:IO_W]);
       end
-      if (list_valid[j]) begin
-        first_entry = j[2:0];
+      for (j = SLOTS - 1; j >= 0; j = j - 1) begin
+        if (uncovered[j]) begin
+          first_uncovered = j[2:0];
+        end
+        if (list_valid[j]) begin
+          first_entry = j[2:0];
+        end
       end
+
+      letter_count = {1'b0, free_rows} + {1'b0, free_cols};
+      order_end = walk_letter == letter_count;
+      letter_order = order_end ? walk_order + 3'd1 : walk_order;
+      letters = walk_letters(free_rows, free_cols, letter_order);
+
+      orders = walk_orders(free_rows, free_cols);
+      walk_length = letter_count;
+      walk_covered = uncovered == {SLOTS{1'b0}};
+      pick = order_end ? first_entry : first_uncovered;
+      pick_column = order_end ? letters[0] : letters[walk_letter[1:0]];
     end
   end
-
-  // Next letter
-  wire [2:0] letter_count = {1'b0, free_rows} + {1'b0, free_cols};
-  wire order_end = walk_letter == letter_count;
-  wire [2:0] letter_order = order_end ? walk_order + 3'd1 : walk_order;
-  wire [3:0] letters = walk_letters(free_rows, free_cols, letter_order);
-
-  assign orders = walk_orders(free_rows, free_cols);
-  assign walk_length = letter_count;
-  assign walk_covered = uncovered == {SLOTS{1'b0}};
-  assign pick = order_end ? first_entry : first_uncovered;
-  assign pick_column = order_end ? letters[0] : letters[walk_letter[1:0]];
 
 endmodule

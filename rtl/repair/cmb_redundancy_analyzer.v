@@ -3,6 +3,9 @@
 // decision stage, which applies the must-repair rules against an 8-entry
 // fault list in one cycle. After pass_end a walk over the orders of the free
 // spares covers what is left in the list, and the result is held pending.
+// The encode, decision and walk logic is evaluated only under its own valid
+// or busy state, with a constant result otherwise that no later stage reads,
+// and the state registers load only when something can change them.
 module cmb_redundancy_analyzer (
     clk,
     rst_n,
@@ -91,7 +94,8 @@ module cmb_redundancy_analyzer (
     end
   endfunction
 
-  // Encode stage
+  // Encode stage. Its outputs are zero for a word that is not analysed.
+  wire enc_valid = fail_flag && collar_active && run_analysis;
   wire [2:0] fail_count;
   wire [LOWEST*IO_W-1:0] lowest_io;
 
@@ -99,6 +103,7 @@ module cmb_redundancy_analyzer (
       .DW  (DW),
       .IO_W(IO_W)
   ) u_encode (
+      .valid     (enc_valid),
       .fail_bits (fail_bits),
       .fail_count(fail_count),
       .lowest_io (lowest_io)
@@ -112,7 +117,7 @@ module cmb_redundancy_analyzer (
     if (!rst_n) begin
       enc_valid_reg <= 1'b0;
     end else begin
-      enc_valid_reg <= fail_flag && collar_active && run_analysis;
+      enc_valid_reg <= enc_valid;
     end
   end
 
@@ -142,9 +147,11 @@ module cmb_redundancy_analyzer (
   end
 
   always @(posedge clk) begin
-    word_row_reg <= bank_row[PW-1:0];
-    word_count_reg <= enc_count_reg;
-    word_io_reg <= enc_io_reg;
+    if (enc_valid_reg) begin
+      word_row_reg <= bank_row[PW-1:0];
+      word_count_reg <= enc_count_reg;
+      word_io_reg <= enc_io_reg;
+    end
   end
 
   // Analysis state
@@ -253,72 +260,92 @@ module cmb_redundancy_analyzer (
   reg spare;
   reg trial_spare;
 
+  // The decision stage works only on a word that it analyses. Outside such
+  // a word every result below is zero and the next state reads none of them.
+  wire decide = word_valid_reg && !unrepairable_reg;
+
   always @* begin : decision_block
     integer j;
     integer k;
     integer s;
-    // Matches against the list and the spares
-    for (k = 0; k < LOWEST; k = k + 1) begin
-      s_valid[k] = (word_count_reg == COUNT_FULL) || (k[2:0] < word_count_reg);
-    end
-    for (j = 0; j < SLOTS; j = j + 1) begin
-      entry_row_hit[j] = list_valid_reg[j] && list_row_reg[j*PW+:PW] == p;
-      for (k = 0; k < LOWEST; k = k + 1) begin
-        entry_io_hit[k*SLOTS+j] = list_valid_reg[j]
-            && list_io_reg[j*IO_W+:IO_W] == word_io_reg[k*IO_W+:IO_W];
-      end
-    end
-    row_applied   = 1'b0;
-    row_allocated = 1'b0;
-    for (s = 0; s < SPARES; s = s + 1) begin
-      if (row_en_reg[s] && row_addr_reg[s*PW+:PW] == p) begin
-        if (row_applied_reg[s]) begin
-          row_applied = 1'b1;
-        end else begin
-          row_allocated = 1'b1;
-        end
-      end
-    end
-    for (k = 0; k < LOWEST; k = k + 1) begin
-      listed[k] = |(entry_row_hit & entry_io_hit[k*SLOTS+:SLOTS]);
-      col_allocated[k] = 1'b0;
-      col_applied[k] = 1'b0;
-      for (s = 0; s < SPARES; s = s + 1) begin
-        if (col_en_reg[s] && col_io_reg[s*IO_W+:IO_W] == word_io_reg[k*IO_W+:IO_W]) begin
-          if (col_applied_reg[s]) begin
-            col_applied[k] = 1'b1;
-          end else begin
-            col_allocated[k] = 1'b1;
-          end
-        end
-      end
-    end
+    // Free spares, which the walk reads as well
     free_rows = {1'b0, !row_en_reg[0]} + {1'b0, !row_en_reg[1]};
     free_cols = {1'b0, !col_en_reg[0]} + {1'b0, !col_en_reg[1]};
     first_free_row = row_en_reg[0];
     first_free_col = col_en_reg[0];
 
-    // Row and column rules
-    live = s_valid & ~col_allocated;
-    need = s_valid & ~col_allocated & ~col_applied;
-    need_count = count_bits4(need);
-    row_ios = count_bits8(entry_row_hit) + {1'b0, count_bits4(live & ~listed)};
-    row_rule = row_ios > {2'd0, free_cols};
-    for (k = 0; k < LOWEST; k = k + 1) begin
-      io_rows = count_bits8(entry_io_hit[k*SLOTS+:SLOTS]) + {3'd0, !listed[k]};
-      col_rule[k] = live[k] && io_rows > {2'd0, free_rows};
-    end
-    insert = live & ~col_rule & ~listed;
-    free_slots = count_bits8(~list_valid_reg);
-
-    // Rules 1 to 7
+    s_valid = {LOWEST{1'b0}};
+    entry_row_hit = {SLOTS{1'b0}};
+    entry_io_hit = {LOWEST * SLOTS{1'b0}};
+    listed = {LOWEST{1'b0}};
+    col_allocated = {LOWEST{1'b0}};
+    col_applied = {LOWEST{1'b0}};
+    row_applied = 1'b0;
+    row_allocated = 1'b0;
+    live = {LOWEST{1'b0}};
+    need = {LOWEST{1'b0}};
+    need_count = 3'd0;
+    row_ios = 4'd0;
+    row_rule = 1'b0;
+    io_rows = 4'd0;
+    col_rule = {LOWEST{1'b0}};
+    insert = {LOWEST{1'b0}};
+    free_slots = 4'd0;
     take_row = 1'b0;
     take_cols = {LOWEST{1'b0}};
     do_insert = 1'b0;
     mark_unrepairable = 1'b0;
     mark_cause = CAUSE_NONE;
     mark_through = 1'b0;
-    if (word_valid_reg && !unrepairable_reg) begin
+
+    if (decide) begin
+      // Matches against the list and the spares
+      for (k = 0; k < LOWEST; k = k + 1) begin
+        s_valid[k] = (word_count_reg == COUNT_FULL) || (k[2:0] < word_count_reg);
+      end
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        entry_row_hit[j] = list_valid_reg[j] && list_row_reg[j*PW+:PW] == p;
+        for (k = 0; k < LOWEST; k = k + 1) begin
+          entry_io_hit[k*SLOTS+j] = list_valid_reg[j]
+              && list_io_reg[j*IO_W+:IO_W] == word_io_reg[k*IO_W+:IO_W];
+        end
+      end
+      for (s = 0; s < SPARES; s = s + 1) begin
+        if (row_en_reg[s] && row_addr_reg[s*PW+:PW] == p) begin
+          if (row_applied_reg[s]) begin
+            row_applied = 1'b1;
+          end else begin
+            row_allocated = 1'b1;
+          end
+        end
+      end
+      for (k = 0; k < LOWEST; k = k + 1) begin
+        listed[k] = |(entry_row_hit & entry_io_hit[k*SLOTS+:SLOTS]);
+        for (s = 0; s < SPARES; s = s + 1) begin
+          if (col_en_reg[s] && col_io_reg[s*IO_W+:IO_W] == word_io_reg[k*IO_W+:IO_W]) begin
+            if (col_applied_reg[s]) begin
+              col_applied[k] = 1'b1;
+            end else begin
+              col_allocated[k] = 1'b1;
+            end
+          end
+        end
+      end
+
+      // Row and column rules
+      live = s_valid & ~col_allocated;
+      need = s_valid & ~col_allocated & ~col_applied;
+      need_count = count_bits4(need);
+      row_ios = count_bits8(entry_row_hit) + {1'b0, count_bits4(live & ~listed)};
+      row_rule = row_ios > {2'd0, free_cols};
+      for (k = 0; k < LOWEST; k = k + 1) begin
+        io_rows = count_bits8(entry_io_hit[k*SLOTS+:SLOTS]) + {3'd0, !listed[k]};
+        col_rule[k] = live[k] && io_rows > {2'd0, free_rows};
+      end
+      insert = live & ~col_rule & ~listed;
+      free_slots = count_bits8(~list_valid_reg);
+
+      // Rules 1 to 7
       if (row_applied) begin
         // Applied spare row: columns only
         mark_through = 1'b1;
@@ -374,6 +401,7 @@ module cmb_redundancy_analyzer (
       .PW  (PW),
       .IO_W(IO_W)
   ) u_alloc (
+      .walking     (walking_reg),
       .list_valid  (list_valid_reg),
       .list_row    (list_row_reg),
       .list_io     (list_io_reg),
@@ -392,7 +420,9 @@ module cmb_redundancy_analyzer (
       .pick_column (pick_column)
   );
 
-  // Next state
+  // Next state. Only a decision, the walk, the pass boundaries and the load of
+  // the result change it, so the state registers load only then.
+  wire update = decide || walking_reg || pass_done || pass_start || load_pending;
 
   always @* begin : next_block
     integer j;
@@ -429,51 +459,51 @@ module cmb_redundancy_analyzer (
     free_rank = 3'd0;
     insert_rank = 3'd0;
 
-    if (word_valid_reg && !unrepairable_reg) begin
+    if (decide) begin
       fed_next = 1'b1;
-    end
-    if (mark_through) begin
-      through_spare_next = 1'b1;
-    end
-    if (mark_unrepairable) begin
-      unrepairable_next = 1'b1;
-      cause_next = mark_cause;
-    end
-
-    // Forced row
-    if (take_row) begin
-      spare = first_free_row;
-      row_en_next[spare] = 1'b1;
-      row_addr_next[spare*PW+:PW] = p;
-      pass_rows_next = pass_rows_reg + 2'd1;
-      list_valid_next = list_valid_next & ~entry_row_hit;
-    end
-
-    // Forced columns, lowest free spare to the lowest I/O
-    for (k = 0; k < LOWEST; k = k + 1) begin
-      if (take_cols[k]) begin
-        spare = (taken == 2'd0) ? first_free_col : 1'b1;
-        col_en_next[spare] = 1'b1;
-        col_io_next[spare*IO_W+:IO_W] = word_io_reg[k*IO_W+:IO_W];
-        list_valid_next = list_valid_next & ~entry_io_hit[k*SLOTS+:SLOTS];
-        taken = taken + 2'd1;
+      if (mark_through) begin
+        through_spare_next = 1'b1;
       end
-    end
-    pass_cols_next = pass_cols_next + taken;
+      if (mark_unrepairable) begin
+        unrepairable_next = 1'b1;
+        cause_next = mark_cause;
+      end
 
-    // New points into the lowest free slots
-    if (do_insert) begin
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        insert_rank = 3'd0;
-        for (k = 0; k < LOWEST; k = k + 1) begin
-          if (!list_valid_reg[j] && insert[k] && free_rank == insert_rank) begin
-            list_valid_next[j] = 1'b1;
-            list_row_next[j*PW+:PW] = p;
-            list_io_next[j*IO_W+:IO_W] = word_io_reg[k*IO_W+:IO_W];
-          end
-          insert_rank = insert_rank + {2'd0, insert[k]};
+      // Forced row
+      if (take_row) begin
+        spare = first_free_row;
+        row_en_next[spare] = 1'b1;
+        row_addr_next[spare*PW+:PW] = p;
+        pass_rows_next = pass_rows_reg + 2'd1;
+        list_valid_next = list_valid_next & ~entry_row_hit;
+      end
+
+      // Forced columns, lowest free spare to the lowest I/O
+      for (k = 0; k < LOWEST; k = k + 1) begin
+        if (take_cols[k]) begin
+          spare = (taken == 2'd0) ? first_free_col : 1'b1;
+          col_en_next[spare] = 1'b1;
+          col_io_next[spare*IO_W+:IO_W] = word_io_reg[k*IO_W+:IO_W];
+          list_valid_next = list_valid_next & ~entry_io_hit[k*SLOTS+:SLOTS];
+          taken = taken + 2'd1;
         end
-        free_rank = free_rank + {2'd0, !list_valid_reg[j]};
+      end
+      pass_cols_next = pass_cols_next + taken;
+
+      // New points into the lowest free slots
+      if (do_insert) begin
+        for (j = 0; j < SLOTS; j = j + 1) begin
+          insert_rank = 3'd0;
+          for (k = 0; k < LOWEST; k = k + 1) begin
+            if (!list_valid_reg[j] && insert[k] && free_rank == insert_rank) begin
+              list_valid_next[j] = 1'b1;
+              list_row_next[j*PW+:PW] = p;
+              list_io_next[j*IO_W+:IO_W] = word_io_reg[k*IO_W+:IO_W];
+            end
+            insert_rank = insert_rank + {2'd0, insert[k]};
+          end
+          free_rank = free_rank + {2'd0, !list_valid_reg[j]};
+        end
       end
     end
 
@@ -592,35 +622,37 @@ module cmb_redundancy_analyzer (
       trial_io_reg <= {SPARES * IO_W{1'b0}};
     end else begin
       active_reg <= !run_start && (active_reg || collar_active);
-      list_valid_reg <= list_valid_next;
-      list_row_reg <= list_row_next;
-      list_io_reg <= list_io_next;
-      row_en_reg <= row_en_next;
-      row_addr_reg <= row_addr_next;
-      col_en_reg <= col_en_next;
-      col_io_reg <= col_io_next;
       if (pass_start) begin
         row_applied_reg <= applied[ROW_EN_LSB+:SPARES];
         col_applied_reg <= applied[COL_EN_LSB+:SPARES];
       end
-      unrepairable_reg <= unrepairable_next;
-      cause_reg <= cause_next;
-      through_spare_reg <= through_spare_next;
-      fed_reg <= fed_next;
-      analysed_reg <= analysed_next;
-      pending_reg <= pending_next;
-      left_reg <= left_next;
-      pass_rows_reg <= pass_rows_next;
-      pass_cols_reg <= pass_cols_next;
-      final_rows_reg <= final_rows_next;
-      final_cols_reg <= final_cols_next;
-      walking_reg <= walking_next;
-      order_reg <= order_next;
-      letter_reg <= letter_next;
-      trial_rows_reg <= trial_rows_next;
-      trial_cols_reg <= trial_cols_next;
-      trial_row_reg <= trial_row_next;
-      trial_io_reg <= trial_io_next;
+      if (update) begin
+        list_valid_reg <= list_valid_next;
+        list_row_reg <= list_row_next;
+        list_io_reg <= list_io_next;
+        row_en_reg <= row_en_next;
+        row_addr_reg <= row_addr_next;
+        col_en_reg <= col_en_next;
+        col_io_reg <= col_io_next;
+        unrepairable_reg <= unrepairable_next;
+        cause_reg <= cause_next;
+        through_spare_reg <= through_spare_next;
+        fed_reg <= fed_next;
+        analysed_reg <= analysed_next;
+        pending_reg <= pending_next;
+        left_reg <= left_next;
+        pass_rows_reg <= pass_rows_next;
+        pass_cols_reg <= pass_cols_next;
+        final_rows_reg <= final_rows_next;
+        final_cols_reg <= final_cols_next;
+        walking_reg <= walking_next;
+        order_reg <= order_next;
+        letter_reg <= letter_next;
+        trial_rows_reg <= trial_rows_next;
+        trial_cols_reg <= trial_cols_next;
+        trial_row_reg <= trial_row_next;
+        trial_io_reg <= trial_io_next;
+      end
     end
   end
 
