@@ -101,6 +101,9 @@ module cmb_apb_bfm (
 
   // Requests. Verilator inlines a task at every call site, so the public
   // tasks only post a request and wait, and one process runs the transfers.
+  // Both sides block on an event control and test the condition again. A
+  // process in a wait statement is resumed at every step of the eval loop,
+  // and a wait on the local ticket gave every inlined copy a trigger of its own.
   typedef struct {
     bit          setup;
     bit          write_op;
@@ -125,14 +128,14 @@ module cmb_apb_bfm (
     requests.push_back(request);
     posted++;
     ticket = posted;
-    wait (served == ticket);
+    while (served != ticket) @(served);
     rdata = result_data;
     err = result_error;
   endtask
 
   always begin
     request_t request;
-    wait (posted != served);
+    while (posted == served) @(posted);
     request = requests.pop_front();
     if (request.pair)
       transfer_pair(request.addr, request.data, request.second_addr, request.second_data,

@@ -60,7 +60,7 @@ module cmb_tap_bfm (
         #(half_period_ps) tck = 1'b1;
         #(half_period_ps) tck = 1'b0;
       end else begin
-        wait (running && !bitbang_mode);
+        @(running or bitbang_mode);
       end
     end
   end
@@ -368,6 +368,9 @@ module cmb_tap_bfm (
 
   // Requests. Verilator inlines a task at every call site, so the public
   // tasks only post a request and wait, and one process runs the scans.
+  // Both sides block on an event control and test the condition again. A
+  // process in a wait statement is resumed at every step of the eval loop,
+  // and a wait on the local ticket gave every inlined copy a trigger of its own.
   typedef enum int {
     REQ_TRST_RESET,
     REQ_TMS_RESET,
@@ -411,7 +414,7 @@ module cmb_tap_bfm (
     requests.push_back(request);
     posted++;
     ticket = posted;
-    wait (served == ticket);
+    while (served != ticket) @(served);
   endtask
 
   function automatic request_t make(request_kind_e kind);
@@ -423,7 +426,7 @@ module cmb_tap_bfm (
   always begin
     request_t request;
     logic [31:0] word;
-    wait (posted != served);
+    while (posted == served) @(posted);
     request = requests.pop_front();
     case (request.kind)
       REQ_TRST_RESET: do_trst_reset();
