@@ -75,8 +75,20 @@ module cmb_redundancy_analyzer_checker #(
   busy_in_pass_end :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) pass_done |-> busy);
 
+  // The walk ends within 30 cycles of pass_done. Written as pass_done |->
+  // ##[1:30] !busy, the check became a 30-state machine per instance that was
+  // evaluated at every edge. Bit k of walk_open is an attempt k + 1 cycles old
+  // that has seen busy at every edge since, so the same attempts fail. It
+  // takes the sampled values that the property would take.
+  logic [29:0] walk_open = '0;
+
+  always_ff @(posedge clk) begin
+    if (!armed || !rst_n) walk_open <= '0;
+    else walk_open <= {walk_open[28:0] & {29{$sampled(busy)}}, $sampled(pass_done)};
+  end
+
   walk_length :
-  assert property (@(posedge clk) disable iff (!armed || !rst_n) pass_done |-> ##[1:30] !busy);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) walk_open[29] |-> !busy);
 
 endmodule
 
