@@ -165,8 +165,22 @@ module cmb_diag_capture_checker #(
   cover_full_stall_mid_element :
   cover property (@(posedge clk) disable iff (!armed || !rst_n) stall && full && element_issued);
 
+  // The two covers over two cycles take the first cycle from a register,
+  // because each sequence became a state machine that calls into the runtime
+  // at every edge. The registers take the sampled values, so the counts match.
+  logic stall_pop_last = 1'b0;
+  logic busy_in_reset_last = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!armed || !rst_n) stall_pop_last <= 1'b0;
+    else stall_pop_last <= $sampled(stall && pop);
+    if (!armed) busy_in_reset_last <= 1'b0;
+    else busy_in_reset_last <= $sampled(rst_n && run_busy);
+  end
+
+  // stall && pop ##1 stall
   cover_stall_outlasts_pop :
-  cover property (@(posedge clk) disable iff (!armed || !rst_n) stall && pop ##1 stall);
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) stall_pop_last && stall);
 
   cover_stall_before_first_group :
   cover property (@(posedge clk) disable iff (!armed || !rst_n) stall && !pass_issued);
@@ -184,8 +198,9 @@ module cmb_diag_capture_checker #(
   cover property (@(posedge clk) disable iff (!armed || !rst_n) record_valid && record_suppressed);
 
   // Reset is not a disable here, because it is the event
+  // (rst_n && run_busy ##1 !rst_n)
   cover_reset_in_run :
-  cover property (@(posedge clk) disable iff (!armed) rst_n && run_busy ##1 !rst_n);
+  cover property (@(posedge clk) disable iff (!armed) busy_in_reset_last && !rst_n);
 
 endmodule
 

@@ -55,15 +55,32 @@ module cmb_diag_syndrome_checker #(
     ));
   end
 
-  // Register port
+  // Register port. The two sequences below are checked against registers of
+  // the attempts in flight, because each sequence became a state machine
+  // that calls into the runtime at every edge. The registers take the sampled
+  // values, and the properties fail in the same cycles.
+  logic [1:0] request_open = '0;
+  logic [1:0] write_pipe = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !reset_seen) begin
+      request_open <= '0;
+      write_pipe   <= '0;
+    end else begin
+      request_open <= {request_open[0] && !$sampled(s_reg_valid), $sampled(s_reg_valid)};
+      write_pipe   <= {write_pipe[0], $sampled(s_reg_valid && s_reg_write)};
+    end
+  end
+
   done_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_reg_done |=> !s_reg_done);
 
   done_after_request :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_reg_done |-> $past(s_reg_valid, 2));
 
+  // s_reg_valid |=> !s_reg_valid ##1 !s_reg_valid
   no_request_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_reg_valid |=> !s_reg_valid ##1 !s_reg_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) request_open != '0 |-> !s_reg_valid);
 
   quiet_between_answers :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !s_reg_done |-> !s_reg_error && s_reg_rdata == '0);
@@ -71,9 +88,9 @@ module cmb_diag_syndrome_checker #(
   error_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_reg_error |-> s_reg_rdata == '0);
 
+  // s_reg_valid && s_reg_write |-> ##2 s_reg_rdata == '0
   write_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      s_reg_valid && s_reg_write |-> ##2 s_reg_rdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_pipe[1] |-> s_reg_rdata == '0);
 
 endmodule
 

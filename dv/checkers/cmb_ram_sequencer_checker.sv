@@ -78,9 +78,21 @@ module cmb_ram_sequencer_checker #(
     armed <= 1'b1;
   end
 
+  // The sequences over several cycles are checked against registers of the
+  // attempts in flight, because each sequence became a state machine that
+  // calls into the runtime at every edge. The registers take the sampled
+  // values, and each property fails in the same cycles as its sequence.
+  logic [1:0] answer_pipe = '0;
+
+  always_ff @(posedge clk) begin
+    if (!armed || !rst_n) answer_pipe <= '0;
+    else answer_pipe <= {answer_pipe[0], $sampled(s_reg_valid)};
+  end
+
   // Register port: one answer, two cycles after each request
+  // (s_reg_valid |-> ##2 s_reg_done)
   register_answer :
-  assert property (@(posedge clk) disable iff (!armed || !rst_n) s_reg_valid |-> ##2 s_reg_done);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) answer_pipe[1] |-> s_reg_done);
 
   register_no_spurious_answer :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) s_reg_done |-> $past(
@@ -134,9 +146,17 @@ module cmb_ram_sequencer_checker #(
       ctrl_start
   ) && ctrl_busy);
 
+  // ctrl_done |-> !ctrl_busy ##1 !ctrl_done
+  logic done_last = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!armed || !rst_n) done_last <= 1'b0;
+    else done_last <= $sampled(ctrl_done && !ctrl_busy);
+  end
+
   done_ends_run :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
-      ctrl_done |-> !ctrl_busy ##1 !ctrl_done);
+      ctrl_done |-> !ctrl_busy && !done_last);
 
   pass_end_in_run :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
@@ -153,9 +173,19 @@ module cmb_ram_sequencer_checker #(
     else if (ctrl_abort && ctrl_busy) aborting <= 1'b1;
   end
 
+  // ctrl_abort && ctrl_busy && !aborting |-> ##(MAX_LATENCY + 5) ctrl_done && ctrl_error
+  localparam int ABORT_CYCLES = MAX_LATENCY + 5;
+
+  logic [ABORT_CYCLES-1:0] abort_pipe = '0;
+
+  always_ff @(posedge clk) begin
+    if (!armed || !rst_n) abort_pipe <= '0;
+    else abort_pipe <= {abort_pipe[ABORT_CYCLES-2:0], $sampled(ctrl_abort && ctrl_busy && !aborting)};
+  end
+
   abort_ends_run :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
-      ctrl_abort && ctrl_busy && !aborting |-> ##(MAX_LATENCY + 5) ctrl_done && ctrl_error);
+      abort_pipe[ABORT_CYCLES-1] |-> ctrl_done && ctrl_error);
 
   // Test cycle counts slots, not stalls
   test_cycle_step :

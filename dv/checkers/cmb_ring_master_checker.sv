@@ -31,14 +31,33 @@ module cmb_ring_master_checker #(
   start_when_idle :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) start |-> !busy);
 
+  // The two sequences over two cycles take their first cycle from a
+  // register, because each sequence became a state machine that calls into
+  // the runtime at every edge. The registers take the sampled values, and
+  // each property fails in the same cycles as its sequence.
+  logic done_last = 1'b0;
+  logic capture_last = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!armed || !rst_n) begin
+      done_last    <= 1'b0;
+      capture_last <= 1'b0;
+    end else begin
+      done_last    <= $sampled(done && !busy);
+      capture_last <= $sampled(ring_cmd == CMD_CAPTURE && ring_reg != 3'd0);
+    end
+  end
+
+  // done |-> !busy ##1 !done
   done_pulse :
-  assert property (@(posedge clk) disable iff (!armed || !rst_n) done |-> !busy ##1 !done);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) done |-> !busy && !done_last);
 
   // Commands: a capture names a register, an update ends a shift, and
   // nothing moves while the master is idle
+  // (ring_cmd == CMD_CAPTURE |-> ring_reg != 3'd0 ##1 ring_cmd == CMD_SHIFT)
   capture_names_register :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
-      ring_cmd == CMD_CAPTURE |-> ring_reg != 3'd0 ##1 ring_cmd == CMD_SHIFT);
+      !(ring_cmd == CMD_CAPTURE && ring_reg == 3'd0) && !(capture_last && ring_cmd != CMD_SHIFT));
 
   update_after_shift :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) ring_cmd == CMD_UPDATE |-> $past(
