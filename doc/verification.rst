@@ -1263,6 +1263,27 @@ keeps coverage, assertions and random initial state.
   schedules by the cost table, as described above.
 * The mutant runner reuses the test run's cache and starts its longest rows
   first (see `Mutants`_).
+* The redundancy analysers (``rtl/repair``) evaluate their encode tree only
+  for a failing word of an analysed pass, their decision stage only for a
+  word that they analyse, and the walk's cover check and pick only while
+  they walk, each with a zero result otherwise that no later stage reads.
+  Their word stage and state registers load only when they can change. The
+  encode tree counts in thermometer code, which shortened its path: the
+  setup slack of ``make synth-units`` went from +309.0, +360.2 and +304.9 ps
+  to +685.3, +754.0 and +728.8 ps for types A, B and D. Run side by side
+  with the binaries of commit cfcf2be, each on an idle core of its own and
+  with the same logs, ``fault_free_marchc`` went from 92.3 s to 76.6 s of
+  processor time, ``repair_maps_a`` from 118.4 s to 96.7 s and
+  ``transparent_faults_1`` from 276.6 s to 226.8 s. In ``perf`` the
+  analysers' share of these three went from 24%, 23% and 23% to 9%, 10%
+  and 10%, and most of what is left is the bound checker
+  (``dv/checkers/cmb_redundancy_analyzer_checker.sv``), whose assertions
+  run in the analysers' scope. ``analyzer_ra_maps``, which gives its
+  analyser a failing word in most cycles, went from 35.5 s to 37.6 s.
+  ``dv/formal/equiv/analyzer_equiv.sby``, run by hand and not in CI, proves
+  for types A, B and D that the analyser of cfcf2be and the new one agree
+  in every output and register in every cycle after a common reset, under
+  free inputs, by k-induction of depth 2, so for runs of any length.
 
 Tried and not taken: the ``top`` build at ``-O2`` more than doubled its
 processor time (2,246 s) and ran ``fault_free_marchc`` in 92.5 s against

@@ -3,7 +3,7 @@
 # in CI; the gold copy and the work folders go under build/:
 #
 #   mkdir -p ../../../build/formal/equiv_gold
-#   git archive cfcf2be rtl/include rtl/repair | tar -x -C ../../../build/formal/equiv_gold
+#   git -C ../../.. archive cfcf2be rtl/include rtl/repair | tar -x -C ../../../build/formal/equiv_gold
 #   sby -f --prefix ../../../build/formal/analyzer_equiv analyzer_equiv.sby
 #
 # Both copies are reset together in the first cycle and get the same free
