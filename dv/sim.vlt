@@ -16,6 +16,9 @@ coverage_off -file "*.svh"
 // in another order in random_programs_1. The functions of dv/tb stay
 // expanded too, because the memory models call them from always blocks.
 // A function that uses its module's variables is what IMPURE names.
+// Only the top build defines CMB_SIM_NO_INLINE (dv/builds.txt); the group
+// benches read dv/ref too and have not been compared with it.
+`ifdef CMB_SIM_NO_INLINE
 lint_off -rule IMPURE -file "*dv/tests/*"
 lint_off -rule IMPURE -file "*dv/ref/*"
 inline -module "cmb_ref_pkg" -task "*"
@@ -126,3 +129,4 @@ inline -module "cmb_tb_tests" -task "transparent_groups"
 inline -module "cmb_tb_tests" -task "transparent_march"
 inline -module "cmb_tb_tests" -task "transparent_unchanged"
 inline -module "cmb_tb_tests" -task "valid_user_program"
+`endif
