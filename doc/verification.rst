@@ -1230,6 +1230,16 @@ memory models and fault engine         3%               3%            43%
 other testbench processes              5%               4%            4%
 ====================================== ================ ============= ==========
 
+The C++ of the ``top`` build, compiled again file by file (one job, on a
+loaded machine), took 955 s: 547 s for the files that hold the top-level
+test module ``cmb_tb_tests`` (48 MB of the 297 MB of C++, from about 10,000
+lines of ``dv/tests``), 154 s for the rest of the fast code (the RTL), 180 s
+for the cold code (one group of it, the coverage table and the random
+initial values, 94 s alone), 55 s for the two precompiled headers and 17 s
+for the runtime library. Verilator itself took about 120 s. Verilator expands
+a task or function at every call, so the test module held a copy of
+``write_reg``, ``check`` and their like at each of thousands of calls.
+
 What was changed
 ^^^^^^^^^^^^^^^^
 
@@ -1258,6 +1268,18 @@ keeps coverage, assertions and random initial state.
   combinational logic is evaluated a different number of times per time
   step, and every clocked point and cover point counts the same. These two
   changes came after the CI runs below.
+* In the ``top`` build, the functions of ``dv/tests`` and of the reference
+  packages of ``dv/ref`` are compiled once each instead of at every call
+  (``inline -task`` in ``dv/sim.vlt``, the control-file form of
+  ``no_inline_task``, under ``CMB_SIM_NO_INLINE``, which only that build
+  defines). The test module's C++ went from 48 MB to 34 MB and the build from
+  858 s to 733 s of processor time, without ccache. The logs and coverage
+  files of 30 top-level tests (eight long ones with ``fault_free_marchc``,
+  ``transparent_faults_1`` and ``field_flow`` among them, every ``sched_``
+  test and six short ones) are the same as with the old binary, and the wait triggers are resumed in
+  the same order. Run side by side with the old binary,
+  ``ecc_marchc_backgrounds_1`` took 204 s against 205 s and
+  ``diag_tap_drain`` 229 s against 233 s.
 * The runtime library is compiled at ``-O2``, the sequencer and flash benches
   at ``-O1``, every build goes through one ccache folder, and the runner
   schedules by the cost table, as described above.
@@ -1272,6 +1294,13 @@ registers that start and finish the summary (a change with the same function)
 made ``fault_free_marchc`` 5% and ``transparent_faults_1`` about 27% faster.
 That is a change of the shipped RTL, with its synthesis and layout to redo,
 so it is not in this release.
+
+Keeping every task of the test module whole as well cut the ``top`` build to
+539 s and the test module to 15 MB, but it is not taken. Kept whole, the
+tasks' wait statements are numbered in another order, so processes that
+wake in the same time step run in another order: ``random_programs_1`` drew
+other random values from its second round on, and the combinational
+coverage counts of 27 of 30 tests differed.
 
 Measured runs
 ^^^^^^^^^^^^^
