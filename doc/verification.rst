@@ -1276,9 +1276,9 @@ keeps coverage, assertions and random initial state.
   858 s to 733 s of processor time, without ccache. The logs and coverage
   files of 30 top-level tests (eight long ones with ``fault_free_marchc``,
   ``transparent_faults_1`` and ``field_flow`` among them, every ``sched_``
-  test and six short ones) are the same as with the old binary, and the wait triggers are resumed in
-  the same order. Run side by side with the old binary,
-  ``ecc_marchc_backgrounds_1`` took 204 s against 205 s and
+  test and six short ones) are the same as with the old binary, and the wait
+  triggers are resumed in the same order. Run side by side with the old
+  binary, ``ecc_marchc_backgrounds_1`` took 204 s against 205 s and
   ``diag_tap_drain`` 229 s against 233 s.
 * The runtime library is compiled at ``-O2``, the sequencer and flash benches
   at ``-O1``, every build goes through one ccache folder, and the runner
