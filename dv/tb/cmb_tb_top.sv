@@ -171,8 +171,11 @@ module cmb_tb_top;
       assign bmask_pins = '1;
     end
 
+    // The offset is a localparam, because the call in the part select was
+    // evaluated again at every clock edge
     if (cmb_type_repairable(TYPE) != 0) begin : g_repair
-      assign repair_pins = mem_repair[cmb_repair_offset(i)+:CMB_REPAIR_W];
+      localparam int REPAIR_AT = cmb_repair_offset(i);
+      assign repair_pins = mem_repair[REPAIR_AT+:CMB_REPAIR_W];
     end else begin : g_no_repair
       assign repair_pins = '0;
     end
