@@ -87,9 +87,11 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
      - serious
      - A state-free first stage, then a one-cycle decision stage.
      - ``make pnr PNR_UNIT=analyzer_a``, whose routed type A analyser has
-       +289.1 ps of setup slack at the slow corner. ``make synth`` of commit
-       7c8020f, before the allocation stage moved to its own module, has its
-       worst clk path at +507.9 ps before placement
+       +525.9 ps of setup slack at the slow corner on commit 2971602
+       (+289.1 ps before the analyser evaluated its idle logic only when it
+       has work). ``make synth`` of commit 7c8020f, before the allocation
+       stage moved to its own module, has its worst clk path at +507.9 ps
+       before placement
    * - 10
      - 32 records of 208 bits exceed the flop-array limit.
      - serious

@@ -156,7 +156,7 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Repair from an ECC run on type B, apply, rerun | the rerun passes | pending result equal to the model's (a spare row and a spare column), and the ECC rerun passes with its ECC register at 0 | `make test` (`ecc_field_repair_b`) |
 | Group 0 in an ECC run, parallel and sequential, and a masked program | type C collars invalid, A and B tested; a masked program invalid for all | as specified in both runs, with no pin activity on invalid collars | `make test` (`ecc_group0_parallel`, `ecc_group0_sequential`, `ecc_masked_invalid`) |
 | Transparent ECC March C- on codeword contents | nothing counted when fault-free; a latent single error counted once with its syndrome, a latent double error counted as failing; contents unchanged | as specified on types A (slices 0 and 1) and B, every word left bit for bit as found | `make test` (`ecc_transparent_latent`, `ecc_field_latent_a`, `ecc_field_latent_b`) |
-| ECC collars and compare lines alone, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns | type A collar +627.1 ps, type D collar +681.0 ps, type A compare line +701.0 ps, type D compare line +702.3 ps, with no added stage | `make synth-units` |
+| ECC collars and compare lines alone, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns | type A collar +649.7 ps, type D collar +716.8 ps, type A compare line +701.0 ps, type D compare line +702.3 ps, with no added stage, on the collar RTL that evaluates its idle logic only when it is used (commit 8a4fc91) | `make synth-units` |
 | Transparent March C- from random contents, every group, parallel and sequential passes, fault-free | passes, every word as found, the pin stream equal to the model's | passes on every memory type, every word of all 64 memories as found, the stream, STATUS, SIGNATURE and PREDICTION equal to the model's | `make test` (`transparent_marchc_parallel`, `transparent_marchc_sequential`) |
 | Fault primitives under transparent March C- on types A, B, C and F, one per memory | detected where the model says, every word outside the fault's cells as found | all nine primitives on each of the four types (36 faults, one per memory in a run) and 6 spare-cell faults, over three tests. Each result and both signatures equal the model's, and contents are as found outside the fault's cells | `make test` (`transparent_faults_1` to `_3`) |
 | Word corrupted before an element's first read (read-destructive cell in the prediction pass, retention across a pause) | caught by the signature alone | STATUS reads 'h0085 (done, fail, signature_fail) with no failing compare, in both cases | `make test` (`transparent_signature_only`) |
