@@ -1183,7 +1183,11 @@ test that the table lacks counts as long and starts early.
 
 The ``top`` build runs ``make`` on every core, so it has both cores whenever
 it runs alone. The unit builds compile one file at a time at ``nice`` 10 and
-take what the ``top`` build leaves of the core they share.
+take what the ``top`` build leaves of the core they share. The runner starts
+every command in a session of its own, and the kernel's autogroup scheduling
+weighs each session as one task against the others, so a nice value alone
+would rank a unit build only against its own children. The runner therefore
+lowers the session's autogroup (``/proc/self/autogroup``) to the same value.
 
 Every build compiles through ccache, with its cache in ``build/ccache``
 (``SIM_CACHE`` in the Makefile), which stays for the next run and for ``make
