@@ -193,8 +193,8 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``tap``                359    45.3% 0        0   +3,740.7  +23.3    +3,881.7  +16.0    6 min   1.2 GB 3d5886a pass
 ``apb_slave``          836    65.9% 0        0   +580.0    +30.2    +736.1    +11.1    5 min   1.2 GB 3d5886a pass
 ``scheduler``          12,409 43.2% 0        0   +421.4    +96.3    +823.9    +27.1    51 min  4.0 GB 9032418 pass
-``collar_g0_a``        16,146 52.6% 0        0   +459.3    +64.5    +680.1    +29.8    73 min  4.6 GB 79ba35c pass
-``compare_desc_g0_a``  3,141  46.0% 0        0   +654.5    +27.9    +781.7    +13.0    15 min  1.4 GB 79ba35c pass
+``collar_g0_a``        16,617 52.7% 0        0   +472.3    +64.4    +710.6    +21.6    37 min  5.1 GB 8a4fc91 pass
+``compare_desc_g0_a``  3,129  46.5% 0        0   +647.1    +41.6    +777.0    +16.6    7 min   1.8 GB 8a4fc91 pass
 ``analyzer_a``         7,653  40.7% 0        0   +525.9    +58.9    +773.6    +20.6    18 min  3.0 GB 2971602 pass
 ``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB 3d5886a pass
 ``flash_collar``       1,809  88.7% 0        0   +788.5    +27.1    +843.0    +14.8    9 min   4.1 GB 3d5886a pass
@@ -207,12 +207,16 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 
 Slacks are in ps. The RTL column names the last commit that had changed
 ``rtl/`` when the unit was laid out. The type A collar and its compare line
-were laid out again on the RTL with ECC runs (79ba35c), with one layout run
-on one core each, and the scheduler on its new ``ID`` constant (9032418).
+were laid out again on the RTL that evaluates the collar's idle logic only
+when it is used (8a4fc91), one after the other on two cores at a load
+average of 6 to 11, and the scheduler on its new ``ID`` constant (9032418).
+On the RTL with ECC runs (79ba35c) the collar had +459.3 ps of setup slack
+at WC and its compare line +654.5 ps. Both routed netlists of 8a4fc91 left
+reset with every control output known in ``make gate``.
 The type A analyser was laid out again on the RTL that evaluates its idle
 logic only when it has work (2971602), with two cores at a load average of
 6 to 8; on 806348f it had +289.1 ps of setup slack at WC in 67 minutes.
-The group 0 sequencer was laid out again on the same RTL, with two cores
+The group 0 sequencer was laid out again on the RTL with ECC runs (79ba35c), with two cores
 and 13.3 GB at its peak, after a first try had been stopped by the machine's
 out-of-memory killer at 12.8 GB beside other jobs. The flash BIST was laid out on the release RTL
 (4f7c193), whose flash units have not changed since. Every other row is of
