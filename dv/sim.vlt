@@ -130,3 +130,46 @@ inline -module "cmb_tb_tests" -task "transparent_march"
 inline -module "cmb_tb_tests" -task "transparent_unchanged"
 inline -module "cmb_tb_tests" -task "valid_user_program"
 `endif
+
+// The collar bench (dv/unit/collar/tb_collar_env.sv): the subroutines that
+// only its initial process calls, tasks with timing among them, kept whole
+// in each of the eight environments. The C++ went from 192 MB to 37 MB.
+// Their only event controls are the two edges of the clock, whose triggers
+// swap places but never fire in the same time step, so the processes run in
+// the same order. The subroutines that the always blocks call stay expanded.
+lint_off -rule IMPURE -file "*dv/unit/*"
+inline -module "tb_collar_env" -task "check_ecc_registers"
+inline -module "tb_collar_env" -task "check_register"
+inline -module "tb_collar_env" -task "distinct_words"
+inline -module "tb_collar_env" -task "drive_check"
+inline -module "tb_collar_env" -task "drive_idle"
+inline -module "tb_collar_env" -task "drive_op"
+inline -module "tb_collar_env" -task "ecc_backgrounds"
+inline -module "tb_collar_env" -task "ecc_case"
+inline -module "tb_collar_env" -task "ecc_counts"
+inline -module "tb_collar_env" -task "ecc_flips"
+inline -module "tb_collar_env" -task "ecc_graded"
+inline -module "tb_collar_env" -task "ecc_op"
+inline -module "tb_collar_env" -task "ecc_random"
+inline -module "tb_collar_env" -task "ecc_start"
+inline -module "tb_collar_env" -task "ecc_tests"
+inline -module "tb_collar_env" -task "end_pass"
+inline -module "tb_collar_env" -task "end_prediction"
+inline -module "tb_collar_env" -task "issue"
+inline -module "tb_collar_env" -task "ordinary_tests"
+inline -module "tb_collar_env" -task "program_op"
+inline -module "tb_collar_env" -task "random_flip"
+inline -module "tb_collar_env" -task "random_op"
+inline -module "tb_collar_env" -task "random_word"
+inline -module "tb_collar_env" -task "register_image"
+inline -module "tb_collar_env" -task "register_length"
+inline -module "tb_collar_env" -task "ring_scan"
+inline -module "tb_collar_env" -task "ring_select"
+inline -module "tb_collar_env" -task "ring_write"
+inline -module "tb_collar_env" -task "slice_bit"
+inline -module "tb_collar_env" -task "spec_type"
+inline -module "tb_collar_env" -task "start_run"
+inline -module "tb_collar_env" -task "transparent_random"
+inline -module "tb_collar_env" -task "transparent_run"
+inline -module "tb_collar_env" -task "transparent_tests"
+inline -module "tb_collar_env" -task "word_address"
