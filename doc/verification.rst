@@ -1280,6 +1280,15 @@ keeps coverage, assertions and random initial state.
   triggers are resumed in the same order. Run side by side with the old
   binary, ``ecc_marchc_backgrounds_1`` took 204 s against 205 s and
   ``diag_tap_drain`` 229 s against 233 s.
+* In the collar bench, the subroutines that only the initial process of
+  ``tb_collar_env`` calls, the timed drivers and ring scans among them, are
+  compiled once in each of the eight environments (``dv/sim.vlt``). The collar
+  build's C++ went from 192 MB to 37 MB and the build from 463 s to 85 s of
+  processor time, without ccache. The subroutines that the always blocks call
+  stay expanded, and the two clock-edge triggers, the only event controls of
+  these tasks, swap places but never fire in the same time step. The logs and
+  coverage files of the seven collar tests are the same as with the old
+  binary, and the tests took 106 s against 107 s.
 * The runtime library is compiled at ``-O2``, the sequencer and flash benches
   at ``-O1``, every build goes through one ccache folder, and the runner
   schedules by the cost table, as described above.
