@@ -386,6 +386,17 @@ flash_repair flash_bist, flash_collar, repair_ctrl,       36,631  0b2a41a ``flas
 flash_repair                                                              ``repair_autoload_fused``         pass                               44.2 s
 ============ ============================================ ======= ======= ================================= ====== ========== ========= ====== ========
 
+The collars and analysers that evaluate their idle logic only when it is
+used (the ``rtl/`` of commit 3068279) ran as netlists with the types of two
+rows and one test at a time, through ``make gate-top GATE_TYPES=... TESTS=...``
+in a fresh clone whose unit netlists were synthesized for the run, two jobs,
+seed 1. With the types of collars_g0, ``fault_free_marchc`` passed in 279.9 s
+(build 536 s, 801 s of processor time, 4.1 GB) and ``ecc_type_a_slices`` in
+269.3 s. With the types of group0, ``parallel_group0_faults`` passed in
+181.5 s (build 583 s, 847 s, 3.8 GB). The collars_g23 and groups23 rows,
+which hold the collars of groups 2 and 3 and the type D analyser, and the
+other tests of collars_g0 and group0 have not run on this RTL.
+
 The transparent datapath and the CRC signature made the collars much
 larger, and ECC runs added to them again. The collars_g0 row held 100,648
 cell instances on the release RTL, 160,072 on c7eb35e and 182,768 on
