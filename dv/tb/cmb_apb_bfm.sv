@@ -101,9 +101,6 @@ module cmb_apb_bfm (
 
   // Requests. Verilator inlines a task at every call site, so the public
   // tasks only post a request and wait, and one process runs the transfers.
-  // Both sides block on an event control and test the condition again. A
-  // process in a wait statement is resumed at every step of the eval loop,
-  // and a wait on the local ticket gave every inlined copy a trigger of its own.
   typedef struct {
     bit          setup;
     bit          write_op;
@@ -128,14 +125,14 @@ module cmb_apb_bfm (
     requests.push_back(request);
     posted++;
     ticket = posted;
-    while (served != ticket) @(served);
+    wait (served == ticket);
     rdata = result_data;
     err = result_error;
   endtask
 
   always begin
     request_t request;
-    while (posted == served) @(posted);
+    wait (posted != served);
     request = requests.pop_front();
     if (request.pair)
       transfer_pair(request.addr, request.data, request.second_addr, request.second_data,

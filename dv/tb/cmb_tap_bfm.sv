@@ -60,7 +60,7 @@ module cmb_tap_bfm (
         #(half_period_ps) tck = 1'b1;
         #(half_period_ps) tck = 1'b0;
       end else begin
-        @(running or bitbang_mode);
+        wait (running && !bitbang_mode);
       end
     end
   end
@@ -368,9 +368,6 @@ module cmb_tap_bfm (
 
   // Requests. Verilator inlines a task at every call site, so the public
   // tasks only post a request and wait, and one process runs the scans.
-  // Both sides block on an event control and test the condition again. A
-  // process in a wait statement is resumed at every step of the eval loop,
-  // and a wait on the local ticket gave every inlined copy a trigger of its own.
   typedef enum int {
     REQ_TRST_RESET,
     REQ_TMS_RESET,
@@ -414,7 +411,7 @@ module cmb_tap_bfm (
     requests.push_back(request);
     posted++;
     ticket = posted;
-    while (served != ticket) @(served);
+    wait (served == ticket);
   endtask
 
   function automatic request_t make(request_kind_e kind);
@@ -426,7 +423,7 @@ module cmb_tap_bfm (
   always begin
     request_t request;
     logic [31:0] word;
-    while (posted == served) @(posted);
+    wait (posted != served);
     request = requests.pop_front();
     case (request.kind)
       REQ_TRST_RESET: do_trst_reset();

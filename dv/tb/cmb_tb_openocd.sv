@@ -14,7 +14,7 @@ module cmb_tb_openocd;
     bit failed = 0;
 
     if (!$test$plusargs("openocd")) wait (0);
-    while (!cmb_tb_top.reset_done) @(cmb_tb_top.reset_done);
+    wait (cmb_tb_top.reset_done);
     void'($value$plusargs("openocd_cfg=%s", config_path));
     cmb_tb_top.u_tap.bitbang_session(config_path, SOCKET_TIMEOUT_MS, exit_status, result_line);
     $display("openocd exit status %0d, result \"%s\"", exit_status, result_line);

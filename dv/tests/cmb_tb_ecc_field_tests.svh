@@ -95,7 +95,7 @@
 
   initial begin
     forever begin
-      while (ring_tries_requested == ring_tries_served) @(ring_tries_requested);
+      wait (ring_tries_requested != ring_tries_served);
       ring_try_now();
       ring_tries_served++;
     end
@@ -109,7 +109,7 @@
     ring_try_write = write;
     ring_try_wdata = wdata;
     ring_tries_requested++;
-    while (ring_tries_served != ring_tries_requested) @(ring_tries_served);
+    wait (ring_tries_served == ring_tries_requested);
     refused = ring_try_refused;
     error_flag = ring_try_error;
     rdata = ring_try_rdata;
@@ -555,7 +555,7 @@
 
   initial begin
     forever begin
-      while (ecc_field_tests_requested == ecc_field_tests_served) @(ecc_field_tests_requested);
+      wait (ecc_field_tests_requested != ecc_field_tests_served);
       case (ecc_field_test_code)
         0: test_ecc_field_stall_log();
         1: test_ecc_field_repair();
@@ -570,7 +570,7 @@
   task automatic ecc_field_test(int code);
     ecc_field_test_code = code;
     ecc_field_tests_requested++;
-    while (ecc_field_tests_served != ecc_field_tests_requested) @(ecc_field_tests_served);
+    wait (ecc_field_tests_served == ecc_field_tests_requested);
   endtask
 
   `CMB_LISTED_TEST("ecc_field_stall_log", ecc_field_test(0))

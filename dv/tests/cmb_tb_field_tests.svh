@@ -131,7 +131,7 @@
 
   initial begin
     forever begin
-      while (field_runs_requested == field_runs_served) @(field_runs_requested);
+      wait (field_runs_requested != field_runs_served);
       field_run_now(field_extra, field_expect_fail, field_rerun);
       field_runs_served++;
     end
@@ -142,7 +142,7 @@
     field_expect_fail = expect_fail;
     field_rerun = rerun;
     field_runs_requested++;
-    while (field_runs_served != field_runs_requested) @(field_runs_served);
+    wait (field_runs_served == field_runs_requested);
   endtask
 
   // Every collar passed, except those named
@@ -449,7 +449,7 @@
 
   initial begin
     forever begin
-      while (field_tests_requested == field_tests_served) @(field_tests_requested);
+      wait (field_tests_requested != field_tests_served);
       repair.power_on();
       case (field_test_code)
         0: test_field_flow();
@@ -463,7 +463,7 @@
   task automatic field_test(int code);
     field_test_code = code;
     field_tests_requested++;
-    while (field_tests_served != field_tests_requested) @(field_tests_served);
+    wait (field_tests_served == field_tests_requested);
   endtask
 
   `CMB_LISTED_TEST("field_flow", field_test(0))

@@ -262,7 +262,7 @@
 
   initial begin
     forever begin
-      while (jobs_requested == jobs_served) @(jobs_requested);
+      wait (jobs_requested != jobs_served);
       case (job_kind)
         JOB_RUN: repair_run_now(job_cfg, job_extra, job_plan, job_status);
         JOB_CHECK: check_run_now(job_plan, job_extra, job_status);
@@ -280,7 +280,7 @@
   task automatic run_job(int kind);
     job_kind = kind;
     jobs_requested++;
-    while (jobs_served != jobs_requested) @(jobs_served);
+    wait (jobs_served == jobs_requested);
   endtask
 
   task automatic repair_run(run_config cfg, bit [31:0] extra, output run_plan plan);
@@ -707,7 +707,7 @@
     // fuse_ack that stays high after a complete frame still loads it
     cmb_tb_top.u_fuse.preload(build_frame(fused));
     command(CMD_LOAD);
-    while (cmb_tb_top.fuse_shift !== 1'b1) @(cmb_tb_top.fuse_shift);
+    wait (cmb_tb_top.fuse_shift === 1'b1);
     cmb_tb_top.u_fuse.ack_stuck_high = 1;
     wait_repair_idle(20000, status);
     void'(repair.load_frame(build_frame(fused)));
@@ -732,7 +732,7 @@
     write_reg(REPAIR_TIMEOUT, 32'h00FF_FFFF);
     resource_write(0, bundle(2'b01, 3, 0, 2'b00, 0, 0));
     command(CMD_STORE);
-    while (cmb_tb_top.fuse_shift !== 1'b1) @(cmb_tb_top.fuse_shift);
+    wait (cmb_tb_top.fuse_shift === 1'b1);
     cmb_tb_top.wait_cycles(500);
     cmb_tb_top.power_on_reset();
     repair.power_on();
@@ -743,7 +743,7 @@
 
     // por_n in mid-LOAD
     command(CMD_LOAD);
-    while (cmb_tb_top.fuse_shift !== 1'b1) @(cmb_tb_top.fuse_shift);
+    wait (cmb_tb_top.fuse_shift === 1'b1);
     cmb_tb_top.wait_cycles(300);
     cmb_tb_top.power_on_reset();
     repair.power_on();
@@ -864,7 +864,7 @@
     foreach (image_registers[r]) image_registers[r] = random_bundle(r);
     cmb_tb_top.u_fuse.preload(build_frame(image_registers));
     command(CMD_LOAD);
-    while (cmb_tb_top.fuse_shift !== 1'b1) @(cmb_tb_top.fuse_shift);
+    wait (cmb_tb_top.fuse_shift === 1'b1);
     cmb_tb_top.wait_cycles(200);
     cmb_tb_top.warm_reset(30);
     first_cycle_accesses("rst_n in mid-LOAD", REPAIR_MASK, 32'h00FF_FFFF);
@@ -879,7 +879,7 @@
     foreach (image_registers[r]) image_registers[r] = random_bundle(r);
     cmb_tb_top.u_fuse.preload(build_frame(image_registers));
     command(CMD_LOAD);
-    while (cmb_tb_top.fuse_shift !== 1'b1) @(cmb_tb_top.fuse_shift);
+    wait (cmb_tb_top.fuse_shift === 1'b1);
     cmb_tb_top.wait_cycles(200);
     accesses_after_trst("trst_n in mid-LOAD", REPAIR_STATUS, apb_data, tap_data);
     check("APB access after trst_n in mid-LOAD, data", apb_data, 32'h0000_0103);
@@ -892,7 +892,7 @@
 
     // por_n in mid-LOAD drops the transfer and the loaded flag
     command(CMD_LOAD);
-    while (cmb_tb_top.fuse_shift !== 1'b1) @(cmb_tb_top.fuse_shift);
+    wait (cmb_tb_top.fuse_shift === 1'b1);
     cmb_tb_top.wait_cycles(300);
     por_alone();
     first_cycle_accesses("por_n in mid-LOAD", REPAIR_STATUS, 32'h0);

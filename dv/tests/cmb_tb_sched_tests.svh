@@ -364,7 +364,7 @@
 
   initial begin
     forever begin
-      while (sched_requested == sched_served) @(sched_requested);
+      wait (sched_requested != sched_served);
       sched_execute_now(sched_request);
       sched_served++;
     end
@@ -373,7 +373,7 @@
   task automatic sched_execute(sched_case c);
     sched_request = c;
     sched_requested++;
-    while (sched_served != sched_requested) @(sched_served);
+    wait (sched_served == sched_requested);
   endtask
 
   function automatic void sched_report();
@@ -673,7 +673,7 @@
       fork
         cmb_tb_top.u_tap.dr_scan(49, cmb_tb_top.u_tap.reg_access_word(1, addr, value_tap), first);
         begin
-          while (longint'(cmb_tb_pkg::cycle) != target) @(cmb_tb_pkg::cycle);
+          wait (longint'(cmb_tb_pkg::cycle) == target);
           if (apb_read) cmb_tb_top.u_apb.read(addr, apb_data, apb_error);
           else cmb_tb_top.u_apb.write(addr, value_apb, apb_error);
           apb_took = longint'(cmb_tb_pkg::cycle) - target;
@@ -745,7 +745,7 @@
     // APB perform cycle, on irq
     cmb_tb_top.u_power.irq_rise = -1;
     x = longint'(cmb_tb_pkg::cycle) + 2;
-    while (longint'(cmb_tb_pkg::cycle) != x) @(cmb_tb_pkg::cycle);
+    wait (longint'(cmb_tb_pkg::cycle) == x);
     cmb_tb_top.u_apb.write(IRQ_ENABLE, 32'h1, error);
     same_apb_took = longint'(cmb_tb_pkg::cycle) - x;
     wait_irq_rise("APB measurement", irq_at);

@@ -94,9 +94,6 @@ module cmb_tb_tests;
   // Every register access is made by one process, and the run and check
   // steps likewise. Verilator expands a task at each call site, and calling
   // the drivers from every helper made the model grow past what it builds.
-  // The servers and their callers block on an event control, because a
-  // process in a wait statement is resumed at every step of every time slot
-  // in Verilator. The servers of the included test files do the same.
   bit request_write;
   bit [15:0] request_addr;
   bit [31:0] request_wdata;
@@ -109,7 +106,7 @@ module cmb_tb_tests;
     forever begin
       logic [31:0] data;
       bit err;
-      while (accesses_requested == accesses_served) @(accesses_requested);
+      wait (accesses_requested != accesses_served);
       data = '0;
       if (use_apb) begin
         if (request_write) cmb_tb_top.u_apb.write(request_addr, request_wdata, err);
@@ -129,7 +126,7 @@ module cmb_tb_tests;
     request_addr = addr;
     request_wdata = wdata;
     accesses_requested++;
-    while (accesses_served != accesses_requested) @(accesses_served);
+    wait (accesses_served == accesses_requested);
     rdata = reply_rdata;
     error = reply_error;
   endtask
@@ -374,7 +371,7 @@ module cmb_tb_tests;
 
   initial begin
     forever begin
-      while (checks_requested == checks_served) @(checks_requested);
+      wait (checks_requested != checks_served);
       check_group_now(check_plan, check_log_request);
       checks_served++;
     end
@@ -384,7 +381,7 @@ module cmb_tb_tests;
     check_plan = plan;
     check_log_request = check_log;
     checks_requested++;
-    while (checks_served != checks_requested) @(checks_served);
+    wait (checks_served == checks_requested);
   endtask
 
   // Configures, seeds, runs and checks a set of groups
@@ -424,7 +421,7 @@ module cmb_tb_tests;
 
   initial begin
     forever begin
-      while (runs_requested == runs_served) @(runs_requested);
+      wait (runs_requested != runs_served);
       run_groups_now(run_cfgs, run_seed, run_expect_fail, run_plans);
       runs_served++;
     end
@@ -436,7 +433,7 @@ module cmb_tb_tests;
     run_seed = seed_signature;
     run_expect_fail = expect_fail;
     runs_requested++;
-    while (runs_served != runs_requested) @(runs_served);
+    wait (runs_served == runs_requested);
     plans = run_plans;
   endtask
 
@@ -1119,7 +1116,7 @@ module cmb_tb_tests;
       listed_tests.push_back(NAME); \
       while (!test_named) @(test_named); \
       if (test_name == NAME) begin \
-        while (!listed_go) @(listed_go); \
+        wait (listed_go); \
         CALL; \
         listed_done = 1; \
       end \
@@ -1171,7 +1168,7 @@ module cmb_tb_tests;
     void'($urandom(seed));
     // Every register access of the test through the TAP instead of APB
     if ($test$plusargs("tap")) use_apb = 0;
-    while (!cmb_tb_top.reset_done) @(cmb_tb_top.reset_done);
+    wait (cmb_tb_top.reset_done);
     $display("test %s, seed %0d", test_name, seed);
     case (test_name)
       "ref_model_check": test_ref_model_check();
@@ -1199,7 +1196,7 @@ module cmb_tb_tests;
         foreach (listed_tests[k]) if (listed_tests[k] == test_name) found = 1;
         if (found) begin
           listed_go = 1;
-          while (!listed_done) @(listed_done);
+          wait (listed_done);
         end else begin
           fail_case("test name", "a listed test", test_name);
         end

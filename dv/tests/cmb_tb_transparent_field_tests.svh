@@ -667,7 +667,7 @@
 
   initial begin
     forever begin
-      while (transparent_requested == transparent_served) @(transparent_requested);
+      wait (transparent_requested != transparent_served);
       case (transparent_test_code)
         0: test_transparent_faults();
         1: test_transparent_signature_only();
@@ -682,7 +682,7 @@
   task automatic transparent_test(int code);
     transparent_test_code = code;
     transparent_requested++;
-    while (transparent_served != transparent_requested) @(transparent_served);
+    wait (transparent_served == transparent_requested);
   endtask
 
   `CMB_LISTED_TEST("transparent_faults", transparent_test(0))
