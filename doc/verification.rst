@@ -1334,6 +1334,18 @@ keeps coverage, assertions and random initial state.
   schedules by the cost table, as described above.
 * The mutant runner reuses the test run's cache and starts its longest rows
   first (see `Mutants`_).
+* The bound checkers of the sequencer, the ring master, the datalog, the
+  syndrome table and the analyser checked their multi-cycle sequences
+  (``|-> ##2``, ``|=> ... ##1 ...``, ``|-> ##[1:30]``) as state machines
+  that called into the runtime at every edge of every instance. Each now
+  keeps its earlier cycles in a register of sampled values, and its property
+  looks at one cycle, with the same failing cycles and cover counts. The
+  testbench top takes each memory's repair-pin offset from a localparam
+  instead of a function call at every edge. Their share was not measured
+  apart from the RTL changes. A version that also made the BFMs block on
+  event controls instead of wait statements moved each handoff one step of
+  the evaluation later, so ``sched_admit_all`` drew other weights, and it
+  was put back. The CI run of commit 472d4c1 below still had that version.
 * The redundancy analysers (``rtl/repair``) evaluate their encode tree only
   for a failing word of an analysed pass, their decision stage only for a
   word that they analyse, and the walk's cover check and pick only while
