@@ -1386,6 +1386,30 @@ coverage counts of 27 of 30 tests differed.
 Measured runs
 ^^^^^^^^^^^^^
 
+``.ci/run`` of commit 472d4c1, with the collar and analyser RTL and the
+testbench changes above, passed in a fresh clone with an empty HOME on two
+cores (``taskset -c 4,5``) in 75 min 54 s. The other six cores ran two
+layouts, gate-level top-level tests, unit syntheses and other simulations at
+a load average of 5 to 11, and the processes of other work that were pinned to
+cores 4 and 5 ran at nice 19 in their autogroups. The stages' processor times
+are higher than on a quiet machine: the same lint, elab and formal stage took
+291 s of processor time on commit cfcf2be when the machine was idle, against
+465 s here, so the wall times are an upper bound. The collar bench change
+(85 s instead of about 460 s of build) and the coverage exclusion of the data
+generator's constant function came after this run, and the BFMs' wait
+statements were put back after it.
+
+========================= ========= ============= ==================================
+Stage                     Wall      Processor     Note
+========================= ========= ============= ==================================
+lint, elab and formal     550 s     465 s         all eleven proof tasks pass
+``make test COVERAGE=1``  3,108 s   6,013 s       builds 2,533 s, tests 3,446 s,
+                                                  327 passed, 100 of 746
+                                                  compilations from ccache
+``make mutants``          872 s     1,724 s       70 rows pass, 622 of 1,228
+                                                  compilations from ccache
+========================= ========= ============= ==================================
+
 ``.ci/run`` of commit 833fc3c in a fresh clone with an empty HOME, limited
 to cores 2 to 7 with ``taskset``, passed in 65 min 13 s. The machine's other
 two cores ran the same commit's two-core run, and other builds and tests ran

@@ -179,25 +179,29 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On the RTL with ECC runs (commit d48c17e) the five builds whose units changed passed all twelve of their tests, `transparent_marchc_sequential`, `ecc_type_a_slices`, `ecc_group0_sequential` and `ecc_single_bit` among them, so every unit type has run as a netlist of that RTL except the flash and repair units, which are unchanged since. The largest build (group 0, 214,284 cell instances) built in 433 s and peaked at 3.7 GB. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since. After the collars and analysers came to evaluate their idle logic only when it is used, the group 0 collars passed `fault_free_marchc` and `ecc_type_a_slices` as netlists, and the group 0 build with the type A and B analysers and compare lines passed `parallel_group0_faults`. The collars of groups 2 and 3 and the type D analyser have not run as netlists of that RTL | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
-| RTL line and branch coverage, 44 exclusions | 90% of each, every cover point hit | 99.7% of lines (3,434 of 3,446), 99.1% of branches (1,293 of 1,305) and all 46 cover points, over 327 tests, in the CI run of commit 833fc3c | `make test COVERAGE=1` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 70 rows: 57 killed, 12 proved equivalent, 1 waived. In the CI run of commit 833fc3c all 70 rows passed `make mutants` against that run's test results | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 833fc3c passed in 65 min 13 s on six pinned cores of a machine loaded by other runs (load average about 14): lint and proofs 283 s, `make test COVERAGE=1` 2,960 s with 327 passed, `make mutants` 661 s with all 70 rows passing. On two pinned cores the same commit passed in 108 min 55 s (lint and proofs 164 s, `make test COVERAGE=1` 5,375 s and 9,082 s of processor time, `make mutants` 990 s), but another two-core run shared those cores for about an hour of its test stage (see the known issues). Commit 3adbff3, before the testbench and runner changes, took 105 min 2 s on two pinned cores | `.ci/run` |
+| RTL line and branch coverage, 45 exclusions | 90% of each, every cover point hit | 99.7% of lines (3,548 of 3,560), 99.1% of branches (1,304 of 1,316) and all 46 cover points, over the 327 tests of the CI run of commit 472d4c1. That run's own report, with 44 exclusions, gave 99.4% and 98.9%, because the data generator's new constant function was not yet excluded like the others | `make test COVERAGE=1` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 70 rows: 57 killed, 12 proved equivalent, 1 waived. In the CI run of commit 472d4c1 all 70 rows passed `make mutants` against that run's test results | `make mutants` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 472d4c1 passed in 75 min 54 s on two pinned cores (`taskset -c 4,5`) while the machine's other six cores ran layouts and other simulations (load average 5 to 11): lint and proofs 550 s, `make test COVERAGE=1` 3,108 s with 6,013 s of processor time and 327 passed, `make mutants` 872 s with 1,724 s of processor time and all 70 rows passing. The busy machine inflated processor times (the lint and proof stage took 465 s against 291 s on the idle machine), so these are upper bounds. Commit 833fc3c took 108 min 55 s on two cores that another run shared, and commit 3adbff3 105 min 2 s | `.ci/run` |
 
 ## Known issues
 
-- **CI time on two cores** (missed target). The goal is `.ci/run` in at
-  most 60 minutes on two pinned cores. The testbench and runner changes of
-  commit 833fc3c cut the cost of the memory models' fault engine, a hundred idle test
-  processes and the runtime library's assertion control, and the build and
-  mutant stages share one compiler cache. Later commits cut the sequencer
-  and flash unit benches' own cost (about 890 s of processor time), and no
-  CI run has measured them yet. Most of a top-level test is now the
-  evaluation of the RTL itself (about three quarters, see
-  `doc/verification.rst`), which no testbench change reaches. The two-core
-  run of commit 833fc3c passed in 108 min 55 s, but another two-core run
-  was pinned to the same cores for about an hour of its test stage, so it
-  is no fair figure. Its stages took 11,334 s of processor time in all,
-  which on two free cores would be about 95 minutes.
+- **CI time on two cores** (missed target). The goal is `.ci/run` in at most
+  60 minutes on two pinned cores. Commit 472d4c1 passed in 75 min 54 s on
+  two pinned cores while the machine's other six cores were busy, which
+  inflated its processor times by up to about 1.6 times. That is the best
+  figure of two attempts. The first (commit 833fc3c) cut the testbench's
+  fault engine, idle test processes and the runtime library's assertion
+  control. The second made the collars and analysers evaluate their idle
+  logic only when it is used, moved the bound checkers' multi-cycle
+  sequences into registers and compiled the test module's functions once.
+  The BFMs of that run also blocked on event controls, which changed the
+  random weights of `sched_admit_all`, and they were put back after it.
+  The tests now take about half their earlier processor time (3,446 s,
+  against 7,104 s in the six-core run of commit 833fc3c). Most of what
+  remains is builds (2,533 s, the `top` build 1,044 s of it), the lint and
+  proof stage and the mutant builds. The collar bench change after that
+  run cuts its build from about 460 s to 85 s of processor time, and no
+  two-core run has measured it yet.
 - **Ternary CAM** (feature not yet built). The ternary CAM of release 1.3
   (memory type H as collars 16 and 17 of group 2, search elements and the
   TCAM sequence as program 3) is specified in `doc/interface.rst`, where every
