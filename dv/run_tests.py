@@ -146,26 +146,25 @@ def tail(text, count=TAIL_LINES):
     return "\n".join(text.splitlines()[-count:])
 
 
-def lower_priority(niceness):
-    """Lower the calling process, and its scheduling group, by niceness.
-
-    Each command runs in a session of its own, which the kernel's autogroup
-    scheduling shares out as one task against the other sessions, so a nice
-    value alone would only rank it against its own children.
-    """
-    os.nice(niceness)
-    try:
-        Path("/proc/self/autogroup").write_text(f"{niceness}\n")
-    except OSError:
-        pass
-
-
 def run_logged(command, log_path, timeout=None, env=None, cwd=REPO, niceness=0):
     """Run command in its own process group, writing its output to log_path.
 
     Return (exit status or None on time-out, output, processor seconds). The
     processor time is that of the command and every child it waited for.
     """
+    # Each command runs in a session of its own, which the kernel's autogroup
+    # scheduling weighs as one task against the other sessions, so a nice
+    # value alone would only rank the command against its own children. The
+    # session's autogroup is lowered too, by the command's own shell, because
+    # a preexec_fn is not safe in this threaded runner.
+    if niceness:
+        command = [
+            "sh",
+            "-c",
+            'echo "$0" 2> /dev/null > /proc/self/autogroup; exec nice -n "$0" "$@"',
+            str(niceness),
+            *command,
+        ]
     timed_out = threading.Event()
 
     def kill(process):
@@ -187,7 +186,6 @@ def run_logged(command, log_path, timeout=None, env=None, cwd=REPO, niceness=0):
             cwd=cwd,
             env=env,
             start_new_session=True,
-            preexec_fn=(lambda: lower_priority(niceness)) if niceness else None,
         )
         timer = threading.Timer(timeout, kill, [process]) if timeout else None
         if timer:
