@@ -6,12 +6,16 @@
 
 /* verilator lint_off UNUSEDPARAM */
 
-localparam integer CMB_INSTANCES = 64;
+localparam integer CMB_INSTANCES = 66;
 localparam integer CMB_GROUPS = 4;
 localparam integer CMB_COLLARS = 16;
-localparam integer CMB_TYPES = 7;
+localparam integer CMB_COLLARS_MAX = 18;
+localparam integer CMB_COLLAR_W = 5;
+localparam integer CMB_TYPES = 8;
 localparam integer CMB_REPAIRABLE = 24;
 localparam integer CMB_FLASH_BANKS = 2;
+localparam integer CMB_TCAMS = 2;
+localparam integer CMB_WEIGHTS = CMB_INSTANCES + CMB_FLASH_BANKS;
 
 localparam integer CMB_TYPE_A = 0;
 localparam integer CMB_TYPE_B = 1;
@@ -20,6 +24,11 @@ localparam integer CMB_TYPE_D = 3;
 localparam integer CMB_TYPE_E = 4;
 localparam integer CMB_TYPE_F = 5;
 localparam integer CMB_TYPE_G = 6;
+localparam integer CMB_TYPE_H = 7;
+
+// Group 2 holds the two TCAMs above its 16 SRAMs
+localparam integer CMB_TCAM_GROUP = 2;
+localparam integer CMB_SRAMS = CMB_GROUPS * CMB_COLLARS;
 
 // Test bus coordinate widths, the widest shape of any type
 localparam integer CMB_BANK_W = 2;
@@ -28,6 +37,8 @@ localparam integer CMB_COL_W = 3;
 localparam integer CMB_WORD_W = 144;
 localparam integer CMB_LADDR_W = 16;
 localparam integer CMB_REPAIR_W = 42;
+localparam integer CMB_KEY_W = 32;
+localparam integer CMB_INDEX_W = 8;
 
 // Scrambling source fields
 localparam integer CMB_SRC_COL = 0;
@@ -40,18 +51,44 @@ localparam integer CMB_INV_NONE = 0;
 localparam integer CMB_INV_ROW = 1;
 localparam integer CMB_INV_PCOL = 2;
 
-// Instance to group, collar and type
+// Collars of a group
+function integer cmb_group_collars;
+  input integer group;
+  begin
+    cmb_group_collars = (group == CMB_TCAM_GROUP) ? CMB_COLLARS_MAX : CMB_COLLARS;
+  end
+endfunction
+
+// Bus position to group, collar and weight number. Positions 0 to 63 are the
+// SRAMs, 64 and 65 the TCAMs, whose weight numbers 66 and 67 follow the flash
+// banks.
 function integer cmb_inst_group;
   input integer inst;
   begin
-    cmb_inst_group = inst / CMB_COLLARS;
+    cmb_inst_group = (inst < CMB_SRAMS) ? inst / CMB_COLLARS : CMB_TCAM_GROUP;
   end
 endfunction
 
 function integer cmb_inst_collar;
   input integer inst;
   begin
-    cmb_inst_collar = inst % CMB_COLLARS;
+    cmb_inst_collar = (inst < CMB_SRAMS) ? inst % CMB_COLLARS : CMB_COLLARS + inst - CMB_SRAMS;
+  end
+endfunction
+
+function integer cmb_inst_position;
+  input integer group;
+  input integer collar;
+  begin
+    cmb_inst_position = (collar < CMB_COLLARS) ? group * CMB_COLLARS + collar
+        : CMB_SRAMS + collar - CMB_COLLARS;
+  end
+endfunction
+
+function integer cmb_inst_weight;
+  input integer inst;
+  begin
+    cmb_inst_weight = (inst < CMB_SRAMS) ? inst : inst + CMB_FLASH_BANKS;
   end
 endfunction
 
@@ -61,14 +98,15 @@ function integer cmb_collar_type;
   begin
     case (group)
       0, 1:    cmb_collar_type = (collar < 4) ? CMB_TYPE_A : (collar < 8) ? CMB_TYPE_B : CMB_TYPE_C;
-      2:       cmb_collar_type = (collar < 8) ? CMB_TYPE_D : CMB_TYPE_E;
+      2:       cmb_collar_type = (collar < 8) ? CMB_TYPE_D : (collar < 16) ? CMB_TYPE_E : CMB_TYPE_H;
       default: cmb_collar_type = (collar < 4) ? CMB_TYPE_F : (collar < 8) ? CMB_TYPE_E : CMB_TYPE_G;
     endcase
   end
 endfunction
 
-// Memory type of every collar of a group, three bits a collar
-function [CMB_COLLARS*3-1:0] cmb_collar_type_table;
+// Memory type of every collar of a group, three bits a collar, 0 above the
+// group's own collars
+function [CMB_COLLARS_MAX*3-1:0] cmb_collar_type_table;
   input integer group;
   integer slot;
   // verilator lint_off UNUSEDSIGNAL
@@ -76,8 +114,8 @@ function [CMB_COLLARS*3-1:0] cmb_collar_type_table;
   integer mem_type;
   // verilator lint_on UNUSEDSIGNAL
   begin
-    cmb_collar_type_table = {CMB_COLLARS * 3{1'b0}};
-    for (slot = 0; slot < CMB_COLLARS; slot = slot + 1) begin
+    cmb_collar_type_table = {CMB_COLLARS_MAX * 3{1'b0}};
+    for (slot = 0; slot < cmb_group_collars(group); slot = slot + 1) begin
       mem_type = cmb_collar_type(group, slot);
       cmb_collar_type_table[slot*3+:3] = mem_type[2:0];
     end
@@ -113,6 +151,7 @@ function integer cmb_type_row_bits;
       CMB_TYPE_D: cmb_type_row_bits = 10;
       CMB_TYPE_E: cmb_type_row_bits = 8;
       CMB_TYPE_F: cmb_type_row_bits = 9;
+      CMB_TYPE_H: cmb_type_row_bits = 8;
       default:    cmb_type_row_bits = 8;
     endcase
   end
@@ -128,6 +167,7 @@ function integer cmb_type_col_bits;
       CMB_TYPE_D: cmb_type_col_bits = 2;
       CMB_TYPE_E: cmb_type_col_bits = 3;
       CMB_TYPE_F: cmb_type_col_bits = 1;
+      CMB_TYPE_H: cmb_type_col_bits = 0;
       default:    cmb_type_col_bits = 1;
     endcase
   end
@@ -151,6 +191,7 @@ function integer cmb_type_width;
       CMB_TYPE_D: cmb_type_width = 72;
       CMB_TYPE_E: cmb_type_width = 64;
       CMB_TYPE_F: cmb_type_width = 128;
+      CMB_TYPE_H: cmb_type_width = 65;
       default:    cmb_type_width = 32;
     endcase
   end
@@ -166,7 +207,16 @@ endfunction
 function integer cmb_type_bit_mask;
   input integer mem_type;
   begin
-    cmb_type_bit_mask = (mem_type == CMB_TYPE_C || mem_type == CMB_TYPE_F) ? 0 : 1;
+    cmb_type_bit_mask = (mem_type == CMB_TYPE_C || mem_type == CMB_TYPE_F
+        || mem_type == CMB_TYPE_H) ? 0 : 1;
+  end
+endfunction
+
+// Types with a search port
+function integer cmb_type_search;
+  input integer mem_type;
+  begin
+    cmb_type_search = (mem_type == CMB_TYPE_H) ? 1 : 0;
   end
 endfunction
 
@@ -207,6 +257,7 @@ function integer cmb_type_in_stages;
       CMB_TYPE_B: cmb_type_in_stages = 1;
       CMB_TYPE_D: cmb_type_in_stages = 1;
       CMB_TYPE_F: cmb_type_in_stages = 3;
+      CMB_TYPE_H: cmb_type_in_stages = 1;
       default:    cmb_type_in_stages = 0;
     endcase
   end
@@ -220,6 +271,7 @@ function integer cmb_type_out_stages;
       CMB_TYPE_B: cmb_type_out_stages = 1;
       CMB_TYPE_E: cmb_type_out_stages = 1;
       CMB_TYPE_F: cmb_type_out_stages = 2;
+      CMB_TYPE_H: cmb_type_out_stages = 1;
       default:    cmb_type_out_stages = 0;
     endcase
   end
@@ -236,6 +288,7 @@ function integer cmb_type_pcol_bits;
       CMB_TYPE_D: cmb_type_pcol_bits = 9;
       CMB_TYPE_E: cmb_type_pcol_bits = 9;
       CMB_TYPE_F: cmb_type_pcol_bits = 8;
+      CMB_TYPE_H: cmb_type_pcol_bits = 7;
       default:    cmb_type_pcol_bits = 6;
     endcase
   end
@@ -259,7 +312,7 @@ function integer cmb_group_has_type;
   integer collar;
   begin
     cmb_group_has_type = 0;
-    for (collar = 0; collar < CMB_COLLARS; collar = collar + 1) begin
+    for (collar = 0; collar < cmb_group_collars(group); collar = collar + 1) begin
       if (cmb_collar_type(group, collar) == mem_type) cmb_group_has_type = 1;
     end
   end
@@ -272,7 +325,7 @@ function integer cmb_group_max_latency;
   integer stages;
   begin
     cmb_group_max_latency = 0;
-    for (collar = 0; collar < CMB_COLLARS; collar = collar + 1) begin
+    for (collar = 0; collar < cmb_group_collars(group); collar = collar + 1) begin
       stages = cmb_type_in_stages(cmb_collar_type(group, collar))
           + cmb_type_out_stages(cmb_collar_type(group, collar));
       if (stages > cmb_group_max_latency) cmb_group_max_latency = stages;
@@ -323,6 +376,9 @@ function integer cmb_scr_src;
         if (k == 0) cmb_scr_src = CMB_SRC_COL * 16 + 0;
         else if (k < 10) cmb_scr_src = CMB_SRC_ROW * 16 + (k - 1);
       end
+      CMB_TYPE_H: begin
+        if (k < 8) cmb_scr_src = CMB_SRC_ROW * 16 + k;
+      end
       default: begin
         if (k < 8) cmb_scr_src = CMB_SRC_ROW * 16 + k;
         else if (k == 8) cmb_scr_src = CMB_SRC_COL * 16 + 0;
@@ -364,6 +420,15 @@ function integer cmb_scr_ilv_mirror;
   begin
     cmb_scr_ilv_mirror = (mem_type == CMB_TYPE_A || mem_type == CMB_TYPE_D
         || mem_type == CMB_TYPE_F) ? 1 : 0;
+  end
+endfunction
+
+// Paired interleave: value bit k on bit line 2k, care bit k on 2k + 1, valid
+// on the last bit line
+function integer cmb_scr_ilv_paired;
+  input integer mem_type;
+  begin
+    cmb_scr_ilv_paired = (mem_type == CMB_TYPE_H) ? 1 : 0;
   end
 endfunction
 
@@ -436,6 +501,18 @@ function integer cmb_mask_offset;
   end
 endfunction
 
+// TCAM index 0 or 1 on the search buses, or -1 for an SRAM
+function integer cmb_search_index;
+  input integer inst;
+  integer index;
+  begin
+    cmb_search_index = 0;
+    for (index = 0; index < inst; index = index + 1)
+      if (cmb_type_search(cmb_inst_type(index)) != 0) cmb_search_index = cmb_search_index + 1;
+    if (cmb_type_search(cmb_inst_type(inst)) == 0) cmb_search_index = -1;
+  end
+endfunction
+
 // Repair index 0 to 23, or -1 for a memory without spares
 function integer cmb_repair_index;
   input integer inst;
@@ -456,9 +533,11 @@ function integer cmb_repair_offset;
   end
 endfunction
 
-localparam integer CMB_ADDR_BUS_W = 700;
+localparam integer CMB_ADDR_BUS_W = 716;
 localparam integer CMB_WADDR_BUS_W = 184;
-localparam integer CMB_DATA_BUS_W = 4352;
+localparam integer CMB_DATA_BUS_W = 4482;
 localparam integer CMB_MASK_BUS_W = 3328;
 localparam integer CMB_REPAIR_BUS_W = CMB_REPAIRABLE * CMB_REPAIR_W;
+localparam integer CMB_KEY_BUS_W = CMB_TCAMS * CMB_KEY_W;
+localparam integer CMB_INDEX_BUS_W = CMB_TCAMS * CMB_INDEX_W;
 /* verilator lint_on UNUSEDPARAM */
