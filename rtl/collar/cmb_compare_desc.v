@@ -6,7 +6,9 @@
 // polarity for the base and the signature. Each collar keeps its own valid
 // line and reads these outputs only when its own read is valid. On the types
 // that store codewords we encode the check bits of the expected word one
-// stage early, so an ECC run only swaps them in at the compare stage.
+// stage early, so an ECC run only swaps them in at the compare stage. On a
+// type with a search port the line also carries the search and later-match
+// flags, and a search expects the outcome word that its entry gives.
 module cmb_compare_desc (
     clk,
     rst_n,
@@ -24,6 +26,8 @@ module cmb_compare_desc (
     tb_repeat,
     tb_first,
     tb_grade,
+    tb_search,
+    tb_later,
     run_transparent,
     run_ecc,
     type_test,
@@ -38,7 +42,8 @@ module cmb_compare_desc (
     compare_polarity,
     compare_first,
     compare_grade,
-    compare_enabled
+    compare_enabled,
+    compare_search
 );
 
   parameter integer GROUP = 0;
@@ -54,6 +59,7 @@ module cmb_compare_desc (
   localparam integer OUT_STAGES = cmb_type_out_stages(MEM_TYPE);
   localparam integer ECC = cmb_type_ecc(MEM_TYPE);
   localparam integer SLICES = cmb_type_ecc_slices(MEM_TYPE);
+  localparam integer SEARCH = cmb_type_search(MEM_TYPE);
 
   // Stage 0 is loaded with the collars' input registers (cycle 1), the last
   // stage meets the read data (cycle 2 + I + O).
@@ -78,7 +84,9 @@ module cmb_compare_desc (
   localparam integer D_FIRST = D_REPEAT + REPEAT_W;
   localparam integer D_COMPARE = D_FIRST + 1;
   localparam integer D_GRADE = D_COMPARE + 1;
-  localparam integer DESC_W = D_GRADE + ECC;
+  localparam integer D_SEARCH = D_GRADE + ECC;
+  localparam integer D_LATER = D_SEARCH + 1;
+  localparam integer DESC_W = D_SEARCH + 2 * SEARCH;
 
   input clk;
   input rst_n;
@@ -102,6 +110,11 @@ module cmb_compare_desc (
   input tb_grade;
   input run_ecc;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Only a type with a search port has search elements
+  /* verilator lint_off UNUSEDSIGNAL */
+  input tb_search;
+  input tb_later;
+  /* verilator lint_on UNUSEDSIGNAL */
   input run_transparent;
 
   // Some collar of this type is active and in test
@@ -122,6 +135,7 @@ module cmb_compare_desc (
   output compare_first;
   output compare_grade;
   output compare_enabled;
+  output compare_search;
 
   `include "cmb_ecc_code.vh"
 
@@ -149,6 +163,8 @@ module cmb_compare_desc (
   generate
     if (ECC != 0) begin : g_grade_field
       assign issue_desc = {tb_grade, issue_fields};
+    end else if (SEARCH != 0) begin : g_search_fields
+      assign issue_desc = {tb_later, tb_search, issue_fields};
     end else begin : g_no_grade_field
       assign issue_desc = issue_fields;
     end
@@ -211,6 +227,7 @@ module cmb_compare_desc (
   );
 
   // A masked read expects the inverse on mask-zero bits
+  wire [DW-1:0] line_expected;
   wire [DW-1:0] raw_expected = compare_data ^ (compare_masked ? ~user_mask[DW-1:0] : {DW{1'b0}});
 
   // Check bits of the expected codeword
@@ -260,11 +277,43 @@ module cmb_compare_desc (
         end
       end
 
-      assign compare_expected = run_ecc ? ecc_expected : raw_expected;
+      assign line_expected = run_ecc ? ecc_expected : raw_expected;
       assign compare_grade = compare_desc[D_GRADE];
     end else begin : g_raw
-      assign compare_expected = raw_expected;
+      assign line_expected = raw_expected;
       assign compare_grade = 1'b0;
+    end
+  endgenerate
+
+  // Expected outcome of a search
+  // A hit search expects its own entry as the lowest match, and the entries
+  // above it to match too under later-match, except at the top entry. A
+  // walking-key search expects a miss and index 0, and the collar leaves the
+  // index out of its compare.
+  generate
+    if (SEARCH != 0) begin : g_search
+      localparam integer OUTCOME_HIT = 0;
+      localparam integer OUTCOME_MULTI_HIT = 1;
+      localparam integer OUTCOME_INDEX = 2;
+      localparam integer OUTCOME_W = OUTCOME_INDEX + CMB_INDEX_W;
+
+      wire search = compare_desc[D_SEARCH];
+      wire later = compare_desc[D_LATER];
+      wire [CMB_INDEX_W-1:0] entry = compare_address[CMB_INDEX_W-1:0];
+      wire expect_hit = !compare_masked;
+      wire expect_multi_hit = expect_hit && later && entry != {CMB_INDEX_W{1'b1}};
+      wire [DW-1:0] search_expected;
+
+      assign search_expected[OUTCOME_HIT] = expect_hit;
+      assign search_expected[OUTCOME_MULTI_HIT] = expect_multi_hit;
+      assign search_expected[OUTCOME_INDEX+:CMB_INDEX_W] = expect_hit ? entry : {CMB_INDEX_W{1'b0}};
+      assign search_expected[DW-1:OUTCOME_W] = {(DW - OUTCOME_W) {1'b0}};
+
+      assign compare_expected = search ? search_expected : line_expected;
+      assign compare_search = search;
+    end else begin : g_no_search
+      assign compare_expected = line_expected;
+      assign compare_search   = 1'b0;
     end
   endgenerate
 

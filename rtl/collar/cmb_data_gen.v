@@ -17,6 +17,8 @@ module cmb_data_gen (
   localparam integer DATA_W = cmb_type_width(MEM_TYPE);
   localparam integer COL_BITS = cmb_type_col_bits(MEM_TYPE);
   localparam integer ILV_MIRROR = cmb_scr_ilv_mirror(MEM_TYPE);
+  localparam integer ILV_PAIRED = cmb_scr_ilv_paired(MEM_TYPE);
+  localparam integer PAIR_BITS = 32;
   localparam integer INV_KIND = cmb_scr_inv_kind(MEM_TYPE);
   localparam integer INV_BIT = cmb_scr_inv_bit(MEM_TYPE);
 
@@ -43,7 +45,19 @@ module cmb_data_gen (
   // pcol is data_bit * mux + column, so its bits below COL_BITS are the
   // column select (complemented on mirrored odd bits) and the rest are
   // constants of the bit index. Each is the column bit, replicated and
-  // XORed with a constant mask, or a constant.
+  // XORed with a constant mask, or a constant. The paired interleave has no
+  // column mux and puts bit k and bit 32 + k on bit lines 2k and 2k + 1.
+  function integer pcol_of;
+    input integer data_bit;
+    begin
+      if (ILV_PAIRED != 0 && data_bit < 2 * PAIR_BITS) begin
+        pcol_of = 2 * (data_bit % PAIR_BITS) + data_bit / PAIR_BITS;
+      end else begin
+        pcol_of = data_bit << COL_BITS;
+      end
+    end
+  endfunction
+
   function [DATA_W-1:0] bit_mask;
     input integer kind;
     integer data_bit;
@@ -51,8 +65,8 @@ module cmb_data_gen (
       for (data_bit = 0; data_bit < DATA_W; data_bit = data_bit + 1) begin
         case (kind)
           0:       bit_mask[data_bit] = ILV_MIRROR != 0 && data_bit % 2 == 1;
-          1:       bit_mask[data_bit] = data_bit % 2 == 1;
-          default: bit_mask[data_bit] = ((data_bit << COL_BITS) >> 1) % 2 == 1;
+          1:       bit_mask[data_bit] = pcol_of(data_bit) % 2 == 1;
+          default: bit_mask[data_bit] = (pcol_of(data_bit) >> 1) % 2 == 1;
         endcase
       end
     end

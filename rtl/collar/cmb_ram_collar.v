@@ -10,7 +10,10 @@
 // SIGNATURE and PREDICTION mismatch in the compare register. Types A, B and D
 // store codewords. In an ECC run we encode their write data, grade each
 // compare per 72-bit slice, and pass the syndromes one edge after the compare
-// register to the ECC register in the ring node.
+// register to the ECC register in the ring node. A TCAM collar (type H) also
+// muxes the search port. In a search element its writes store an entry of
+// value, care and valid bits and its reads are searches, whose outcome word
+// of hit, multi-hit and index is compared in place of the read data.
 module cmb_ram_collar (
     clk,
     rst_n,
@@ -27,6 +30,9 @@ module cmb_ram_collar (
     tb_operation,
     tb_repeat,
     tb_sigcheck,
+    tb_search,
+    tb_dont_care,
+    tb_later,
     run_start,
     collar_test,
     collar_invalid,
@@ -47,6 +53,7 @@ module cmb_ram_collar (
     compare_first,
     compare_grade,
     compare_enabled,
+    compare_search,
     fail_flag,
     fail_bits,
     fail_uncorrectable,
@@ -68,6 +75,13 @@ module cmb_ram_collar (
     mem_bmask,
     mem_rdata,
     mem_test,
+    func_search,
+    func_key,
+    mem_search,
+    mem_key,
+    mem_hit,
+    mem_multi_hit,
+    mem_index,
     repair_bundle,
     repair_state,
     resource_write,
@@ -90,6 +104,7 @@ module cmb_ram_collar (
   localparam integer OUT_STAGES = cmb_type_out_stages(MEM_TYPE);
   localparam integer ECC = cmb_type_ecc(MEM_TYPE);
   localparam integer SLICES = cmb_type_ecc_slices(MEM_TYPE);
+  localparam integer SEARCH = cmb_type_search(MEM_TYPE);
 
   // Valid stage 0 is the input register (cycle 1), the last stage meets the
   // read data (cycle 2 + I + O).
@@ -108,7 +123,7 @@ module cmb_ram_collar (
   input tb_valid;
   input tb_write;
   input tb_compare;
-  // Only a collar with a bit mask reads it
+  // Only a collar with a bit mask or a search port reads it
   /* verilator lint_off UNUSEDSIGNAL */
   input tb_masked;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -121,6 +136,13 @@ module cmb_ram_collar (
   input [OPERATION_W-1:0] tb_operation;
   input [REPEAT_W-1:0] tb_repeat;
   input tb_sigcheck;
+  // Search flags, read only by a collar with a search port. The later-match
+  // flag reaches the compare through the descriptor line.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input tb_search;
+  input tb_dont_care;
+  input tb_later;
+  /* verilator lint_on UNUSEDSIGNAL */
   input run_start;
   input collar_test;
   input collar_invalid;
@@ -151,6 +173,10 @@ module cmb_ram_collar (
   input compare_grade;
   /* verilator lint_on UNUSEDSIGNAL */
   input compare_enabled;
+  // Only a collar with a search port compares searches
+  /* verilator lint_off UNUSEDSIGNAL */
+  input compare_search;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fail return
   output fail_flag;
@@ -180,6 +206,20 @@ module cmb_ram_collar (
   output [DW-1:0] mem_bmask;
   input [DW-1:0] mem_rdata;
   output mem_test;
+
+  // Search port, on every collar so that the group wires one module. A
+  // collar without a search port drives its pins at 0 and ignores the rest.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input func_search;
+  input [CMB_KEY_W-1:0] func_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output mem_search;
+  output [CMB_KEY_W-1:0] mem_key;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input mem_hit;
+  input mem_multi_hit;
+  input [CMB_INDEX_W-1:0] mem_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Repair hooks
   input [CMB_REPAIR_W-1:0] repair_bundle;
@@ -214,6 +254,8 @@ module cmb_ram_collar (
   wire [AW-1:0] issue_addr;
   wire [DW-1:0] issue_data;
   wire [DW-1:0] issue_bmask;
+  wire take_search;
+  wire [DW-1:0] entry_data;
 
   cmb_addr_scramble #(
       .MEM_TYPE(MEM_TYPE)
@@ -245,12 +287,72 @@ module cmb_ram_collar (
     end
   endgenerate
 
+  // Search port
+  // A search leaves the read/write port idle. Its key is the value word,
+  // with the entry's bit inverted for a walking key and the don't-care bits
+  // inverted for a don't-care key. A write of a search element stores the
+  // value word with a care word and the valid bit. Without a search the
+  // test search pin is 0 and the key holds.
+  generate
+    if (SEARCH != 0) begin : g_search_issue
+      localparam integer ENTRY_CARE = CMB_KEY_W;
+      localparam integer ENTRY_VALID = 2 * CMB_KEY_W;
+      localparam integer KEY_BIT_W = 5;
+
+      reg test_search_reg;
+      reg [CMB_KEY_W-1:0] test_key_reg;
+      reg [CMB_KEY_W-1:0] key_next;
+      wire [CMB_KEY_W-1:0] value = issue_data[CMB_KEY_W-1:0];
+      wire [KEY_BIT_W-1:0] key_bit = issue_addr[KEY_BIT_W-1:0];
+
+      assign take_search = take && tb_search && !tb_write;
+
+      always @(*) begin
+        key_next = value;
+        if (take_search) begin
+          if (tb_masked) begin
+            key_next = value ^ ({{(CMB_KEY_W - 1) {1'b0}}, 1'b1} << key_bit);
+          end else if (tb_dont_care) begin
+            key_next = value ^ ~user_mask[CMB_KEY_W-1:0];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          test_search_reg <= 1'b0;
+        end else begin
+          test_search_reg <= take_search;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (take_search) begin
+          test_key_reg <= key_next;
+        end
+      end
+
+      assign entry_data[ENTRY_CARE-1:0] = value;
+      assign entry_data[ENTRY_VALID-1:ENTRY_CARE] = tb_masked ? user_mask[CMB_KEY_W-1:0]
+          : {CMB_KEY_W{1'b1}};
+      assign entry_data[ENTRY_VALID] = 1'b1;
+
+      assign mem_search = mem_test_reg ? test_search_reg : func_search;
+      assign mem_key = mem_test_reg ? test_key_reg : func_key;
+    end else begin : g_no_search_issue
+      assign take_search = 1'b0;
+      assign entry_data = {DW{1'b0}};
+      assign mem_search = 1'b0;
+      assign mem_key = {CMB_KEY_W{1'b0}};
+    end
+  endgenerate
+
   // Input register
   always @(*) begin
     if (TWO_PORT != 0) begin
       test_me_next = take && !tb_write;
     end else begin
-      test_me_next = take;
+      test_me_next = take && !take_search;
     end
     test_we_next = take_write;
   end
@@ -301,6 +403,8 @@ module cmb_ram_collar (
         test_wdata_reg <= base_data;
       end else if (ECC != 0 && run_ecc) begin
         test_wdata_reg <= encoded_word(issue_data);
+      end else if (SEARCH != 0 && tb_search) begin
+        test_wdata_reg <= entry_data;
       end else begin
         test_wdata_reg <= issue_data;
       end
@@ -341,6 +445,8 @@ module cmb_ram_collar (
   wire [DW-1:0] base_expected = base_reg ^ {DW{compare_polarity}};
   wire [DW-1:0] expected = run_transparent ? base_expected : compare_expected;
   wire [DW-1:0] compare_diff = compare_valid ? (mem_rdata ^ expected) : {DW{1'b0}};
+  wire [DW-1:0] compare_bits;
+  wire [DW-1:0] signature_word;
   wire compare_fail;
   wire compare_uncorrectable;
   wire check_fail = check_valid && signature_mismatch;
@@ -351,9 +457,40 @@ module cmb_ram_collar (
       fail_bits_reg <= {DW{1'b0}};
     end else begin
       fail_flag_reg <= compare_fail || check_fail;
-      fail_bits_reg <= compare_diff;
+      fail_bits_reg <= compare_bits;
     end
   end
+
+  // Search outcome
+  // A search compares the outcome word of the macro's results in place of
+  // the read data and feeds it to the signature. The index of an expected
+  // miss is not compared.
+  generate
+    if (SEARCH != 0) begin : g_search_compare
+      localparam integer OUTCOME_HIT = 0;
+      localparam integer OUTCOME_INDEX = 2;
+      localparam integer OUTCOME_W = OUTCOME_INDEX + CMB_INDEX_W;
+
+      wire [DW-1:0] outcome = {{(DW - OUTCOME_W) {1'b0}}, mem_index, mem_multi_hit, mem_hit};
+      reg  [DW-1:0] search_diff;
+
+      always @(*) begin
+        search_diff = {DW{1'b0}};
+        if (compare_valid) begin
+          search_diff = outcome ^ expected;
+          if (!expected[OUTCOME_HIT]) begin
+            search_diff[OUTCOME_INDEX+:CMB_INDEX_W] = {CMB_INDEX_W{1'b0}};
+          end
+        end
+      end
+
+      assign compare_bits   = compare_search ? search_diff : compare_diff;
+      assign signature_word = compare_search ? outcome : mem_rdata;
+    end else begin : g_read_compare
+      assign compare_bits   = compare_diff;
+      assign signature_word = mem_rdata;
+    end
+  endgenerate
 
   // Base word
   always @(posedge clk) begin
@@ -511,7 +648,7 @@ module cmb_ram_collar (
       assign ecc_address = {{(CMB_LADDR_W - AW) {1'b0}}, event_address_reg};
       assign fail_uncorrectable = uncorrectable_reg;
     end else begin : g_raw
-      assign compare_fail = |compare_diff;
+      assign compare_fail = |compare_bits;
       assign compare_uncorrectable = compare_fail;
       assign ecc_corrected = 1'b0;
       assign ecc_failing = 1'b0;
@@ -552,7 +689,7 @@ module cmb_ram_collar (
       .check_fail           (check_fail),
       .signature_feed       (read_valid),
       .signature_flip       (pass_predict && compare_polarity),
-      .signature_data       (mem_rdata),
+      .signature_data       (signature_word),
       .signature_mismatch   (signature_mismatch),
       .compare_element      (compare_element),
       .compare_operation    (compare_operation),

@@ -232,6 +232,9 @@ module tb_collar_env #(
   logic                    tb_first;
   logic                    tb_sigcheck;
   logic                    tb_grade;
+  logic                    tb_search;
+  logic                    tb_dont_care;
+  logic                    tb_later;
   logic                    run_start;
   logic                    collar_test;
   logic                    collar_invalid;
@@ -271,6 +274,17 @@ module tb_collar_env #(
   wire                     resource_write;
   wire  [CMB_REPAIR_W-1:0] resource_data;
   int                      sram_errors;
+  logic                    func_search;
+  logic [            31:0] func_key;
+  wire                     mem_search;
+  wire  [            31:0] mem_key;
+  wire                     mem_hit;
+  wire                     mem_multi_hit;
+  wire  [             7:0] mem_index;
+
+  assign mem_hit = 1'b0;
+  assign mem_multi_hit = 1'b0;
+  assign mem_index = '0;
 
   assign ring_chain[0] = ring_si;
 
@@ -287,6 +301,7 @@ module tb_collar_env #(
         wire          compare_first;
         wire          compare_grade;
         wire          compare_enabled;
+        wire          compare_search;
 
         // The group's descriptor line of this type, serving one collar here
         cmb_compare_desc #(
@@ -309,6 +324,8 @@ module tb_collar_env #(
             .tb_repeat        (tb_repeat),
             .tb_first         (tb_first),
             .tb_grade         (tb_grade),
+            .tb_search        (tb_search),
+            .tb_later         (tb_later),
             .run_transparent  (run_transparent),
             .run_ecc          (run_ecc),
             .type_test        (collar_active && collar_test),
@@ -323,7 +340,8 @@ module tb_collar_env #(
             .compare_polarity (compare_polarity),
             .compare_first    (compare_first),
             .compare_grade    (compare_grade),
-            .compare_enabled  (compare_enabled)
+            .compare_enabled  (compare_enabled),
+            .compare_search   (compare_search)
         );
 
         cmb_ram_collar #(
@@ -345,6 +363,9 @@ module tb_collar_env #(
             .tb_operation     (tb_operation),
             .tb_repeat        (tb_repeat),
             .tb_sigcheck      (tb_sigcheck),
+            .tb_search        (tb_search),
+            .tb_dont_care     (tb_dont_care),
+            .tb_later         (tb_later),
             .run_start        (run_start),
             .collar_test      (collar_test),
             .collar_invalid   (collar_invalid),
@@ -365,6 +386,7 @@ module tb_collar_env #(
             .compare_first    (compare_first),
             .compare_grade    (compare_grade),
             .compare_enabled  (compare_enabled),
+            .compare_search   (compare_search),
             .fail_flag        (fail_flag),
             .fail_bits        (fail_bits),
             .fail_uncorrectable(fail_uncorrectable),
@@ -386,6 +408,13 @@ module tb_collar_env #(
             .mem_bmask        (mem_bmask),
             .mem_rdata        (mem_rdata),
             .mem_test         (mem_test),
+            .func_search      (func_search),
+            .func_key         (func_key),
+            .mem_search       (mem_search),
+            .mem_key          (mem_key),
+            .mem_hit          (mem_hit),
+            .mem_multi_hit    (mem_multi_hit),
+            .mem_index        (mem_index),
             .repair_bundle    (repair_bundle),
             .repair_state     (repair_state),
             .resource_write   (resource_write),
@@ -1949,6 +1978,11 @@ module tb_collar_env #(
     user_bg_b = random_word();
     user_mask = random_word();
     rdata_flip = '0;
+    tb_search = 0;
+    tb_dont_care = 0;
+    tb_later = 0;
+    func_search = 0;
+    func_key = '0;
     repeat (4) drive_idle();
     rst_n = 1;
     repeat (2) drive_idle();
