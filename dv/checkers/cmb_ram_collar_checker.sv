@@ -7,7 +7,8 @@ module cmb_ram_collar_checker #(
     parameter int TWO_PORT = 0,
     parameter int BIT_MASK = 1,
     parameter int ECC      = 1,
-    parameter int SLICES   = 2
+    parameter int SLICES   = 2,
+    parameter int SEARCH   = 0
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -15,6 +16,7 @@ module cmb_ram_collar_checker #(
     input logic          tb_write,
     input logic          tb_compare,
     input logic          tb_masked,
+    input logic          tb_search,
     input logic          collar_test,
     input logic          collar_active,
     input logic          tb_sigcheck,
@@ -42,6 +44,12 @@ module cmb_ram_collar_checker #(
     input logic [DW-1:0] mem_wdata,
     input logic [DW-1:0] mem_bmask,
     input logic          mem_test,
+    input logic          func_search,
+    input logic [  31:0] func_key,
+    input logic          mem_search,
+    input logic [  31:0] mem_key,
+    input logic          take_search,
+    input logic          compare_search,
     input logic          fail_flag,
     input logic [ W-1:0] fail_bits,
     input logic          fail_uncorrectable,
@@ -81,6 +89,38 @@ module cmb_ram_collar_checker #(
     !mem_test |-> mem_me == func_me && mem_we == func_we && mem_addr == func_addr
         && mem_waddr == func_waddr && mem_wdata == func_wdata && mem_bmask == func_bmask);
 
+  search_pins :
+  assert property (@(posedge clk) disable iff (!armed)
+    SEARCH != 0 && !mem_test |-> mem_search == func_search && mem_key == func_key);
+
+  if (SEARCH == 0) begin : g_no_search
+    no_search_pins :
+    assert property (@(posedge clk) disable iff (!armed) mem_search == 1'b0 && mem_key == '0);
+
+    no_search_compare :
+    assert property (@(posedge clk) disable iff (!armed) read_valid |-> !compare_search);
+  end else begin : g_search
+    // A search leaves the read/write port idle, and its key holds until the
+    // next search
+    search_apart_from_port :
+    assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      mem_test && mem_search |-> !mem_me && !mem_we);
+
+    key_held :
+    assert property (@(posedge clk) disable iff (!armed || !rst_n) mem_test && $past(
+        mem_test && !take_search
+    ) |-> mem_key == $past(
+        mem_key
+    ));
+
+    cover_failing_search :
+    cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      read_valid && compare_search ##1 fail_flag);
+
+    cover_search_pass_through :
+    cover property (@(posedge clk) disable iff (!armed || !rst_n) !mem_test && func_search);
+  end
+
   // Test side quiet outside test
   test_pins_only_in_test :
   assert property (@(posedge clk) disable iff (!armed) (test_me_reg || test_we_reg) |-> mem_test);
@@ -105,7 +145,7 @@ module cmb_ram_collar_checker #(
 
   masked_needs_mask :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
-    tb_valid && collar_active && tb_masked |-> BIT_MASK != 0);
+    tb_valid && collar_active && tb_masked |-> BIT_MASK != 0 || SEARCH != 0 && tb_search);
 
   check_is_no_operation :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
@@ -212,7 +252,8 @@ bind cmb_ram_collar cmb_ram_collar_checker #(
     .TWO_PORT(TWO_PORT),
     .BIT_MASK(BIT_MASK),
     .ECC     (ECC),
-    .SLICES  (SLICES)
+    .SLICES  (SLICES),
+    .SEARCH  (SEARCH)
 ) u_cmb_ram_collar_checker (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -220,6 +261,7 @@ bind cmb_ram_collar cmb_ram_collar_checker #(
     .tb_write          (tb_write),
     .tb_compare        (tb_compare),
     .tb_masked         (tb_masked),
+    .tb_search         (tb_search),
     .collar_test       (collar_test),
     .collar_active     (collar_active),
     .tb_sigcheck       (tb_sigcheck),
@@ -247,6 +289,12 @@ bind cmb_ram_collar cmb_ram_collar_checker #(
     .mem_wdata         (mem_wdata),
     .mem_bmask         (mem_bmask),
     .mem_test          (mem_test),
+    .func_search       (func_search),
+    .func_key          (func_key),
+    .mem_search        (mem_search),
+    .mem_key           (mem_key),
+    .take_search       (take_search),
+    .compare_search    (compare_search),
     .fail_flag         (fail_flag),
     .fail_bits         (fail_bits),
     .fail_uncorrectable(fail_uncorrectable),

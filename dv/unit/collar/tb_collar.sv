@@ -1,11 +1,11 @@
 // Collar unit test: one collar of every memory type, with the group widths
 module tb_collar #(
-    // One bit an environment, A, B, C, D, E of 72 bits, F, E of 128 bits, G
-    parameter bit [7:0] ENABLE = 8'hFF
+    // One bit an environment, A, B, C, D, E of 72 bits, F, E of 128 bits, G, H
+    parameter bit [8:0] ENABLE = 9'h1FF
 );
 
   localparam realtime HALF_PERIOD = 1.111ns;
-  localparam int ENVS = 8;
+  localparam int ENVS = 9;
   // The ECC tests saturate both counts of the ECC register
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int ECC_WATCHDOG_CYCLES = 600000;
@@ -22,8 +22,8 @@ module tb_collar #(
   int errors  [ENVS];
 
   // Group and collar of each environment's memory type
-  localparam int ENV_GROUP[ENVS] = '{0, 0, 0, 2, 2, 3, 3, 3};
-  localparam int ENV_COLLAR[ENVS] = '{0, 4, 9, 3, 15, 1, 6, 8};
+  localparam int ENV_GROUP[ENVS] = '{0, 0, 0, 2, 2, 3, 3, 3, 2};
+  localparam int ENV_COLLAR[ENVS] = '{0, 4, 9, 3, 15, 1, 6, 8, 16};
 
   for (genvar env = 0; env < ENVS; env++) begin : g_env
     if (ENABLE[env]) begin : g_on

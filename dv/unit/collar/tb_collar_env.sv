@@ -19,20 +19,21 @@ module tb_collar_env #(
   localparam int MAX_W = 144;
 
   // Inventory as the specification tabulates it
-  localparam int SPEC_WIDTH[7] = '{144, 72, 32, 72, 64, 128, 32};
-  localparam int SPEC_BANK_BITS[7] = '{2, 0, 0, 1, 0, 0, 0};
-  localparam int SPEC_ROW_BITS[7] = '{9, 10, 9, 10, 8, 9, 8};
-  localparam int SPEC_COL_BITS[7] = '{3, 2, 0, 2, 3, 1, 1};
-  localparam int SPEC_IN[7] = '{2, 1, 0, 1, 0, 3, 0};
-  localparam int SPEC_OUT[7] = '{1, 1, 0, 0, 1, 2, 0};
-  localparam bit SPEC_TWO_PORT[7] = '{0, 0, 1, 0, 0, 1, 0};
-  localparam bit SPEC_MASK[7] = '{1, 1, 0, 1, 1, 0, 1};
-  localparam bit SPEC_REPAIRABLE[7] = '{1, 1, 0, 1, 0, 0, 0};
+  localparam int SPEC_WIDTH[8] = '{144, 72, 32, 72, 64, 128, 32, 65};
+  localparam int SPEC_BANK_BITS[8] = '{2, 0, 0, 1, 0, 0, 0, 0};
+  localparam int SPEC_ROW_BITS[8] = '{9, 10, 9, 10, 8, 9, 8, 8};
+  localparam int SPEC_COL_BITS[8] = '{3, 2, 0, 2, 3, 1, 1, 0};
+  localparam int SPEC_IN[8] = '{2, 1, 0, 1, 0, 3, 0, 1};
+  localparam int SPEC_OUT[8] = '{1, 1, 0, 0, 1, 2, 0, 1};
+  localparam bit SPEC_TWO_PORT[8] = '{0, 0, 1, 0, 0, 1, 0, 0};
+  localparam bit SPEC_MASK[8] = '{1, 1, 0, 1, 1, 0, 1, 0};
+  localparam bit SPEC_REPAIRABLE[8] = '{1, 1, 0, 1, 0, 0, 0, 0};
+  localparam int TYPE_H = 7;
 
   function automatic int spec_type(int group, int collar);
     case (group)
       0, 1: return collar < 4 ? 0 : collar < 8 ? 1 : 2;
-      2: return collar < 8 ? 3 : 4;
+      2: return collar < 8 ? 3 : collar < 16 ? 4 : TYPE_H;
       default: return collar < 4 ? 5 : collar < 8 ? 4 : 6;
     endcase
   endfunction
@@ -41,6 +42,16 @@ module tb_collar_env #(
   localparam int LATENCY = SPEC_IN[T] + SPEC_OUT[T];
   localparam bit TWO_PORT = SPEC_TWO_PORT[T];
   localparam bit HAS_MASK = SPEC_MASK[T];
+  localparam bit TCAM = T == TYPE_H;
+
+  // Collars on the ring: group 2 holds the two TCAMs above its 16 SRAMs
+  localparam int POSITIONS = GROUP == 2 ? 18 : 16;
+
+  // Entry word and outcome word of a TCAM
+  localparam int KEY_W = 32;
+  localparam int CARE = 32;
+  localparam int VALID = 64;
+  localparam int OUTCOME_W = 10;
 
   // Scrambling table
   function automatic logic [15:0] spec_address(logic [1:0] b, logic [9:0] r, logic [2:0] c);
@@ -55,6 +66,7 @@ module tb_collar_env #(
         return {4'b0, rm[9:0], c[1:0]};
       end
       2: return {7'b0, r[8:0]};
+      TYPE_H: return {8'b0, r[7:0]};
       3: begin
         rm = b[0] ? r ^ 10'h3FF : r;
         return {3'b0, b[0], rm[9:0], c[1:0]};
@@ -82,6 +94,8 @@ module tb_collar_env #(
       bit inverted;
       if (mirrored && i % 2 == 1) column = mux - 1 - column;
       pcol = i * mux + column;
+      // Paired interleave: value bit k and care bit k side by side
+      if (T == TYPE_H && i < 64) pcol = i < 32 ? 2 * i : 2 * (i - 32) + 1;
       case (bg)
         3'd0: pattern = 0;
         3'd1: pattern = r[0] ^ pcol[0];
@@ -119,8 +133,8 @@ module tb_collar_env #(
 
   // (72,64) code of the ECC runs: data bit columns in the specification's
   // row order, check bit j has column 1 << j
-  localparam bit SPEC_ECC[7] = '{1, 1, 0, 1, 0, 0, 0};
-  localparam int SPEC_SLICES[7] = '{2, 1, 0, 1, 0, 0, 0};
+  localparam bit SPEC_ECC[8] = '{1, 1, 0, 1, 0, 0, 0, 0};
+  localparam int SPEC_SLICES[8] = '{2, 1, 0, 1, 0, 0, 0, 0};
   localparam logic [7:0] SPEC_COLUMN[64] = '{
       8'h07, 8'h0B, 8'h13, 8'h23, 8'h43, 8'h83, 8'h0D, 8'h15,
       8'h25, 8'h45, 8'h85, 8'h19, 8'h29, 8'h49, 8'h89, 8'h31,
@@ -252,7 +266,7 @@ module tb_collar_env #(
   logic [             1:0] ring_cmd;
   logic [             2:0] ring_reg;
   logic                    ring_si;
-  wire  [            16:0] ring_chain;
+  wire  [     POSITIONS:0] ring_chain;
   logic                    func_me;
   logic                    func_we;
   logic [          AW-1:0] func_addr;
@@ -282,15 +296,20 @@ module tb_collar_env #(
   wire                     mem_multi_hit;
   wire  [             7:0] mem_index;
 
-  assign mem_hit = 1'b0;
-  assign mem_multi_hit = 1'b0;
-  assign mem_index = '0;
+  wire                     model_hit;
+  wire                     model_multi_hit;
+  wire  [             7:0] model_index;
+  logic [   OUTCOME_W-1:0] result_flip;
+
+  assign mem_hit = model_hit ^ result_flip[0];
+  assign mem_multi_hit = model_multi_hit ^ result_flip[1];
+  assign mem_index = model_index ^ result_flip[9:2];
 
   assign ring_chain[0] = ring_si;
 
   genvar position;
   generate
-    for (position = 0; position < 16; position++) begin : g_ring
+    for (position = 0; position < POSITIONS; position++) begin : g_ring
       if (position == COLLAR) begin : g_dut
         wire [DW-1:0] compare_expected;
         wire [AW-1:0] compare_address;
@@ -432,25 +451,55 @@ module tb_collar_env #(
     end
   endgenerate
 
-  tb_collar_sram #(
-      .AW        (AW),
-      .DW        (DW),
-      .IN_STAGES (SPEC_IN[T]),
-      .OUT_STAGES(SPEC_OUT[T]),
-      .TWO_PORT  (int'(TWO_PORT)),
-      .BIT_MASK  (int'(HAS_MASK)),
-      .SEED      (GROUP * 16 + COLLAR + 1)
-  ) u_sram (
-      .clk            (clk),
-      .me             (mem_me),
-      .we             (mem_we),
-      .addr           (mem_addr),
-      .waddr          (mem_waddr),
-      .wdata          (mem_wdata),
-      .bmask          (mem_bmask),
-      .rdata          (model_rdata),
-      .protocol_errors(sram_errors)
-  );
+  generate
+    if (TCAM) begin : g_mem
+      tb_collar_tcam #(
+          .AW        (AW),
+          .DW        (DW),
+          .KEY_W     (KEY_W),
+          .INDEX_W   (8),
+          .IN_STAGES (SPEC_IN[T]),
+          .OUT_STAGES(SPEC_OUT[T]),
+          .SEED      (GROUP * 16 + COLLAR + 1)
+      ) u_sram (
+          .clk            (clk),
+          .me             (mem_me),
+          .we             (mem_we),
+          .addr           (mem_addr),
+          .wdata          (mem_wdata),
+          .rdata          (model_rdata),
+          .search         (mem_search),
+          .key            (mem_key),
+          .hit            (model_hit),
+          .multi_hit      (model_multi_hit),
+          .index          (model_index),
+          .protocol_errors(sram_errors)
+      );
+    end else begin : g_mem
+      tb_collar_sram #(
+          .AW        (AW),
+          .DW        (DW),
+          .IN_STAGES (SPEC_IN[T]),
+          .OUT_STAGES(SPEC_OUT[T]),
+          .TWO_PORT  (int'(TWO_PORT)),
+          .BIT_MASK  (int'(HAS_MASK)),
+          .SEED      (GROUP * 16 + COLLAR + 1)
+      ) u_sram (
+          .clk            (clk),
+          .me             (mem_me),
+          .we             (mem_we),
+          .addr           (mem_addr),
+          .waddr          (mem_waddr),
+          .wdata          (mem_wdata),
+          .bmask          (mem_bmask),
+          .rdata          (model_rdata),
+          .protocol_errors(sram_errors)
+      );
+      assign model_hit = 1'b0;
+      assign model_multi_hit = 1'b0;
+      assign model_index = '0;
+    end
+  endgenerate
 
   // Operation history, indexed by issue cycle
   typedef struct {
@@ -476,6 +525,10 @@ module tb_collar_env #(
     logic [MAX_W-1:0] flip;
     bit               clean;
     bit               example;
+    bit               search;
+    bit               dont_care;
+    bit               later;
+    logic [OUTCOME_W-1:0] result_flip;
   } op_t;
 
   op_t              history_op            [HISTORY];
@@ -484,6 +537,7 @@ module tb_collar_env #(
 
   // Side information of the operation being driven
   logic [MAX_W-1:0] drive_flip;
+  logic [OUTCOME_W-1:0] drive_result_flip;
   bit               drive_clean;
   bit               drive_example;
 
@@ -522,6 +576,16 @@ module tb_collar_env #(
   bit               model_flag;
   logic [MAX_W-1:0] model_bits;
   bit               model_uncorrectable;
+  bit               tcam_mode;
+  // Random operations of a TCAM carry search flags when this is set
+  bit               search_mode = 0;
+  // The functional driver leaves the pins to a directed sequence when set
+  bit               func_directed = 0;
+  logic [KEY_W-1:0] model_key;
+  bit               model_key_known = 0;
+  int               searches_seen;
+  int               search_fails_seen;
+  int               search_hits_seen;
   int               compares_seen;
   int               fails_seen;
   int               firsts_seen;
@@ -542,6 +606,48 @@ module tb_collar_env #(
     if (op.masked) word ^= ~wide(user_mask);
     if (op.ecc && SPEC_ECC[T]) word = encoded(word);
     return word & ((MAX_W'(1) << DW) - 1);
+  endfunction
+
+  // Search elements on a TCAM: the value word, the key of a search, the
+  // entry of a write and the expected outcome of a search
+  function automatic bit search_op(op_t op);
+    return TCAM && op.search && !op.write;
+  endfunction
+
+  function automatic logic [KEY_W-1:0] value_word(op_t op);
+    logic [MAX_W-1:0] word = spec_data(
+        op.row, op.col, op.bg, op.pol, wide(user_bg_a), wide(user_bg_b)
+    );
+    return word[KEY_W-1:0];
+  endfunction
+
+  function automatic int entry_of(op_t op);
+    return int'(spec_address(op.bank, op.row, op.col));
+  endfunction
+
+  function automatic logic [KEY_W-1:0] search_key(op_t op);
+    logic [KEY_W-1:0] key = value_word(op);
+    if (op.masked) key[entry_of(op)%32] = !key[entry_of(op)%32];
+    else if (op.dont_care) key ^= ~user_mask[KEY_W-1:0];
+    return key;
+  endfunction
+
+  function automatic logic [MAX_W-1:0] entry_word(op_t op);
+    logic [MAX_W-1:0] word = '0;
+    word[KEY_W-1:0] = value_word(op);
+    word[CARE+:KEY_W] = op.masked ? user_mask[KEY_W-1:0] : '1;
+    word[VALID] = 1'b1;
+    return word;
+  endfunction
+
+  function automatic logic [MAX_W-1:0] expected_outcome(op_t op);
+    logic [MAX_W-1:0] outcome = '0;
+    if (!op.masked) begin
+      outcome[0] = 1'b1;
+      outcome[1] = op.later && entry_of(op) != 255;
+      outcome[9:2] = 8'(entry_of(op));
+    end
+    return outcome;
   endfunction
 
   // A read that reaches the compare stage: compared reads of an ordinary
@@ -669,20 +775,32 @@ module tb_collar_env #(
       fail($sformatf("mem_test %0b, expected %0b", mem_test, expect_test));
 
     // Pins
+    if (!TCAM && (mem_search !== 1'b0 || mem_key !== '0))
+      fail("search pins driven by a collar without a search port");
     if (!expect_test) begin
       if (mem_me !== func_me || mem_we !== func_we || mem_addr !== func_addr
           || mem_waddr !== func_waddr || mem_wdata !== func_wdata || mem_bmask !== func_bmask)
         fail("memory pins differ from the functional side out of test");
+      if (TCAM && (mem_search !== func_search || mem_key !== func_key))
+        fail("search pins differ from the functional side out of test");
     end else begin
       bit expect_me;
       bit expect_we;
+      bit expect_search;
       op = history_op[(m-1)%HISTORY];
       if (!history_rst[(m-1)%HISTORY]) op.take = 0;
+      expect_search = op.take && search_op(op);
       expect_we = op.take && op.write;
-      expect_me = op.take && (!TWO_PORT || !op.write);
+      expect_me = op.take && (!TWO_PORT || !op.write) && !expect_search;
       if (mem_me !== expect_me || mem_we !== expect_we)
         fail($sformatf("me %0b we %0b, expected %0b %0b", mem_me, mem_we, expect_me, expect_we));
-      if (op.take) begin
+      if (TCAM) begin
+        if (mem_search !== expect_search)
+          fail($sformatf("search pin %0b, expected %0b", mem_search, expect_search));
+        if (model_key_known && mem_key !== model_key)
+          fail($sformatf("key %h, expected %h", mem_key, model_key));
+      end
+      if (op.take && !expect_search) begin
         logic [  15:0] address = spec_address(op.bank, op.row, op.col);
         logic [AW-1:0] pin_address = TWO_PORT && op.write ? mem_waddr : mem_addr;
         if (pin_address !== address[AW-1:0])
@@ -696,6 +814,7 @@ module tb_collar_env #(
           logic [MAX_W-1:0] mask = op.masked && !op.transparent ? wide(user_mask) : '1;
           if (op.ecc && SPEC_ECC[T]) data = encoded(data);
           if (op.transparent) data = op.base ^ ones(op.pol);
+          if (TCAM && op.search) data = entry_word(op);
           if (mem_wdata !== data[DW-1:0])
             fail($sformatf("write data %h, expected %h", mem_wdata, data[DW-1:0]));
           if (HAS_MASK && mem_bmask !== mask[DW-1:0]) fail("bit mask wrong");
@@ -775,13 +894,29 @@ module tb_collar_env #(
     model_uncorrectable = 0;
     if (read_arrives(issue)) begin
       op_t op = history_op[issue%HISTORY];
-      logic [MAX_W-1:0] data = wide(W'(mem_rdata));
+      bit search = search_op(op);
+      logic [MAX_W-1:0] outcome = MAX_W'({mem_index, mem_multi_hit, mem_hit});
+      logic [MAX_W-1:0] data = search ? outcome : wide(W'(mem_rdata));
       bit first = op.transparent && op.first;
       bit compare = op.compare && !first;
-      logic [MAX_W-1:0] expected = op.transparent ? model_base ^ ones(op.pol) : expected_word(op);
+      logic [MAX_W-1:0] expected = op.transparent ? model_base ^ ones(op.pol)
+          : search ? expected_outcome(op) : expected_word(op);
       logic [MAX_W-1:0] bits = compare ? data ^ expected : '0;
-      if (compare && op.clean && (wide(W'(model_rdata)) ^ expected) != 0)
+      if (search && !expected[0]) bits[9:2] = '0;
+      if (!search && compare && op.clean && (wide(W'(model_rdata)) ^ expected) != 0)
         fail("read back differs from the written data");
+      if (search && compare && op.clean) begin
+        logic [MAX_W-1:0] clean_bits = MAX_W'({model_index, model_multi_hit, model_hit}) ^ expected;
+        if (!expected[0]) clean_bits[9:2] = '0;
+        if (clean_bits != 0)
+          fail($sformatf("entry %0d: TCAM model outcome %h, expected %h", entry_of(op),
+                         {model_index, model_multi_hit, model_hit}, expected[9:0]));
+      end
+      if (search && compare) begin
+        searches_seen++;
+        if (bits != 0) search_fails_seen++;
+        if (outcome[0]) search_hits_seen++;
+      end
       if (compare) compares_seen++;
       model_bits = bits;
       model_flag = bits != 0;
@@ -876,12 +1011,22 @@ module tb_collar_env #(
     op.flip = drive_flip;
     op.clean = drive_clean;
     op.example = drive_example;
+    op.search = tb_search;
+    op.dont_care = tb_dont_care;
+    op.later = tb_later;
+    op.result_flip = drive_result_flip;
     history_op[m%HISTORY] = op;
     history_rst[m%HISTORY] = rst_n;
     history_test[m%HISTORY] = collar_test;
 
     if (armed) check_outputs(m);
     update_model(m);
+
+    // The key register loads with every search the collar takes, in reset too
+    if (op.take && search_op(op)) begin
+      model_key = search_key(op);
+      model_key_known = 1;
+    end
     if (!rst_n) begin
       last_reset = m;
       armed = 1;
@@ -894,24 +1039,32 @@ module tb_collar_env #(
     int issue;
     issue = cycle - 2 - LATENCY;
     rdata_flip <= '0;
-    if (issue >= 0 && history_op[issue%HISTORY].take && !history_op[issue%HISTORY].write)
-      rdata_flip <= history_op[issue%HISTORY].flip[DW-1:0];
+    result_flip <= '0;
+    if (issue >= 0 && history_op[issue%HISTORY].take && !history_op[issue%HISTORY].write) begin
+      if (search_op(history_op[issue%HISTORY]))
+        result_flip <= history_op[issue%HISTORY].result_flip;
+      else rdata_flip <= history_op[issue%HISTORY].flip[DW-1:0];
+    end
   end
 
-  // Functional traffic, always running
+  // Functional traffic, always running unless a directed sequence holds it
   always @(negedge clk) begin
     logic [159:0] data;
     logic [159:0] mask;
-    for (int i = 0; i < 160; i += 32) begin
-      data[i+:32] = $urandom;
-      mask[i+:32] = $urandom;
+    if (!func_directed) begin
+      for (int i = 0; i < 160; i += 32) begin
+        data[i+:32] = $urandom;
+        mask[i+:32] = $urandom;
+      end
+      func_search <= 1'($urandom);
+      func_key <= $urandom;
+      func_me <= 1'($urandom);
+      func_we <= 1'($urandom);
+      func_addr <= AW'($urandom);
+      func_waddr <= AW'($urandom);
+      func_wdata <= data[DW-1:0];
+      func_bmask <= mask[DW-1:0];
     end
-    func_me <= 1'($urandom);
-    func_we <= 1'($urandom);
-    func_addr <= AW'($urandom);
-    func_waddr <= AW'($urandom);
-    func_wdata <= data[DW-1:0];
-    func_bmask <= mask[DW-1:0];
   end
 
   // Test bus driver
@@ -935,6 +1088,18 @@ module tb_collar_env #(
     return flip;
   endfunction
 
+  function automatic logic [OUTCOME_W-1:0] random_result_flip();
+    logic [OUTCOME_W-1:0] flip = '0;
+    while (flip == 0) begin
+      case ($urandom_range(0, 2))
+        0: flip[$urandom_range(0, 1)] = 1'b1;
+        1: flip[$urandom_range(2, 9)] = 1'b1;
+        default: flip = OUTCOME_W'($urandom);
+      endcase
+    end
+    return flip;
+  endfunction
+
   task automatic drive_idle();
     @(negedge clk);
     tb_valid = 0;
@@ -951,7 +1116,11 @@ module tb_collar_env #(
     tb_repeat = 4'($urandom);
     tb_first = 1'($urandom);
     tb_grade = 1'($urandom);
+    tb_search = 1'($urandom);
+    tb_dont_care = 1'($urandom);
+    tb_later = 1'($urandom);
     tb_sigcheck = 0;
+    drive_result_flip = '0;
     drive_flip = '0;
     drive_clean = 0;
     drive_example = 0;
@@ -965,6 +1134,7 @@ module tb_collar_env #(
     tb_valid = 0;
     tb_sigcheck = 1;
     drive_flip = '0;
+    drive_result_flip = '0;
     drive_clean = 0;
     drive_example = 0;
     run_start = 0;
@@ -987,8 +1157,12 @@ module tb_collar_env #(
     tb_repeat = op.repeat_index;
     tb_first = op.first;
     tb_grade = op.grade;
+    tb_search = op.search;
+    tb_dont_care = op.dont_care;
+    tb_later = op.later;
     tb_sigcheck = 0;
     drive_flip = op.flip;
+    drive_result_flip = op.result_flip;
     drive_clean = op.clean;
     drive_example = op.example;
     run_start = 0;
@@ -1015,6 +1189,13 @@ module tb_collar_env #(
     op.flip = op.compare && $urandom_range(0, 4) == 0 ? random_flip() : '0;
     op.clean = 0;
     op.example = 0;
+    // Only a TCAM in search traffic takes search flags, every other collar
+    // must ignore them
+    op.search = TCAM ? search_mode && $urandom_range(0, 2) != 0 : 1'($urandom);
+    op.dont_care = 1'($urandom);
+    op.later = 1'($urandom);
+    if (TCAM && op.search) op.masked = $urandom_range(0, 2) == 0;
+    op.result_flip = search_op(op) && op.compare && $urandom_range(0, 3) == 0 ? random_result_flip() : '0;
     return op;
   endfunction
 
@@ -1085,7 +1266,7 @@ module tb_collar_env #(
     drive_idle();
   endtask
 
-  // Ring master: chain of 16 collars, this one at position COLLAR
+  // Ring master: chain of the group's collars, this one at position COLLAR
   function automatic int register_length(logic [2:0] register);
     case (register)
       3'd1: return 16;
@@ -1099,8 +1280,8 @@ module tb_collar_env #(
                            output logic [63:0] value_out, input string what);
     int length;
     int chain;
-    int select_at[16];
-    int data_at[16];
+    int select_at[POSITIONS];
+    int data_at[POSITIONS];
     int at;
     logic [63:0] snapshot;
     bit hold;
@@ -1116,7 +1297,7 @@ module tb_collar_env #(
     ring_reg = register;
 
     at = 0;
-    for (int k = 0; k < 16; k++) begin
+    for (int k = 0; k < POSITIONS; k++) begin
       select_at[k] = at;
       data_at[k]   = at + 1;
       at += 1 + (k == COLLAR ? length : 1);
@@ -1140,7 +1321,7 @@ module tb_collar_env #(
 
     for (int t = 0; t < chain; t++) begin
       @(negedge clk);
-      out_image[t] = ring_chain[16];
+      out_image[t] = ring_chain[POSITIONS];
       ring_cmd = 2'd2;
       ring_si = in_image[chain-1-t];
     end
@@ -1462,7 +1643,7 @@ module tb_collar_env #(
     // The functional side writes until the pins switch, and its last write
     // reaches the array I cycles later
     repeat (4) drive_idle();
-    for (int a = 0; a < 8; a++) found[a] = u_sram.array[word_address(coordinate[a])];
+    for (int a = 0; a < 8; a++) found[a] = g_mem.u_sram.array[word_address(coordinate[a])];
 
     // Prediction pass: the reads alone, back to back
     for (int element = 0; element < PROGRAM_ELEMENTS; element++) begin
@@ -1527,7 +1708,7 @@ module tb_collar_env #(
     drive_check();
     last_issue = cycle;
     for (int a = 0; a < 8; a++) begin
-      if (u_sram.array[word_address(coordinate[a])] !== found[a])
+      if (g_mem.u_sram.array[word_address(coordinate[a])] !== found[a])
         fail($sformatf("transparent run left word %0d changed", a));
     end
     end_pass();
@@ -1856,7 +2037,7 @@ module tb_collar_env #(
         default: ;
       endcase
       found[a] = word & ((MAX_W'(1) << DW) - 1);
-      u_sram.array[word_address(coordinate[a])] = found[a][DW-1:0];
+      g_mem.u_sram.array[word_address(coordinate[a])] = found[a][DW-1:0];
     end
     expected_corrected = SLICES == 2 ? 4 : 2;
 
@@ -1884,7 +2065,7 @@ module tb_collar_env #(
     end_pass();
 
     for (int a = 0; a < 8; a++) begin
-      if (u_sram.array[word_address(coordinate[a])] !== found[a][DW-1:0])
+      if (g_mem.u_sram.array[word_address(coordinate[a])] !== found[a][DW-1:0])
         fail($sformatf("transparent ECC run left word %0d changed", a));
     end
     check_ecc_registers("after graded first reads");
@@ -1915,9 +2096,11 @@ module tb_collar_env #(
     check_register(3'd7, "ECC register after reset");
     if (!SPEC_ECC[T]) begin
       // No codewords: register 7 reads 0 and ignores writes, and the
-      // uncorrectable line follows the fail line
+      // uncorrectable line follows the fail line. The sequencer marks such a
+      // collar invalid in an ECC run, but it must not break if it is driven.
       ring_write(3'd7, {$urandom, $urandom});
       check_register(3'd7, "ECC register after a write");
+      run_ecc = 1;
       start_run(1, 0);
       collar_active = 1;
       for (int i = 0; i < 500; i++) issue(random_op());
@@ -1950,10 +2133,320 @@ module tb_collar_env #(
     end
   endtask
 
+  // TCAM runs. A program is a list of ELEM_CFG and ELEM_OPS words, issued
+  // over every entry with the flags that the sequencer gives each operation.
+  localparam int ENTRIES = 256;
+  localparam int MAX_ELEMENTS = 16;
+
+  // TCAM sequence, program 3
+  localparam logic [31:0] TCAM_CFG[MAX_ELEMENTS] = '{
+      32'h0000_0001, 32'h0000_0002, 32'h0000_0002, 32'h0000_0012,
+      32'h0000_0012, 32'h0000_0001, 32'h0100_0001, 32'h0300_0012,
+      32'h0300_0002, 32'h0100_0001, 32'h0300_0002, 32'h0100_0001,
+      32'h0300_0012, 32'h0300_0012, 32'h0300_0002, 32'h0100_0013
+  };
+  localparam logic [31:0] TCAM_OPS[MAX_ELEMENTS] = '{
+      32'h0000_0000, 32'h0000_0025, 32'h0000_0007, 32'h0000_0025,
+      32'h0000_0007, 32'h0000_0005, 32'h0000_000D, 32'h0000_007A,
+      32'h0000_0007, 32'h0000_000D, 32'h0000_0025, 32'h0000_000F,
+      32'h0000_0050, 32'h0000_0072, 32'h0000_0007, 32'h0000_0072
+  };
+
+  // Search elements under user backgrounds, an element polarity of 1 and a
+  // search without compare: exact writes of user A, walking keys, hit
+  // searches up and down, then invalid entries, don't-care writes of user B
+  // and plain searches over them
+  localparam int USER_ELEMENTS = 10;
+  localparam logic [31:0] USER_CFG[MAX_ELEMENTS] = '{
+      32'h0100_8001, 32'h0100_8001, 32'h0300_8002, 32'h0100_8001,
+      32'h0300_8012, 32'h0100_8001, 32'h0101_8013, 32'h0000_0001,
+      32'h0300_A012, 32'h0300_A002, 0, 0, 0, 0, 0, 0
+  };
+  localparam logic [31:0] USER_OPS[MAX_ELEMENTS] = '{
+      32'h0000_0000, 32'h0000_000D, 32'h0000_0025, 32'h0000_000F,
+      32'h0000_0050, 32'h0000_0001, 32'h0000_0250, 32'h0000_0000,
+      32'h0000_007A, 32'h0000_0007, 0, 0, 0, 0, 0, 0
+  };
+
+  // A fault of a program run: flip the outcome or read word of one
+  // operation, or clear the valid bit of one entry before an element
+  typedef struct {
+    int               element;
+    int               entry;
+    int               operation;
+    logic [OUTCOME_W-1:0] result_flip;
+    logic [MAX_W-1:0] read_flip;
+    int               invalidate_before;
+    int               invalidate_entry;
+  } tcam_fault_t;
+
+  localparam tcam_fault_t NO_FAULT = '{-1, -1, -1, '0, '0, -1, -1};
+
+  function automatic op_t tcam_op(int element, int entry, int operation, logic [31:0] cfg,
+                                  logic [3:0] nibble, bit dont_care);
+    op_t op = random_op();
+    op.write = !nibble[0];
+    op.compare = nibble[2];
+    op.masked = nibble[3];
+    op.pol = cfg[16] ^ nibble[1];
+    op.bg = cfg[15:13];
+    op.bank = '0;
+    op.row = 10'(entry);
+    op.col = 3'($urandom);
+    op.element = 5'(element);
+    op.operation = 3'(operation);
+    op.repeat_index = '0;
+    op.search = cfg[24];
+    op.later = cfg[25];
+    op.dont_care = cfg[24] && !op.write && !op.masked && dont_care;
+    op.first = 0;
+    op.grade = 0;
+    op.flip = '0;
+    op.result_flip = '0;
+    op.clean = 1;
+    op.example = 0;
+    return op;
+  endfunction
+
+  task automatic tcam_program(input int elements, input logic [31:0] cfg[MAX_ELEMENTS],
+                              input logic [31:0] ops[MAX_ELEMENTS], input tcam_fault_t fault);
+    start_run(1, 0);
+    collar_active = 1;
+    for (int element = 0; element < elements; element++) begin
+      int count = int'(cfg[element][3:0]);
+      if (element == fault.invalidate_before) begin
+        // Every earlier write has reached the array by the next issue
+        drive_idle();
+        drive_idle();
+        g_mem.u_sram.array[fault.invalidate_entry][VALID] = 1'b0;
+      end
+      for (int n = 0; n < ENTRIES; n++) begin
+        int entry = cfg[element][4] ? ENTRIES - 1 - n : n;
+        bit dont_care = 0;
+        for (int operation = 0; operation < count; operation++) begin
+          logic [3:0] nibble = ops[element][4*operation+:4];
+          op_t op = tcam_op(element, entry, operation, cfg[element], nibble, dont_care);
+          if (element == fault.element && entry == fault.entry && operation == fault.operation)
+          begin
+            op.result_flip = fault.result_flip;
+            op.flip = fault.read_flip;
+            op.clean = 0;
+          end
+          if (element == fault.invalidate_before) op.clean = 0;
+          if (op.write) dont_care = op.masked;
+          issue(op);
+        end
+      end
+    end
+    end_pass();
+  endtask
+
+  task automatic check_tcam_registers(input string what);
+    check_register(3'd1, {"status ", what});
+    check_register(3'd2, {"exec status ", what});
+    check_register(3'd3, {"diagnosis ", what});
+    check_register(3'd4, {"signature ", what});
+  endtask
+
+  // A directed failing search, with the fields that DIAGNOSIS must show
+  task automatic tcam_failing(input string what, input tcam_fault_t fault, input int element,
+                              input int entry, input int operation, input int low_bit,
+                              input int bit_count);
+    ring_write(3'd4, {32'd0, $urandom});
+    tcam_program(MAX_ELEMENTS, TCAM_CFG, TCAM_OPS, fault);
+    check_tcam_registers(what);
+    if (!model_fail || model_pass || model_fail_element != 5'(element)
+        || model_fail_operation != 3'(operation) || model_fail_address != 16'(entry)
+        || model_low_bit != 8'(low_bit) || model_bit_count != 8'(bit_count)
+        || model_element_fail != 32'(1) << element)
+      fail($sformatf(
+           "%s: fail %0b element %0d operation %0d entry %0d low bit %0d count %0d",
+           what,
+           model_fail,
+           model_fail_element,
+           model_fail_operation,
+           model_fail_address,
+           model_low_bit,
+           model_bit_count
+           ));
+  endtask
+
+  // Ordinary March over the 65-bit entries under every background:
+  // up(w0) up(r0,w1) down(r1,w0) up(r0)
+  localparam logic [31:0] MARCH_CFG[MAX_ELEMENTS] = '{
+      32'h0000_0001, 32'h0000_0002, 32'h0000_0012, 32'h0000_0001,
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0
+  };
+  localparam logic [31:0] MARCH_OPS[MAX_ELEMENTS] = '{
+      32'h0000_0000, 32'h0000_0025, 32'h0000_0007, 32'h0000_0005,
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0
+  };
+
+  task automatic tcam_march();
+    for (int background = 0; background < 6; background++) begin
+      logic [31:0] cfg[MAX_ELEMENTS] = MARCH_CFG;
+      for (int element = 0; element < 4; element++) begin
+        cfg[element][15:13] = 3'(background);
+        cfg[element][16] = background % 2 == 1;
+      end
+      tcam_program(4, cfg, MARCH_OPS, NO_FAULT);
+      if (model_fail || !model_pass) fail($sformatf("March on background %0d failed", background));
+    end
+    check_tcam_registers("after the March runs");
+  endtask
+
+  // Functional side: entries written and searched through the collar's pins
+  task automatic tcam_functional();
+    logic [KEY_W-1:0] key = $urandom;
+    func_directed = 1;
+    @(negedge clk);
+    func_search = 0;
+    func_me = 1;
+    func_we = 1;
+    for (int entry = 0; entry < 6; entry++) begin
+      func_addr = AW'(entry);
+      func_wdata = '0;
+      if (entry == 5) func_wdata = DW'({1'b1, 32'hFFFF_FFFF, key});
+      @(negedge clk);
+    end
+    func_me = 0;
+    func_we = 0;
+    func_search = 1;
+    func_key = key;
+    @(negedge clk);
+    func_search = 0;
+    func_key = ~key;
+    repeat (LATENCY) @(negedge clk);
+    if (model_hit !== 1'b1 || model_index !== 8'd5)
+      fail($sformatf("functional search: hit %0b index %0d, expected a hit at entry 5", model_hit,
+                     model_index));
+    func_directed = 0;
+  endtask
+
+  // Random search traffic: searches, entry writes and ordinary operations on
+  // random contents, with outcome and read flips
+  task automatic tcam_random(input int length);
+    search_mode = 1;
+    start_run(1, 0);
+    collar_active = 1;
+    for (int i = 0; i < length; i++) begin
+      if ($urandom_range(0, 5) == 0) drive_idle();
+      else issue(random_op());
+    end
+    end_pass();
+    search_mode = 0;
+    check_tcam_registers("after random search traffic");
+  endtask
+
+  task automatic tcam_tests();
+    tcam_fault_t fault;
+
+    check_register(3'd5, "resource of the TCAM");
+    tcam_functional();
+
+    // The TCAM sequence passes on a fault-free TCAM, twice, with a random
+    // mask and with the mask at 0
+    ring_write(3'd4, {32'd0, $urandom});
+    tcam_program(MAX_ELEMENTS, TCAM_CFG, TCAM_OPS, NO_FAULT);
+    check_tcam_registers("after the TCAM sequence");
+    if (model_fail || !model_pass) fail("TCAM sequence failed on a fault-free TCAM");
+    start_run(1, 0);
+    user_mask = '0;
+    collar_active = 1;
+    for (int element = 0; element < MAX_ELEMENTS; element++) begin
+      for (int n = 0; n < ENTRIES; n++) begin
+        int entry = TCAM_CFG[element][4] ? ENTRIES - 1 - n : n;
+        bit dont_care = 0;
+        for (int operation = 0; operation < int'(TCAM_CFG[element][3:0]); operation++) begin
+          op_t op = tcam_op(element, entry, operation, TCAM_CFG[element],
+                            TCAM_OPS[element][4*operation+:4], dont_care);
+          if (op.write) dont_care = op.masked;
+          issue(op);
+        end
+      end
+    end
+    end_pass();
+    check_tcam_registers("after the TCAM sequence with mask 0");
+    if (model_fail || !model_pass) fail("TCAM sequence with mask 0 failed");
+
+    // User backgrounds, polarity, don't-care entries and an uncompared search
+    tcam_program(USER_ELEMENTS, USER_CFG, USER_OPS, NO_FAULT);
+    check_tcam_registers("after the user search program");
+    if (model_fail || !model_pass) fail("user search program failed on a fault-free TCAM");
+
+    // Failing searches. An invalid entry 37 before element 10, up(s0,w1),
+    // moves the index of its search to 38, failing index bits 0 and 1.
+    fault = NO_FAULT;
+    fault.invalidate_before = 10;
+    fault.invalidate_entry = 37;
+    tcam_failing("entry 37 invalid", fault, 10, 37, 0, 2, 2);
+
+    // A lost hit at the top entry of element 13, down(w1,s1)
+    fault = NO_FAULT;
+    fault.element = 13;
+    fault.entry = 255;
+    fault.operation = 1;
+    fault.result_flip = 10'h001;
+    tcam_failing("hit lost at entry 255", fault, 13, 255, 1, 0, 1);
+
+    // Multi-hit and index bits flipped at entry 200 of element 8
+    fault = NO_FAULT;
+    fault.element = 8;
+    fault.entry = 200;
+    fault.operation = 0;
+    fault.result_flip = 10'h222;
+    tcam_failing("multi-hit and index 7 at entry 200", fault, 8, 200, 0, 1, 3);
+
+    // A walking key that hits: index flips alone are not compared, so the
+    // failing bits are hit and multi-hit only
+    fault = NO_FAULT;
+    fault.element = 11;
+    fault.entry = 99;
+    fault.operation = 0;
+    fault.result_flip = 10'h3FF;
+    tcam_failing("walking key hits at entry 99", fault, 11, 99, 0, 0, 2);
+
+    // A failing read of the March part on the valid bit
+    fault = NO_FAULT;
+    fault.element = 3;
+    fault.entry = 128;
+    fault.operation = 0;
+    fault.read_flip = MAX_W'(1) << VALID;
+    tcam_failing("valid bit of entry 128", fault, 3, 128, 0, 64, 1);
+
+    tcam_march();
+
+    // Random traffic with many failing searches
+    for (int run = 0; run < 3; run++) tcam_random(800);
+
+    // Reset in the middle of a search element, then the TCAM sequence again
+    search_mode = 1;
+    start_run(1, 0);
+    collar_active = 1;
+    for (int i = 0; i < 40; i++) issue(random_op());
+    rst_n = 0;
+    for (int i = 0; i < 3; i++) issue(random_op());
+    @(negedge clk);
+    rst_n = 1;
+    collar_active = 0;
+    collar_test = 0;
+    search_mode = 0;
+    repeat (2) drive_idle();
+    for (logic [2:0] register = 1; register <= 5; register++)
+    check_register(register, "after reset in a search element");
+    tcam_program(MAX_ELEMENTS, TCAM_CFG, TCAM_OPS, NO_FAULT);
+    check_tcam_registers("after the TCAM sequence following reset");
+    if (model_fail || !model_pass) fail("TCAM sequence after reset failed");
+  endtask
+
   // Test sequence
   initial begin
     transparent_mode = $test$plusargs("transparent");
     ecc_mode = $test$plusargs("ecc");
+    tcam_mode = $test$plusargs("tcam");
+    searches_seen = 0;
+    search_fails_seen = 0;
+    search_hits_seen = 0;
     foreach (ecc_events_seen[kind]) ecc_events_seen[kind] = 0;
     finished = 0;
     errors = 0;
@@ -1978,6 +2471,8 @@ module tb_collar_env #(
     user_bg_b = random_word();
     user_mask = random_word();
     rdata_flip = '0;
+    result_flip = '0;
+    drive_result_flip = '0;
     tb_search = 0;
     tb_dont_care = 0;
     tb_later = 0;
@@ -1995,12 +2490,27 @@ module tb_collar_env #(
         fail("reference model disagrees with the worked example");
     end
 
-    if (ecc_mode) ecc_tests();
+    // Only the TCAM collar runs search elements
+    if (tcam_mode && !TCAM) begin
+      finished = 1;
+      wait (0);
+    end
+
+    if (tcam_mode) tcam_tests();
+    else if (ecc_mode) ecc_tests();
     else if (transparent_mode) transparent_tests();
     else ordinary_tests();
 
     repeat (10) drive_idle();
     errors += sram_errors;
+    if (tcam_mode && TCAM && (searches_seen < 5000 || search_fails_seen < 100
+        || search_hits_seen < 2000))
+      fail($sformatf(
+           "too few searches (%0d), failing searches (%0d) or hits (%0d)",
+           searches_seen,
+           search_fails_seen,
+           search_hits_seen
+           ));
     if (compares_seen < 100 || fails_seen < 10)
       fail($sformatf("too few compares (%0d) or failures (%0d)", compares_seen, fails_seen));
     if (transparent_mode && (firsts_seen < 100 || checks_seen < 8 || check_fails_seen < 4))
