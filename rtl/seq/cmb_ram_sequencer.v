@@ -5,8 +5,8 @@
 // side the fail line. Its parts are the register block, the microcode store,
 // the run and pass control, the issue stage and the collar ring master.
 // LOG_DEPTH 0 takes the group's datalog depth from the memory map. A group of
-// fewer than 16 collars holds the first COLLARS of its row of the inventory,
-// and one collar is the dedicated case.
+// fewer collars than its row (16, or 18 in the TCAM group) holds the first
+// COLLARS of that row of the inventory, and one collar is the dedicated case.
 module cmb_ram_sequencer #(
     parameter integer GROUP = 0,
     parameter integer COLLARS = 16,
@@ -30,7 +30,7 @@ module cmb_ram_sequencer #(
     output ctrl_done,
     output ctrl_fail,
     output ctrl_error,
-    output [15:0] seq_collar_enable,
+    output [(GROUP == 2 ? 18 : 16)-1:0] seq_collar_enable,
     output seq_sequential,
     input analysis_busy,
     input repair_busy,
@@ -50,6 +50,9 @@ module cmb_ram_sequencer #(
     output tb_first,
     output tb_sigcheck,
     output tb_grade,
+    output tb_search,
+    output tb_dont_care,
+    output tb_later,
     output run_start,
     output [COLLARS-1:0] collar_test,
     output [COLLARS-1:0] collar_invalid,
@@ -81,7 +84,7 @@ module cmb_ram_sequencer #(
 
     input [1:0] credit_return,
     output credit_stall,
-    input [3:0] resume_collar,
+    input [4:0] resume_collar,
     input log_overflow,
     input syn_overflow,
     output shadow_valid,
@@ -94,7 +97,7 @@ module cmb_ram_sequencer #(
     output [1:0] shadow_bank,
     output [9:0] shadow_row,
     output [2:0] shadow_col,
-    output [3:0] shadow_collar,
+    output [4:0] shadow_collar,
     output [cmb_group_width(GROUP)-1:0] shadow_fail_bits,
     output shadow_fail,
 
@@ -132,7 +135,7 @@ module cmb_ram_sequencer #(
   wire [COLLARS-1:0] fail_map;
   wire [COLLARS-1:0] collar_invalid_map;
   wire [33:0] test_cycle;
-  wire [16:0] summary;
+  wire [19:0] summary;
   wire truncated;
   wire status_truncated;
   wire diagnosis;
@@ -145,10 +148,10 @@ module cmb_ram_sequencer #(
   wire [4:0] store_index;
   wire [31:0] store_wdata;
   wire [4:0] read_index;
-  wire [23:0] read_cfg;
+  wire [25:0] read_cfg;
   wire [31:0] read_ops;
   wire [4:0] fetch_index;
-  wire [23:0] fetch_cfg;
+  wire [25:0] fetch_cfg;
   wire [31:0] fetch_ops;
   wire [3:0] fetch_log_count;
 
@@ -160,7 +163,7 @@ module cmb_ram_sequencer #(
   wire pass_setup;
   wire issue_stop;
   wire [2:0] pass_type;
-  wire [3:0] pass_collar;
+  wire [4:0] pass_collar;
   wire [2:0] pass_latency;
   wire [1:0] pass_bank_bits;
   wire [3:0] pass_row_bits;
@@ -168,7 +171,7 @@ module cmb_ram_sequencer #(
 
   // Ring window
   wire ring_start;
-  wire [3:0] ring_collar;
+  wire [4:0] ring_collar;
   wire [2:0] ring_register;
   wire ring_write;
   wire [63:0] ring_wdata;
@@ -381,6 +384,9 @@ module cmb_ram_sequencer #(
       .tb_first         (tb_first),
       .tb_sigcheck      (tb_sigcheck),
       .tb_grade         (tb_grade),
+      .tb_search        (tb_search),
+      .tb_dont_care     (tb_dont_care),
+      .tb_later         (tb_later),
       .fail_flag        (fail_flag),
       .fail_uncorrectable(fail_uncorrectable),
       .fail_bits        (fail_bits),
@@ -425,11 +431,15 @@ module cmb_ram_sequencer #(
       .ring_so        (ring_so)
   );
 
-  // Register fields and records hold collars 0 to 15, so a larger group
-  // fails elaboration on a missing module
+  // A group larger than its row of the inventory fails elaboration on a
+  // missing module. The port list spells out the row's width, because it
+  // comes before the memory map, so the map is checked against it here.
   generate
-    if (COLLARS < 1 || COLLARS > 16) begin : g_collars_out_of_range
+    if (COLLARS < 1 || COLLARS > cmb_group_collars(GROUP)) begin : g_collars_out_of_range
       cmb_ram_sequencer_collar_count_out_of_range u_out_of_range ();
+    end
+    if ((GROUP == 2 ? 18 : 16) != cmb_group_collars(GROUP)) begin : g_row_width_mismatch
+      cmb_ram_sequencer_row_width_mismatch u_row_width_mismatch ();
     end
   endgenerate
 

@@ -13,7 +13,7 @@ module cmb_ring_master #(
     input rst_n,
 
     input start,
-    input [3:0] collar,
+    input [4:0] collar,
     input [2:0] register,
     input write,
     input [63:0] wdata,
@@ -34,7 +34,7 @@ module cmb_ring_master #(
 
   localparam integer DATA_W = 64;
   localparam integer COUNT_W = 7;
-  localparam integer RING_COLLARS = 16;
+  localparam integer RING_COLLARS = 32;
   localparam integer SELECT_BITS = 2 * COLLARS;
   localparam [COUNT_W-1:0] SELECT_LENGTH = SELECT_BITS[COUNT_W-1:0];
   localparam [COUNT_W-1:0] OTHER_STAGES = SELECT_LENGTH - 1'b1;
@@ -60,8 +60,8 @@ module cmb_ring_master #(
   reg [2:0] state_next;
   reg [COUNT_W-1:0] count_reg;
   reg [COUNT_W-1:0] count_next;
-  reg [3:0] collar_reg;
-  reg [3:0] collar_next;
+  reg [4:0] collar_reg;
+  reg [4:0] collar_next;
   reg [2:0] register_reg;
   reg [2:0] register_next;
   reg write_reg;
@@ -99,8 +99,8 @@ module cmb_ring_master #(
 
   // Shift k (from 1) of the first scan sets the select stage of collar
   // COLLARS - k / 2, and shift k of the second scan moves data bit k - window.
-  wire [COUNT_W-1:0] select_shift = SELECT_LENGTH - {2'd0, collar_reg, 1'b0};
-  wire [COUNT_W-1:0] window_first = OTHER_STAGES - {2'd0, collar_reg, 1'b0};
+  wire [COUNT_W-1:0] select_shift = SELECT_LENGTH - {1'b0, collar_reg, 1'b0};
+  wire [COUNT_W-1:0] window_first = OTHER_STAGES - {1'b0, collar_reg, 1'b0};
   wire [COUNT_W-1:0] window_end = window_first + length;
   wire [COUNT_W-1:0] scan_length = OTHER_STAGES + length;
   wire [COUNT_W-1:0] count_step = count_reg + 1'b1;
@@ -140,7 +140,7 @@ module cmb_ring_master #(
           count_next = 7'd1;
           state_next = ST_SELECT_SHIFT;
           cmd_next = CMD_SHIFT;
-          si_next = SELECT_LENGTH - {2'd0, collar, 1'b0} == 7'd1;
+          si_next = SELECT_LENGTH - {1'b0, collar, 1'b0} == 7'd1;
         end
       end
       ST_SELECT_SHIFT: begin
@@ -219,7 +219,7 @@ module cmb_ring_master #(
     if (!rst_n) begin
       state_reg <= ST_IDLE;
       count_reg <= {COUNT_W{1'b0}};
-      collar_reg <= 4'd0;
+      collar_reg <= 5'd0;
       register_reg <= 3'd0;
       write_reg <= 1'b0;
       tx_reg <= {DATA_W{1'b0}};

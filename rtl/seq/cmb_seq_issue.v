@@ -8,7 +8,10 @@
 // In a transparent run the prediction pass issues only the reads, and the
 // test pass puts empty slots before each address's first write and ends on a
 // signature check slot. An ECC test pass also marks the first reads of the
-// first repeat of its first element with operations for grading.
+// first repeat of its first element with operations for grading. An
+// operation of a search element carries the element's search and
+// later-match bits, and a hit search whose closest earlier write at its
+// address is a don't-care write is marked for the don't-care key.
 module cmb_seq_issue #(
     parameter integer GROUP = 0,
     parameter integer CREDIT_DEPTH = 18
@@ -25,7 +28,7 @@ module cmb_seq_issue #(
     input pass_setup,
     input issue_stop,
     input [2:0] pass_latency,
-    input [3:0] pass_collar,
+    input [4:0] pass_collar,
     input [1:0] pass_bank_bits,
     input [3:0] pass_row_bits,
     input [1:0] pass_col_bits,
@@ -35,7 +38,7 @@ module cmb_seq_issue #(
 
     input  [31:0] slot_map,
     output [ 4:0] fetch_index,
-    input  [23:0] fetch_cfg,
+    input  [25:0] fetch_cfg,
     input  [31:0] fetch_ops,
     input  [ 3:0] fetch_log_count,
     input  [23:0] pause0,
@@ -57,6 +60,9 @@ module cmb_seq_issue #(
     output tb_first,
     output tb_sigcheck,
     output tb_grade,
+    output tb_search,
+    output tb_dont_care,
+    output tb_later,
 
     input fail_flag,
     input fail_uncorrectable,
@@ -74,7 +80,7 @@ module cmb_seq_issue #(
     output [1:0] shadow_bank,
     output [9:0] shadow_row,
     output [2:0] shadow_col,
-    output [3:0] shadow_collar,
+    output [4:0] shadow_collar,
     output [cmb_group_width(GROUP)-1:0] shadow_fail_bits,
     output shadow_fail
 );
@@ -108,7 +114,9 @@ module cmb_seq_issue #(
 
   // Element descriptors
   // The pause select acts at prefetch, so the descriptors drop it
-  reg [21:0] cur_cfg_reg;
+  localparam integer DESC_W = 24;
+
+  reg [DESC_W-1:0] cur_cfg_reg;
   reg [31:0] cur_ops_reg;
   reg [3:0] cur_log_reg;
   reg [4:0] cur_index_reg;
@@ -119,7 +127,8 @@ module cmb_seq_issue #(
   reg [23:0] cur_operations_reg;
   reg [2:0] cur_gap_operation_reg;
   reg [3:0] cur_gap_length_reg;
-  reg [21:0] next_cfg_reg;
+  reg [7:0] cur_dont_care_reg;
+  reg [DESC_W-1:0] next_cfg_reg;
   reg [31:0] next_ops_reg;
   reg [3:0] next_log_reg;
   reg [4:0] next_index_reg;
@@ -162,6 +171,8 @@ module cmb_seq_issue #(
   wire cur_polarity = cur_cfg_reg[16];
   wire [3:0] cur_repeat_last = cur_cfg_reg[20:17];
   wire cur_diagnosis = cur_cfg_reg[21];
+  wire cur_search = cur_cfg_reg[22];
+  wire cur_later = cur_cfg_reg[23];
   wire cur_has_ops = cur_op_count != 4'd0;
 
   // Next element as this pass issues it
@@ -335,6 +346,25 @@ module cmb_seq_issue #(
     end
   end
 
+  // Hit searches that take the don't-care key: the closest write before
+  // each one at its address is a don't-care (masked) write
+  function [7:0] dont_care_searches;
+    input [31:0] element_ops;
+    integer op_index;
+    reg last_masked;
+    begin
+      dont_care_searches = 8'd0;
+      last_masked = 1'b0;
+      for (op_index = 0; op_index < 8; op_index = op_index + 1) begin
+        if (!element_ops[op_index*4+OP_READ]) begin
+          last_masked = element_ops[op_index*4+OP_MASKED];
+        end else if (!element_ops[op_index*4+OP_MASKED]) begin
+          dont_care_searches[op_index] = last_masked;
+        end
+      end
+    end
+  endfunction
+
   reg [PAUSE_W-1:0] fetch_pause;
 
   always @* begin
@@ -350,7 +380,7 @@ module cmb_seq_issue #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cur_cfg_reg <= 22'd0;
+      cur_cfg_reg <= {DESC_W{1'b0}};
       cur_ops_reg <= 32'd0;
       cur_log_reg <= 4'd0;
       cur_index_reg <= 5'd0;
@@ -361,7 +391,8 @@ module cmb_seq_issue #(
       cur_operations_reg <= 24'd0;
       cur_gap_operation_reg <= 3'd0;
       cur_gap_length_reg <= 4'd0;
-      next_cfg_reg <= 22'd0;
+      cur_dont_care_reg <= 8'd0;
+      next_cfg_reg <= {DESC_W{1'b0}};
       next_ops_reg <= 32'd0;
       next_log_reg <= 4'd0;
       next_index_reg <= 5'd0;
@@ -369,7 +400,7 @@ module cmb_seq_issue #(
       next_found_reg <= 1'b0;
     end else begin
       if (load_element) begin
-        cur_cfg_reg <= {next_cfg_reg[21:4], next_op_count};
+        cur_cfg_reg <= {next_cfg_reg[DESC_W-1:4], next_op_count};
         cur_ops_reg <= next_slot_ops;
         cur_log_reg <= next_log_reg;
         cur_index_reg <= next_index_reg;
@@ -380,9 +411,10 @@ module cmb_seq_issue #(
         cur_operations_reg <= next_operations;
         cur_gap_operation_reg <= next_gap_operation;
         cur_gap_length_reg <= next_gap_length;
+        cur_dont_care_reg <= dont_care_searches(next_ops_reg);
       end
       if (prefetch) begin
-        next_cfg_reg   <= {fetch_cfg[23:19], fetch_cfg[16:0]};
+        next_cfg_reg   <= {fetch_cfg[25:19], fetch_cfg[16:0]};
         next_ops_reg   <= fetch_ops;
         next_log_reg   <= fetch_log_count;
         next_index_reg <= candidate_index;
@@ -482,6 +514,9 @@ module cmb_seq_issue #(
   reg tb_first_reg;
   reg tb_sigcheck_reg;
   reg tb_grade_reg;
+  reg tb_search_reg;
+  reg tb_dont_care_reg;
+  reg tb_later_reg;
   reg issue_loggable_reg;
   reg [INDEX_W-1:0] issue_read_index_reg;
   reg [CYCLE_W-1:0] issue_cycle_reg;
@@ -503,6 +538,9 @@ module cmb_seq_issue #(
       tb_first_reg <= 1'b0;
       tb_sigcheck_reg <= 1'b0;
       tb_grade_reg <= 1'b0;
+      tb_search_reg <= 1'b0;
+      tb_dont_care_reg <= 1'b0;
+      tb_later_reg <= 1'b0;
       issue_loggable_reg <= 1'b0;
       issue_read_index_reg <= {INDEX_W{1'b0}};
       issue_cycle_reg <= {CYCLE_W{1'b0}};
@@ -523,6 +561,9 @@ module cmb_seq_issue #(
         tb_operation_reg <= cur_operations_reg[op_reg*3+:3];
         tb_repeat_reg <= repeat_reg;
         tb_first_reg <= first_read;
+        tb_search_reg <= cur_search;
+        tb_dont_care_reg <= cur_search && cur_dont_care_reg[op_reg];
+        tb_later_reg <= cur_search && cur_later;
         issue_loggable_reg <= cur_diagnosis && nibble[OP_READ] && nibble[OP_COMPARE];
         issue_read_index_reg <= cur_read_base_reg + reads_before;
         issue_cycle_reg <= cycle_reg;
@@ -614,6 +655,9 @@ module cmb_seq_issue #(
   assign tb_first = tb_first_reg;
   assign tb_sigcheck = tb_sigcheck_reg;
   assign tb_grade = tb_grade_reg;
+  assign tb_search = tb_search_reg;
+  assign tb_dont_care = tb_dont_care_reg;
+  assign tb_later = tb_later_reg;
 
   assign return_fail = fail_flag_reg;
   assign return_uncorrectable = fail_uncorrectable_reg;

@@ -22,7 +22,7 @@ module cmb_seq_pass #(
     output ctrl_fail,
     output ctrl_error,
     output seq_sequential,
-    output [15:0] seq_collar_enable,
+    output [(GROUP == 2 ? 18 : 16)-1:0] seq_collar_enable,
 
     input [COLLARS-1:0] collar_enable,
     input [COLLARS-1:0] collar_valid,
@@ -30,7 +30,7 @@ module cmb_seq_pass #(
     input transparent_mode,
     input ecc_mode,
     input [4:0] run_options,
-    input [3:0] resume_collar,
+    input [4:0] resume_collar,
     input diagnosis,
     input analysis_busy,
 
@@ -42,7 +42,7 @@ module cmb_seq_pass #(
     output pass_setup,
     output issue_stop,
     output [2:0] pass_type,
-    output [3:0] pass_collar,
+    output [4:0] pass_collar,
     output [2:0] pass_latency,
     output [1:0] pass_bank_bits,
     output [3:0] pass_row_bits,
@@ -76,7 +76,7 @@ module cmb_seq_pass #(
   `include "cmb_memory_map.vh"
 
   localparam integer TYPES = CMB_TYPES;
-  localparam integer ENABLE_W = 16;
+  localparam integer ENABLE_W = cmb_group_collars(GROUP);
   localparam integer COUNT_W = 4;
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -128,7 +128,7 @@ module cmb_seq_pass #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam [CMB_COLLARS*3-1:0] GROUP_TYPES = cmb_collar_type_table(GROUP);
+  localparam [CMB_COLLARS_MAX*3-1:0] GROUP_TYPES = cmb_collar_type_table(GROUP);
   localparam [COLLARS*3-1:0] COLLAR_TYPES = GROUP_TYPES[COLLARS*3-1:0];
   localparam [TYPES*COLLARS-1:0] TYPE_COLLARS = type_collar_table(GROUP);
   localparam [TYPES*4-1:0] TYPE_BANK_BITS = type_shape_table(0);
@@ -151,8 +151,8 @@ module cmb_seq_pass #(
   reg [TYPES-1:0] remaining_types_next;
   reg [2:0] pass_type_reg;
   reg [2:0] pass_type_next;
-  reg [3:0] pass_collar_reg;
-  reg [3:0] pass_collar_next;
+  reg [4:0] pass_collar_reg;
+  reg [4:0] pass_collar_next;
   reg run_start_reg;
   reg run_start_next;
   reg [COLLARS-1:0] collar_test_reg;
@@ -225,16 +225,16 @@ module cmb_seq_pass #(
   end
 
   // Next pass
-  reg [3:0] first_collar;
+  reg [4:0] first_collar;
   reg [2:0] first_type;
-  reg [3:0] first_active;
+  reg [4:0] first_active;
   reg [COLLARS-1:0] first_type_collars;
   integer index;
 
   always @* begin
-    first_collar = 4'd0;
+    first_collar = 5'd0;
     for (index = COLLARS - 1; index >= 0; index = index - 1) begin
-      if (remaining_collars_reg[index]) first_collar = index[3:0];
+      if (remaining_collars_reg[index]) first_collar = index[4:0];
     end
     first_type = 3'd0;
     for (index = TYPES - 1; index >= 0; index = index - 1) begin
@@ -244,9 +244,9 @@ module cmb_seq_pass #(
     for (index = 0; index < TYPES; index = index + 1) begin
       if (first_type == index[2:0]) first_type_collars = TYPE_COLLARS[index*COLLARS+:COLLARS];
     end
-    first_active = 4'd0;
+    first_active = 5'd0;
     for (index = COLLARS - 1; index >= 0; index = index - 1) begin
-      if (first_type_collars[index] && collar_test_reg[index]) first_active = index[3:0];
+      if (first_type_collars[index] && collar_test_reg[index]) first_active = index[4:0];
     end
   end
 
@@ -420,7 +420,7 @@ module cmb_seq_pass #(
       remaining_collars_reg <= {COLLARS{1'b0}};
       remaining_types_reg <= {TYPES{1'b0}};
       pass_type_reg <= 3'd0;
-      pass_collar_reg <= 4'd0;
+      pass_collar_reg <= 5'd0;
       run_start_reg <= 1'b0;
       collar_test_reg <= {COLLARS{1'b0}};
       collar_invalid_reg <= {COLLARS{1'b0}};

@@ -17,7 +17,7 @@ module cmb_seq_program #(
     input [4:0] store_index,
     input [31:0] store_wdata,
     input [4:0] read_index,
-    output [23:0] read_cfg,
+    output [25:0] read_cfg,
     output [31:0] read_ops,
 
     input [ 1:0] program_select,
@@ -28,7 +28,7 @@ module cmb_seq_program #(
     input [23:0] pause1,
     input [23:0] pause2,
 
-    output [16:0] summary,
+    output [19:0] summary,
     output truncated,
     output status_truncated,
     output diagnosis,
@@ -36,7 +36,7 @@ module cmb_seq_program #(
     output [31:0] slot_map,
 
     input  [ 4:0] fetch_index,
-    output [23:0] fetch_cfg,
+    output [25:0] fetch_cfg,
     output [31:0] fetch_ops,
     output [ 3:0] fetch_log_count
 );
@@ -44,7 +44,7 @@ module cmb_seq_program #(
   `include "cmb_memory_map.vh"
 
   localparam integer ELEMENTS = 32;
-  localparam integer CFG_W = 24;
+  localparam integer CFG_W = 26;
   localparam integer OPS_W = 32;
   localparam integer OPS_PER_ELEMENT = 8;
   localparam integer STRIDES = 16;
@@ -73,13 +73,13 @@ module cmb_seq_program #(
     input integer position;
     begin
       case (position)
-        0: march_cfg = 24'h00_0001;
-        1: march_cfg = 24'h00_0002;
-        2: march_cfg = 24'h00_0002;
-        3: march_cfg = 24'h00_0012;
-        4: march_cfg = 24'h00_0012;
-        5: march_cfg = 24'h00_0001;
-        default: march_cfg = 24'h00_0000;
+        0: march_cfg = 26'h00_0001;
+        1: march_cfg = 26'h00_0002;
+        2: march_cfg = 26'h00_0002;
+        3: march_cfg = 26'h00_0012;
+        4: march_cfg = 26'h00_0012;
+        5: march_cfg = 26'h00_0001;
+        default: march_cfg = 26'h00_0000;
       endcase
     end
   endfunction
@@ -101,13 +101,13 @@ module cmb_seq_program #(
     input integer position;
     begin
       case (position)
-        0: diagnosis_cfg = 24'h80_0001;
-        1, 2: diagnosis_cfg = 24'h80_0004;
-        3, 4: diagnosis_cfg = 24'h80_0013;
-        5, 8: diagnosis_cfg = 24'h82_0000;
-        6, 9: diagnosis_cfg = 24'h80_0002;
-        7: diagnosis_cfg = 24'h80_0001;
-        default: diagnosis_cfg = 24'h00_0000;
+        0: diagnosis_cfg = 26'h80_0001;
+        1, 2: diagnosis_cfg = 26'h80_0004;
+        3, 4: diagnosis_cfg = 26'h80_0013;
+        5, 8: diagnosis_cfg = 26'h82_0000;
+        6, 9: diagnosis_cfg = 26'h80_0002;
+        7: diagnosis_cfg = 26'h80_0001;
+        default: diagnosis_cfg = 26'h00_0000;
       endcase
     end
   endfunction
@@ -530,6 +530,7 @@ module cmb_seq_program #(
   wire [7:0] read_summary = reads_next[8] ? 8'hFF : reads_next[7:0];
 
   assign summary = {
+    3'd0,
     transparent_ok, read_summary, stride_max, diagnosis_used_reg, masked_used_reg, bank_fast_reg, column_fast_reg
   };
   assign status_truncated = reads_next > TRUNCATE_READS[READS_W-1:0];

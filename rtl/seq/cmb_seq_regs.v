@@ -3,8 +3,9 @@
 // refused write changes nothing, except that a ring start refused because
 // its collar is under test sets RING_CTRL.error, and so does a ring write
 // that the master drops at its update.
-// The collar maps keep their 16-bit fields, and the bits of collars the
-// group does not have read as 0.
+// The collar maps are as wide as the group's row of the inventory (16
+// collars, 18 in the TCAM group), and the bits of collars the group does
+// not have read as 0.
 module cmb_seq_regs #(
     parameter integer GROUP = 0,
     parameter integer COLLARS = 16
@@ -28,13 +29,13 @@ module cmb_seq_regs #(
     input status_invalid,
     input status_stalled,
     input status_corrected,
-    input [3:0] status_collar,
+    input [4:0] status_collar,
     input [2:0] status_type,
     input [COLLARS-1:0] done_map,
     input [COLLARS-1:0] fail_map,
     input [COLLARS-1:0] invalid_map,
     input [33:0] test_cycle,
-    input [16:0] summary,
+    input [19:0] summary,
     input truncated,
     input log_overflow,
     input syn_overflow,
@@ -60,11 +61,11 @@ module cmb_seq_regs #(
     output [4:0] store_index,
     output [31:0] store_wdata,
     output [4:0] read_index,
-    input [23:0] read_cfg,
+    input [25:0] read_cfg,
     input [31:0] read_ops,
 
     output ring_start,
-    output [3:0] ring_collar,
+    output [4:0] ring_collar,
     output [2:0] ring_register,
     output ring_write,
     output [63:0] ring_wdata,
@@ -81,7 +82,7 @@ module cmb_seq_regs #(
   localparam [2:0] WORD_COUNT = 3'd5;
   localparam integer VECTOR_W = 32 * VECTOR_WORDS;
   localparam integer MAP_W = 32;
-  localparam integer RING_COLLARS = 16;
+  localparam integer RING_COLLARS = 32;
 
   // Offsets
   localparam [11:0] SEQ_STATUS = 12'h000;
@@ -106,7 +107,6 @@ module cmb_seq_regs #(
   localparam [3:0] ELEM_PAGE = 4'h4;
 
   // Field values
-  localparam [1:0] PROGRAM_INVALID = 2'd3;
   localparam [COLLARS-1:0] COLLAR_EN_RESET = {COLLARS{1'b1}};
   localparam [RING_COLLARS-1:0] COLLAR_PRESENT = {
     {RING_COLLARS - COLLARS{1'b0}}, {COLLARS{1'b1}}
@@ -128,7 +128,7 @@ module cmb_seq_regs #(
   reg [23:0] pause0_reg;
   reg [23:0] pause1_reg;
   reg [23:0] pause2_reg;
-  reg [3:0] ring_collar_reg;
+  reg [4:0] ring_collar_reg;
   reg [2:0] ring_register_reg;
   reg ring_write_reg;
   reg ring_error_reg;
@@ -179,7 +179,7 @@ module cmb_seq_regs #(
   // Write checks
   wire [31:0] wdata = request_wdata_reg;
   wire cfg_bad = wdata[3:0] > OP_COUNT_MAX || wdata[6:5] == ORDER_INVALID
-      || wdata[8:7] == MODE_INVALID || wdata[15:14] == 2'b11 || wdata[31:24] != 8'd0;
+      || wdata[8:7] == MODE_INVALID || wdata[15:14] == 2'b11 || wdata[31:26] != 6'd0;
   reg ops_bad;
   integer op;
 
@@ -191,7 +191,7 @@ module cmb_seq_regs #(
   end
 
   wire [2:0] ring_request_register = wdata[6:4];
-  wire [3:0] ring_request_collar = wdata[3:0];
+  wire [4:0] ring_request_collar = {wdata[7], wdata[3:0]};
   wire ring_request_start = wdata[9];
   wire ring_request_write = wdata[8];
   wire ring_register_writable = ring_request_register == REG_STATUS
@@ -217,9 +217,10 @@ module cmb_seq_regs #(
   wire [VECTOR_W-1:0] mask_wide = {{VECTOR_W - W{1'b0}}, mask_reg};
 
   wire [31:0] seq_status = {
-    9'd0,
+    8'd0,
+    status_collar[4],
     status_type,
-    status_collar,
+    status_collar[3:0],
     6'd0,
     status_corrected,
     status_stalled,
@@ -236,7 +237,14 @@ module cmb_seq_regs #(
   // reaches ring_error_reg, so a poll in that cycle must see the drop too
   wire ring_error = ring_error_reg || (ring_done && ring_dropped);
   wire [31:0] ring_ctrl = {
-    14'd0, ring_error, ring_busy, 7'd0, ring_write_reg, 1'b0, ring_register_reg, ring_collar_reg
+    14'd0,
+    ring_error,
+    ring_busy,
+    7'd0,
+    ring_write_reg,
+    ring_collar_reg[4],
+    ring_register_reg,
+    ring_collar_reg[3:0]
   };
 
   // Access
@@ -253,7 +261,7 @@ module cmb_seq_regs #(
     if (in_elements) begin
       writable   = !locked;
       write_ok   = offset[2] ? !ops_bad : !cfg_bad;
-      read_value = offset[2] ? read_ops : {8'd0, read_cfg};
+      read_value = offset[2] ? read_ops : {6'd0, read_cfg};
     end else if (in_vector) begin
       writable = !locked;
       if (in_bg_a) read_value = bg_a_wide[{word, 5'd0}+:32];
@@ -267,7 +275,6 @@ module cmb_seq_regs #(
         end
         RUN_CFG: begin
           writable   = !locked;
-          write_ok   = wdata[1:0] != PROGRAM_INVALID;
           read_value = {{32 - RUN_CFG_W{1'b0}}, run_cfg_reg};
         end
         COLLAR_EN: begin
@@ -301,7 +308,7 @@ module cmb_seq_regs #(
         end
         PROG_SUMMARY: begin
           writable   = 1'b0;
-          read_value = {15'd0, summary};
+          read_value = {12'd0, summary};
         end
         PAUSE0: begin
           writable   = !locked;
@@ -361,7 +368,7 @@ module cmb_seq_regs #(
       pause0_reg <= 24'd0;
       pause1_reg <= 24'd0;
       pause2_reg <= 24'd0;
-      ring_collar_reg <= 4'd0;
+      ring_collar_reg <= 5'd0;
       ring_register_reg <= 3'd0;
       ring_write_reg <= 1'b0;
       ring_error_reg <= 1'b0;

@@ -17,14 +17,18 @@ module tb_seq #(
 
   tb_seq_if #(.W(W)) bus (.clk(clk));
 
-  // The bus keeps 16 collar bits, and the group's own collars are the low ones
+  // The bus keeps 18 collar bits, and the group's own collars are the low ones
+  localparam int ROW_COLLARS = cmb_group_collars(GROUP);
+
   logic [COLLARS-1:0] collar_test;
   logic [COLLARS-1:0] collar_invalid;
   logic [COLLARS-1:0] collar_active;
+  logic [ROW_COLLARS-1:0] seq_collar_enable;
 
-  assign bus.collar_test = 16'(collar_test);
-  assign bus.collar_invalid = 16'(collar_invalid);
-  assign bus.collar_active = 16'(collar_active);
+  assign bus.collar_test = 18'(collar_test);
+  assign bus.collar_invalid = 18'(collar_invalid);
+  assign bus.collar_active = 18'(collar_active);
+  assign bus.seq_collar_enable = 18'(seq_collar_enable);
 
   cmb_ram_sequencer #(
       .GROUP  (GROUP),
@@ -46,7 +50,7 @@ module tb_seq #(
       .ctrl_done(bus.ctrl_done),
       .ctrl_fail(bus.ctrl_fail),
       .ctrl_error(bus.ctrl_error),
-      .seq_collar_enable(bus.seq_collar_enable),
+      .seq_collar_enable(seq_collar_enable),
       .seq_sequential(bus.seq_sequential),
       .analysis_busy(1'b0),
       .repair_busy(1'b0),
@@ -65,6 +69,9 @@ module tb_seq #(
       .tb_first(bus.tb_first),
       .tb_sigcheck(bus.tb_sigcheck),
       .tb_grade(bus.tb_grade),
+      .tb_search(bus.tb_search),
+      .tb_dont_care(bus.tb_dont_care),
+      .tb_later(bus.tb_later),
       .run_start(bus.run_start),
       .collar_test(collar_test),
       .collar_invalid(collar_invalid),
@@ -90,7 +97,7 @@ module tb_seq #(
       .collar_uncorrectable(bus.collar_uncorrectable[COLLARS-1:0]),
       .credit_return(bus.credit_return),
       .credit_stall(),
-      .resume_collar(4'd0),
+      .resume_collar(5'd0),
       .log_overflow(1'b0),
       .syn_overflow(1'b0),
       .shadow_valid(bus.shadow_valid),

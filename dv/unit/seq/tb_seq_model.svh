@@ -805,7 +805,7 @@ class tb_seq_model #(
         if (failed(vif.shadow_fail == shadow.fail && vif.shadow_fail_bits == shadow.bits))
           fail_check($sformatf("cycle %0d: shadow fail %0d, expected %0d", t, vif.shadow_fail,
                                shadow.fail));
-        check(vif.shadow_collar == 4'(passes[pass_index].collar), "shadow_collar");
+        check(vif.shadow_collar == 5'(passes[pass_index].collar), "shadow_collar");
       end else begin
         if (failed(!vif.shadow_valid))
           fail_check($sformatf("cycle %0d: unexpected shadow_valid", t));
