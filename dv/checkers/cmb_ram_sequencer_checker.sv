@@ -64,7 +64,11 @@ module cmb_ram_sequencer_checker #(
     input logic        ctrl_fail,
     input logic        run_ecc,
     input logic        tb_grade,
-    input logic [ 3:0] tb_repeat
+    input logic [ 3:0] tb_repeat,
+    input logic        tb_search,
+    input logic        tb_dont_care,
+    input logic        tb_later,
+    input logic [ 2:0] pass_type
 );
 
   initial begin
@@ -287,6 +291,37 @@ module cmb_ram_sequencer_checker #(
   cover property (@(posedge clk) disable iff (!armed || !rst_n)
       ctrl_abort && ctrl_busy && run_transparent);
 
+  // Search elements run only on TCAM collars, never in a transparent or
+  // ECC run, and the key and later-match flags belong to them
+  localparam logic [2:0] TYPE_H = 3'd7;
+
+  search_on_tcam :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_valid && tb_search |-> pass_type == TYPE_H && !run_transparent && !run_ecc);
+
+  dont_care_on_hit_search :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_valid && tb_dont_care |-> tb_search && !tb_write && !tb_masked);
+
+  later_in_search :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_valid && tb_later |-> tb_search);
+
+  cover_dont_care_search :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) tb_valid && tb_dont_care);
+
+  cover_later_search :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_valid && tb_later && !tb_write && !tb_masked);
+
+  cover_walking_key_search :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_valid && tb_search && !tb_write && tb_masked);
+
+  cover_dont_care_write :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      tb_valid && tb_search && tb_write && tb_masked);
+
   // Cover points of the test plan
   localparam logic [1:0] ORDER_COLUMN_FAST = 2'd1;
   localparam logic [1:0] ORDER_BANK_FAST = 2'd2;
@@ -424,5 +459,9 @@ bind cmb_ram_sequencer cmb_ram_sequencer_checker #(
     .ctrl_fail     (ctrl_fail),
     .run_ecc       (run_ecc),
     .tb_grade      (tb_grade),
-    .tb_repeat     (tb_repeat)
+    .tb_repeat     (tb_repeat),
+    .tb_search     (tb_search),
+    .tb_dont_care  (tb_dont_care),
+    .tb_later      (tb_later),
+    .pass_type     (u_pass.pass_type_reg)
 );

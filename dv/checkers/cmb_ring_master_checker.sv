@@ -9,7 +9,7 @@ module cmb_ring_master_checker #(
     input logic               done,
     input logic               write_dropped,
     input logic [COLLARS-1:0] collar_test,
-    input logic [        3:0] collar_reg,
+    input logic [        4:0] collar_reg,
     input logic               repair_busy,
     input logic               resource_update,
     input logic [        1:0] ring_cmd,
@@ -70,9 +70,9 @@ module cmb_ring_master_checker #(
   ) |-> ring_cmd == CMD_IDLE);
 
   // The master reports a drop exactly when the collar refuses its update
-  logic [15:0] test_wide;
+  logic [31:0] test_wide;
   logic addressed_in_test;
-  assign test_wide = 16'(collar_test);
+  assign test_wide = 32'(collar_test);
   assign addressed_in_test = test_wide[collar_reg];
 
   dropped_with_done :

@@ -1,12 +1,13 @@
 // Microcode store of the RAM sequencer. The user program sits in flops next
-// to the two default programs, and one program is selected for the run. We
-// keep a summary of the selected program (orders, strides, masks, reads)
-// registered as elements are written, so the per-collar validity and the
-// list of elements that own issue slots are a few gates each at run start.
-// The polarity rules of a transparent run are kept the same way, as a tree
-// over the user elements.
+// to the three default programs, and one program is selected for the run. We
+// keep a summary of the selected program (orders, strides, masks, reads,
+// search elements) registered as elements are written, so the per-collar
+// validity and the list of elements that own issue slots are a few gates
+// each at run start. The polarity rules of a transparent run and the forms
+// of the search elements against the TCAM array's polarity are kept the
+// same way, as trees over the user elements.
 module cmb_seq_program #(
-    parameter integer GROUP = 0,
+    parameter integer GROUP   = 0,
     parameter integer COLLARS = 16
 ) (
     input clk,
@@ -56,12 +57,23 @@ module cmb_seq_program #(
   localparam [1:0] PROGRAM_MARCH = 2'd0;
   localparam [1:0] PROGRAM_DIAGNOSIS = 2'd1;
   localparam [1:0] PROGRAM_USER = 2'd2;
+  localparam [1:0] PROGRAM_TCAM = 2'd3;
   localparam [5:0] MARCH_LENGTH = 6'd6;
   localparam [5:0] DIAGNOSIS_LENGTH = 6'd10;
+  localparam [5:0] TCAM_LENGTH = 6'd16;
 
   localparam [1:0] ORDER_COLUMN = 2'd1;
   localparam [1:0] ORDER_BANK = 2'd2;
+  localparam [1:0] MODE_LINEAR = 2'd0;
   localparam [1:0] MODE_STRIDE = 2'd2;
+  localparam [2:0] BG_CHECKERBOARD = 3'd1;
+  localparam [2:0] BG_ROW_STRIPE = 3'd2;
+
+  localparam integer CFG_DIRECTION = 4;
+  localparam integer CFG_POLARITY = 16;
+
+  localparam integer CFG_DIAGNOSIS = 23;
+  localparam integer CFG_SEARCH = 24;
 
   localparam integer OP_READ = 0;
   localparam integer OP_VALUE = 1;
@@ -128,6 +140,40 @@ module cmb_seq_program #(
     end
   endfunction
 
+  // TCAM sequence: March C- over the entry word, then search elements
+  function [CFG_W-1:0] tcam_cfg;
+    input integer position;
+    begin
+      case (position)
+        0, 5: tcam_cfg = 26'h000_0001;
+        1, 2: tcam_cfg = 26'h000_0002;
+        3, 4: tcam_cfg = 26'h000_0012;
+        6, 9, 11: tcam_cfg = 26'h100_0001;
+        7, 12, 13: tcam_cfg = 26'h300_0012;
+        8, 10, 14: tcam_cfg = 26'h300_0002;
+        15: tcam_cfg = 26'h100_0013;
+        default: tcam_cfg = 26'h000_0000;
+      endcase
+    end
+  endfunction
+
+  function [OPS_W-1:0] tcam_ops;
+    input integer position;
+    begin
+      case (position)
+        1, 3, 10: tcam_ops = 32'h0000_0025;
+        2, 4, 8, 14: tcam_ops = 32'h0000_0007;
+        5: tcam_ops = 32'h0000_0005;
+        6, 9: tcam_ops = 32'h0000_000D;
+        7: tcam_ops = 32'h0000_007A;
+        11: tcam_ops = 32'h0000_000F;
+        12: tcam_ops = 32'h0000_0050;
+        13, 15: tcam_ops = 32'h0000_0072;
+        default: tcam_ops = 32'h0000_0000;
+      endcase
+    end
+  endfunction
+
   // Shapes of the group's collars. The map returns integers, and the
   // tables keep their low bits.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -146,7 +192,8 @@ module cmb_seq_program #(
           1: value = cmb_type_col_bits(mem_type);
           2: value = cmb_type_bank_bits(mem_type);
           3: value = cmb_type_bit_mask(mem_type);
-          default: value = cmb_type_ecc(mem_type);
+          4: value = cmb_type_ecc(mem_type);
+          default: value = cmb_type_search(mem_type);
         endcase
         collar_shape_table[slot*4+:4] = value[3:0];
       end
@@ -159,6 +206,7 @@ module cmb_seq_program #(
   localparam [COLLARS*4-1:0] COLLAR_BANK_BITS = collar_shape_table(GROUP, 2);
   localparam [COLLARS*4-1:0] COLLAR_BIT_MASK = collar_shape_table(GROUP, 3);
   localparam [COLLARS*4-1:0] COLLAR_ECC = collar_shape_table(GROUP, 4);
+  localparam [COLLARS*4-1:0] COLLAR_SEARCH = collar_shape_table(GROUP, 5);
 
   // Store write stage
   // We hold the port write here for a cycle before it reaches the store,
@@ -257,6 +305,10 @@ module cmb_seq_program #(
           program_cfg[element*CFG_W+:CFG_W] = diagnosis_cfg(element);
           program_ops[element*OPS_W+:OPS_W] = diagnosis_ops(element);
         end
+        PROGRAM_TCAM: begin
+          program_cfg[element*CFG_W+:CFG_W] = tcam_cfg(element);
+          program_ops[element*OPS_W+:OPS_W] = tcam_ops(element);
+        end
         default: begin
           program_cfg[element*CFG_W+:CFG_W] = user_cfg_reg[element*CFG_W+:CFG_W];
           program_ops[element*OPS_W+:OPS_W] = user_ops_reg[element*OPS_W+:OPS_W];
@@ -266,7 +318,7 @@ module cmb_seq_program #(
     case (program_select)
       PROGRAM_MARCH: program_length = MARCH_LENGTH;
       PROGRAM_DIAGNOSIS: program_length = DIAGNOSIS_LENGTH;
-      PROGRAM_USER: program_length = user_length;
+      PROGRAM_TCAM: program_length = TCAM_LENGTH;
       default: program_length = user_length;
     endcase
   end
@@ -275,6 +327,7 @@ module cmb_seq_program #(
   reg [ELEMENTS-1:0] element_in_program;
   reg [ELEMENTS-1:0] element_has_ops;
   reg [ELEMENTS-1:0] element_masked;
+  reg [ELEMENTS-1:0] element_search;
   reg [ELEMENTS*COUNT_W-1:0] element_compares;
   reg [ELEMENTS*COUNT_W-1:0] element_log_count;
   reg [ELEMENTS-1:0] element_slots;
@@ -292,6 +345,7 @@ module cmb_seq_program #(
       ops = program_ops[element*OPS_W+:OPS_W];
       element_in_program[element] = element[5:0] < program_length;
       element_has_ops[element] = op_count != 4'd0;
+      element_search[element] = program_cfg[element*CFG_W+CFG_SEARCH];
       element_masked[element] = 1'b0;
       element_compares[element*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
       element_log_count[element*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
@@ -303,7 +357,7 @@ module cmb_seq_program #(
               + {3'd0, nibble[OP_READ] & nibble[OP_COMPARE]};
           element_log_count[element*COUNT_W+:COUNT_W] =
               element_log_count[element*COUNT_W+:COUNT_W]
-              + {3'd0, nibble[OP_READ] & nibble[OP_COMPARE] & program_cfg[element*CFG_W+23]};
+              + {3'd0, nibble[OP_READ] & nibble[OP_COMPARE] & program_cfg[element*CFG_W+CFG_DIAGNOSIS]};
         end
       end
       case (pause_select)
@@ -322,6 +376,8 @@ module cmb_seq_program #(
   reg column_fast;
   reg bank_fast;
   reg masked_used;
+  reg masked_search;
+  reg search_used;
   reg diagnosis_used;
   reg [STRIDES-1:0] row_strides;
   reg [STRIDES-1:0] column_strides;
@@ -339,6 +395,8 @@ module cmb_seq_program #(
     column_fast = 1'b0;
     bank_fast = 1'b0;
     masked_used = 1'b0;
+    masked_search = 1'b0;
+    search_used = 1'b0;
     diagnosis_used = 1'b0;
     row_strides = {STRIDES{1'b0}};
     column_strides = {STRIDES{1'b0}};
@@ -348,11 +406,13 @@ module cmb_seq_program #(
       mode = program_cfg[element*CFG_W+7+:2];
       stride_exponent = program_cfg[element*CFG_W+9+:4];
       if (element_in_program[element]) begin
-        diagnosis_used = diagnosis_used | program_cfg[element*CFG_W+23];
+        diagnosis_used = diagnosis_used | program_cfg[element*CFG_W+CFG_DIAGNOSIS];
         if (element_has_ops[element]) begin
           column_fast = column_fast | (order == ORDER_COLUMN);
-          bank_fast   = bank_fast | (order == ORDER_BANK);
-          masked_used = masked_used | element_masked[element];
+          bank_fast = bank_fast | (order == ORDER_BANK);
+          masked_used = masked_used | (element_masked[element] & !element_search[element]);
+          masked_search = masked_search | (element_masked[element] & element_search[element]);
+          search_used = search_used | element_search[element];
           if (mode == MODE_STRIDE) begin
             case (order)
               ORDER_COLUMN: column_strides[stride_exponent] = 1'b1;
@@ -383,6 +443,8 @@ module cmb_seq_program #(
   reg column_fast_reg;
   reg bank_fast_reg;
   reg masked_used_reg;
+  reg masked_search_reg;
+  reg search_used_reg;
   reg diagnosis_used_reg;
   reg [STRIDES-1:0] row_strides_reg;
   reg [STRIDES-1:0] column_strides_reg;
@@ -401,6 +463,8 @@ module cmb_seq_program #(
       column_fast_reg <= 1'b0;
       bank_fast_reg <= 1'b0;
       masked_used_reg <= 1'b0;
+      masked_search_reg <= 1'b0;
+      search_used_reg <= 1'b0;
       diagnosis_used_reg <= 1'b0;
       row_strides_reg <= {STRIDES{1'b0}};
       column_strides_reg <= {STRIDES{1'b0}};
@@ -412,6 +476,8 @@ module cmb_seq_program #(
       column_fast_reg <= column_fast;
       bank_fast_reg <= bank_fast;
       masked_used_reg <= masked_used;
+      masked_search_reg <= masked_search;
+      search_used_reg <= search_used;
       diagnosis_used_reg <= diagnosis_used;
       row_strides_reg <= row_strides;
       column_strides_reg <= column_strides;
@@ -490,8 +556,9 @@ module cmb_seq_program #(
         element_ok = element_ok && current_polarity == entry_polarity;
       end
       if (element[5:0] < user_length && user_op_count != 4'd0) begin
-        polarity_tree[(ELEMENTS-1+element)*NODE_W+:NODE_W] =
-            {1'b1, entry_polarity, current_polarity, element_ok};
+        polarity_tree[(ELEMENTS-1+element)*NODE_W+:NODE_W] = {
+          1'b1, entry_polarity, current_polarity, element_ok
+        };
       end else begin
         polarity_tree[(ELEMENTS-1+element)*NODE_W+:NODE_W] = {3'b000, 1'b1};
       end
@@ -516,11 +583,156 @@ module cmb_seq_program #(
     end
   end
 
-  // Transparent March C- passes by construction, and the diagnosis sequence
-  // fails on its diagnosis elements
+  // Transparent March C- passes by construction, the diagnosis sequence
+  // fails on its diagnosis elements and the TCAM sequence on its search
+  // elements
   wire transparent_ok = program_select == PROGRAM_MARCH
       || (program_select == PROGRAM_USER && user_polarity_ok_reg && !masked_used_reg
-      && !diagnosis_used_reg);
+      && !search_used_reg && !diagnosis_used_reg);
+
+  // Search element forms of the user program
+  // The array polarity A follows the last write of every element with a
+  // write. Each element is reduced to whether it writes, the polarity it
+  // leaves, and whether it keeps the search rules for an entry polarity of 0
+  // and of 1. Neighbours combine in a tree, so the whole program is checked
+  // from A = 0 at the root.
+  localparam integer FORM_W = 4;
+  localparam integer FORM_WRITES = 3;
+  localparam integer FORM_EXIT = 2;
+  localparam integer FORM_OK1 = 1;
+  localparam integer FORM_OK0 = 0;
+
+  function [FORM_W-1:0] form_combine;
+    input [FORM_W-1:0] left;
+    input [FORM_W-1:0] right;
+    reg middle;
+    begin
+      form_combine[FORM_WRITES] = left[FORM_WRITES] || right[FORM_WRITES];
+      form_combine[FORM_EXIT] = right[FORM_WRITES] ? right[FORM_EXIT] : left[FORM_EXIT];
+      middle = left[FORM_EXIT] ? right[FORM_OK1] : right[FORM_OK0];
+      form_combine[FORM_OK0] = left[FORM_OK0] && (left[FORM_WRITES] ? middle : right[FORM_OK0]);
+      form_combine[FORM_OK1] = left[FORM_OK1] && (left[FORM_WRITES] ? middle : right[FORM_OK1]);
+    end
+  endfunction
+
+  // One element: FORM_OK0 and FORM_OK1 hold rules 8 and 9 for A = 0 and 1
+  function [FORM_W-1:0] form_leaf;
+    input [CFG_W-1:0] cfg;
+    input [OPS_W-1:0] element_ops;
+    reg [3:0] count;
+    reg polarity;
+    reg value;
+    reg writes;
+    reg exit;
+    reg hits;
+    reg hit_after_write;
+    reg hits_at_0;
+    reg hits_at_1;
+    reg writes_at_0;
+    reg writes_at_1;
+    reg early_at_0;
+    reg early_at_1;
+    reg hit_later;
+    reg shape_ok;
+    reg up_form;
+    reg down_form;
+    integer position;
+    begin
+      count = cfg[3:0];
+      polarity = cfg[CFG_POLARITY];
+      writes = 1'b0;
+      exit = 1'b0;
+      hits = 1'b0;
+      hit_after_write = 1'b0;
+      hits_at_0 = 1'b0;
+      hits_at_1 = 1'b0;
+      writes_at_0 = 1'b0;
+      writes_at_1 = 1'b0;
+      for (position = 0; position < OPS_PER_ELEMENT; position = position + 1) begin
+        value = polarity ^ element_ops[position*4+OP_VALUE];
+        if (position[3:0] < count) begin
+          if (!element_ops[position*4+OP_READ]) begin
+            writes = 1'b1;
+            exit = value;
+            writes_at_0 = writes_at_0 | !value;
+            writes_at_1 = writes_at_1 | value;
+          end else if (!element_ops[position*4+OP_MASKED]) begin
+            hits = 1'b1;
+            hit_after_write = hit_after_write | writes;
+            hits_at_0 = hits_at_0 | !value;
+            hits_at_1 = hits_at_1 | value;
+          end
+        end
+      end
+
+      // Writes ahead of the last hit search, found from the back
+      early_at_0 = 1'b0;
+      early_at_1 = 1'b0;
+      hit_later  = 1'b0;
+      for (position = OPS_PER_ELEMENT - 1; position >= 0; position = position - 1) begin
+        value = polarity ^ element_ops[position*4+OP_VALUE];
+        if (position[3:0] < count) begin
+          if (!element_ops[position*4+OP_READ]) begin
+            early_at_0 = early_at_0 | (hit_later & !value);
+            early_at_1 = early_at_1 | (hit_later & value);
+          end else if (!element_ops[position*4+OP_MASKED]) begin
+            hit_later = 1'b1;
+          end
+        end
+      end
+
+      shape_ok = cfg[8:7] == MODE_LINEAR && cfg[22:19] == 4'd0;
+      up_form = !cfg[CFG_DIRECTION] && writes && !hit_after_write;
+      down_form = cfg[CFG_DIRECTION] && count != 4'd0 && !element_ops[OP_READ];
+      form_leaf[FORM_WRITES] = writes;
+      form_leaf[FORM_EXIT] = exit;
+      if (!cfg[CFG_SEARCH] || count == 4'd0) begin
+        form_leaf[FORM_OK0] = 1'b1;
+        form_leaf[FORM_OK1] = 1'b1;
+      end else begin
+        form_leaf[FORM_OK0] = cfg[15:13] != BG_CHECKERBOARD && cfg[15:13] != BG_ROW_STRIPE
+            && (!hits || (shape_ok && ((up_form && !hits_at_1 && !writes_at_0)
+            || (down_form && !hits_at_0 && !early_at_0))));
+        form_leaf[FORM_OK1] = cfg[15:13] != BG_CHECKERBOARD && cfg[15:13] != BG_ROW_STRIPE
+            && (!hits || (shape_ok && ((up_form && !hits_at_0 && !writes_at_1)
+            || (down_form && !hits_at_1 && !early_at_1))));
+      end
+    end
+  endfunction
+
+  reg [NODES*FORM_W-1:0] form_tree;
+
+  always @* begin
+    for (element = 0; element < ELEMENTS; element = element + 1) begin
+      if (element[5:0] < user_length) begin
+        form_tree[(ELEMENTS-1+element)*FORM_W+:FORM_W] =
+            form_leaf(user_cfg_reg[element*CFG_W+:CFG_W], user_ops_reg[element*OPS_W+:OPS_W]);
+      end else begin
+        form_tree[(ELEMENTS-1+element)*FORM_W+:FORM_W] = {2'b00, 2'b11};
+      end
+    end
+    for (node = ELEMENTS - 2; node >= 0; node = node - 1) begin
+      form_tree[node*FORM_W+:FORM_W] =
+          form_combine(form_tree[(2*node+1)*FORM_W+:FORM_W], form_tree[(2*node+2)*FORM_W+:FORM_W]);
+    end
+  end
+
+  wire [FORM_W-1:0] form_root = form_tree[0+:FORM_W];
+  reg user_search_ok_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      user_search_ok_reg <= 1'b1;
+    end else begin
+      user_search_ok_reg <= form_root[FORM_OK0];
+    end
+  end
+
+  // The default programs keep the rules by construction. PROG_SUMMARY shows
+  // the outcome only for a program with a search element, so that March C-
+  // keeps its summary.
+  wire search_forms_ok = program_select != PROGRAM_USER || user_search_ok_reg;
+  wire search_ok = search_used_reg && search_forms_ok;
 
   // Register view of the read count
   // PROG_SUMMARY and SEQ_STATUS.truncated take the last adder stage
@@ -530,8 +742,16 @@ module cmb_seq_program #(
   wire [7:0] read_summary = reads_next[8] ? 8'hFF : reads_next[7:0];
 
   assign summary = {
-    3'd0,
-    transparent_ok, read_summary, stride_max, diagnosis_used_reg, masked_used_reg, bank_fast_reg, column_fast_reg
+    search_ok,
+    masked_search_reg,
+    search_used_reg,
+    transparent_ok,
+    read_summary,
+    stride_max,
+    diagnosis_used_reg,
+    masked_used_reg,
+    bank_fast_reg,
+    column_fast_reg
   };
   assign status_truncated = reads_next > TRUNCATE_READS[READS_W-1:0];
   assign truncated = reads_reg > TRUNCATE_READS[READS_W-1:0];
@@ -556,6 +776,8 @@ module cmb_seq_program #(
           && (column_strides_reg >> col_bits) == {STRIDES{1'b0}}
           && (bank_strides_reg >> bank_bits) == {STRIDES{1'b0}}
           && !(masked_used_reg && COLLAR_BIT_MASK[collar*4] == 1'b0)
+          && !(search_used_reg && COLLAR_SEARCH[collar*4] == 1'b0)
+          && !(!search_forms_ok && COLLAR_SEARCH[collar*4] == 1'b1)
           && !(transparent_mode && !transparent_ok)
           && !(ecc_mode && (COLLAR_ECC[collar*4] == 1'b0 || masked_used_reg));
     end

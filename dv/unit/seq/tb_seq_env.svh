@@ -70,10 +70,10 @@ class tb_seq_env #(
     reg_write(PAUSE0 + 8, pause2);
   endtask
 
-  task automatic write_element(input int e, input logic [23:0] cfg, input logic [31:0] ops);
+  task automatic write_element(input int e, input logic [25:0] cfg, input logic [31:0] ops);
     user_cfg[e] = cfg;
     user_ops[e] = ops;
-    reg_write(ELEM_BASE + 12'(8 * e), {8'd0, cfg});
+    reg_write(ELEM_BASE + 12'(8 * e), {6'd0, cfg});
     reg_write(ELEM_BASE + 12'(8 * e + 4), ops);
   endtask
 
@@ -90,8 +90,8 @@ class tb_seq_env #(
     build_expectation();
     repeat (3) @(posedge vif.clk);
     check(vif.seq_sequential == (sequential || program_has_diagnosis()), "seq_sequential");
-    check(vif.seq_collar_enable == 16'(collar_enable), "seq_collar_enable");
-    reg_expect(PROG_SUMMARY, {15'd0, program_summary()});
+    check(vif.seq_collar_enable == collars_t'(collar_enable), "seq_collar_enable");
+    reg_expect(PROG_SUMMARY, 32'(program_summary()));
     model_on = 1;
     start_cycle = -1;
     abort_cycle = -1;
@@ -131,12 +131,12 @@ class tb_seq_env #(
     if (passes.size() > 0 && abort_cycle < 0) begin
       check(status[22:20] == 3'(passes[pass_index].mem_type), "SEQ_STATUS.type");
       if (sequential || program_has_diagnosis()) begin
-        check(status[19:16] == 4'(passes[pass_index].collar), "SEQ_STATUS.collar");
+        check({status[23], status[19:16]} == 5'(passes[pass_index].collar), "SEQ_STATUS.collar");
       end
     end
-    reg_expect(INVALID_MAP, {16'd0, expected_invalid});
-    reg_expect(FAIL_MAP, {16'd0, expect_fail_map});
-    reg_expect(DONE_MAP, {16'd0, expect_done_map});
+    reg_expect(INVALID_MAP, 32'(expected_invalid));
+    reg_expect(FAIL_MAP, 32'(expect_fail_map));
+    reg_expect(DONE_MAP, 32'(expect_done_map));
     if (abort_cycle < 0) begin
       if (passes.size() > 0) reg_expect(CYCLE_LO, last_pass_slots);
       reg_read(CYCLE_HI, value);
@@ -147,8 +147,8 @@ class tb_seq_env #(
   endtask
 
   // Random user programs
-  function automatic logic [23:0] random_cfg(int t_hint, bit allow_diag);
-    logic [23:0] cfg = 0;
+  function automatic logic [25:0] random_cfg(int t_hint, bit allow_diag);
+    logic [25:0] cfg = 0;
     int op_count = $urandom_range(0, 8);
     if ($urandom_range(0, 5) == 0) op_count = 0;
     cfg[3:0] = op_count;
@@ -178,7 +178,7 @@ class tb_seq_env #(
 
   // Enables that keep the run short, with type A only now and then
   function automatic int random_enable();
-    int enable = $urandom_range(0, 16'hFFFF);
+    int enable = $urandom_range(0, (1 << ROW_COLLARS) - 1);
     if (GROUP <= 1 && COLLARS > 4 && $urandom_range(0, 3) != 0) enable &= 16'hFFF0;
     if ($urandom_range(0, 7) == 0) enable = 0;
     return enable;
@@ -196,18 +196,28 @@ class tb_seq_env #(
 
   // One collar late in the group, and a few short ones
   function automatic int last_enable();
-    if (COLLARS < 16) return 1 << (COLLARS - 1);
+    if (COLLARS < ROW_COLLARS) return 1 << (COLLARS - 1);
     return GROUP <= 1 ? 16'h0100 : 16'h8000;
   endfunction
 
   function automatic int short_enable();
-    if (COLLARS < 16) return COLLAR_MASK;
+    if (COLLARS < ROW_COLLARS) return COLLAR_MASK;
     return GROUP <= 1 ? 16'h0F00 : 16'h00FF;
+  endfunction
+
+  // Every collar of the group's row
+  function automatic int all_enable();
+    return (1 << ROW_COLLARS) - 1;
+  endfunction
+
+  // RING_CTRL collar field: bits 3:0 and collar_high in bit 7
+  function automatic int ring_collar_field(int collar);
+    return ((collar >> 4) << 7) | (collar & 15);
   endfunction
 
   // Tests
   task automatic test_default(input int program_index, input bit run_sequential);
-    configure(program_index, run_sequential, 16'hFFFF, 40, 0, 0);
+    configure(program_index, run_sequential, all_enable(), 40, 0, 0);
     run_checked();
   endtask
 
@@ -225,10 +235,10 @@ class tb_seq_env #(
   // column-fast stride 2 is invalid below a column mux of 8. A parallel run
   // loses whole types, and a sequential run keeps exactly one invalid collar.
   task automatic test_invalid();
-    logic [23:0] cfg;
+    logic [25:0] cfg;
     for (int variant = 0; variant < 4; variant++) begin
       bit run_sequential = variant % 2;
-      int enable = GROUP <= 1 && COLLARS > 4 ? 16'hFFF0 : 16'hFFFF;
+      int enable = GROUP <= 1 && COLLARS > 4 ? 16'hFFF0 : all_enable();
       bit kept = 0;
       if (variant < 2) begin
         write_element(0, 24'h000002, 32'h0000_0D08);
@@ -253,7 +263,7 @@ class tb_seq_env #(
 
     // In a small group every collar can be invalid at once: a row stride as
     // wide as collar 0's rows leaves the run without a pass
-    if (COLLARS < 16) begin
+    if (COLLARS < ROW_COLLARS) begin
       cfg = 24'h000002 | (24'd2 << 7) | (24'(cmb_type_row_bits(type_of(0))) << 9);
       write_element(0, cfg, 32'h0000_0052);
       write_length(1);
@@ -298,7 +308,7 @@ class tb_seq_env #(
 
   task automatic test_abort();
     for (int run = 0; run < 3; run++) begin
-      configure(run == 1 ? 1 : 0, run == 2, 16'hFFFF, 20);
+      configure(run == 1 ? 1 : 0, run == 2, all_enable(), 20);
       run_checked($urandom_range(5, 20000));
     end
     configure(0, 0, 16'h0F00);
@@ -312,7 +322,7 @@ class tb_seq_env #(
     write_element(2, 24'h800015, 32'h0007_5757);
     write_element(3, 24'h000002, 32'h0000_0075);
     write_length(4);
-    configure(2, 0, COLLARS < 16 ? COLLAR_MASK : GROUP <= 1 ? 16'h0300 : 16'hC000);
+    configure(2, 0, COLLARS < ROW_COLLARS ? COLLAR_MASK : GROUP <= 1 ? 16'h0300 : 16'hC000);
     credit_hold  = 1;
     pool_release = 10;
     run_checked();
@@ -336,7 +346,8 @@ class tb_seq_env #(
     commands = ring_commands;
     shifts = ring_shifts;
     updates = ring_updates;
-    reg_write(RING_CTRL, (1 << 9) | (int'(write) << 8) | (reg_index << 4) | collar, expect_refused);
+    reg_write(RING_CTRL, (1 << 9) | (int'(write) << 8) | (reg_index << 4) | ring_collar_field(collar),
+              expect_refused);
     do begin
       reg_read(RING_CTRL, value);
       waited++;
@@ -361,7 +372,7 @@ class tb_seq_env #(
     logic [31:0] value;
     int commands = ring_commands;
     logic [63:0] original = ring_value[collar][reg_index];
-    reg_write(RING_CTRL, (1 << 9) | (1 << 8) | (reg_index << 4) | collar, 1);
+    reg_write(RING_CTRL, (1 << 9) | (1 << 8) | (reg_index << 4) | ring_collar_field(collar), 1);
     repeat (40) @(posedge vif.clk);
     reg_read(RING_CTRL, value);
     check(!value[16] && !value[17], $sformatf("RING_CTRL 0x%08h after a read-only start", value));
@@ -439,22 +450,27 @@ class tb_seq_env #(
       do reg_read(RING_CTRL, value); while (value[16]);
     end
 
-    // A collar the group does not have is refused like a bad register
-    if (COLLARS < 16) begin
-      for (int c = COLLARS; c < 16; c += 16 - COLLARS - 1 > 0 ? 16 - COLLARS - 1 : 1) begin
-        ring_missing_collar(c, 0);
-        ring_missing_collar(c, 1);
+    // A collar the group does not have is refused like a bad register, up
+    // to the top of the five-bit index
+    begin
+      int missing[$];
+      if (COLLARS < ROW_COLLARS) missing = '{COLLARS, ROW_COLLARS - 1};
+      missing.push_back(ROW_COLLARS);
+      missing.push_back(31);
+      foreach (missing[i]) begin
+        ring_missing_collar(missing[i], 0);
+        ring_missing_collar(missing[i], 1);
       end
     end
 
-    if (COLLARS == 16) test_ring_run_group();
+    if (COLLARS == ROW_COLLARS) test_ring_run_group();
     else test_ring_run_small();
   endtask
 
   task automatic ring_missing_collar(input int collar, input bit write);
     logic [31:0] value;
     int commands = ring_commands;
-    reg_write(RING_CTRL, (1 << 9) | (int'(write) << 8) | (4 << 4) | collar, 1);
+    reg_write(RING_CTRL, (1 << 9) | (int'(write) << 8) | (4 << 4) | ring_collar_field(collar), 1);
     repeat (4) @(posedge vif.clk);
     reg_read(RING_CTRL, value);
     check(!value[16] && !value[17], $sformatf("RING_CTRL 0x%08h after a start of collar %0d", value,
@@ -563,7 +579,7 @@ class tb_seq_env #(
     // Reset values
     reg_expect(SEQ_STATUS, 0);
     reg_expect(RUN_CFG, 0);
-    reg_expect(COLLAR_EN, {16'd0, COLLAR_MASK});
+    reg_expect(COLLAR_EN, 32'(COLLAR_MASK));
     reg_expect(PROG_LENGTH, 1);
     reg_expect(PROG_SUMMARY, 32'h0001_0500);
     foreach (unmapped[i]) begin
@@ -575,7 +591,8 @@ class tb_seq_env #(
     foreach (read_only[i]) reg_write(read_only[i], 32'h0, 1);
 
     // Field checks
-    reg_write(RUN_CFG, 3, 1);
+    reg_write(RUN_CFG, 3);
+    reg_expect(RUN_CFG, 3);
     reg_write(RUN_CFG, 32'hFFFF_FF02);
     reg_expect(RUN_CFG, 32'h0000_0302);
     reg_write(RUN_CFG, 0);
@@ -584,17 +601,29 @@ class tb_seq_env #(
     reg_write(PROG_LENGTH, 32);
     reg_expect(PROG_LENGTH, 32);
     write_element(3, 24'h12_3456, 32'h7575_7575);
-    reg_expect(ELEM_BASE + 24, {8'd0, user_cfg[3]});
+    reg_expect(ELEM_BASE + 24, {6'd0, user_cfg[3]});
     reg_expect(ELEM_BASE + 28, user_ops[3]);
     reg_write(ELEM_BASE + 24, 32'h0000_0009, 1);
     reg_write(ELEM_BASE + 24, 32'h0000_0061, 1);
     reg_write(ELEM_BASE + 24, 32'h0000_0181, 1);
     reg_write(ELEM_BASE + 24, 32'h0000_C001, 1);
     reg_write(ELEM_BASE + 24, 32'h0000_E001, 1);
-    reg_write(ELEM_BASE + 24, 32'h0100_0001, 1);
+    reg_write(ELEM_BASE + 24, 32'h0400_0001, 1);
+    reg_write(ELEM_BASE + 24, 32'h8000_0001, 1);
     reg_write(ELEM_BASE + 28, 32'h0040_0000, 1);
-    reg_expect(ELEM_BASE + 24, {8'd0, user_cfg[3]});
+    reg_expect(ELEM_BASE + 24, {6'd0, user_cfg[3]});
     reg_expect(ELEM_BASE + 28, user_ops[3]);
+
+    // The search and later-match bits are kept
+    write_element(3, 26'h300_0012, 32'h0000_007A);
+    reg_expect(ELEM_BASE + 24, 32'h0300_0012);
+    write_element(3, 26'h100_0001, 32'h0000_000D);
+    reg_expect(ELEM_BASE + 24, 32'h0100_0001);
+
+    // RING_CTRL keeps collar_high in bit 7
+    reg_write(RING_CTRL, 32'h0000_00A3);
+    reg_expect(RING_CTRL, 32'h0000_00A3);
+    reg_write(RING_CTRL, 32'h0000_0000);
 
     // User vectors read 0 beyond the widest word
     for (int k = 0; k < 5; k++) begin
@@ -624,11 +653,11 @@ class tb_seq_env #(
     program_select = 2;
     reg_write(RUN_CFG, 2);
     repeat (3) @(posedge vif.clk);
-    reg_expect(PROG_SUMMARY, {15'd0, program_summary()});
+    reg_expect(PROG_SUMMARY, 32'(program_summary()));
     write_length(32);
     for (int e = 2; e < 32; e++) write_element(e, 24'h000008, 32'h5555_5555);
     repeat (3) @(posedge vif.clk);
-    reg_expect(PROG_SUMMARY, {15'd0, program_summary()});
+    reg_expect(PROG_SUMMARY, 32'(program_summary()));
     reg_read(SEQ_STATUS, value);
     check(value[5], "SEQ_STATUS.truncated");
 
@@ -650,7 +679,7 @@ class tb_seq_env #(
     @(posedge vif.clk);
     reg_expect(RUN_CFG, 2);
     reg_expect(PROG_LENGTH, 32);
-    reg_expect(COLLAR_EN, {16'd0, COLLAR_MASK});
+    reg_expect(COLLAR_EN, 32'(COLLAR_MASK));
 
     // Locked by the sequencer's own run
     configure(0, 0, short_enable());
@@ -678,7 +707,7 @@ class tb_seq_env #(
     predict_slots = 0;
     test_slots = 1;
     for (int e = 0; e < prog_length; e++) begin
-      logic [23:0] cfg = prog_cfg[e];
+      logic [25:0] cfg = prog_cfg[e];
       logic [31:0] ops = prog_ops[e];
       int repeats = int'(cfg[22:19]) + 1;
       int pauses = cfg[18:17] == 0 ? 0 : pause[cfg[18:17]-1];
@@ -714,7 +743,7 @@ class tb_seq_env #(
   // Transparent March C-: every collar in parallel, then a few in sequence.
   // On type A that is 5N = 81,920 prediction slots and 475,137 test slots.
   task automatic test_transparent_march();
-    configure(0, 0, 16'hFFFF, 0, 0, 0, 1);
+    configure(0, 0, all_enable(), 0, 0, 0, 1);
     run_checked();
     check_transparent_counts();
     foreach (passes[i]) begin
@@ -735,7 +764,7 @@ class tb_seq_env #(
     int length = $urandom_range(1, 5);
     bit polarity = 0;
     for (int e = 0; e < length; e++) begin
-      logic [23:0] cfg = random_cfg(0, 0);
+      logic [25:0] cfg = random_cfg(0, 0);
       logic [31:0] ops = 0;
       bit entry = polarity;
       for (int j = 0; j < cfg[3:0]; j++) begin
@@ -783,7 +812,7 @@ class tb_seq_env #(
   // Programs that break the polarity rules make every enabled collar
   // invalid, whatever the run's other options
   task automatic transparent_invalid_run(input string name, input int length,
-                                         input logic [23:0] cfg[4], input logic [31:0] ops[4]);
+                                         input logic [25:0] cfg[4], input logic [31:0] ops[4]);
     logic [31:0] value;
     for (int e = 0; e < length; e++) write_element(e, cfg[e], ops[e]);
     write_length(length);
@@ -791,13 +820,13 @@ class tb_seq_env #(
     check(!transparent_ok(), $sformatf("%s passes the model's check", name));
     configure(2, 0, short_enable(), 10, 0, 0, 1);
     run_checked();
-    check(passes.size() == 0 && expected_invalid == 16'(collar_enable), name);
+    check(passes.size() == 0 && expected_invalid == collars_t'(collar_enable), name);
     reg_read(PROG_SUMMARY, value);
     check(value[16] == 0, $sformatf("%s: PROG_SUMMARY 0x%08h", name, value));
   endtask
 
   task automatic test_transparent_invalid();
-    logic [23:0] cfg[4];
+    logic [25:0] cfg[4];
     logic [31:0] ops[4];
     logic [31:0] value;
 
@@ -846,7 +875,7 @@ class tb_seq_env #(
     // pass, every enabled collar invalid, and the run flags of a plain run
     configure(1, 0, short_enable(), 10, 0, 0, 1, 5'b11111);
     run_checked();
-    check(passes.size() == 0 && expected_invalid == 16'(collar_enable), "diagnosis transparent");
+    check(passes.size() == 0 && expected_invalid == collars_t'(collar_enable), "diagnosis transparent");
 
     // March C- with the same options runs, with logging, analysis and apply
     // off
@@ -888,7 +917,7 @@ class tb_seq_env #(
 
   // Collars that hold codewords (A, B, D) and a few that do not
   function automatic int ecc_enable();
-    if (COLLARS < 16) return COLLAR_MASK;
+    if (COLLARS < ROW_COLLARS) return COLLAR_MASK;
     return GROUP <= 1 ? 16'h0FF0 : GROUP == 2 ? 16'h03FF : 16'h8181;
   endfunction
 
@@ -905,8 +934,8 @@ class tb_seq_env #(
     reg_expect(RUN_CFG, 32'h0000_0201);
     reg_write(RUN_CFG, 32'h0000_0301);
     reg_expect(RUN_CFG, 32'h0000_0301);
-    reg_write(RUN_CFG, 32'h0000_0203, 1);
-    reg_expect(RUN_CFG, 32'h0000_0301);
+    reg_write(RUN_CFG, 32'h0000_0203);
+    reg_expect(RUN_CFG, 32'h0000_0203);
     reg_write(RUN_CFG, 32'h0000_0001);
     reg_expect(RUN_CFG, 32'h0000_0001);
     reg_read(SEQ_STATUS, value);
@@ -964,7 +993,7 @@ class tb_seq_env #(
   // Rule 5 leaves only types A, B and D, and rule 6 nothing when the program
   // masks
   task automatic test_ecc_invalid();
-    logic [15:0] no_code = 0;
+    collars_t no_code = 0;
     for (int c = 0; c < COLLARS; c++) begin
       if (!(type_of(c) == 0 || type_of(c) == 1 || type_of(c) == 3)) no_code[c] = 1;
     end
@@ -986,7 +1015,7 @@ class tb_seq_env #(
     write_length(2);
     configure(2, 0, ecc_enable(), 0, 0, 0, 0, 0, 1);
     run_checked();
-    check(passes.size() == 0 && expected_invalid == 16'(collar_enable), "ECC masked program");
+    check(passes.size() == 0 && expected_invalid == collars_t'(collar_enable), "ECC masked program");
     configure(2, 1, ecc_enable());
     run_checked();
     if (GROUP <= 2) check(passes.size() > 0, "masked program without ECC");
@@ -994,12 +1023,12 @@ class tb_seq_env #(
     // Transparent ECC runs add the polarity rules
     configure(0, 0, ecc_enable(), 0, 0, 0, 1, 0, 1);
     run_checked();
-    check(expected_invalid == (no_code & 16'(collar_enable)), "transparent ECC March C-");
+    check(expected_invalid == (no_code & collars_t'(collar_enable)), "transparent ECC March C-");
     write_element(0, 24'h000002, 32'h0000_0025);
     write_length(1);
     configure(2, 0, ecc_enable(), 0, 0, 0, 1, 0, 1);
     run_checked();
-    check(passes.size() == 0 && expected_invalid == 16'(collar_enable),
+    check(passes.size() == 0 && expected_invalid == collars_t'(collar_enable),
           "transparent ECC run ending at 1");
   endtask
 
@@ -1100,10 +1129,278 @@ class tb_seq_env #(
     end
   endtask
 
+  // Search elements and the TCAM sequence
+
+  // The TCAM collars of the group, and the other collars a test enables
+  function automatic collars_t tcam_collars();
+    collars_t collars = 0;
+    for (int c = 0; c < COLLARS; c++) if (type_of(c) == TYPE_H) collars[c] = 1;
+    return collars;
+  endfunction
+
+  function automatic int search_enable();
+    if (tcam_collars() == 0) return short_enable();
+    return int'(tcam_collars()) | 32'h0000_0101;
+  endfunction
+
+  // Program 3 runs on type H only, and every other collar reads invalid
+  task automatic test_tcam_program();
+    logic [31:0] value;
+    for (int variant = 0; variant < 2; variant++) begin
+      configure(3, variant, all_enable());
+      reg_read(PROG_SUMMARY, value);
+      check(value == 32'h000E_0F00, $sformatf("TCAM sequence PROG_SUMMARY 0x%08h", value));
+      run_checked();
+      check(expected_test == tcam_collars(), $sformatf("TCAM sequence tested %h", expected_test));
+      foreach (passes[i]) begin
+        check(passes[i].mem_type == TYPE_H && passes[i].count == 7168, $sformatf(
+              "TCAM sequence pass of type %0d, %0d slots", passes[i].mem_type, passes[i].count));
+      end
+    end
+
+    // No valid collar in an ECC or a transparent run
+    configure(3, 0, all_enable(), 0, 0, 0, 0, 0, 1);
+    run_checked();
+    check(passes.size() == 0, "TCAM sequence in an ECC run");
+    configure(3, 1, all_enable(), 0, 0, 0, 1);
+    run_checked();
+    check(passes.size() == 0 && expected_invalid == collars_t'(collar_enable),
+          "TCAM sequence in a transparent run");
+    reg_read(PROG_SUMMARY, value);
+    check(value == 32'h000E_0F00, $sformatf("TCAM sequence PROG_SUMMARY 0x%08h", value));
+  endtask
+
+  // A user program whose last element is the one under test, with the array
+  // polarity set by an ordinary element in front when asked
+  task automatic search_program(input logic [25:0] cfg, input logic [31:0] ops, input int array);
+    int length = 0;
+    if (array >= 0) begin
+      write_element(0, 26'h000_0001, array ? 32'h2 : 32'h0);
+      length = 1;
+    end
+    write_element(length, cfg, ops);
+    write_length(length + 1);
+    program_select = 2;
+  endtask
+
+  // One program against the TCAM collars and a few others. Every search
+  // element is invalid off type H, and on H the element's expected outcome
+  // decides.
+  task automatic search_case(input string name, input logic [25:0] cfg, input logic [31:0] ops,
+                             input int array, input bit h_valid, input int run_sequential = 0);
+    search_program(cfg, ops, array);
+    for (int c = 0; c < COLLARS; c++) begin
+      if (type_of(c) == TYPE_H && collar_valid(c) != h_valid)
+        fail_check($sformatf("%s: model validity of collar %0d is %0d", name, c, !h_valid));
+      if (type_of(c) != TYPE_H && cfg[24] && collar_valid(c))
+        fail_check($sformatf("%s: model takes a search element on collar %0d", name, c));
+    end
+    configure(2, run_sequential, search_enable(), 5);
+    run_checked();
+    $display("group %0d: %s: INVALID_MAP %h", GROUP, name, expected_invalid);
+  endtask
+
+  task automatic test_search_rules();
+    logic [31:0] value;
+    // Valid forms, A = 0 unless an ordinary element sets it
+    search_case("up form", 26'h300_0002, 32'h25, -1, 1);
+    search_case("down form", 26'h300_0012, 32'h72, -1, 1);
+    search_case("up form at A = 1", 26'h300_0002, 32'h07, 1, 1);
+    search_case("down form at A = 1", 26'h300_0012, 32'h50, 1, 1);
+    search_case("column stripe", 26'h300_6002, 32'h25, -1, 1);
+    search_case("user background", 26'h300_8002, 32'h25, -1, 1);
+    search_case("don't-care write and hit search", 26'h300_0012, 32'h7A, -1, 1);
+    search_case("walking key in stride, two repeats", 26'h108_0301, 32'h0D, -1, 1);
+    search_case("walking key in complement mode", 26'h100_0081, 32'h0F, 1, 1);
+    search_case("writes only", 26'h100_0002, 32'h82, -1, 1);
+
+    // Refused shapes
+    search_case("stride", 26'h300_0302, 32'h25, -1, 0);
+    search_case("complement", 26'h300_0082, 32'h25, -1, 0);
+    search_case("repeat 2", 26'h308_0002, 32'h25, -1, 0);
+    search_case("down form with s before w", 26'h300_0012, 32'h25, -1, 0);
+    search_case("up form with wrong polarity", 26'h300_0002, 32'h07, -1, 0);
+    search_case("down form with wrong polarity", 26'h300_0012, 32'h72, 1, 0);
+    search_case("up form without a write", 26'h100_0001, 32'h05, -1, 0);
+    search_case("up form with s after w", 26'h100_0003, 32'h525, -1, 0);
+    search_case("checkerboard background", 26'h300_2002, 32'h25, -1, 0);
+    search_case("row-stripe background", 26'h300_4002, 32'h25, -1, 0);
+    search_case("walking key on a checkerboard", 26'h100_2001, 32'h0D, -1, 0);
+    search_case("refused shape, sequential", 26'h300_0012, 32'h25, -1, 0, 1);
+
+    // An ordinary masked operation is invalid on H, a search element's is not
+    search_case("ordinary masked write", 26'h000_0002, 32'h58, -1, 0);
+    search_case("ordinary masked write, sequential", 26'h000_0002, 32'h58, -1, 0, 1);
+    reg_read(PROG_SUMMARY, value);
+    check(value[2] && !value[18] && !value[17], $sformatf("masked PROG_SUMMARY 0x%08h", value));
+    search_case("search masked write", 26'h100_0002, 32'hD8, -1, 1);
+    reg_read(PROG_SUMMARY, value);
+    check(!value[2] && value[18] && value[17], $sformatf("search PROG_SUMMARY 0x%08h", value));
+
+    // ECC runs leave H invalid, and a search program refuses every collar
+    configure(0, 0, search_enable(), 0, 0, 0, 0, 0, 1);
+    run_checked();
+    check((expected_test & tcam_collars()) == 0, "ECC run tested a TCAM");
+    search_program(26'h300_0002, 32'h25, -1);
+    configure(2, 0, search_enable(), 0, 0, 0, 0, 0, 1);
+    run_checked();
+    check(passes.size() == 0, "ECC run of a search program");
+
+    // A transparent run refuses a program with a search element before
+    // anything is written, even one that keeps the polarity rules otherwise
+    write_element(0, 26'h000_0002, 32'h25);
+    write_element(1, 26'h100_0001, 32'h0F);
+    write_element(2, 26'h000_0002, 32'h07);
+    write_length(3);
+    program_select = 2;
+    configure(2, 0, search_enable(), 0, 0, 0, 1);
+    run_checked();
+    check(passes.size() == 0 && expected_invalid == collars_t'(collar_enable),
+          "transparent run of a search program");
+    reg_read(PROG_SUMMARY, value);
+    check(!value[16] && value[17] && value[19], $sformatf("PROG_SUMMARY 0x%08h", value));
+    write_element(1, 26'h000_0001, 32'h07);
+    configure(2, 0, search_enable(), 0, 0, 0, 1);
+    run_checked();
+    check(passes.size() > 0, "transparent run without the search element");
+  endtask
+
+  // A search takes one slot: k x 256 issue cycles for an element of k
+  // operations on H, and k x 256 + 5 to its last compare register
+  task automatic test_search_timing();
+    int span;
+    int k[3] = '{2, 2, 3};
+    if (tcam_collars() == 0) return;
+    write_element(0, 26'h000_0001, 32'h0);
+    write_element(1, 26'h300_0002, 32'h25);
+    write_element(2, 26'h300_0012, 32'h50);
+    write_element(3, 26'h100_0013, 32'h072);
+    write_length(4);
+    for (int e = 1; e <= 3; e++) begin
+      // The sequential run has one collar, so the element is measured once
+      configure(2, e == 3, e == 3 ? 1 << (COLLARS - 1) : int'(tcam_collars()));
+      measure_element = e;
+      run_checked();
+      span = measure_last - measure_first + 1;
+      check(span == k[e-1] * 256, $sformatf("search element %0d issued over %0d cycles", e, span));
+      check(passes.size() > 0 && passes[0].mem_type == TYPE_H, "search timing pass");
+      $display("group %0d: search element of %0d x 256 operations on type H issued over %0d cycles, last compare register %0d cycles after its first issue",
+               GROUP, k[e-1], span, span - 1 + 3 + latency_of(TYPE_H) + 1);
+    end
+    measure_element = -1;
+  endtask
+
+  // Random search elements: forms, polarities, keys, later-match and
+  // backgrounds, mixed with ordinary elements. Most elements are steered to
+  // a valid form against the array polarity, and some are left to chance.
+  function automatic logic [3:0] search_nibble(bit read, bit masked, bit value);
+    logic [3:0] nibble = {masked, read && $urandom_range(0, 7) != 0, value, read};
+    return nibble;
+  endfunction
+
+  function automatic void random_search_element(inout bit array, output logic [25:0] cfg,
+                                                output logic [31:0] ops);
+    int form = $urandom_range(0, 3);
+    int op_count = $urandom_range(1, 6);
+    int count = 0;
+    bit polarity = $urandom_range(0, 1);
+    cfg = 0;
+    ops = 0;
+    cfg[24] = 1;
+    cfg[25] = $urandom_range(0, 1);
+    cfg[16] = polarity;
+    cfg[15:13] = $urandom_range(0, 1) ? 0 : 3 + $urandom_range(0, 2);
+    case (form)
+      // Up: hit searches at A, then writes at ~A, walking keys anywhere
+      0: begin
+        int hits = $urandom_range(1, 2);
+        for (int j = 0; j < hits; j++) ops[4*count++ +: 4] = search_nibble(1, 0, array ^ polarity);
+        while (count < op_count || count == hits) begin
+          if ($urandom_range(0, 3) == 0)
+            ops[4*count++ +: 4] = search_nibble(1, 1, 1'($urandom_range(0, 1)));
+          else ops[4*count++ +: 4] = search_nibble(0, 1'($urandom_range(0, 1)), !array ^ polarity);
+        end
+      end
+      // Down: a write first, then writes and hit searches at ~A
+      1: begin
+        cfg[4] = 1;
+        ops[4*count++ +: 4] = search_nibble(0, 1'($urandom_range(0, 1)), !array ^ polarity);
+        while (count < op_count || count < 2) begin
+          ops[4*count++ +: 4] = search_nibble(1'($urandom_range(0, 1)), 1'($urandom_range(0, 3) == 0),
+                                              !array ^ polarity);
+        end
+        ops[4*(count-1) +: 4] = search_nibble(1, 0, !array ^ polarity);
+        if ($urandom_range(0, 1)) ops[4*count++ +: 4] = search_nibble(0, 0, 1'($urandom_range(0, 1)));
+      end
+      // Walking keys and writes in any order, direction and mode
+      2: begin
+        cfg[4] = $urandom_range(0, 1);
+        cfg[8:7] = $urandom_range(0, 2);
+        cfg[12:9] = $urandom_range(0, 3);
+        cfg[22:19] = $urandom_range(0, 1);
+        for (int j = 0; j < op_count; j++)
+          ops[4*count++ +: 4] = search_nibble(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)),
+                                              1'($urandom_range(0, 1)));
+        for (int j = 0; j < count; j++) if (ops[4*j] && !ops[4*j+3]) ops[4*j+3] = 1'b1;
+      end
+      // Anything
+      default: begin
+        cfg[4] = $urandom_range(0, 1);
+        cfg[8:7] = $urandom_range(0, 4) == 0 ? $urandom_range(1, 2) : 0;
+        cfg[22:19] = $urandom_range(0, 4) == 0 ? 1 : 0;
+        cfg[15:13] = $urandom_range(0, 5);
+        for (int j = 0; j < op_count; j++)
+          ops[4*count++ +: 4] = search_nibble(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)),
+                                              1'($urandom_range(0, 1)));
+      end
+    endcase
+    if (count > 8) count = 8;
+    cfg[3:0] = count;
+    for (int j = 0; j < count; j++) if (!ops[4*j]) array = polarity ^ ops[4*j+1];
+  endfunction
+
+  task automatic random_search_program();
+    int length = $urandom_range(2, 6);
+    bit array = 0;
+    for (int e = 0; e < length; e++) begin
+      logic [25:0] cfg;
+      logic [31:0] ops;
+      if ($urandom_range(0, 2) == 0) begin
+        // Ordinary elements that stay valid on H now and then
+        cfg = random_cfg(0, 0);
+        ops = random_ops();
+        if ($urandom_range(0, 1)) begin
+          cfg[8:5] = 0;
+          ops &= ~32'h8888_8888;
+        end
+        for (int j = 0; j < cfg[3:0]; j++) if (!ops[4*j]) array = cfg[16] ^ ops[4*j+1];
+      end else begin
+        random_search_element(array, cfg, ops);
+      end
+      write_element(e, cfg, ops);
+      $display("group %0d: element %0d ELEM_CFG %07h ELEM_OPS %08h", GROUP, e, user_cfg[e],
+               user_ops[e]);
+    end
+    write_length(length);
+  endtask
+
+  task automatic test_search_random();
+    int valid_runs = 0;
+    for (int run = 0; run < 12; run++) begin
+      random_search_program();
+      program_select = 2;
+      configure(2, $urandom_range(0, 1), run % 3 == 0 ? random_enable() : search_enable(),
+                $urandom_range(0, 20));
+      run_checked();
+      if ((expected_test & tcam_collars()) != 0) valid_runs++;
+    end
+    $display("group %0d: %0d of 12 random search programs ran on a TCAM", GROUP, valid_runs);
+  endtask
+
   task automatic test_reset();
     logic [31:0] value;
     bit error;
-    configure(1, 0, 16'hFFFF, 100);
+    configure(1, 0, all_enable(), 100);
     build_expectation();
     model_on = 1;
     start_cycle = -1;
@@ -1127,7 +1424,7 @@ class tb_seq_env #(
     @(posedge vif.clk);
     check(!vif.s_reg_done, "first access after reset answered after one cycle");
     @(posedge vif.clk);
-    check(vif.s_reg_done && !vif.s_reg_error && vif.s_reg_rdata == {16'd0, COLLAR_MASK}, $sformatf(
+    check(vif.s_reg_done && !vif.s_reg_error && vif.s_reg_rdata == 32'(COLLAR_MASK), $sformatf(
           "first access after reset: done %0d error %0d data %h",
           vif.s_reg_done,
           vif.s_reg_error,
@@ -1160,14 +1457,14 @@ class tb_seq_env #(
     ecc = 0;
     ecc_fail_mode = 0;
     run_options = 0;
-    collar_enable = 16'hFFFF;
+    collar_enable = all_enable();
     user_length = 1;
     pause = '{0, 0, 0};
     for (int e = 0; e < 32; e++) begin
       user_cfg[e] = 0;
       user_ops[e] = 0;
     end
-    for (int c = 0; c < 16; c++) for (int r = 0; r < 8; r++) ring_value[c][r] = 0;
+    for (int c = 0; c < CMB_COLLARS_MAX; c++) for (int r = 0; r < 8; r++) ring_value[c][r] = 0;
     ring_commands = 0;
     ring_shifts = 0;
     ring_updates = 0;
@@ -1206,6 +1503,10 @@ class tb_seq_env #(
       "transparent_invalid": test_transparent_invalid();
       "transparent_abort": test_transparent_abort();
       "transparent_timing": test_transparent_timing();
+      "tcam_program": test_tcam_program();
+      "search_rules": test_search_rules();
+      "search_timing": test_search_timing();
+      "search_random": test_search_random();
       default: fail_check($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge vif.clk);

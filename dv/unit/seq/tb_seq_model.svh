@@ -9,7 +9,9 @@ class tb_seq_model #(
   localparam int LOG_DEPTH = 5 + MAX_LATENCY + 8 + 2;
   localparam int FAIL_RATE = 2048;
   localparam int REG_TIMEOUT = 4;
-  localparam logic [15:0] COLLAR_MASK = 16'((17'd1 << COLLARS) - 1);
+  localparam int ROW_COLLARS = cmb_group_collars(GROUP);
+  typedef logic [CMB_COLLARS_MAX-1:0] collars_t;
+  localparam collars_t COLLAR_MASK = collars_t'((64'd1 << COLLARS) - 1);
 
   // Sequencer window offsets
   localparam logic [11:0] SEQ_STATUS = 12'h000;
@@ -56,6 +58,8 @@ class tb_seq_model #(
     return !ok;
   endfunction
 
+  localparam int TYPE_H = 7;
+
   // Memory shapes from the specification's inventory
   function automatic int type_of(int collar);
     return cmb_collar_type(GROUP, collar);
@@ -92,16 +96,16 @@ class tb_seq_model #(
   int collar_enable;
   int user_length;
   int pause[3];
-  logic [23:0] user_cfg[32];
+  logic [25:0] user_cfg[32];
   logic [31:0] user_ops[32];
 
   // Selected program, loaded before each use
-  logic [23:0] prog_cfg[32];
+  logic [25:0] prog_cfg[32];
   logic [31:0] prog_ops[32];
   int prog_length;
 
   function automatic void load_program();
-    logic [23:0] march_cfg[6] = '{
+    logic [25:0] march_cfg[6] = '{
         24'h000001,
         24'h000002,
         24'h000002,
@@ -110,7 +114,7 @@ class tb_seq_model #(
         24'h000001
     };
     logic [31:0] march_ops[6] = '{32'h0, 32'h25, 32'h07, 32'h25, 32'h07, 32'h05};
-    logic [23:0] diagnosis_cfg[10] = '{
+    logic [25:0] diagnosis_cfg[10] = '{
         24'h800001,
         24'h800004,
         24'h800004,
@@ -134,6 +138,43 @@ class tb_seq_model #(
         32'h0,
         32'h77
     };
+    // TCAM sequence, element by element from the specification's table
+    logic [25:0] tcam_cfg[16] = '{
+        26'h000_0001,
+        26'h000_0002,
+        26'h000_0002,
+        26'h000_0012,
+        26'h000_0012,
+        26'h000_0001,
+        26'h100_0001,
+        26'h300_0012,
+        26'h300_0002,
+        26'h100_0001,
+        26'h300_0002,
+        26'h100_0001,
+        26'h300_0012,
+        26'h300_0012,
+        26'h300_0002,
+        26'h100_0013
+    };
+    logic [31:0] tcam_ops[16] = '{
+        32'h00,
+        32'h25,
+        32'h07,
+        32'h25,
+        32'h07,
+        32'h05,
+        32'h0D,
+        32'h7A,
+        32'h07,
+        32'h0D,
+        32'h25,
+        32'h0F,
+        32'h50,
+        32'h72,
+        32'h07,
+        32'h72
+    };
     for (int e = 0; e < 32; e++) begin
       prog_cfg[e] = 0;
       prog_ops[e] = 0;
@@ -146,22 +187,89 @@ class tb_seq_model #(
       end else if (program_select == 2) begin
         prog_cfg[e] = user_cfg[e];
         prog_ops[e] = user_ops[e];
+      end else if (program_select == 3 && e < 16) begin
+        prog_cfg[e] = tcam_cfg[e];
+        prog_ops[e] = tcam_ops[e];
       end
     end
-    prog_length = program_select == 0 ? 6 : program_select == 1 ? 10 : user_length;
+    prog_length = program_select == 0 ? 6 : program_select == 1 ? 10 : program_select == 3 ? 16
+        : user_length;
+  endfunction
+
+  // Operation kinds of a search element
+  function automatic bit is_search_element(logic [25:0] cfg);
+    return cfg[24] && cfg[3:0] != 0;
+  endfunction
+
+  function automatic bit is_hit_search(logic [3:0] nibble);
+    return nibble[0] && !nibble[3];
+  endfunction
+
+  // Rules 8 and 9 for one search element, given the array polarity before it
+  function automatic bit search_element_ok(logic [25:0] cfg, logic [31:0] ops, bit array);
+    int op_count = cfg[3:0];
+    int first_write = -1;
+    int last_hit = -1;
+    bit hits = 0;
+    bit up_form;
+    bit down_form;
+    if (cfg[15:13] == 1 || cfg[15:13] == 2) return 0;
+    for (int j = 0; j < op_count; j++) begin
+      if (!ops[4*j] && first_write < 0) first_write = j;
+      if (is_hit_search(ops[4*j+:4])) begin
+        hits = 1;
+        last_hit = j;
+      end
+    end
+    if (!hits) return 1;
+    if (cfg[8:7] != 0 || cfg[22:19] != 0) return 0;
+
+    // Up: hit searches at A ahead of every write, writes at ~A
+    up_form = !cfg[4] && first_write >= 0;
+    for (int j = 0; j < op_count; j++) begin
+      bit value = cfg[16] ^ ops[4*j+1];
+      if (is_hit_search(ops[4*j+:4]) && (j > first_write || value != array)) up_form = 0;
+      if (!ops[4*j] && value == array) up_form = 0;
+    end
+
+    // Down: a write first, hit searches and the writes ahead of the last one
+    // at ~A
+    down_form = cfg[4] && !ops[0];
+    for (int j = 0; j < op_count; j++) begin
+      bit value = cfg[16] ^ ops[4*j+1];
+      if (is_hit_search(ops[4*j+:4]) && value == array) down_form = 0;
+      if (!ops[4*j] && j < last_hit && value == array) down_form = 0;
+    end
+    return up_form || down_form;
+  endfunction
+
+  // Every search element against the array polarity, in program order
+  function automatic bit search_ok();
+    bit array = 0;
+    load_program();
+    for (int e = 0; e < prog_length; e++) begin
+      logic [25:0] cfg = prog_cfg[e];
+      logic [31:0] ops = prog_ops[e];
+      if (is_search_element(cfg) && !search_element_ok(cfg, ops, array)) return 0;
+      for (int j = 0; j < cfg[3:0]; j++) if (!ops[4*j]) array = cfg[16] ^ ops[4*j+1];
+    end
+    return 1;
   endfunction
 
   // Validity rules, from the program and the collar's shape. An ECC run
-  // needs codewords (types A, B and D) and no masked operation.
+  // needs codewords (types A, B and D) and no masked operation in an
+  // ordinary element. Search elements need type H, and their forms there.
   function automatic bit collar_valid(int collar);
     int t = type_of(collar);
-    logic [16:0] summary = program_summary();
+    logic [19:0] summary = program_summary();
     if (transparent && !transparent_ok()) return 0;
     if (ecc && !(t == 0 || t == 1 || t == 3)) return 0;
     if (ecc && summary[2]) return 0;
+    if (summary[17] && t != TYPE_H) return 0;
+    if (t == TYPE_H && summary[17] && !summary[19]) return 0;
     load_program();
     for (int e = 0; e < prog_length; e++) begin
-      logic [23:0] cfg = prog_cfg[e];
+      logic [25:0] cfg = prog_cfg[e];
       logic [31:0] ops = prog_ops[e];
       int op_count = cfg[3:0];
       int order = cfg[6:5];
@@ -172,7 +280,7 @@ class tb_seq_model #(
       fast_size = order == 0 ? rows_of(t) : order == 1 ? cols_of(t) : banks_of(t);
       if (cfg[8:7] == 2 && int'(cfg[12:9]) >= log2i(fast_size)) return 0;
       for (int j = 0; j < op_count; j++) begin
-        if (ops[4*j+3] && !cmb_type_bit_mask(t)) return 0;
+        if (ops[4*j+3] && !cfg[24] && !cmb_type_bit_mask(t)) return 0;
       end
     end
     return 1;
@@ -190,12 +298,13 @@ class tb_seq_model #(
     load_program();
     if (program_select == 1) return 0;
     for (int e = 0; e < prog_length; e++) begin
-      logic [23:0] cfg = prog_cfg[e];
+      logic [25:0] cfg = prog_cfg[e];
       logic [31:0] ops = prog_ops[e];
       bit entry;
       if (program_select == 0 && e == 0) continue;
       if (cfg[23]) return 0;
       if (cfg[3:0] == 0) continue;
+      if (cfg[24]) return 0;
       if (!ops[0]) return 0;
       entry = polarity;
       for (int j = 0; j < cfg[3:0]; j++) begin
@@ -212,35 +321,39 @@ class tb_seq_model #(
     return polarity == 0;
   endfunction
 
-  function automatic logic [16:0] program_summary();
-    logic [16:0] summary = 0;
+  function automatic logic [19:0] program_summary();
+    logic [19:0] summary = 0;
     int reads = 0;
     load_program();
     for (int e = 0; e < prog_length; e++) begin
-      logic [23:0] cfg = prog_cfg[e];
+      logic [25:0] cfg = prog_cfg[e];
       logic [31:0] ops = prog_ops[e];
       if (cfg[23]) summary[3] = 1;
       if (cfg[3:0] == 0) continue;
+      if (cfg[24]) summary[17] = 1;
       if (cfg[6:5] == 1) summary[0] = 1;
       if (cfg[6:5] == 2) summary[1] = 1;
       if (cfg[8:7] == 2 && cfg[12:9] > summary[7:4]) summary[7:4] = cfg[12:9];
       for (int j = 0; j < cfg[3:0]; j++) begin
-        if (ops[4*j+3]) summary[2] = 1;
+        if (ops[4*j+3] && !cfg[24]) summary[2] = 1;
+        if (ops[4*j+3] && cfg[24]) summary[18] = 1;
         if (ops[4*j] && ops[4*j+2]) reads++;
       end
     end
     summary[15:8] = reads > 255 ? 255 : reads;
     summary[16] = transparent_ok();
+    // Read as 0 without a search element, so March C- keeps its summary
+    summary[19] = summary[17] && search_ok();
     return summary;
   endfunction
 
   function automatic int program_reads();
-    logic [16:0] summary = program_summary();
+    logic [19:0] summary = program_summary();
     return summary[15:8];
   endfunction
 
   // Address sequence of the specification
-  function automatic void coordinate(input int t, input logic [23:0] cfg, input int slot,
+  function automatic void coordinate(input int t, input logic [25:0] cfg, input int slot,
                                      output int bank, output int row, output int col);
     int banks = banks_of(t);
     int rows = rows_of(t);
@@ -305,6 +418,9 @@ class tb_seq_model #(
     logic first;
     logic grade;
     logic sigcheck;
+    logic search;
+    logic dont_care;
+    logic later;
   } slot_t;
 
   typedef enum int {
@@ -317,7 +433,7 @@ class tb_seq_model #(
     int mem_type;
     int collar;
     pass_kind_t kind;
-    logic [15:0] active;
+    collars_t active;
     int first;
     int count;
   } pass_t;
@@ -327,14 +443,14 @@ class tb_seq_model #(
   slot_t slots[$];
   int grade_element;
   pass_t passes[$];
-  logic [15:0] expected_test;
-  logic [15:0] expected_invalid;
+  collars_t expected_test;
+  collars_t expected_invalid;
 
   // A transparent run makes each pass twice. The prediction pass keeps the
   // reads only, uncompared. The test pass leaves D - j empty slots before the
   // first write j of every address (D = 3 + I + O) and ends on a signature
   // check slot.
-  function automatic void add_pass(int mem_type, int collar, logic [15:0] active,
+  function automatic void add_pass(int mem_type, int collar, collars_t active,
                                    pass_kind_t kind = PASS_ORDINARY);
     pass_t pass;
     int t = mem_type;
@@ -351,14 +467,23 @@ class tb_seq_model #(
       for (int j = 0; j < int'(prog_cfg[e][3:0]); j++) if (prog_ops[e][4*j]) grade_element = e;
     end
     for (int e = 0; e < prog_length; e++) begin
-      logic [23:0] cfg = prog_cfg[e];
+      logic [25:0] cfg = prog_cfg[e];
       logic [31:0] ops = prog_ops[e];
       int op_count = cfg[3:0];
       int pause_count = cfg[18:17] == 0 ? 0 : pause[cfg[18:17]-1];
       int need = 0;
       int first_write = -1;
       int gap = 0;
+      logic [7:0] dont_care_key = 0;
       if (kind != PASS_ORDINARY && program_select == 0 && e == 0) continue;
+      // A hit search takes the don't-care key when the closest write before
+      // it at its address is a don't-care write
+      for (int j = 0; j < op_count; j++) begin
+        int closest = -1;
+        for (int earlier = 0; earlier < j; earlier++) if (!ops[4*earlier]) closest = earlier;
+        dont_care_key[j] = cfg[24] && is_hit_search(ops[4*j+:4]) && closest >= 0
+            && ops[4*closest+3];
+      end
       for (int j = 0; j < op_count; j++) if (cfg[23] && ops[4*j] && ops[4*j+2]) need++;
       for (int j = op_count - 1; j >= 0; j--) if (!ops[4*j]) first_write = j;
       if (kind == PASS_TEST && first_write >= 0 && base_delay > first_write) begin
@@ -398,6 +523,9 @@ class tb_seq_model #(
             s.first = kind != PASS_ORDINARY && j == 0;
             s.grade = kind == PASS_TEST && ecc && e == grade_element && r == 0 && j == 0;
             s.sigcheck = 0;
+            s.search = cfg[24];
+            s.dont_care = dont_care_key[j];
+            s.later = cfg[24] && cfg[25];
             slots.push_back(s);
           end
         end
@@ -412,7 +540,7 @@ class tb_seq_model #(
     passes.push_back(pass);
   endfunction
 
-  function automatic void add_passes(int mem_type, int collar, logic [15:0] active);
+  function automatic void add_passes(int mem_type, int collar, collars_t active);
     if (transparent) begin
       add_pass(mem_type, collar, active, PASS_PREDICT);
       add_pass(mem_type, collar, active, PASS_TEST);
@@ -437,11 +565,11 @@ class tb_seq_model #(
     slots  = {};
     if (run_sequential) begin
       for (int c = 0; c < COLLARS; c++) begin
-        if (expected_test[c]) add_passes(type_of(c), c, 16'd1 << c);
+        if (expected_test[c]) add_passes(type_of(c), c, collars_t'(1) << c);
       end
     end else begin
-      for (int t = 0; t < 7; t++) begin
-        logic [15:0] active = 0;
+      for (int t = 0; t < CMB_TYPES; t++) begin
+        collars_t active = 0;
         int collar = -1;
         for (int c = COLLARS - 1; c >= 0; c--) begin
           if (expected_test[c] && type_of(c) == t) begin
@@ -480,9 +608,9 @@ class tb_seq_model #(
     return mix(fail_seed ^ (collar * 977)) % 3 != 0;
   endfunction
 
-  function automatic void collar_result(input logic [15:0] active, input int element,
+  function automatic void collar_result(input collars_t active, input int element,
                                         input int operation, input int repeat_index, input int bank,
-                                        input int row, input int col, output logic [15:0] failing,
+                                        input int row, input int col, output collars_t failing,
                                         output logic [W-1:0] bits);
     failing = 0;
     bits = '0;
@@ -505,10 +633,10 @@ class tb_seq_model #(
   // correct, so FAIL_MAP leaves them out.
   int ecc_fail_mode;
 
-  function automatic logic [15:0] uncorrectable_of(input logic [15:0] failing, input int element,
+  function automatic collars_t uncorrectable_of(input collars_t failing, input int element,
                                                    input int operation, input int repeat_index,
                                                    input int bank, input int row, input int col);
-    logic [15:0] result = 0;
+    collars_t result = 0;
     if (!ecc || ecc_fail_mode == 2) return failing;
     if (ecc_fail_mode == 1) return 0;
     for (int c = 0; c < COLLARS; c++) begin
@@ -520,19 +648,19 @@ class tb_seq_model #(
   endfunction
 
   // Fail return schedule, indexed by cycle
-  logic [15:0] uncorrectable_schedule[int];
-  logic [15:0] fail_schedule[int];
+  collars_t uncorrectable_schedule[int];
+  collars_t fail_schedule[int];
   logic [W-1:0] fail_bits_schedule[int];
 
   // Ring model
   int REG_LENGTH[8] = '{1, 16, 64, 64, 32, 64, 32, 64};
-  logic [63:0] ring_value[16][8];
-  bit select_hold[16];
+  logic [63:0] ring_value[CMB_COLLARS_MAX][8];
+  bit select_hold[CMB_COLLARS_MAX];
   int ring_commands;
   int ring_shifts;
   int ring_updates;
-  bit select_stage[16];
-  logic [63:0] data_path[16];
+  bit select_stage[CMB_COLLARS_MAX];
+  logic [63:0] data_path[CMB_COLLARS_MAX];
 
   function automatic bit ring_selected(int c, int reg_index);
     return select_hold[c] && reg_index >= 1 && reg_index <= 7;
@@ -611,9 +739,9 @@ class tb_seq_model #(
   int grade_count;
   bit expect_logging;
   bit expect_long;
-  logic [15:0] expect_fail_map;
-  logic [15:0] expect_done_map;
-  logic [15:0] active_now;
+  collars_t expect_fail_map;
+  collars_t expect_done_map;
+  collars_t active_now;
   bit expect_issue;
   bit expect_sigcheck;
   bit expect_predict;
@@ -623,7 +751,7 @@ class tb_seq_model #(
   int stall_count;
   bit run_ended;
   bit passes_done;
-  logic [15:0] expect_active;
+  collars_t expect_active;
   int measure_element;
   int measure_first;
   int measure_last;
@@ -669,9 +797,9 @@ class tb_seq_model #(
     // when its value changes.
     begin
       bit due = fail_schedule.exists(t + 1);
-      logic [15:0] fail_next = due ? fail_schedule[t+1] : 16'd0;
+      collars_t fail_next = due ? fail_schedule[t+1] : '0;
       logic [W-1:0] bits_next = fail_bits_schedule.exists(t + 1) ? fail_bits_schedule[t+1] : '0;
-      logic [15:0] uncorrectable_next = due ? uncorrectable_schedule[t+1] : 16'd0;
+      collars_t uncorrectable_next = due ? uncorrectable_schedule[t+1] : '0;
       if (vif.fail_flag !== |fail_next) vif.fail_flag <= |fail_next;
       if (vif.collar_fail !== fail_next) vif.collar_fail <= fail_next;
       if (vif.fail_bits !== bits_next) vif.fail_bits <= bits_next;
@@ -717,6 +845,9 @@ class tb_seq_model #(
         got.need = expect_slot.need;
         got.first = vif.tb_first;
         got.grade = vif.tb_grade;
+        got.search = vif.tb_search;
+        got.dont_care = vif.tb_dont_care;
+        got.later = vif.tb_later;
         if (got != expect_slot) begin
           fail_check($sformatf(
                      "cycle %0d pass %0d slot %0d: bus %p, expected %p",
@@ -731,8 +862,8 @@ class tb_seq_model #(
         end
         begin
           shadow_t shadow;
-          logic [15:0] failing;
-          logic [15:0] uncorrectable;
+          collars_t failing;
+          collars_t uncorrectable;
           logic [W-1:0] bits;
           bit flag;
           int latency = current_latency();
@@ -772,7 +903,7 @@ class tb_seq_model #(
         fail_check($sformatf("cycle %0d: tb_grade without tb_valid", t));
       if (vif.tb_grade) grade_count++;
       if (vif.tb_sigcheck && expect_sigcheck) begin
-        logic [15:0] failing = 0;
+        collars_t failing = 0;
         for (int c = 0; c < COLLARS; c++) begin
           if (active_now[c] && collar_faulty(c) && mix(fail_seed ^ (c * 31) ^ (pass_index << 8)
               ) % 2 == 0) begin
