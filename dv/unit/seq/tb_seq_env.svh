@@ -1222,6 +1222,11 @@ class tb_seq_env #(
     search_case("up form with wrong polarity", 26'h300_0002, 32'h07, -1, 0);
     search_case("down form with wrong polarity", 26'h300_0012, 32'h72, 1, 0);
     search_case("up form without a write", 26'h100_0001, 32'h05, -1, 0);
+    search_case("up form with a write at A", 26'h300_0002, 32'h05, -1, 0);
+    search_case("up form with writes at both polarities", 26'h300_0003, 32'h025, -1, 0);
+    search_case("down form with an early write at A", 26'h300_0013, 32'h720, -1, 0);
+    search_case("down form with a late write at A", 26'h300_0013, 32'h072, -1, 1);
+    search_case("down form with a hit search at A", 26'h300_0013, 32'h572, -1, 0);
     search_case("up form with s after w", 26'h100_0003, 32'h525, -1, 0);
     search_case("checkerboard background", 26'h300_2002, 32'h25, -1, 0);
     search_case("row-stripe background", 26'h300_4002, 32'h25, -1, 0);
