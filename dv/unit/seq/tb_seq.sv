@@ -97,7 +97,7 @@ module tb_seq #(
       .collar_uncorrectable(bus.collar_uncorrectable[COLLARS-1:0]),
       .credit_return(bus.credit_return),
       .credit_stall(),
-      .resume_collar(5'd0),
+      .resume_collar(bus.resume_collar),
       .log_overflow(1'b0),
       .syn_overflow(1'b0),
       .shadow_valid(bus.shadow_valid),

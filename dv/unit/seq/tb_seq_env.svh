@@ -90,7 +90,7 @@ class tb_seq_env #(
     build_expectation();
     repeat (3) @(posedge vif.clk);
     check(vif.seq_sequential == (sequential || program_has_diagnosis()), "seq_sequential");
-    check(vif.seq_collar_enable == collars_t'(collar_enable), "seq_collar_enable");
+    check(vif.seq_collar_enable == collars_t'(run_collars()), "seq_collar_enable");
     reg_expect(PROG_SUMMARY, 32'(program_summary()));
     model_on = 1;
     start_cycle = -1;
@@ -1313,6 +1313,7 @@ class tb_seq_env #(
     ops = 0;
     cfg[24] = 1;
     cfg[25] = $urandom_range(0, 1);
+    cfg[23] = $urandom_range(0, 5) == 0;
     cfg[16] = polarity;
     cfg[15:13] = $urandom_range(0, 1) ? 0 : 3 + $urandom_range(0, 2);
     case (form)
@@ -1402,6 +1403,23 @@ class tb_seq_env #(
     $display("group %0d: %0d of 12 random search programs ran on a TCAM", GROUP, valid_runs);
   endtask
 
+  // A resume run names its collar with five bits, and a collar the group
+  // does not have runs no pass
+  task automatic test_resume();
+    int names[$] = '{COLLARS - 1, 0, COLLARS, 31};
+    if (COLLARS > 2) names.push_back(COLLARS - 2);
+    foreach (names[i]) begin
+      resume_collar = names[i];
+      vif.resume_collar <= 5'(names[i]);
+      configure(1, 0, 1, 0, 0, 0, 0, 5'b00100);
+      run_checked();
+      check(passes.size() == (names[i] < COLLARS ? 1 : 0), $sformatf(
+            "resume of collar %0d: %0d passes", names[i], passes.size()));
+    end
+    resume_collar = 0;
+    vif.resume_collar <= 0;
+  endtask
+
   task automatic test_reset();
     logic [31:0] value;
     bit error;
@@ -1463,6 +1481,8 @@ class tb_seq_env #(
     ecc_fail_mode = 0;
     run_options = 0;
     collar_enable = all_enable();
+    resume_collar = 0;
+    vif.resume_collar = 0;
     user_length = 1;
     pause = '{0, 0, 0};
     for (int e = 0; e < 32; e++) begin
@@ -1512,6 +1532,7 @@ class tb_seq_env #(
       "search_rules": test_search_rules();
       "search_timing": test_search_timing();
       "search_random": test_search_random();
+      "resume": test_resume();
       default: fail_check($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge vif.clk);

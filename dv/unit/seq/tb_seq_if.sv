@@ -64,6 +64,7 @@ interface tb_seq_if #(
   logic fail_uncorrectable;
   logic [17:0] collar_uncorrectable;
   logic [1:0] credit_return;
+  logic [4:0] resume_collar;
   logic credit_hold;
   logic [1:0] held_return;
   logic shadow_valid;

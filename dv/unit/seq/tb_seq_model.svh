@@ -94,6 +94,7 @@ class tb_seq_model #(
   bit ecc;
   logic [4:0] run_options;
   int collar_enable;
+  int resume_collar;
   int user_length;
   int pause[3];
   logic [25:0] user_cfg[32];
@@ -549,14 +550,26 @@ class tb_seq_model #(
     end
   endfunction
 
+  // A resume run tests the RESUME_CFG collar alone, or nothing when the
+  // group has no such collar
+  function automatic bit resume_run();
+    return run_options[2] && program_has_diagnosis() && !transparent;
+  endfunction
+
+  function automatic int run_collars();
+    if (!resume_run()) return collar_enable;
+    return resume_collar < COLLARS ? 1 << resume_collar : 0;
+  endfunction
+
   function automatic void build_expectation();
     bit run_sequential;
+    int collars = run_collars();
     load_program();
     run_sequential = sequential || program_has_diagnosis();
     expected_test = 0;
     expected_invalid = 0;
     for (int c = 0; c < COLLARS; c++) begin
-      if (collar_enable[c]) begin
+      if (collars[c]) begin
         if (collar_valid(c)) expected_test[c] = 1;
         else expected_invalid[c] = 1;
       end
