@@ -1289,8 +1289,9 @@ class tb_seq_env #(
       span = measure_last - measure_first + 1;
       check(span == k[e-1] * 256, $sformatf("search element %0d issued over %0d cycles", e, span));
       check(passes.size() > 0 && passes[0].mem_type == TYPE_H, "search timing pass");
-      $display("group %0d: search element of %0d x 256 operations on type H issued over %0d cycles, last compare register %0d cycles after its first issue",
-               GROUP, k[e-1], span, span - 1 + 3 + latency_of(TYPE_H) + 1);
+      $display(
+          "group %0d: search element of %0d x 256 operations on type H issued over %0d cycles, last compare register %0d cycles after its first issue",
+          GROUP, k[e-1], span, span - 1 + 3 + latency_of(TYPE_H) + 1);
     end
     measure_element = -1;
   endtask
@@ -1301,6 +1302,11 @@ class tb_seq_env #(
   function automatic logic [3:0] search_nibble(bit read, bit masked, bit value);
     logic [3:0] nibble = {masked, read && $urandom_range(0, 7) != 0, value, read};
     return nibble;
+  endfunction
+
+  function automatic void push_op(inout logic [31:0] ops, inout int count, input logic [3:0] nibble);
+    if (count < 8) ops[4*count+:4] = nibble;
+    count++;
   endfunction
 
   function automatic void random_search_element(inout bit array, output logic [25:0] cfg,
@@ -1320,23 +1326,25 @@ class tb_seq_env #(
       // Up: hit searches at A, then writes at ~A, walking keys anywhere
       0: begin
         int hits = $urandom_range(1, 2);
-        for (int j = 0; j < hits; j++) ops[4*count++ +: 4] = search_nibble(1, 0, array ^ polarity);
+        for (int j = 0; j < hits; j++) push_op(ops, count, search_nibble(1, 0, array ^ polarity));
         while (count < op_count || count == hits) begin
-          if ($urandom_range(0, 3) == 0)
-            ops[4*count++ +: 4] = search_nibble(1, 1, 1'($urandom_range(0, 1)));
-          else ops[4*count++ +: 4] = search_nibble(0, 1'($urandom_range(0, 1)), !array ^ polarity);
+          if ($urandom_range(0, 3) == 0) begin
+            push_op(ops, count, search_nibble(1, 1, 1'($urandom_range(0, 1))));
+          end else begin
+            push_op(ops, count, search_nibble(0, 1'($urandom_range(0, 1)), !array ^ polarity));
+          end
         end
       end
       // Down: a write first, then writes and hit searches at ~A
       1: begin
         cfg[4] = 1;
-        ops[4*count++ +: 4] = search_nibble(0, 1'($urandom_range(0, 1)), !array ^ polarity);
+        push_op(ops, count, search_nibble(0, 1'($urandom_range(0, 1)), !array ^ polarity));
         while (count < op_count || count < 2) begin
-          ops[4*count++ +: 4] = search_nibble(1'($urandom_range(0, 1)), 1'($urandom_range(0, 3) == 0),
-                                              !array ^ polarity);
+          push_op(ops, count, search_nibble(1'($urandom_range(0, 1)),
+                                            1'($urandom_range(0, 3) == 0), !array ^ polarity));
         end
-        ops[4*(count-1) +: 4] = search_nibble(1, 0, !array ^ polarity);
-        if ($urandom_range(0, 1)) ops[4*count++ +: 4] = search_nibble(0, 0, 1'($urandom_range(0, 1)));
+        ops[4*(count-1)+:4] = search_nibble(1, 0, !array ^ polarity);
+        if ($urandom_range(0, 1)) push_op(ops, count, search_nibble(0, 0, 1'($urandom_range(0, 1))));
       end
       // Walking keys and writes in any order, direction and mode
       2: begin
@@ -1345,8 +1353,8 @@ class tb_seq_env #(
         cfg[12:9] = $urandom_range(0, 3);
         cfg[22:19] = $urandom_range(0, 1);
         for (int j = 0; j < op_count; j++)
-          ops[4*count++ +: 4] = search_nibble(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)),
-                                              1'($urandom_range(0, 1)));
+          push_op(ops, count, search_nibble(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)),
+                                            1'($urandom_range(0, 1))));
         for (int j = 0; j < count; j++) if (ops[4*j] && !ops[4*j+3]) ops[4*j+3] = 1'b1;
       end
       // Anything
@@ -1356,8 +1364,8 @@ class tb_seq_env #(
         cfg[22:19] = $urandom_range(0, 4) == 0 ? 1 : 0;
         cfg[15:13] = $urandom_range(0, 5);
         for (int j = 0; j < op_count; j++)
-          ops[4*count++ +: 4] = search_nibble(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)),
-                                              1'($urandom_range(0, 1)));
+          push_op(ops, count, search_nibble(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)),
+                                            1'($urandom_range(0, 1))));
       end
     endcase
     if (count > 8) count = 8;
