@@ -700,31 +700,50 @@ module cmb_seq_program #(
     end
   endfunction
 
-  reg [NODES*FORM_W-1:0] form_tree;
-
-  always @* begin
-    for (element = 0; element < ELEMENTS; element = element + 1) begin
-      if (element[5:0] < user_length) begin
-        form_tree[(ELEMENTS-1+element)*FORM_W+:FORM_W] =
-            form_leaf(user_cfg_reg[element*CFG_W+:CFG_W], user_ops_reg[element*OPS_W+:OPS_W]);
-      end else begin
-        form_tree[(ELEMENTS-1+element)*FORM_W+:FORM_W] = {2'b00, 2'b11};
+  function search_forms_root;
+    input [ELEMENTS*CFG_W-1:0] cfg_store;
+    input [ELEMENTS*OPS_W-1:0] ops_store;
+    input [5:0] length;
+    reg [NODES*FORM_W-1:0] tree;
+    integer leaf;
+    integer parent;
+    begin
+      for (leaf = 0; leaf < ELEMENTS; leaf = leaf + 1) begin
+        if (leaf[5:0] < length) begin
+          tree[(ELEMENTS-1+leaf)*FORM_W+:FORM_W] =
+              form_leaf(cfg_store[leaf*CFG_W+:CFG_W], ops_store[leaf*OPS_W+:OPS_W]);
+        end else begin
+          tree[(ELEMENTS-1+leaf)*FORM_W+:FORM_W] = {2'b00, 2'b11};
+        end
       end
+      for (parent = ELEMENTS - 2; parent >= 0; parent = parent - 1) begin
+        tree[parent*FORM_W+:FORM_W] =
+            form_combine(tree[(2*parent+1)*FORM_W+:FORM_W], tree[(2*parent+2)*FORM_W+:FORM_W]);
+      end
+      search_forms_root = tree[FORM_OK0];
     end
-    for (node = ELEMENTS - 2; node >= 0; node = node - 1) begin
-      form_tree[node*FORM_W+:FORM_W] =
-          form_combine(form_tree[(2*node+1)*FORM_W+:FORM_W], form_tree[(2*node+2)*FORM_W+:FORM_W]);
-    end
-  end
+  endfunction
 
-  wire [FORM_W-1:0] form_root = form_tree[0+:FORM_W];
+  // The tree changes only with the store and the program length, so we
+  // evaluate it only in the cycle after either changed. A store write
+  // is seen as early as before, and a length write one cycle later, which
+  // is still ahead of any read or run that follows the write.
+  reg forms_pending_reg;
+  reg [5:0] forms_length_reg;
   reg user_search_ok_reg;
+  wire forms_stale = store_write_reg || store_clear_reg || user_length != forms_length_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      forms_pending_reg  <= 1'b1;
+      forms_length_reg   <= 6'd0;
       user_search_ok_reg <= 1'b1;
     end else begin
-      user_search_ok_reg <= form_root[FORM_OK0];
+      forms_pending_reg <= forms_stale;
+      forms_length_reg  <= user_length;
+      if (forms_pending_reg) begin
+        user_search_ok_reg <= search_forms_root(user_cfg_reg, user_ops_reg, user_length);
+      end
     end
   end
 
