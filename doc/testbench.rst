@@ -359,8 +359,9 @@ Fault file
 ~~~~~~~~~~
 
 A fault file holds one fault a line, and ``#`` starts a comment. A line gives
-the instance (0 to 63), the primitive and its fields. Numbers are decimal, or
-hexadecimal with ``0x``.
+the instance, the primitive and its fields. The instance is the bus position,
+0 to 63 for the SRAMs and 64 and 65 for the TCAMs (instances 66 and 67 of the
+weight table). Numbers are decimal, or hexadecimal with ``0x``.
 
 ==================== ======================================================
 Primitive            Fields after the instance and primitive
@@ -377,6 +378,10 @@ Primitive            Fields after the instance and primitive
 ``spare_row_saf``    spare pcol value
 ``spare_column_saf`` spare bank row column value, for the cell of that word
 ``spare_cross_saf``  row_spare column_spare column value
+``comparator``       entry key_bit ``match`` | ``mismatch`` (TCAM only)
+``match_line``       entry ``match`` | ``mismatch`` (TCAM only)
+``index_saf``        index_bit value (TCAM only)
+``multi_hit_saf``    value (TCAM only)
 ==================== ======================================================
 
 For example, these lines put a stuck-at-1 cell in bank 2 of instance 0 and a

@@ -2,6 +2,7 @@
 tb/cmb_tb_pkg.sv
 tb/cmb_tb_ecc_pkg.sv
 tb/cmb_sram_model.sv
+tb/cmb_tcam_model.sv
 tb/cmb_tb_flash_pkg.sv
 tb/cmb_flash_bank_model.sv
 tb/cmb_fuse_model.sv

@@ -6,14 +6,18 @@ package cmb_tb_pkg;
   localparam int MAX_WIDTH = 144;
   localparam int MAX_MUX = 8;
   localparam int SPARES = 2;
+  localparam int TCAM_ENTRIES = 256;
 
   typedef logic [MAX_WIDTH-1:0] word_t;
+  typedef logic [CMB_KEY_W-1:0] key_t;
+  typedef logic [CMB_INDEX_W-1:0] index_t;
 
   // Rising edges of clk since time 0. The top increments it with a
   // nonblocking assignment, so every process woken by edge k reads k.
   longint unsigned cycle = 0;
 
-  // Pin log
+  // Pin log. A search of a TCAM logs its key, and its outcome word (hit in
+  // bit 0, multi-hit in bit 1, index in bits 9:2) in rdata.
   typedef struct {
     longint unsigned cycle;
     bit              write;
@@ -23,13 +27,28 @@ package cmb_tb_pkg;
     bit              has_rdata;
     logic [143:0]    rdata;
     longint unsigned rdata_cycle;
+    bit              search;
+    key_t            key;
   } pin_op_t;
 
   pin_op_t pin_log[CMB_INSTANCES][$];
   int unsigned pin_log_generation[CMB_INSTANCES];
   longint unsigned func_reads[CMB_INSTANCES];
   longint unsigned func_writes[CMB_INSTANCES];
+  longint unsigned func_searches[CMB_INSTANCES];
   int unsigned protocol_errors = 0;
+
+  // A test that provokes protocol errors on purpose sets this, so that the
+  // TCAM model counts them without $error
+  bit protocol_errors_expected = 0;
+  string last_protocol_error = "";
+
+  function automatic void protocol_error(string message);
+    protocol_errors++;
+    last_protocol_error = message;
+    if (protocol_errors_expected) $display("expected protocol error: %s", message);
+    else $error("%s", message);
+  endfunction
 
   function automatic void clear_pin_log();
     for (int inst = 0; inst < CMB_INSTANCES; inst++) begin
@@ -42,6 +61,7 @@ package cmb_tb_pkg;
     for (int inst = 0; inst < CMB_INSTANCES; inst++) begin
       func_reads[inst] = 0;
       func_writes[inst] = 0;
+      func_searches[inst] = 0;
     end
   endfunction
 
@@ -60,7 +80,9 @@ package cmb_tb_pkg;
   logic [41:0] repair_state[CMB_INSTANCES];
   bit arrays_ready = 0;
 
-  // Faults
+  // Faults. The search-logic faults of a TCAM keep the entry in row and the
+  // key or index bit in bit_index, and value 1 means stuck at match for a
+  // comparator or match line.
   typedef enum int {
     FAULT_SAF,
     FAULT_TF,
@@ -70,7 +92,11 @@ package cmb_tb_pkg;
     FAULT_DRDF,
     FAULT_DYNRDF,
     FAULT_AF,
-    FAULT_RET
+    FAULT_RET,
+    FAULT_COMPARATOR,
+    FAULT_MATCH_LINE,
+    FAULT_INDEX,
+    FAULT_MULTI_HIT
   } fault_kind_e;
 
   typedef struct {
@@ -95,6 +121,11 @@ package cmb_tb_pkg;
   } fault_t;
 
   fault_t faults[CMB_INSTANCES][$];
+
+  function automatic bit search_fault(fault_kind_e kind);
+    return kind == FAULT_COMPARATOR || kind == FAULT_MATCH_LINE || kind == FAULT_INDEX
+        || kind == FAULT_MULTI_HIT;
+  endfunction
 
   // Stuck-at cells of the spares, by logical value
   typedef enum int {
@@ -128,6 +159,8 @@ package cmb_tb_pkg;
     int    rows;
     int    mux;
     bit    mirror;
+    bit    paired;
+    int    search_index;
     int    inv_kind;
     int    inv_bit;
     word_t mask;
@@ -161,6 +194,17 @@ package cmb_tb_pkg;
   int stuck_column_words[CMB_INSTANCES][$];
   int indexed_spare_faults[CMB_INSTANCES];
 
+  // Search-logic faults by TCAM search index, the last fault of a comparator,
+  // match line or output bit deciding
+  key_t comparator_match[CMB_TCAMS][TCAM_ENTRIES];
+  key_t comparator_mismatch[CMB_TCAMS][TCAM_ENTRIES];
+  bit match_line_match[CMB_TCAMS][TCAM_ENTRIES];
+  bit match_line_mismatch[CMB_TCAMS][TCAM_ENTRIES];
+  index_t index_stuck[CMB_TCAMS];
+  index_t index_stuck_value[CMB_TCAMS];
+  bit multi_hit_stuck[CMB_TCAMS];
+  bit multi_hit_stuck_value[CMB_TCAMS];
+
   // Array and fault engine. Verilator inlines a package function at every
   // call site, so the bodies live in a class, whose methods it keeps as
   // C++ functions, and the package exports thin wrappers.
@@ -178,6 +222,8 @@ package cmb_tb_pkg;
         shapes[inst].rows = 1 << cmb_type_row_bits(mem_type);
         shapes[inst].mux = 1 << cmb_type_col_bits(mem_type);
         shapes[inst].mirror = cmb_scr_ilv_mirror(mem_type) != 0;
+        shapes[inst].paired = cmb_scr_ilv_paired(mem_type) != 0;
+        shapes[inst].search_index = cmb_search_index(inst);
         shapes[inst].inv_kind = cmb_scr_inv_kind(mem_type);
         shapes[inst].inv_bit = cmb_scr_inv_bit(mem_type);
         shapes[inst].mask = '0;
@@ -268,6 +314,7 @@ package cmb_tb_pkg;
           col = int'(l[0]);
           r[8:0] = l[9:1];
         end
+        CMB_TYPE_H: r[7:0] = l[7:0];
         default: begin
           col = int'(l[8]);
           r[7:0] = l[7:0];
@@ -300,14 +347,21 @@ package cmb_tb_pkg;
           l[10:0] = {r[7:0], c[1], c[0], c[2]};
         end
         CMB_TYPE_F: l[9:0] = {r[8:0], c[0]};
+        CMB_TYPE_H: l[7:0] = r[7:0];
         default: l[8:0] = {c[0], r[7:0]};
       endcase
       return int'(l);
     endfunction
 
-    // Bit line of data bit bit_index in column col
+    // Bit line of data bit bit_index in column col. The paired interleave
+    // puts value bit k on line 2k, care bit k on 2k + 1 and valid last.
     static function int pcol(int inst, int bit_index, int col);
       int mux = inst_mux(inst);
+      if (shapes[inst].paired) begin
+        if (bit_index < CMB_KEY_W) return 2 * bit_index;
+        if (bit_index < 2 * CMB_KEY_W) return 2 * (bit_index - CMB_KEY_W) + 1;
+        return bit_index;
+      end
       if (shapes[inst].mirror && bit_index % 2 == 1) return bit_index * mux + (mux - 1 - col);
       return bit_index * mux + col;
     endfunction
@@ -316,6 +370,13 @@ package cmb_tb_pkg;
     static function void pcol_to_bit(input int inst, input int line, output int bit_index,
                                         output int col);
       int mux = inst_mux(inst);
+      if (shapes[inst].paired) begin
+        col = 0;
+        if (line >= 2 * CMB_KEY_W) bit_index = line;
+        else if (line % 2 == 0) bit_index = line / 2;
+        else bit_index = CMB_KEY_W + line / 2;
+        return;
+      end
       bit_index = line / mux;
       col = line % mux;
       if (shapes[inst].mirror && bit_index % 2 == 1) col = mux - 1 - col;
@@ -454,10 +515,58 @@ package cmb_tb_pkg;
       coupling_slots[inst].delete();
       decoder_slot[inst].delete();
       indexed_faults[inst] = 0;
+      drop_search_index(inst);
+    endfunction
+
+    static function int tcam_index(int inst);
+      if (!shapes_ready) fill_shapes();
+      return shapes[inst].search_index;
+    endfunction
+
+    static function void drop_search_index(int inst);
+      int tcam = tcam_index(inst);
+      if (tcam < 0) return;
+      for (int entry = 0; entry < TCAM_ENTRIES; entry++) begin
+        comparator_match[tcam][entry] = '0;
+        comparator_mismatch[tcam][entry] = '0;
+        match_line_match[tcam][entry] = 0;
+        match_line_mismatch[tcam][entry] = 0;
+      end
+      index_stuck[tcam] = '0;
+      index_stuck_value[tcam] = '0;
+      multi_hit_stuck[tcam] = 0;
+      multi_hit_stuck_value[tcam] = 0;
+    endfunction
+
+    static function void index_search_fault(int inst, fault_t fault);
+      int tcam = tcam_index(inst);
+      if (tcam < 0) return;
+      case (fault.kind)
+        FAULT_COMPARATOR: begin
+          comparator_match[tcam][fault.row][fault.bit_index] = fault.value;
+          comparator_mismatch[tcam][fault.row][fault.bit_index] = !fault.value;
+        end
+        FAULT_MATCH_LINE: begin
+          match_line_match[tcam][fault.row] = fault.value;
+          match_line_mismatch[tcam][fault.row] = !fault.value;
+        end
+        FAULT_INDEX: begin
+          index_stuck[tcam][fault.bit_index] = 1'b1;
+          index_stuck_value[tcam][fault.bit_index] = fault.value;
+        end
+        default: begin
+          multi_hit_stuck[tcam] = 1;
+          multi_hit_stuck_value[tcam] = fault.value;
+        end
+      endcase
     endfunction
 
     static function void index_fault(int inst, int slot);
       fault_t fault = faults[inst][slot];
+      if (search_fault(fault.kind)) begin
+        index_search_fault(inst, fault);
+        return;
+      end
       case (fault.kind)
         FAULT_AF: if (!decoder_slot[inst].exists(fault.addr)) decoder_slot[inst][fault.addr] = slot;
         FAULT_CFST: coupling_slots[inst].push_back(slot);
@@ -753,6 +862,50 @@ package cmb_tb_pkg;
       settle(inst, now);
     endfunction
 
+    // Search of a TCAM over its present cells. The read faults of the cells
+    // do not act, because a search does not read through the bit lines.
+    static function void search_outcome(input int inst, input key_t key, output bit hit,
+                                        output bit multi_hit, output index_t index);
+      int tcam = tcam_index(inst);
+      int base = array_base[inst];
+      int match_count = 0;
+      hit = 0;
+      multi_hit = 0;
+      index = '0;
+      if (tcam < 0) return;
+      for (int entry = 0; entry < TCAM_ENTRIES; entry++) begin
+        word_t stored = array_words[base+entry];
+        key_t value = stored[CMB_KEY_W-1:0];
+        key_t care = stored[2*CMB_KEY_W-1:CMB_KEY_W];
+        key_t mismatch = ((value ^ key) | comparator_mismatch[tcam][entry]) & care
+            & ~comparator_match[tcam][entry];
+        bit matched = stored[2*CMB_KEY_W] && mismatch == '0;
+        if (match_line_match[tcam][entry]) matched = 1;
+        if (match_line_mismatch[tcam][entry]) matched = 0;
+        if (!matched) continue;
+        if (match_count == 0) index = index_t'(entry);
+        match_count++;
+      end
+      hit = match_count > 0;
+      multi_hit = match_count > 1;
+      index = (index & ~index_stuck[tcam]) | (index_stuck_value[tcam] & index_stuck[tcam]);
+      if (multi_hit_stuck[tcam]) multi_hit = multi_hit_stuck_value[tcam];
+    endfunction
+
+    static function void tcam_search(input int inst, input key_t key, output bit hit,
+                                     output bit multi_hit, output index_t index);
+      update_index(inst);
+      search_outcome(inst, key, hit, multi_hit, index);
+    endfunction
+
+    // The search as the TCAM model performs it on its array edge
+    static function void array_search(input int inst, input key_t key, input longint unsigned now,
+                                      output bit hit, output bit multi_hit, output index_t index);
+      update_index(inst);
+      settle(inst, now);
+      search_outcome(inst, key, hit, multi_hit, index);
+    endfunction
+
     // Back door, without read faults, address decoder faults or coupling
     static function word_t mem_peek(int inst, int unsigned addr);
       int bank, row, col, index, spare;
@@ -871,6 +1024,7 @@ package cmb_tb_pkg;
     static function void exclude_faults(int inst);
       foreach (faults[inst][k]) begin
         word_t bits = '0;
+        if (search_fault(faults[inst][k].kind)) continue;
         if (faults[inst][k].kind == FAULT_AF) begin
           exclude_bits(inst, faults[inst][k].addr, width_mask(inst));
           exclude_bits(inst, faults[inst][k].other_addr, width_mask(inst));
@@ -1005,6 +1159,11 @@ package cmb_tb_pkg;
         add_spare_fault(inst, kind, number, words.size(), where);
         return;
       end
+      if (kind == "comparator" || kind == "match_line" || kind == "index_saf"
+          || kind == "multi_hit_saf") begin
+        add_search_fault(inst, kind, words, number, where);
+        return;
+      end
 
       fault = '{kind: FAULT_SAF, default: 0};
       case (kind)
@@ -1096,6 +1255,72 @@ package cmb_tb_pkg;
       faults[inst].push_back(fault);
       update_index(inst);
       if (fault.kind == FAULT_SAF) cell_set(inst, fault.index, fault.bit_index, fault.value);
+    endfunction
+
+    // Search logic: comparator entry bit match|mismatch, match_line entry
+    // match|mismatch, index_saf bit value, multi_hit_saf value
+    static function void add_search_fault(int inst, string kind, string words[$],
+                                          longint number[$], string where);
+      fault_t fault;
+      int needed;
+      string mode;
+      if (tcam_index(inst) < 0) begin
+        fault_error(where, "search-logic faults exist only in TCAM instances");
+        return;
+      end
+      case (kind)
+        "comparator": needed = 5;
+        "match_line": needed = 4;
+        "index_saf": needed = 4;
+        default: needed = 3;
+      endcase
+      if (words.size() != needed) begin
+        fault_error(where, $sformatf("%s takes %0d fields", kind, needed - 2));
+        return;
+      end
+      fault = '{kind: FAULT_COMPARATOR, default: 0};
+      case (kind)
+        "comparator", "match_line": begin
+          fault.kind = kind == "comparator" ? FAULT_COMPARATOR : FAULT_MATCH_LINE;
+          if (number[2] < 0 || number[2] >= longint'(TCAM_ENTRIES)) begin
+            fault_error(where, "entry out of range");
+            return;
+          end
+          fault.row = int'(number[2]);
+          if (kind == "comparator") begin
+            if (number[3] < 0 || number[3] >= longint'(CMB_KEY_W)) begin
+              fault_error(where, "key bit out of range");
+              return;
+            end
+            fault.bit_index = int'(number[3]);
+          end
+          mode = words[needed-1];
+          if (mode == "match") fault.value = 1;
+          else if (mode != "mismatch") begin
+            fault_error(where, "stuck state must be match or mismatch");
+            return;
+          end
+        end
+        "index_saf": begin
+          fault.kind = FAULT_INDEX;
+          if (number[2] < 0 || number[2] >= longint'(CMB_INDEX_W) || number[3] < 0 || number[3] > 1) begin
+            fault_error(where, "index bit out of range or value not 0 or 1");
+            return;
+          end
+          fault.bit_index = int'(number[2]);
+          fault.value = number[3][0];
+        end
+        default: begin
+          fault.kind = FAULT_MULTI_HIT;
+          if (number[2] < 0 || number[2] > 1) begin
+            fault_error(where, "value must be 0 or 1");
+            return;
+          end
+          fault.value = number[2][0];
+        end
+      endcase
+      faults[inst].push_back(fault);
+      update_index(inst);
     endfunction
 
     // Spare cells: spare_row_saf spare pcol value, spare_column_saf spare
@@ -1316,6 +1541,17 @@ package cmb_tb_pkg;
 
   function automatic void add_fault_text(string text, string where = "text");
     memory_engine::add_fault_text(text, where);
+  endfunction
+
+  function automatic void tcam_search(input int inst, input key_t key, output bit hit,
+                                      output bit multi_hit, output index_t index);
+    memory_engine::tcam_search(inst, key, hit, multi_hit, index);
+  endfunction
+
+  function automatic void array_search(input int inst, input key_t key,
+                                       input longint unsigned now, output bit hit,
+                                       output bit multi_hit, output index_t index);
+    memory_engine::array_search(inst, key, now, hit, multi_hit, index);
   endfunction
 
   function automatic void load_fault_file(string path);

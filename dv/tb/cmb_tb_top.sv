@@ -1,6 +1,6 @@
 `timescale 1ps / 1ps
 
-// Top-level testbench: DUT, memory, flash and fuse models, TAP and APB drivers
+// Top-level testbench: DUT, memory, TCAM, flash and fuse models, TAP and APB drivers
 module cmb_tb_top;
 
   import cmb_tb_pkg::*;
@@ -65,6 +65,18 @@ module cmb_tb_top;
   wire [CMB_INSTANCES-1:0] mem_test;
   wire [CMB_REPAIR_BUS_W-1:0] mem_repair;
 
+  // TCAM search pins
+  logic [CMB_TCAMS-1:0] func_search = '0;
+  logic [CMB_KEY_BUS_W-1:0] func_key = '0;
+  wire [CMB_TCAMS-1:0] func_hit;
+  wire [CMB_TCAMS-1:0] func_multi_hit;
+  wire [CMB_INDEX_BUS_W-1:0] func_index;
+  wire [CMB_TCAMS-1:0] mem_search;
+  wire [CMB_KEY_BUS_W-1:0] mem_key;
+  wire [CMB_TCAMS-1:0] mem_hit;
+  wire [CMB_TCAMS-1:0] mem_multi_hit;
+  wire [CMB_INDEX_BUS_W-1:0] mem_index;
+
   // Flash and fuse
   wire [1:0] fl_cmd_valid;
   wire [5:0] fl_cmd;
@@ -87,68 +99,78 @@ module cmb_tb_top;
   wire fuse_sdi;
 
   cmb_top u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .por_n        (por_n),
-      .tck          (tck),
-      .trst_n       (trst_n),
-      .tms          (tms),
-      .tdi          (tdi),
-      .tdo          (tdo),
-      .tdo_en       (tdo_en),
-      .bist_busy    (bist_busy),
-      .bist_done    (bist_done),
-      .bist_fail    (bist_fail),
-      .irq          (irq),
-      .fuse_autoload(fuse_autoload),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .func_me      (func_me),
-      .func_we      (func_we),
-      .func_addr    (func_addr),
-      .func_waddr   (func_waddr),
-      .func_wdata   (func_wdata),
-      .func_bmask   (func_bmask),
-      .mem_me       (mem_me),
-      .mem_we       (mem_we),
-      .mem_addr     (mem_addr),
-      .mem_waddr    (mem_waddr),
-      .mem_wdata    (mem_wdata),
-      .mem_bmask    (mem_bmask),
-      .mem_rdata    (mem_rdata),
-      .mem_test     (mem_test),
-      .mem_repair   (mem_repair),
-      .fl_cmd_valid (fl_cmd_valid),
-      .fl_cmd       (fl_cmd),
-      .fl_addr      (fl_addr),
-      .fl_wdata     (fl_wdata),
-      .fl_pulse     (fl_pulse),
-      .fl_test      (fl_test),
-      .fl_rdata     (fl_rdata),
-      .fl_busy      (fl_busy),
-      .flf_cmd_valid(flf_cmd_valid),
-      .flf_cmd      (flf_cmd),
-      .flf_addr     (flf_addr),
-      .flf_wdata    (flf_wdata),
-      .flf_pulse    (flf_pulse),
-      .fuse_req     (fuse_req),
-      .fuse_write   (fuse_write),
-      .fuse_shift   (fuse_shift),
-      .fuse_sdo     (fuse_sdo),
-      .fuse_ack     (fuse_ack),
-      .fuse_sdi     (fuse_sdi)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .por_n         (por_n),
+      .tck           (tck),
+      .trst_n        (trst_n),
+      .tms           (tms),
+      .tdi           (tdi),
+      .tdo           (tdo),
+      .tdo_en        (tdo_en),
+      .bist_busy     (bist_busy),
+      .bist_done     (bist_done),
+      .bist_fail     (bist_fail),
+      .irq           (irq),
+      .fuse_autoload (fuse_autoload),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .func_me       (func_me),
+      .func_we       (func_we),
+      .func_addr     (func_addr),
+      .func_waddr    (func_waddr),
+      .func_wdata    (func_wdata),
+      .func_bmask    (func_bmask),
+      .mem_me        (mem_me),
+      .mem_we        (mem_we),
+      .mem_addr      (mem_addr),
+      .mem_waddr     (mem_waddr),
+      .mem_wdata     (mem_wdata),
+      .mem_bmask     (mem_bmask),
+      .mem_rdata     (mem_rdata),
+      .mem_test      (mem_test),
+      .mem_repair    (mem_repair),
+      .func_search   (func_search),
+      .func_key      (func_key),
+      .func_hit      (func_hit),
+      .func_multi_hit(func_multi_hit),
+      .func_index    (func_index),
+      .mem_search    (mem_search),
+      .mem_key       (mem_key),
+      .mem_hit       (mem_hit),
+      .mem_multi_hit (mem_multi_hit),
+      .mem_index     (mem_index),
+      .fl_cmd_valid  (fl_cmd_valid),
+      .fl_cmd        (fl_cmd),
+      .fl_addr       (fl_addr),
+      .fl_wdata      (fl_wdata),
+      .fl_pulse      (fl_pulse),
+      .fl_test       (fl_test),
+      .fl_rdata      (fl_rdata),
+      .fl_busy       (fl_busy),
+      .flf_cmd_valid (flf_cmd_valid),
+      .flf_cmd       (flf_cmd),
+      .flf_addr      (flf_addr),
+      .flf_wdata     (flf_wdata),
+      .flf_pulse     (flf_pulse),
+      .fuse_req      (fuse_req),
+      .fuse_write    (fuse_write),
+      .fuse_shift    (fuse_shift),
+      .fuse_sdo      (fuse_sdo),
+      .fuse_ack      (fuse_ack),
+      .fuse_sdi      (fuse_sdi)
   );
 
-  // Memory models
-  for (genvar i = 0; i < CMB_INSTANCES; i++) begin : g_mem
+  // SRAM models
+  for (genvar i = 0; i < CMB_SRAMS; i++) begin : g_mem
     localparam int TYPE = cmb_inst_type(i);
     localparam int W = cmb_type_width(TYPE);
     localparam int AW = cmb_type_addr_bits(TYPE);
@@ -193,6 +215,34 @@ module cmb_tb_top;
         .rdata (mem_rdata[DATA_AT+:W]),
         .test  (mem_test[i]),
         .repair(repair_pins)
+    );
+  end
+
+  // TCAM models, on the bus positions after the SRAMs
+  for (genvar t = 0; t < CMB_TCAMS; t++) begin : g_tcam
+    localparam int POSITION = CMB_SRAMS + t;
+    localparam int TYPE = cmb_inst_type(POSITION);
+    localparam int W = cmb_type_width(TYPE);
+    localparam int AW = cmb_type_addr_bits(TYPE);
+    localparam int ADDR_AT = cmb_addr_offset(POSITION);
+    localparam int DATA_AT = cmb_data_offset(POSITION);
+    localparam int SEARCH_AT = cmb_search_index(POSITION);
+
+    cmb_tcam_model #(
+        .INST(POSITION)
+    ) u_tcam (
+        .clk      (clk),
+        .me       (mem_me[POSITION]),
+        .we       (mem_we[POSITION]),
+        .addr     (mem_addr[ADDR_AT+:AW]),
+        .wdata    (mem_wdata[DATA_AT+:W]),
+        .rdata    (mem_rdata[DATA_AT+:W]),
+        .test     (mem_test[POSITION]),
+        .search   (mem_search[SEARCH_AT]),
+        .key      (mem_key[SEARCH_AT*CMB_KEY_W+:CMB_KEY_W]),
+        .hit      (mem_hit[SEARCH_AT]),
+        .multi_hit(mem_multi_hit[SEARCH_AT]),
+        .index    (mem_index[SEARCH_AT*CMB_INDEX_W+:CMB_INDEX_W])
     );
   end
 
@@ -253,9 +303,9 @@ module cmb_tb_top;
   // Summed test power against the budget
   cmb_tb_power_monitor u_power (
       .clk      (clk),
-      .mem_test (mem_test),
-      .mem_me   (mem_me),
-      .mem_we   (mem_we),
+      .mem_test (mem_test[CMB_SRAMS-1:0]),
+      .mem_me   (mem_me[CMB_SRAMS-1:0]),
+      .mem_we   (mem_we[CMB_SRAMS-1:0]),
       .fl_test  (fl_test),
       .bist_done(bist_done),
       .bist_fail(bist_fail),
@@ -365,6 +415,24 @@ module cmb_tb_top;
     data = '0;
     for (int k = 0; k < cmb_type_width(type_code); k++)
       data[k] = mem_rdata[cmb_data_offset(inst)+k];
+  endtask
+
+  // Functional search of TCAM instance inst through func_search and
+  // func_key, returning the results once they are on the func_ outputs
+  task automatic func_lookup(input int inst, input key_t key, output bit hit,
+                             output bit multi_hit, output index_t index);
+    int tcam = cmb_search_index(inst);
+    int type_code = cmb_inst_type(inst);
+    int latency = cmb_type_in_stages(type_code) + cmb_type_out_stages(type_code);
+    @(negedge clk);
+    func_search[tcam] = 1'b1;
+    func_key[tcam*CMB_KEY_W+:CMB_KEY_W] = key;
+    @(negedge clk);
+    func_search[tcam] = 1'b0;
+    repeat (latency) @(negedge clk);
+    hit = func_hit[tcam];
+    multi_hit = func_multi_hit[tcam];
+    index = func_index[tcam*CMB_INDEX_W+:CMB_INDEX_W];
   endtask
 
   // Start-up
