@@ -5,7 +5,7 @@ module tb_engine_compare;
 
   typedef tb_engine_reference_pkg::reference_engine reference_t;
 
-  int inst_list[7] = '{0, 4, 8, 32, 40, 48, 56};
+  int inst_list[8] = '{0, 4, 8, 32, 40, 48, 56, 64};
   int errors = 0;
   longint unsigned checks = 0;
   longint unsigned now = 0;
@@ -248,7 +248,7 @@ module tb_engine_compare;
 
   task automatic scenario(int number);
     string where;
-    inst = inst_list[$urandom_range(6)];
+    inst = inst_list[$urandom_range(7)];
     bank = $urandom_range(inst_banks(inst) - 1);
     window_rows = $urandom_range(1, 4);
     window_lines = $urandom_range(1, 3 * inst_mux(inst));
@@ -292,7 +292,7 @@ module tb_engine_compare;
     for (int number = 0; number < scenarios; number++) scenario(number);
     clear_faults();
     reference_t::clear_faults();
-    for (int k = 0; k < 7; k++) begin
+    for (int k = 0; k < 8; k++) begin
       inst = inst_list[k];
       compare_arrays($sformatf("end mem %0d", inst));
     end

@@ -134,6 +134,9 @@ package tb_engine_reference_pkg;
     // Bit line of data bit bit_index in column col
     static function int pcol(int inst, int bit_index, int col);
       int mux = inst_mux(inst);
+      if (cmb_scr_ilv_paired(cmb_inst_type(inst)) != 0)
+        return bit_index >= 2 * CMB_KEY_W ? bit_index
+            : (bit_index % CMB_KEY_W) * 2 + bit_index / CMB_KEY_W;
       if (cmb_scr_ilv_mirror(cmb_inst_type(inst)) != 0 && bit_index % 2 == 1)
         return bit_index * mux + (mux - 1 - col);
       return bit_index * mux + col;
@@ -143,6 +146,11 @@ package tb_engine_reference_pkg;
     static function void pcol_to_bit(input int inst, input int line, output int bit_index,
                                         output int col);
       int mux = inst_mux(inst);
+      if (cmb_scr_ilv_paired(cmb_inst_type(inst)) != 0) begin
+        bit_index = line >= 2 * CMB_KEY_W ? line : (line % 2) * CMB_KEY_W + line / 2;
+        col = 0;
+        return;
+      end
       bit_index = line / mux;
       col = line % mux;
       if (cmb_scr_ilv_mirror(cmb_inst_type(inst)) != 0 && bit_index % 2 == 1) col = mux - 1 - col;
