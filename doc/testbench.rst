@@ -3,8 +3,8 @@ Testbench
 =========
 
 The top-level testbench ``cmb_tb_top`` places ``cmb_top`` among models of
-everything it drives. The 64 SRAMs, the two flash banks and the fuse controller
-are behavioural models, and the TAP and APB are driven by bus-functional models
+everything it drives. The 64 SRAMs, the two TCAMs, the two flash banks and the
+fuse controller are behavioural models, and the TAP and APB are driven by bus-functional models
 (BFMs) whose tasks the tests call. State that the tests and the models share
 lives in the package ``cmb_tb_pkg``. The test program is the module
 ``cmb_tb_tests``, instantiated as ``u_tests``, which picks its test from
@@ -19,6 +19,7 @@ Instance               Module                   Role
 ====================== ======================== ====================================
 ``u_dut``              ``cmb_top``              design, every port connected by name
 ``g_mem[i].u_mem``     ``cmb_sram_model``       SRAM instance ``i`` (0 to 63)
+``g_tcam[t].u_tcam``   ``cmb_tcam_model``       TCAM ``t`` on bus position ``64 + t``
 ``g_flash[b].u_flash`` ``cmb_flash_bank_model`` flash bank ``b``
 ``u_fuse``             ``cmb_fuse_model``       fuse controller
 ``u_tap``              ``cmb_tap_bfm``          TCK, TMS, TDI, TRST_N, samples TDO
@@ -50,26 +51,29 @@ sets ``reset_done`` and triggers ``reset_done_event``. The test program waits
 on ``reset_done`` before it starts. Nothing relies on initial values in the
 DUT, and builds run with ``+verilator+rand+reset+2``.
 
-=========================== ==========================================================
-Task                        Action
-=========================== ==========================================================
-``power_on_reset()``        the full power-on sequence above; a test can repeat it
-``warm_reset(n)``           ``rst_n`` low for ``n`` cycles, from a falling edge
-``por_reset(s, n)``         ``por_n`` alone low for ``n`` cycles with ``fuse_autoload``
-                            set to ``s``, from a falling edge
-``assert_rst_n()``          ``rst_n`` low at once, for resets at an arbitrary time
-``release_rst_n()``         ``rst_n`` high at once
-``wait_cycles(n)``          ``n`` rising edges of ``clk``
-``func_write(i, a, d, m)``  one functional write of instance ``i`` through ``func_*``
-``func_read(i, a, d)``      one functional read, returning the data once it is on
-                            ``mem_rdata``
-=========================== ==========================================================
+================================ ==========================================================
+Task                             Action
+================================ ==========================================================
+``power_on_reset()``             the full power-on sequence above; a test can repeat it
+``warm_reset(n)``                ``rst_n`` low for ``n`` cycles, from a falling edge
+``por_reset(s, n)``              ``por_n`` alone low for ``n`` cycles with ``fuse_autoload``
+                                 set to ``s``, from a falling edge
+``assert_rst_n()``               ``rst_n`` low at once, for resets at an arbitrary time
+``release_rst_n()``              ``rst_n`` high at once
+``wait_cycles(n)``               ``n`` rising edges of ``clk``
+``func_write(i, a, d, m)``       one functional write of instance ``i`` through ``func_*``
+``func_read(i, a, d)``           one functional read, returning the data once it is on
+                                 ``mem_rdata``
+``func_lookup(i, k, h, m, x)``   one functional search of TCAM position ``i`` (64 or 65)
+                                 with key ``k``, returning ``func_hit``,
+                                 ``func_multi_hit`` and ``func_index`` once they are valid
+================================ ==========================================================
 
 ``fuse_autoload`` is a variable of the top, 0 unless a test sets it before it
 calls ``power_on_reset()`` or ``por_reset()``. The ``func_*`` and ``flf_*``
 inputs stay idle (all 0) except during the functional tasks and the in-field
 reset tests, which drive random addresses and data on them while the block is
-in reset.
+in reset. ``func_search`` and ``func_key`` are idle in the same way.
 
 ============================ ====================================================
 Plusarg                      Meaning
@@ -266,8 +270,9 @@ Pin log
 
 While its ``mem_test`` bit is 1, a model appends every operation seen at its
 pins to ``cmb_tb_pkg::pin_log[inst]``, a queue of ``pin_op_t``. While it is 0,
-the model counts the operation in ``func_reads[inst]`` or
-``func_writes[inst]`` instead.
+the model counts the operation in ``func_reads[inst]``, ``func_writes[inst]``
+or, for a TCAM search, ``func_searches[inst]`` instead. ``inst`` is the bus
+position, so the TCAMs log at 64 and 65.
 
 ================= ============================================================
 Field             Value
@@ -278,12 +283,17 @@ Field             Value
 ``wdata``         write data, zero-extended to 144 bits
 ``mask``          bit mask, all ones for types without one
 ``has_rdata``     the read data has appeared
-``rdata``         read data as it appeared on ``mem_rdata``
+``rdata``         read data as it appeared on ``mem_rdata``, or for a search
+                  the outcome word (hit in bit 0, multi-hit in bit 1, index in
+                  bits 9:2)
 ``rdata_cycle``   rising edge from which it was on ``mem_rdata``, which is
                   ``cycle + I + O``
+``search``        1 for a TCAM search, which has ``write`` at 0
+``key``           search key
 ================= ============================================================
 
-A two-port cycle with both a read and a write logs the read first.
+A two-port cycle with both a read and a write logs the read first. A TCAM
+cycle with an access and a search logs the access first.
 
 Repair port
 ~~~~~~~~~~~
@@ -400,7 +410,72 @@ A malformed line or a coordinate out of range stops the simulation with
 ``$fatal``. The files in ``dv/tests/cases`` place each primitive on instances
 0, 4, 40 and 56 (types A, B, E and G), one primitive a file, and
 ``parallel_group0.flt`` holds the two stuck-at cells of a parallel run of group
-0.
+0. ``tcam_search.flt`` holds search-logic faults of both TCAMs.
+
+TCAM model
+----------
+
+``cmb_tcam_model`` takes one parameter, the bus position (64 or 65), and
+models the TCAM port of the interface specification. Its read/write port
+behaves as the SRAM model of a single-port macro without a bit mask, with one
+input and one output stage. The search port is sampled on the same edges. A
+search reaches the array one edge later and sees every write that reached the
+array on an earlier edge, so a write and a search sampled together do not see
+each other. The results leave one edge after that and stay on the outputs
+until the next search replaces them.
+
+========== === ===== ======================================================
+Port       Dir Width Meaning
+========== === ===== ======================================================
+me, we     in  1     read/write port, as for a single-port SRAM
+addr       in  8     entry
+wdata      in  65    entry word: value 31:0, care 63:32, valid 64
+rdata      out 65    read data
+test       in  1     ``mem_test``, which selects the pin log
+search     in  1     search enable
+key        in  32    search key
+hit        out 1     some entry matches
+multi_hit  out 1     two or more entries match
+index      out 8     lowest matching entry, 0 when none matches
+========== === ===== ======================================================
+
+The entries are kept in the package's array like any other memory, entry
+``e`` on physical row ``e``. Stored-cell faults are therefore placed by bit
+line through the paired interleave (value bit ``k`` on line ``2k``, care bit
+``k`` on ``2k + 1``, valid on line 64). For example ``64 saf 0 50 15 0`` holds
+the care cell of key bit 7 of entry 50 at 0, so that entry matches either value
+of the key bit. On its array edge a search applies retention and state
+coupling as an access does. It does not trigger the read faults (``rdf``,
+``drdf`` and ``dynrdf``), because a search does not read through the bit
+lines, and address decoder faults act on the read/write port only.
+
+The search logic takes faults of its own, in the order they were added, so
+the last fault of a comparator, match line or output bit decides.
+
+=================== ======================================================
+Primitive           Effect on every search
+=================== ======================================================
+``comparator``      key bit ``k`` of entry ``e`` never mismatches
+                    (``match``), or mismatches whenever its care bit is 1
+                    (``mismatch``)
+``match_line``      entry ``e`` always matches, valid or not (``match``),
+                    or never matches (``mismatch``)
+``index_saf``       ``index[b]`` reads the value, also on a miss
+``multi_hit_saf``   ``multi_hit`` reads the value
+=================== ======================================================
+
+``cmb_tb_pkg::tcam_search(inst, key, hit, multi_hit, index)`` returns the
+outcome of a search over the present cells and faults of a TCAM, which is what
+the model computes on its array edge when no retention or coupling fault is
+due. The reference model predicts searches with it.
+
+The model reports the errors of the SRAM protocol on its read/write port, and
+an unknown ``search`` or an unknown key bit while ``search`` is 1, through
+``protocol_error()``. A test that provokes them on purpose sets
+``protocol_errors_expected``, and the errors are then counted in
+``protocol_errors`` and kept in ``last_protocol_error`` without ``$error``.
+Note that Verilator simulates two states, so an X driven on a pin reads as 0
+or 1 and none of the unknown-value checks can fire.
 
 Flash bank model
 ----------------
@@ -557,7 +632,7 @@ A second bench there, ``tb_engine_compare``, runs the memory engine beside the
 engine it replaced, which scanned every fault of the instance on each access
 and is kept in ``tb_engine_reference_pkg``. Each scenario puts random faults of
 every primitive, spare cells included, in a small window of one instance of
-types A to G, often several on one cell, and then sends the same random reads,
+types A to H, often several on one cell, and then sends the same random reads,
 writes, peeks, pokes, fills and repair changes to both engines. Every read and
 peek must agree, and after each scenario so must every array word, spare cell
 and fault record of the instance. It is not in ``dv/tests.txt`` and is run by
@@ -567,6 +642,18 @@ hand:
 
    verilator --binary --top-module tb_engine_compare -F dv/unit/sram_model/engine_compare.f
    obj_dir/Vtb_engine_compare +scenarios=20000 +verilator+rand+reset+2 +verilator+seed+1
+
+The bench in ``dv/unit/tcam_model`` drives both TCAM models directly. It
+checks the type H shape and the paired interleave, whole-entry writes and
+reads, the pin log and the functional counts (``entries``), exact, don't-care
+and invalid entries, priority and multi-hit against a bit-by-bit prediction
+over random entries (``search``), the search latency, held results and a write
+beside a search (``timing``), legal traffic without protocol errors
+(``protocol``), every search-logic fault (``search_faults``), stored-cell
+primitives placed on value, care and valid cells (``cell_faults``) and
+``dv/tests/cases/tcam_search.flt`` (``fault_file``). Every search is also
+compared with ``tcam_search()`` and its pin-log entry. ``unknown_pins`` drives
+X on each pin and fails under Verilator for the reason above.
 
 Repair unit bench
 -----------------
