@@ -165,10 +165,13 @@ Power monitor
 -------------
 
 ``u_power`` watches the pins in windows that a test opens with
-``open(name, weights, budget)`` before a scheduler start and closes with
-``close()`` once the pins are quiet. In a window it keeps, for every SRAM, the
-cycles of its first and last operation with ``mem_test`` high, and for every
-flash bank each stretch with ``fl_test`` high. These are the spans that draw
+``open_weights(name, weights, budget)`` before a scheduler start and closes
+with ``close()`` once the pins are quiet. ``weights`` is the 68-entry weight
+table, and the older ``open(name, weights, budget)`` takes the first 66 entries
+and counts the TCAMs at weight 0. In a window the monitor keeps, for every SRAM
+and TCAM, the cycles of its first and last operation with ``mem_test`` high (a
+search is an operation), and for every flash bank each stretch with
+``fl_test`` high. These are the spans that draw
 test power under the specification's budget rule. At ``close()`` it adds up
 the weights of the spans that overlap at each span's first cycle, which is
 where the sum can rise, and reports the largest sum and the first cycle over

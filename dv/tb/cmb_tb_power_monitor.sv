@@ -1,9 +1,10 @@
 // Test power at the pins against the budget, and the summary outputs
 module cmb_tb_power_monitor (
     input logic        clk,
-    input logic [63:0] mem_test,
-    input logic [63:0] mem_me,
-    input logic [63:0] mem_we,
+    input logic [65:0] mem_test,
+    input logic [65:0] mem_me,
+    input logic [65:0] mem_we,
+    input logic [ 1:0] mem_search,
     input logic [ 1:0] fl_test,
     input logic        bist_done,
     input logic        bist_fail,
@@ -11,21 +12,22 @@ module cmb_tb_power_monitor (
 );
 
   localparam int SRAMS = 64;
+  localparam int RAMS = 66;
   localparam int BANKS = 2;
   localparam int MEMORIES = 66;
-  localparam int COLLARS = 16;
+  localparam int WEIGHTS = 68;
   localparam int CONTROLLERS = 5;
 
   // Set by the test when it opens a window
-  bit [7:0] weight[MEMORIES];
+  bit [7:0] weight[WEIGHTS];
   int budget = 32'h0000_FFFF;
   bit watching = 0;
   string label = "";
 
   // Power spans of the window. An SRAM draws test power from its first
   // operation in test to its last one, a flash bank while fl_test is high.
-  longint first_op[SRAMS];
-  longint last_op[SRAMS];
+  longint first_op[RAMS];
+  longint last_op[RAMS];
   longint bank_rise[BANKS][$];
   longint bank_last[BANKS][$];
 
@@ -60,7 +62,23 @@ module cmb_tb_power_monitor (
   logic fail_before = 1'b0;
   logic irq_before = 1'b0;
 
+  // Weight number of a bus position: the TCAMs follow the flash banks
+  function automatic int weight_index(int position);
+    return position < SRAMS ? position : position + BANKS;
+  endfunction
+
+  function automatic int controller_of(int position);
+    return cmb_tb_pkg::cmb_inst_group(position);
+  endfunction
+
+  // The 66 weights of the SRAMs and flash banks, with the TCAMs at 0, or all 68
   function automatic void open(string name, bit [7:0] weights[MEMORIES], int run_budget);
+    bit [7:0] all_weights[WEIGHTS];
+    foreach (all_weights[i]) all_weights[i] = i < MEMORIES ? weights[i] : 8'd0;
+    open_weights(name, all_weights, run_budget);
+  endfunction
+
+  function automatic void open_weights(string name, bit [7:0] weights[WEIGHTS], int run_budget);
     label = name;
     weight = weights;
     budget = run_budget;
@@ -100,11 +118,11 @@ module cmb_tb_power_monitor (
     longint ends[$];
     int weights[$];
     watching = 0;
-    for (int i = 0; i < SRAMS; i++) begin
+    for (int i = 0; i < RAMS; i++) begin
       if (first_op[i] < 0) continue;
       starts.push_back(first_op[i]);
       ends.push_back(last_op[i]);
-      weights.push_back(int'(weight[i]));
+      weights.push_back(int'(weight[weight_index(i)]));
     end
     for (int b = 0; b < BANKS; b++)
       foreach (bank_rise[b][k]) begin
@@ -141,16 +159,19 @@ module cmb_tb_power_monitor (
       in_test = 0;
       now = longint'(cmb_tb_pkg::cycle);
 
-      for (int i = 0; i < SRAMS; i++) begin
+      for (int i = 0; i < RAMS; i++) begin
+        int controller;
         if (mem_test[i] !== 1'b1) continue;
-        in_test += int'(weight[i]);
-        if (controller_rise[i/COLLARS] < 0) controller_rise[i/COLLARS] = now;
-        controller_last[i/COLLARS] = now;
-        if (mem_me[i] === 1'b1 || mem_we[i] === 1'b1) begin
+        controller = controller_of(i);
+        in_test += int'(weight[weight_index(i)]);
+        if (controller_rise[controller] < 0) controller_rise[controller] = now;
+        controller_last[controller] = now;
+        if (mem_me[i] === 1'b1 || mem_we[i] === 1'b1 || (i >= SRAMS && mem_search[i-SRAMS] === 1'b1))
+        begin
           if (first_op[i] < 0) first_op[i] = now;
           last_op[i] = now;
-          if (operation_first[i/COLLARS] < 0) operation_first[i/COLLARS] = now;
-          operation_last[i/COLLARS] = now;
+          if (operation_first[controller] < 0) operation_first[controller] = now;
+          operation_last[controller] = now;
         end
       end
 

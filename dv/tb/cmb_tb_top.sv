@@ -302,14 +302,15 @@ module cmb_tb_top;
 
   // Summed test power against the budget
   cmb_tb_power_monitor u_power (
-      .clk      (clk),
-      .mem_test (mem_test[CMB_SRAMS-1:0]),
-      .mem_me   (mem_me[CMB_SRAMS-1:0]),
-      .mem_we   (mem_we[CMB_SRAMS-1:0]),
-      .fl_test  (fl_test),
-      .bist_done(bist_done),
-      .bist_fail(bist_fail),
-      .irq      (irq)
+      .clk       (clk),
+      .mem_test  (mem_test),
+      .mem_me    (mem_me),
+      .mem_we    (mem_we),
+      .mem_search(mem_search),
+      .fl_test   (fl_test),
+      .bist_done (bist_done),
+      .bist_fail (bist_fail),
+      .irq       (irq)
   );
 
   // Test program, or the OpenOCD session with +openocd
