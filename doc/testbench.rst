@@ -651,7 +651,8 @@ checks the type H shape and the paired interleave, whole-entry writes and
 reads, the pin log and the functional counts (``entries``), exact, don't-care
 and invalid entries, priority and multi-hit against a bit-by-bit prediction
 over random entries (``search``), the search latency, held results and a write
-beside a search (``timing``), legal traffic without protocol errors
+beside a search (``timing``), random reads, writes and searches on every edge
+checked on every edge (``stream``), legal traffic without protocol errors
 (``protocol``), every search-logic fault (``search_faults``), stored-cell
 primitives placed on value, care and valid cells (``cell_faults``) and
 ``dv/tests/cases/tcam_search.flt`` (``fault_file``). Every search is also

@@ -397,6 +397,82 @@ module tb_tcam_model;
           "read and search of one cycle");
   endtask
 
+  typedef struct {
+    longint unsigned due;
+    bit              search;
+    entry_t          data;
+    bit              found;
+    bit              found_multi;
+    index_t          found_index;
+  } expected_t;
+
+  // Random operations on every edge, checked on every edge. A search takes
+  // the entries as the writes of earlier edges left them.
+  task automatic test_stream();
+    expected_t pending[$];
+    expected_t shown_search;
+    expected_t shown_read;
+    bit search_shown = 0;
+    bit read_shown = 0;
+    key_t values[4] = '{32'h0000_0000, 32'hFFFF_FFFF, 32'h1234_5678, 32'h8765_4321};
+    blank();
+    for (int n = 0; n < 2000; n++) begin
+      int choice = $urandom_range(9);
+      int entry = $urandom_range(15);
+      bit access = choice < 6;
+      bit write = choice < 4;
+      bit find = choice >= 3;
+      entry_t data = make_entry(values[$urandom_range(3)], $urandom_range(3) == 0 ? random_key() : '1,
+                                $urandom_range(4) != 0);
+      key_t search_key = values[$urandom_range(3)] ^ ($urandom_range(3) == 0 ? random_key() : '0);
+      expected_t expected;
+
+      @(negedge clk);
+
+      // Outputs of the edge just past
+      while (pending.size() > 0 && pending[0].due <= cycle - 1) begin
+        if (pending[0].search) begin
+          shown_search = pending[0];
+          search_shown = 1;
+        end else begin
+          shown_read = pending[0];
+          read_shown = 1;
+        end
+        void'(pending.pop_front());
+      end
+      if (search_shown)
+        check({hit[0], multi_hit[0], index[7:0]}
+              == {shown_search.found, shown_search.found_multi, shown_search.found_index},
+              $sformatf("stream cycle %0d: outcome %0d %0d %0d, expected %0d %0d %0d", cycle,
+                        hit[0], multi_hit[0], index[7:0], shown_search.found,
+                        shown_search.found_multi, shown_search.found_index));
+      if (read_shown)
+        check(rdata[W-1:0] == shown_read.data,
+              $sformatf("stream cycle %0d: read 'h%h, expected 'h%h", cycle, rdata[W-1:0],
+                        shown_read.data));
+
+      // Pins of the next edge, which samples at cycle
+      set_pins(0, access, write, entry, data, find, search_key);
+      if (find) begin
+        expected = '{default: 0};
+        expected.due = cycle + longint'(LATENCY);
+        expected.search = 1;
+        predict(0, search_key, expected.found, expected.found_multi, expected.found_index);
+        pending.push_back(expected);
+      end
+      if (access && !write) begin
+        expected = '{default: 0};
+        expected.due = cycle + longint'(LATENCY);
+        expected.data = shadow[0][entry];
+        pending.push_back(expected);
+      end
+      if (write) shadow[0][entry] = data;
+    end
+    @(negedge clk);
+    quiet(0);
+    repeat (LATENCY + 1) @(negedge clk);
+  endtask
+
   // Legal traffic raises no protocol error
   task automatic test_protocol();
     int errors_before = protocol_errors;
@@ -643,6 +719,7 @@ module tb_tcam_model;
     if (test_name == "all" || test_name == "entries") test_entries();
     if (test_name == "all" || test_name == "search") test_search();
     if (test_name == "all" || test_name == "timing") test_timing();
+    if (test_name == "all" || test_name == "stream") test_stream();
     if (test_name == "all" || test_name == "protocol") test_protocol();
     if (test_name == "unknown_pins") test_unknown_pins();
     if (test_name == "all" || test_name == "search_faults") test_search_faults();
