@@ -7,13 +7,21 @@ package cmb_ref_pkg;
 
   localparam int GROUPS = 4;
   localparam int COLLARS = 16;
-  localparam int TYPES = 7;
+  localparam int COLLARS_MAX = 18;
+  localparam int TYPES = 8;
+  localparam int TYPE_H = 7;
+  localparam int TCAM_GROUP = 2;
+  localparam int SRAMS = GROUPS * COLLARS;
+  localparam int FLASH_BANKS = 2;
   localparam int WORD_W = 144;
   localparam int MAX_ELEMENTS = 32;
   localparam int MAX_OPS = 8;
   localparam int SYNDROME_READS = 64;
 
   typedef logic [WORD_W-1:0] word_t;
+
+  // One bit a collar, 18 wide for group 2
+  typedef bit [COLLARS_MAX-1:0] collar_mask_t;
 
   // Memory types
   typedef struct {
@@ -38,17 +46,38 @@ package cmb_ref_pkg;
       3: s = '{"D", 1, 10, 2, 72, 1, 0, 0, 1, 1};
       4: s = '{"E", 0, 8, 3, 64, 0, 1, 0, 1, 0};
       5: s = '{"F", 0, 9, 1, 128, 3, 2, 1, 0, 0};
-      default: s = '{"G", 0, 8, 1, 32, 0, 0, 0, 1, 0};
+      6: s = '{"G", 0, 8, 1, 32, 0, 0, 0, 1, 0};
+      default: s = '{"H", 0, 8, 0, 65, 1, 1, 0, 0, 0};
     endcase
     return s;
+  endfunction
+
+  function automatic bit type_search(int mem_type);
+    return mem_type == TYPE_H;
+  endfunction
+
+  function automatic int group_collars(int group);
+    return group == TCAM_GROUP ? COLLARS_MAX : COLLARS;
   endfunction
 
   function automatic int collar_type(int group, int collar);
     case (group)
       0, 1: return collar < 4 ? 0 : collar < 8 ? 1 : 2;
-      2: return collar < 8 ? 3 : 4;
+      2: return collar < 8 ? 3 : collar < 16 ? 4 : TYPE_H;
       default: return collar < 4 ? 5 : collar < 8 ? 4 : 6;
     endcase
+  endfunction
+
+  // Bus position on the packed memory buses and the pin log: the SRAMs
+  // first, then the two TCAMs at 64 and 65
+  function automatic int inst_position(int group, int collar);
+    return collar < COLLARS ? COLLARS * group + collar : SRAMS + collar - COLLARS;
+  endfunction
+
+  // Weight number: the flash banks take 64 and 65, the TCAMs 66 and 67
+  function automatic int weight_number(int group, int collar);
+    int position = inst_position(group, collar);
+    return position < SRAMS ? position : position + FLASH_BANKS;
   endfunction
 
   function automatic int group_width(int group);
@@ -221,7 +250,8 @@ package cmb_ref_pkg;
       3: return {b[0], r[9:0], c[1:0]};
       4: return {r[7:0], c[1], c[0], c[2]};
       5: return {r[8:0], c[0]};
-      default: return {c[0], r[7:0]};
+      6: return {c[0], r[7:0]};
+      default: return r[7:0];
     endcase
   endfunction
 
@@ -262,9 +292,14 @@ package cmb_ref_pkg;
         col = l[0];
         r = l[9:1];
       end
-      default: begin
+      6: begin
         bank = 0;
         col = l[8];
+        r = l[7:0];
+      end
+      default: begin
+        bank = 0;
+        col = 0;
         r = l[7:0];
       end
     endcase
@@ -275,6 +310,9 @@ package cmb_ref_pkg;
     shape_t s = type_shape(mem_type);
     int mux = 1 << s.col_bits;
     bit interleave_mirror = (mem_type == 0 || mem_type == 3 || mem_type == 5);
+    // Paired interleave: value and care cells of a key bit side by side
+    if (mem_type == TYPE_H) return bit_index < 32 ? 2 * bit_index
+        : bit_index < 64 ? 2 * (bit_index - 32) + 1 : 64;
     if (interleave_mirror && bit_index[0]) return bit_index * mux + (mux - 1 - col);
     return bit_index * mux + col;
   endfunction
@@ -301,6 +339,8 @@ package cmb_ref_pkg;
     int pause;
     int repeats;
     bit diagnosis;
+    bit search;
+    bit later_match;
     bit [3:0] ops[MAX_OPS];
   } element_t;
 
@@ -309,8 +349,34 @@ package cmb_ref_pkg;
   localparam bit [3:0] OP_R0 = 4'b0101;
   localparam bit [3:0] OP_R1 = 4'b0111;
 
+  // Search elements: w and d writes, s and n searches
+  localparam bit [3:0] OP_D0 = 4'b1000;
+  localparam bit [3:0] OP_D1 = 4'b1010;
+  localparam bit [3:0] OP_S0 = 4'b0101;
+  localparam bit [3:0] OP_S1 = 4'b0111;
+  localparam bit [3:0] OP_N0 = 4'b1101;
+  localparam bit [3:0] OP_N1 = 4'b1111;
+
   function automatic bit op_read(bit [3:0] op);
     return op[0];
+  endfunction
+
+  // An element with operations and the search bit
+  function automatic bit search_element(element_t e);
+    return e.search && e.op_count != 0;
+  endfunction
+
+  // A search with the entry's own key, as against a walking key
+  function automatic bit hit_search(element_t e, int j);
+    return search_element(e) && op_read(e.ops[j]) && !e.ops[j][3];
+  endfunction
+
+  // A hit search whose closest earlier write at the address is a
+  // don't-care write takes the don't-care key
+  function automatic bit dont_care_key(element_t e, int j);
+    if (!hit_search(e, j)) return 1'b0;
+    for (int k = j - 1; k >= 0; k--) if (!op_read(e.ops[k])) return e.ops[k][3];
+    return 1'b0;
   endfunction
 
   function automatic element_t decode_element(bit [31:0] cfg, bit [31:0] ops);
@@ -325,6 +391,8 @@ package cmb_ref_pkg;
     e.pause = cfg[18:17];
     e.repeats = cfg[22:19] + 1;
     e.diagnosis = cfg[23];
+    e.search = cfg[24];
+    e.later_match = cfg[25];
     for (int j = 0; j < MAX_OPS; j++) e.ops[j] = ops[4*j+:4];
     return e;
   endfunction
@@ -341,6 +409,8 @@ package cmb_ref_pkg;
     cfg[18:17] = e.pause;
     cfg[22:19] = e.repeats - 1;
     cfg[23] = e.diagnosis;
+    cfg[24] = e.search;
+    cfg[25] = e.later_match;
     return cfg;
   endfunction
 
@@ -360,10 +430,28 @@ package cmb_ref_pkg;
     return e;
   endfunction
 
+  // TCAM sequence (program 3) as ELEM_CFG and ELEM_OPS words
+  localparam int TCAM_ELEMENTS = 16;
+  localparam bit [31:0] TCAM_CFG[TCAM_ELEMENTS] = '{
+      32'h0000_0001, 32'h0000_0002, 32'h0000_0002, 32'h0000_0012,
+      32'h0000_0012, 32'h0000_0001, 32'h0100_0001, 32'h0300_0012,
+      32'h0300_0002, 32'h0100_0001, 32'h0300_0002, 32'h0100_0001,
+      32'h0300_0012, 32'h0300_0012, 32'h0300_0002, 32'h0100_0013
+  };
+  localparam bit [31:0] TCAM_OPS[TCAM_ELEMENTS] = '{
+      32'h0000_0000, 32'h0000_0025, 32'h0000_0007, 32'h0000_0025,
+      32'h0000_0007, 32'h0000_0005, 32'h0000_000D, 32'h0000_007A,
+      32'h0000_0007, 32'h0000_000D, 32'h0000_0025, 32'h0000_000F,
+      32'h0000_0050, 32'h0000_0072, 32'h0000_0007, 32'h0000_0072
+  };
+
   // Default programs
   function automatic void default_program(int program_select, ref element_t program_elements[$]);
     program_elements.delete();
-    if (program_select == 0) begin
+    if (program_select == 3) begin
+      for (int e = 0; e < TCAM_ELEMENTS; e++)
+        program_elements.push_back(decode_element(TCAM_CFG[e], TCAM_OPS[e]));
+    end else if (program_select == 0) begin
       program_elements.push_back(march_element(0, 32'h0000_0000, 1, 0, 0));
       program_elements.push_back(march_element(0, 32'h0000_0025, 2, 0, 0));
       program_elements.push_back(march_element(0, 32'h0000_0007, 2, 0, 0));
@@ -392,7 +480,8 @@ package cmb_ref_pkg;
     bit [31:0] elem_cfg[MAX_ELEMENTS];
     bit [31:0] elem_ops[MAX_ELEMENTS];
     bit sequential;
-    bit [15:0] collar_en = 16'hFFFF;
+    // Bits 17:16 stay clear unless a test enables the TCAMs
+    collar_mask_t collar_en = 16'hFFFF;
     int unsigned pause[3];
     word_t user_bg_a;
     word_t user_bg_b;
@@ -414,6 +503,7 @@ package cmb_ref_pkg;
     function new(int group = 0, int program_select = 0);
       this.group = group;
       this.program_select = program_select;
+      collars = group_collars(group);
     endfunction
 
     function void set_element(int index, element_t e);
@@ -422,7 +512,7 @@ package cmb_ref_pkg;
     endfunction
 
     function void elements(ref element_t program_elements[$]);
-      if (program_select < 2) begin
+      if (program_select != 2) begin
         default_program(program_select, program_elements);
         return;
       end
@@ -474,6 +564,7 @@ package cmb_ref_pkg;
       bit start = polarity;
       if (el.diagnosis) return 1'b0;
       if (el.op_count == 0) continue;
+      if (el.search) return 1'b0;
       if (!op_read(el.ops[0])) return 1'b0;
       for (int j = 0; j < el.op_count; j++) begin
         bit value = el.polarity ^ el.ops[j][1];
@@ -502,21 +593,93 @@ package cmb_ref_pkg;
     return count;
   endfunction
 
+  // Array polarity A after an element: the polarity of its last write
+  function automatic bit polarity_after(element_t e, bit polarity);
+    for (int j = 0; j < e.op_count; j++)
+      if (!op_read(e.ops[j])) polarity = e.polarity ^ e.ops[j][1];
+    return polarity;
+  endfunction
+
+  function automatic bit has_hit_search(element_t e);
+    for (int j = 0; j < e.op_count; j++) if (hit_search(e, j)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Up and down forms of an element with hit searches, for the array
+  // polarity A that the element finds
+  function automatic bit up_form(element_t e, bit polarity);
+    bit written = 0;
+    if (e.down) return 1'b0;
+    for (int j = 0; j < e.op_count; j++) begin
+      bit value = e.polarity ^ e.ops[j][1];
+      if (!op_read(e.ops[j])) begin
+        if (value == polarity) return 1'b0;
+        written = 1;
+      end else if (hit_search(e, j) && (written || value != polarity)) return 1'b0;
+    end
+    return written;
+  endfunction
+
+  function automatic bit down_form(element_t e, bit polarity);
+    int last_hit = -1;
+    if (!e.down || op_read(e.ops[0])) return 1'b0;
+    for (int j = 0; j < e.op_count; j++) if (hit_search(e, j)) last_hit = j;
+    for (int j = 0; j < e.op_count; j++) begin
+      bit value = e.polarity ^ e.ops[j][1];
+      if (hit_search(e, j) && value == polarity) return 1'b0;
+      if (!op_read(e.ops[j]) && j < last_hit && value == polarity) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Rules 8 and 9 of the test validity for a search element on type H
+  function automatic bit search_rules_ok(element_t e, bit polarity);
+    if (e.background == 1 || e.background == 2) return 1'b0;
+    if (!has_hit_search(e)) return 1'b1;
+    if (e.mode != 0 || e.repeats > 1) return 1'b0;
+    return up_form(e, polarity) || down_form(e, polarity);
+  endfunction
+
+  function automatic bit has_search(const ref element_t program_elements[$]);
+    foreach (program_elements[e]) if (search_element(program_elements[e])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Every search element meets rules 8 and 9 along the array polarity
+  function automatic bit search_ok(const ref element_t program_elements[$]);
+    bit polarity = 0;
+    foreach (program_elements[e]) begin
+      if (search_element(program_elements[e]) && !search_rules_ok(program_elements[e], polarity))
+        return 1'b0;
+      polarity = polarity_after(program_elements[e], polarity);
+    end
+    return 1'b1;
+  endfunction
+
+  // Bit 19 reads 0 for a program without a search element, so that the
+  // reset value stays that of March C-
   function automatic bit [31:0] prog_summary(const ref element_t program_elements[$],
                                              input int program_select = 2);
     bit [31:0] summary = '0;
     int reads = compare_read_count(program_elements);
     foreach (program_elements[e]) begin
       element_t el = program_elements[e];
+      bit search = search_element(el);
       if (el.diagnosis) summary[3] = 1'b1;
       if (el.op_count == 0) continue;
       if (el.order == 1) summary[0] = 1'b1;
       if (el.order == 2) summary[1] = 1'b1;
-      for (int j = 0; j < el.op_count; j++) if (el.ops[j][3]) summary[2] = 1'b1;
+      if (search) summary[17] = 1'b1;
+      for (int j = 0; j < el.op_count; j++)
+        if (el.ops[j][3]) begin
+          if (search) summary[18] = 1'b1;
+          else summary[2] = 1'b1;
+        end
       if (el.mode == 2 && el.stride > summary[7:4]) summary[7:4] = el.stride;
     end
     summary[15:8] = reads > 255 ? 255 : reads;
     summary[16] = transparent_ok(program_elements, transparent_first_element(program_select));
+    summary[19] = summary[17] && search_ok(program_elements);
     return summary;
   endfunction
 
@@ -560,14 +723,24 @@ package cmb_ref_pkg;
     if (e.order == 2 && s.bank_bits == 0) return 1'b0;
     dimension_sizes(mem_type, e.order, fast, middle, slow);
     if (e.mode == 2 && e.stride >= log2(fast)) return 1'b0;
-    if (!s.bit_mask)
+    if (!s.bit_mask && !search_element(e))
       for (int j = 0; j < e.op_count; j++) if (e.ops[j][3]) return 1'b0;
     return 1'b1;
   endfunction
 
+  // Rules 1 to 4 for every element, and 7 to 9 for the search elements
+  // against the array polarity in program order
   function automatic bit program_valid(int mem_type, const ref element_t program_elements[$]);
-    foreach (program_elements[e])
-      if (!element_valid(mem_type, program_elements[e])) return 1'b0;
+    bit polarity = 0;
+    foreach (program_elements[e]) begin
+      element_t el = program_elements[e];
+      if (!element_valid(mem_type, el)) return 1'b0;
+      if (search_element(el)) begin
+        if (!type_search(mem_type)) return 1'b0;
+        if (!search_rules_ok(el, polarity)) return 1'b0;
+      end
+      polarity = polarity_after(el, polarity);
+    end
     return 1'b1;
   endfunction
 
@@ -634,12 +807,17 @@ package cmb_ref_pkg;
     bit sigcheck;
     // A first read whose word as found is graded (transparent ECC runs)
     bit grade;
+    // Operations of a search element: a read is a search, and a hit search
+    // may take the don't-care key or expect later entries to match
+    bit search;
+    bit dont_care;
+    bit later;
   } slot_t;
 
   typedef struct {
     int mem_type;
     int collar;
-    bit [15:0] active;
+    collar_mask_t active;
     bit transparent;
     bit predict;
     slot_t slots[$];
@@ -701,6 +879,9 @@ package cmb_ref_pkg;
             s.background = el.background;
             s.polarity = el.polarity ^ el.ops[k][1];
             s.diagnosis = el.diagnosis;
+            s.search = search_element(el);
+            s.dont_care = dont_care_key(el, k);
+            s.later = s.search && el.later_match;
             s.read_number = s.compare ? reads : -1;
             if (s.compare) reads++;
             slots.push_back(s);
@@ -812,8 +993,8 @@ package cmb_ref_pkg;
     // Transparent March C- starts at element 1
     int first_element;
     bit program_ok;
-    bit [15:0] invalid_map;
-    bit [15:0] valid_map;
+    collar_mask_t invalid_map;
+    collar_mask_t valid_map;
     pass_t passes[$];
     longint unsigned done_cycle;
 
@@ -842,7 +1023,7 @@ package cmb_ref_pkg;
     endfunction
 
     // A transparent pass is a prediction pass and a test pass
-    function void add_pass(int mem_type, int collar, bit [15:0] active);
+    function void add_pass(int mem_type, int collar, collar_mask_t active);
       pass_t p;
       p.mem_type = mem_type;
       p.collar = collar;
@@ -865,12 +1046,12 @@ package cmb_ref_pkg;
 
     function void plan_passes();
       if (sequential) begin
-        for (int c = 0; c < COLLARS; c++)
-          if (valid_map[c]) add_pass(collar_type(cfg.group, c), c, 16'(1) << c);
+        for (int c = 0; c < COLLARS_MAX; c++)
+          if (valid_map[c]) add_pass(collar_type(cfg.group, c), c, collar_mask_t'(1) << c);
       end else begin
         for (int t = 0; t < TYPES; t++) begin
-          bit [15:0] active = '0;
-          for (int c = 0; c < COLLARS; c++)
+          collar_mask_t active = '0;
+          for (int c = 0; c < COLLARS_MAX; c++)
             if (valid_map[c] && collar_type(cfg.group, c) == t) active[c] = 1'b1;
           if (active != 0) add_pass(t, -1, active);
         end
@@ -937,13 +1118,39 @@ package cmb_ref_pkg;
     endfunction
   endclass
 
-  // What one operation shows at the pins
+  // Search outcome word: hit in bit 0, multi-hit in bit 1, index in 9:2
+  localparam int KEY_W = 32;
+  localparam int OUTCOME_W = 10;
+  localparam bit [OUTCOME_W-1:0] OUTCOME_ALL = 10'h3FF;
+  localparam bit [OUTCOME_W-1:0] OUTCOME_MISS = 10'h003;
+
+  typedef bit [OUTCOME_W-1:0] outcome_t;
+
+  function automatic outcome_t outcome_word(bit hit, bit multi_hit, bit [7:0] index);
+    return {index, multi_hit, hit};
+  endfunction
+
+  // Entry word of a search element's write: value, care and valid
+  function automatic word_t entry_word(bit [KEY_W-1:0] value, bit [KEY_W-1:0] care);
+    word_t w = '0;
+    w[KEY_W-1:0] = value;
+    w[2*KEY_W-1:KEY_W] = care;
+    w[2*KEY_W] = 1'b1;
+    return w;
+  endfunction
+
+  // What one operation shows at the pins. A search drives the key, and its
+  // outcome is compared on the bits of outcome_mask.
   typedef struct {
     bit write;
     int unsigned addr;
     word_t wdata;
     word_t mask;
     word_t expected;
+    bit search;
+    bit [KEY_W-1:0] key;
+    outcome_t outcome;
+    outcome_t outcome_mask;
   } pin_expect_t;
 
   function automatic pin_expect_t pin_expect(data_table table_, run_config cfg, int mem_type,
@@ -953,12 +1160,43 @@ package cmb_ref_pkg;
     word_t all = width_mask(sh.width);
     word_t data = table_.word_of(mem_type, s.background, s.polarity, s.row, s.col);
     if (cfg.ecc && ecc_memory(mem_type)) data = ecc_encode_word(mem_type, data);
+    x = '{default: 0};
     x.write = s.write;
     x.addr = phys_to_log(mem_type, s.bank, s.row, s.col);
+    if (s.search) return search_expect(x, cfg, s, data[KEY_W-1:0]);
     x.mask = s.masked ? (cfg.user_mask & all) : all;
     x.wdata = data;
     x.expected = s.masked ? data ^ (~x.mask & all) : data;
     return x;
+  endfunction
+
+  // Search element operations on the entry at x.addr, with value word V
+  function automatic pin_expect_t search_expect(pin_expect_t x, run_config cfg, slot_t s,
+                                                bit [KEY_W-1:0] value);
+    bit [KEY_W-1:0] mask = cfg.user_mask[KEY_W-1:0];
+    int entry = x.addr;
+    x.mask = width_mask(type_shape(TYPE_H).width);
+    if (s.write) begin
+      x.wdata = entry_word(value, s.masked ? mask : '1);
+      x.expected = x.wdata;
+      return x;
+    end
+    x.search = 1'b1;
+    if (s.masked) begin
+      x.key = value ^ (KEY_W'(1) << (entry % KEY_W));
+      x.outcome = '0;
+      x.outcome_mask = OUTCOME_MISS;
+    end else begin
+      x.key = s.dont_care ? value ^ ~mask : value;
+      x.outcome = outcome_word(1'b1, s.later && entry != 255, 8'(entry));
+      x.outcome_mask = OUTCOME_ALL;
+    end
+    return x;
+  endfunction
+
+  // Failing bits of a search: only the compared bits of the outcome
+  function automatic word_t search_fail_bits(pin_expect_t x, outcome_t seen);
+    return word_t'((seen ^ x.outcome) & x.outcome_mask);
   endfunction
 
   // Datalog, syndromes and repair
@@ -986,8 +1224,29 @@ package cmb_ref_pkg;
 
   localparam int SYNDROME_ENTRIES = 8;
 
+  // Group 2 holds 17 records, from type H's L of 7
   function automatic int datalog_depth(int group);
-    return group < 2 ? 18 : group == 2 ? 16 : 20;
+    return group < 2 ? 18 : group == 2 ? 17 : 20;
+  endfunction
+
+  // The eight window words of a record, with the failing bits cut at the
+  // group's widest word
+  localparam int RECORD_W = 256;
+
+  function automatic bit [RECORD_W-1:0] record_word(datalog_record_t r, int group);
+    bit [RECORD_W-1:0] bits = '0;
+    word_t fail = r.fail_bits & width_mask(group_width(group));
+    bits[31:0] = r.test_cycle[31:0];
+    bits[35:32] = r.collar[3:0];
+    bits[40:36] = r.element;
+    bits[43:41] = r.operation;
+    bits[47:44] = r.repeat_index;
+    bits[63:48] = r.addr;
+    bits[65:64] = r.test_cycle[33:32];
+    bits[66] = r.bitmap;
+    bits[67] = r.collar[4];
+    bits[96+:WORD_W] = fail;
+    return bits;
   endfunction
 
   // Issue slot to push cycle
@@ -1045,7 +1304,7 @@ package cmb_ref_pkg;
     datalog_record_t all[$];
     datalog_record_t kept[$];
     longint unsigned dropped;
-    bit [15:0] drop_mask;
+    collar_mask_t drop_mask;
     bit dropping;
     bit overflow;
     bit model_error;
@@ -1053,7 +1312,7 @@ package cmb_ref_pkg;
 
     // Repair register loads of each collar at the last original logging run,
     // and DLOG_STATUS[12] of the current or last run
-    int unsigned loads_seen[COLLARS];
+    int unsigned loads_seen[COLLARS_MAX];
     bit replay_changed;
 
     // Syndromes
@@ -1088,7 +1347,7 @@ package cmb_ref_pkg;
 
     // Change tracking starts afresh
     function void track_repairs();
-      for (int c = 0; c < COLLARS; c++) loads_seen[c] = repair.collar_loads(group, c);
+      for (int c = 0; c < COLLARS_MAX; c++) loads_seen[c] = repair.collar_loads(group, c);
     endfunction
 
     function bit repair_changed(int collar);
@@ -1286,7 +1545,7 @@ package cmb_ref_pkg;
 
     function bit [31:0] syn_key_word(int k);
       if (k >= entries.size()) return '0;
-      return {1'b1, 11'b0, 4'(entries[k].collar), 16'(entries[k].addr)};
+      return {1'b1, 10'b0, 5'(entries[k].collar), 16'(entries[k].addr)};
     endfunction
 
     function bit [63:0] syn_word(int k);
@@ -1468,18 +1727,28 @@ package cmb_ref_pkg;
     // EXEC_STATUS and DIAGNOSIS follow fail_flag, the outcome follows
     // fail_uncorrectable.
     function word_t check_read(slot_t s, int unsigned laddr, word_t expected, word_t rdata);
-      word_t all = width_mask(width);
       word_t diff = '0;
+      for (int i = 0; i < width; i++) if (rdata[i] !== expected[i]) diff[i] = 1'b1;
+      return check_bits(s, laddr, diff);
+    endfunction
+
+    // A compared search: the outcome word as returned enters the signature
+    // zero-extended to the entry width
+    function word_t check_search(slot_t s, int unsigned laddr, pin_expect_t x, outcome_t seen);
+      feed(word_t'(seen));
+      return check_bits(s, laddr, search_fail_bits(x, seen));
+    endfunction
+
+    function word_t check_bits(slot_t s, int unsigned laddr, word_t diff);
+      word_t all = width_mask(width);
       int count = 0;
       int low = -1;
       ecc_grade_t g;
-      for (int i = 0; i < width; i++) begin
-        if (rdata[i] !== expected[i]) begin
-          diff[i] = 1'b1;
+      for (int i = 0; i < width; i++)
+        if (diff[i]) begin
           count++;
           if (low < 0) low = i;
         end
-      end
       last_fail_flag = count != 0;
       last_uncorrectable = last_fail_flag;
       if (count == 0) return diff;
@@ -1576,7 +1845,7 @@ package cmb_ref_pkg;
   // Sequencer and its collars
   class group_model;
     int group;
-    collar_model collars[COLLARS];
+    collar_model collars[COLLARS_MAX];
     bit busy;
     bit done;
     bit fail;
@@ -1586,9 +1855,9 @@ package cmb_ref_pkg;
     bit corrected;
     int last_collar;
     int last_type;
-    bit [15:0] done_map;
-    bit [15:0] fail_map;
-    bit [15:0] invalid_map;
+    collar_mask_t done_map;
+    collar_mask_t fail_map;
+    collar_mask_t invalid_map;
     longint unsigned cycle_count;
     bit [31:0] summary = 32'h0001_0500;
     capture_model capture;
@@ -1597,13 +1866,13 @@ package cmb_ref_pkg;
     function new(int group, cmb_ref_repair_pkg::repair_model repair);
       this.group = group;
       this.repair = repair;
-      for (int c = 0; c < COLLARS; c++) collars[c] = new(collar_type(group, c));
+      for (int c = 0; c < COLLARS_MAX; c++) collars[c] = new(collar_type(group, c));
       capture = new(group, repair);
       reset();
     endfunction
 
     function void reset();
-      for (int c = 0; c < COLLARS; c++) collars[c].reset();
+      for (int c = 0; c < COLLARS_MAX; c++) collars[c].reset();
       busy = 0;
       done = 0;
       fail = 0;
@@ -1632,7 +1901,7 @@ package cmb_ref_pkg;
       summary = prog_summary(plan.program_elements, plan.cfg.program_select);
       capture.start_run(plan);
       // A resume run enables only its own collar, whatever COLLAR_EN holds
-      for (int c = 0; c < COLLARS; c++) begin
+      for (int c = 0; c < COLLARS_MAX; c++) begin
         if (!plan.valid_map[c] && !plan.invalid_map[c]) continue;
         collars[c].clear();
         collars[c].ecc_run = plan.ecc;
@@ -1652,6 +1921,13 @@ package cmb_ref_pkg;
                                int unsigned laddr, word_t expected, word_t rdata);
       word_t bits = collars[collar].compare(s, laddr, expected, rdata);
       read_outcome(collar, bits);
+    endfunction
+
+    // A compared search of a TCAM collar, with the outcome it returned
+    function word_t observe_search(int collar, slot_t s, pin_expect_t x, outcome_t seen);
+      word_t bits = collars[collar].check_search(s, x.addr, x, seen);
+      read_outcome(collar, bits);
+      return bits;
     endfunction
 
     function void read_outcome(int collar, word_t bits);
@@ -1690,7 +1966,7 @@ package cmb_ref_pkg;
 
     // The prediction pass's end sets no done
     function void end_pass(pass_t p);
-      for (int c = 0; c < COLLARS; c++)
+      for (int c = 0; c < COLLARS_MAX; c++)
         if (p.active[c]) begin
           if (p.predict) begin
             collars[c].end_prediction();
@@ -1761,11 +2037,41 @@ package cmb_ref_pkg;
       w[6] = capture.overflow;
       w[7] = capture.syn_overflow;
       w[9] = corrected;
-      w[19:16] = last_collar;
+      w[19:16] = last_collar[3:0];
       w[22:20] = last_type;
+      w[23] = last_collar[4];
       return w;
     endfunction
   endclass
+
+  // Collar ring: register lengths and the two scans of one access
+  function automatic int ring_register_bits(int register);
+    case (register)
+      1: return 16;
+      4, 6: return 32;
+      2, 3, 5, 7: return 64;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int ring_select_scan_bits(int collars);
+    return 2 * collars;
+  endfunction
+
+  function automatic int ring_data_scan_bits(int collars, int register);
+    return collars + ring_register_bits(register) + collars - 1;
+  endfunction
+
+  // RING_CTRL of a start, with bit 4 of the collar in collar_high
+  function automatic bit [31:0] ring_ctrl_word(int collar, int register, bit write);
+    bit [31:0] w = '0;
+    w[3:0] = collar[3:0];
+    w[6:4] = register;
+    w[7] = collar[4];
+    w[8] = write;
+    w[9] = 1'b1;
+    return w;
+  endfunction
 
   // Scheduler summary of a run of sequencers only
   function automatic bit [31:0] sched_status(bit [4:0] requested, bit [4:0] failed);

@@ -8,9 +8,9 @@ package cmb_ref_sched_pkg;
 
   localparam int CONTROLLERS = 5;
   localparam int FLASH_CONTROLLER = 4;
-  localparam int MEMORIES = 66;
+  // Weights of the 64 SRAMs, the flash banks (64, 65) and the TCAMs (66, 67)
+  localparam int MEMORIES = 68;
   localparam int WEIGHT_WORDS = 17;
-  localparam int TYPES = 7;
 
   // Launch timing, counted from the start write W at the register port
   localparam int FIRST_DECISION = 3;
@@ -28,13 +28,13 @@ package cmb_ref_sched_pkg;
   typedef bit [7:0] weight_table_t[MEMORIES];
 
   // Demand
-  function automatic int sequencer_demand(int group, bit [15:0] enabled, bit sequential,
+  function automatic int sequencer_demand(int group, collar_mask_t enabled, bit sequential,
                                           weight_table_t weight);
     int per_type[TYPES];
     int largest = 0;
     foreach (per_type[t]) per_type[t] = 0;
-    for (int c = 0; c < COLLARS; c++) begin
-      int w = weight[COLLARS*group+c];
+    for (int c = 0; c < group_collars(group); c++) begin
+      int w = weight[weight_number(group, c)];
       if (!enabled[c]) continue;
       if (sequential) begin
         if (w > largest) largest = w;
@@ -60,11 +60,11 @@ package cmb_ref_sched_pkg;
     return value;
   endfunction
 
-  // Largest I + O over the memory types of a group, which sets the end of
-  // an aborted sequencer
+  // Largest I + O over the memory types of a group's whole row, which sets
+  // the end of an aborted sequencer
   function automatic int group_latency(int group);
     int largest = 0;
-    for (int c = 0; c < COLLARS; c++)
+    for (int c = 0; c < group_collars(group); c++)
       if (latency(collar_type(group, c)) > largest) largest = latency(collar_type(group, c));
     return largest;
   endfunction
