@@ -445,6 +445,26 @@ package cmb_ref_pkg;
       32'h0000_0050, 32'h0000_0072, 32'h0000_0007, 32'h0000_0072
   };
 
+  // An element of a user program: ops in March notation, up unless down
+  function automatic element_t user_element(bit [3:0] ops[$], bit down = 0, bit diagnosis = 0);
+    element_t e = decode_element('0, '0);
+    e.op_count = ops.size();
+    e.down = down;
+    e.diagnosis = diagnosis;
+    foreach (ops[k]) e.ops[k] = ops[k];
+    return e;
+  endfunction
+
+  // A search element, for example tcam_element('{OP_S0, OP_W1}, 0, 1) for
+  // the up element (s0,w1) with later_match
+  function automatic element_t tcam_element(bit [3:0] ops[$], bit down = 0, bit later_match = 0,
+                                            bit diagnosis = 0);
+    element_t e = user_element(ops, down, diagnosis);
+    e.search = 1'b1;
+    e.later_match = later_match;
+    return e;
+  endfunction
+
   // Default programs
   function automatic void default_program(int program_select, ref element_t program_elements[$]);
     program_elements.delete();
@@ -509,6 +529,13 @@ package cmb_ref_pkg;
     function void set_element(int index, element_t e);
       elem_cfg[index] = encode_cfg(e);
       elem_ops[index] = encode_ops(e);
+    endfunction
+
+    // The user program (program 2) with these elements
+    function void set_program(element_t program_elements[$]);
+      program_select = 2;
+      prog_length = program_elements.size();
+      foreach (program_elements[e]) set_element(e, program_elements[e]);
     endfunction
 
     function void elements(ref element_t program_elements[$]);

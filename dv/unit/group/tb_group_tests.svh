@@ -9,7 +9,7 @@
   localparam int REG_ECC = 7;
 
   localparam int DLOG_WORDS = 8;
-  localparam bit [15:0] ALL_COLLARS = 16'((1 << COLLARS) - 1);
+  localparam collar_mask_t ALL_COLLARS = collar_mask_t'((1 << COLLARS) - 1);
   localparam longint DEFAULT_MAX_CYCLES = 3_000_000;
 
   bit [DLOG_WORDS*32-1:0] logged[$];
@@ -17,7 +17,7 @@
   // Ring window
   task automatic ring_start(int collar, int register, bit write, output bit error);
     bit [31:0] unused;
-    access(1, RING_CTRL, {22'b0, 1'b1, write, 1'b0, 3'(register), 4'(collar)}, unused, error);
+    access(1, RING_CTRL, ring_ctrl_word(collar, register, write), unused, error);
   endtask
 
   task automatic ring_access_now(int collar, int register, bit write, bit [63:0] wdata,
@@ -112,11 +112,11 @@
 
   task automatic configure(run_config cfg);
     write_reg(RUN_CFG, cfg.run_cfg_word());
-    write_reg(RESUME_CFG, {23'b0, cfg.suppress, 4'b0, 4'(cfg.resume_collar)});
+    write_reg(RESUME_CFG, {23'b0, cfg.suppress, 3'b0, 5'(cfg.resume_collar)});
     write_reg(RESUME_CYCLE_LO, cfg.resume_cycle[31:0]);
     write_reg(RESUME_CYCLE_HI, {30'b0, cfg.resume_cycle[33:32]});
     write_reg(SYN_RANGE, cfg.syn_range);
-    write_reg(COLLAR_EN, {16'b0, cfg.collar_en});
+    write_reg(COLLAR_EN, 32'(cfg.collar_en));
     for (int p = 0; p < 3; p++) write_reg(PAUSE0 + 4 * p, cfg.pause[p]);
     for (int k = 0; k < (group_width(GROUP) + 31) / 32; k++) begin
       write_reg(USER_BG_A + 4 * k, cfg.user_bg_a[32*k+:32]);
@@ -155,17 +155,7 @@
   endtask
 
   function automatic bit [DLOG_WORDS*32-1:0] record_bits(datalog_record_t r);
-    bit [DLOG_WORDS*32-1:0] bits = '0;
-    bits[31:0] = r.test_cycle[31:0];
-    bits[35:32] = r.collar;
-    bits[40:36] = r.element;
-    bits[43:41] = r.operation;
-    bits[47:44] = r.repeat_index;
-    bits[63:48] = r.addr;
-    bits[65:64] = r.test_cycle[33:32];
-    bits[66] = r.bitmap;
-    bits[96+:WORD_W] = r.fail_bits;
-    return bits;
+    return record_word(r, GROUP);
   endfunction
 
   // Walks a logging run against the pin logs, predicts every credit stall
@@ -173,7 +163,7 @@
   // capture model at its issue cycle
   function automatic void check_capture(run_plan plan, data_table table_);
     capture_model cap = model.capture;
-    int next[COLLARS];
+    int next[COLLARS_MAX];
     int loggable_ops[$];
     longint unsigned issue = plan.passes.size() != 0 ? plan.passes[0].begin_cycle + 3 : 0;
     longint signed offset = 0;
@@ -187,7 +177,6 @@
     foreach (plan.passes[p]) begin
       pass_t pass = plan.passes[p];
       int mem_type = pass.mem_type;
-      word_t all = width_mask(type_shape(mem_type).width);
       longint unsigned test_cycle = 0;
       longint unsigned last_op = 0;
       longint unsigned last_slot = 0;
@@ -208,15 +197,15 @@
         n = s.operation == 0 ? loggable_ops[s.element] : 0;
         for (int c = 0; c < COLLARS; c++) begin
           cmb_tb_pkg::pin_op_t op;
-          word_t bits = '0;
+          int position = inst_position(GROUP, c);
           if (!pass.active[c]) continue;
-          if (next[c] >= cmb_tb_pkg::pin_log[FIRST+c].size()) begin
+          if (next[c] >= cmb_tb_pkg::pin_log[position].size()) begin
             fail_case("logging stream", $sformatf("collar %0d e%0d o%0d n%0d addr 'h%0h", c,
                                                   s.element, s.operation, s.repeat_index, x.addr),
                       "no operation");
             return;
           end
-          op = cmb_tb_pkg::pin_log[FIRST+c][next[c]];
+          op = cmb_tb_pkg::pin_log[position][next[c]];
           next[c]++;
           if (!aligned) begin
             offset = longint'(op.cycle) - 1 - longint'(issue);
@@ -233,20 +222,16 @@
             issue += granted - nominal;
             n = 0;
           end
-          if (op.cycle != longint'(issue) + offset + 1 || op.write != x.write || op.addr != x.addr)
-          begin
-            fail_case("logging stream", $sformatf("collar %0d %s addr 'h%0h at cycle %0d", c,
-                                                  x.write ? "write" : "read", x.addr,
+          if (op.cycle != longint'(issue) + offset + 1 || !cmb_scoreboard::op_matches(op, x)) begin
+            fail_case("logging stream", $sformatf("collar %0d %s at cycle %0d", c,
+                                                  cmb_scoreboard::expect_text(s, x),
                                                   longint'(issue) + offset + 1),
-                      $sformatf("%s addr 'h%0h at cycle %0d", op.write ? "write" : "read",
-                                op.addr, op.cycle));
+                      cmb_scoreboard::pin_text(op));
             return;
           end
-          if (s.compare) begin
-            for (int i = 0; i < WORD_W; i++)
-              if (all[i] && op.rdata[i] !== x.expected[i]) bits[i] = 1'b1;
-            cap.read_result(s, mem_type, c, longint'(issue) + offset, test_cycle, x.addr, bits);
-          end
+          if (s.compare)
+            cap.read_result(s, mem_type, c, longint'(issue) + offset, test_cycle, x.addr,
+                            cmb_scoreboard::observed_fail_bits(op, x, type_shape(mem_type).width));
         end
         last_op = issue;
         last_slot = issue;
@@ -278,8 +263,8 @@
         cmb_tb_pkg::pin_op_t op;
         word_t diff;
         if (s.pause) continue;
-        if (next >= cmb_tb_pkg::pin_log[FIRST+c].size()) return;
-        op = cmb_tb_pkg::pin_log[FIRST+c][next];
+        if (next >= cmb_tb_pkg::pin_log[inst_position(GROUP, c)].size()) return;
+        op = cmb_tb_pkg::pin_log[inst_position(GROUP, c)][next];
         next++;
         if (s.write || !s.compare) continue;
         x = pin_expect(table_, plan.cfg, plan.passes[p].mem_type, s);
@@ -295,8 +280,9 @@
     data_table table_ = new();
     bit logging = has_diagnosis(plan.program_elements);
     bit resume = resume_run(plan.cfg, plan.program_elements);
-    bit [15:0] enables = resume ? 16'(plan.cfg.resume_collar < COLLARS ? 1 << plan.cfg.resume_collar : 0)
-                                : plan.cfg.collar_en & ALL_COLLARS;
+    collar_mask_t enables = resume ? collar_mask_t'(plan.cfg.resume_collar < COLLARS ?
+                                                   1 << plan.cfg.resume_collar : 0)
+                                   : plan.cfg.collar_en & ALL_COLLARS;
     bit [31:0] data;
     bit [63:0] wide;
     bit [31:0] status_mask = 32'hFFFF_FFFF;
@@ -323,8 +309,11 @@
              done_cycle - start_cycle);
 
     // Sequencer window. The collar and type fields name only a sequential pass.
-    if (plan.passes.size() == 0) status_mask[22:16] = '0;
-    else if (!plan.sequential) status_mask[19:16] = '0;
+    if (plan.passes.size() == 0) status_mask[23:16] = '0;
+    else if (!plan.sequential) begin
+      status_mask[19:16] = '0;
+      status_mask[23] = 1'b0;
+    end
     read_reg(SEQ_STATUS, data);
     check("SEQ_STATUS", data & status_mask, model.seq_status() & status_mask);
     check_reg("DONE_MAP", DONE_MAP, model.done_map);
@@ -675,6 +664,111 @@
     end
   endtask
 
+  // TCAM collars of the bench
+  function automatic collar_mask_t tcam_collars();
+    collar_mask_t tcams = '0;
+    for (int c = 0; c < COLLARS; c++) if (type_search(collar_type(GROUP, c))) tcams[c] = 1'b1;
+    return tcams;
+  endfunction
+
+  function automatic element_t search_of(bit [3:0] ops[$], bit down = 0, bit later = 0,
+                                         bit diagnosis = 0);
+    element_t e = element(ops, down);
+    e.search = 1'b1;
+    e.later_match = later;
+    e.diagnosis = diagnosis;
+    return e;
+  endfunction
+
+  function automatic bit tcams_passed(collar_mask_t tcams);
+    for (int c = 0; c < COLLARS; c++) if (tcams[c] && !model.collars[c].passed) return 0;
+    return 1;
+  endfunction
+
+  // The TCAM sequence with every collar enabled, in parallel and sequential
+  // runs: the TCAMs pass and every other collar reads invalid with no pin
+  // activity
+  task automatic test_tcam_program();
+    run_config cfg;
+    run_plan plan;
+    collar_mask_t tcams = tcam_collars();
+    check_true("the bench has TCAM collars", tcams != 0);
+    for (int sequential = 0; sequential < 2; sequential++) begin
+      cfg = group_config(3);
+      cfg.sequential = sequential;
+      run_and_check(cfg, plan);
+      check("PROG_SUMMARY of program 3", model.summary, 32'h000E_0F00);
+      check("valid collars", plan.valid_map, tcams);
+      check("invalid collars", plan.invalid_map, ALL_COLLARS & ~tcams);
+      check("passes", plan.passes.size(), sequential ? $countones(tcams) : 1);
+      foreach (plan.passes[p]) check("slots of a pass", plan.passes[p].slot_count, 7168);
+      check_true("every TCAM passed", tcams_passed(tcams));
+      check_true("run passed", !model.fail);
+      $display("RESULT tcam_program %s: %0d passes, ctrl_done %0d cycles after ctrl_start",
+               sequential ? "sequential" : "parallel", plan.passes.size(), done_cycle - start_cycle);
+    end
+  endtask
+
+  // Search elements in diagnosis mode on the TCAMs. With a fault file the
+  // failing searches make records, and without one the run passes with no
+  // record and no stall.
+  task automatic test_tcam_diagnosis();
+    run_config cfg = group_config(2);
+    run_plan plan;
+    element_t program_elements[$];
+    collar_mask_t tcams = tcam_collars();
+    bit faults = $test$plusargs("faults=");
+    program_elements.push_back(search_of('{OP_W0}));
+    program_elements.push_back(search_of('{OP_S0, OP_W1}, 0, 1, 1));
+    program_elements.push_back(search_of('{OP_N1}, 0, 0, 1));
+    program_elements.push_back(search_of('{OP_W0, OP_S0}, 1, 1, 1));
+    set_program(cfg, program_elements);
+    cfg.collar_en = tcams;
+    run_and_check(cfg, plan);
+    check("valid collars", plan.valid_map, tcams);
+    check("PROG_SUMMARY", model.summary, 32'h000E_0308);
+    if (faults) begin
+      check_true("records predicted", model.capture.kept.size() != 0);
+      check_true("run failed", model.fail);
+    end else begin
+      check("records", model.capture.all.size(), 0);
+      check("predicted stalls", model.capture.stalls, 0);
+      check_reg("DLOG_STALLS", DLOG_STALLS, 0);
+      check_true("every TCAM passed", tcams_passed(tcams));
+    end
+    for (int c = 0; c < COLLARS; c++)
+      if (tcams[c])
+        $display("collar %0d: %s, DIAGNOSIS 'h%016h", c, model.collars[c].fail ? "failed" : "passed",
+                 model.collars[c].diag_word());
+    $display("RESULT tcam_diagnosis: %0d records read, %0d predicted, %0d stall cycles",
+             logged.size(), model.capture.kept.size(), model.capture.stalls);
+  endtask
+
+  // Walking-key searches over don't-care entries of care 0, which match
+  // every key, so every search of the first TCAM fails. The buffer fills,
+  // and the stall policy holds issue between entries until the drain pops.
+  task automatic test_tcam_full_log();
+    run_config cfg = group_config(2);
+    run_plan plan;
+    element_t program_elements[$];
+    collar_mask_t tcams = tcam_collars();
+    int first = -1;
+    for (int c = COLLARS - 1; c >= 0; c--) if (tcams[c]) first = c;
+    program_elements.push_back(search_of('{OP_D0}));
+    program_elements.push_back(search_of('{OP_N0}, 0, 0, 1));
+    set_program(cfg, program_elements);
+    cfg.collar_en = collar_mask_t'(1) << first;
+    cfg.user_mask = '0;
+    start_configured(cfg, plan);
+    wait_run(1, 400_000);
+    check_run(plan);
+    check("records", model.capture.kept.size(), 256);
+    check_true("issue stalled", model.capture.stalls != 0);
+    check_true("run failed", model.fail);
+    $display("RESULT tcam_full_log: %0d records read, %0d predicted, %0d stall cycles", logged.size(),
+             model.capture.kept.size(), model.capture.stalls);
+  endtask
+
   // Test selection
   longint unsigned max_cycles = DEFAULT_MAX_CYCLES;
 
@@ -709,6 +803,9 @@
       "ring": test_ring();
       "resume_missing": test_resume_missing();
       "transparent": test_transparent();
+      "tcam_program": test_tcam_program();
+      "tcam_diagnosis": test_tcam_diagnosis();
+      "tcam_full_log": test_tcam_full_log();
       default: fail_case("test name", "a listed test", test_name);
     endcase
     if (cmb_tb_pkg::protocol_errors != 0)
