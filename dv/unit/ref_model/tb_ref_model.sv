@@ -310,6 +310,48 @@ module tb_ref_model;
     end
   endtask
 
+  // The model's scrambling and bit lines against the testbench's, at every
+  // bus position, the TCAMs included
+  task automatic test_scrambling();
+    for (int group = 0; group < GROUPS; group++)
+      for (int c = 0; c < group_collars(group); c++) begin
+        int position = inst_position(group, c);
+        int t = collar_type(group, c);
+        shape_t s = type_shape(t);
+        check($sformatf("width at position %0d", position), s.width,
+              cmb_tb_pkg::inst_width(position));
+        check($sformatf("words at position %0d", position), words(t),
+              cmb_tb_pkg::inst_words(position));
+        for (int l = 0; l < words(t); l += (position % 5) + 1) begin
+          int bank, row, col, hb, hr, hc;
+          log_to_phys(t, l, bank, row, col);
+          cmb_tb_pkg::log_to_phys(position, l, hb, hr, hc);
+          if (bank != hb || row != hr || col != hc) begin
+            fail_case($sformatf("scrambling position %0d address 'h%0h", position, l),
+                      $sformatf("b%0d r%0d c%0d", bank, row, col),
+                      $sformatf("b%0d r%0d c%0d", hb, hr, hc));
+            break;
+          end
+          if (phys_to_log(t, bank, row, col) != l) begin
+            fail_case($sformatf("inverse scrambling position %0d", position), $sformatf("'h%0h", l),
+                      $sformatf("'h%0h", phys_to_log(t, bank, row, col)));
+            break;
+          end
+        end
+        for (int i = 0; i < s.width; i++)
+          for (int c = 0; c < (1 << s.col_bits); c++) begin
+            int line = pcol(t, i, c);
+            if (line != cmb_tb_pkg::pcol(position, i, c)
+                || inverted(t, 3, line) != cmb_tb_pkg::inverted(position, 3, line)) begin
+              fail_case($sformatf("bit line position %0d bit %0d col %0d", position, i, c),
+                        $sformatf("%0d", line), $sformatf("%0d", cmb_tb_pkg::pcol(position, i, c)));
+              i = s.width;
+              break;
+            end
+          end
+      end
+  endtask
+
   // Played runs: an ideal design drives the TCAM arrays of the testbench
   function automatic void play_and_check(run_config cfg, group_model model, output run_plan plan);
     data_table table_ = new();
@@ -383,6 +425,7 @@ module tb_ref_model;
     $display("test %s, seed %0d", test_name, seed);
     case (test_name)
       "figures": test_figures();
+      "scrambling": test_scrambling();
       "play_fault_free": test_play_fault_free();
       "play_faults": test_play_faults();
       default: fail_case("test name", "a listed test", test_name);
