@@ -387,6 +387,101 @@ module tb_ref_model;
     end
   endtask
 
+  // Compared reads and searches of a played logging run into the capture
+  // model at their issue cycles. An ideal design never stalls, so the run
+  // must fail fewer reads than the buffer holds.
+  function automatic void feed_capture(run_plan plan, group_model model, data_table table_);
+    int next[COLLARS_MAX];
+    capture_model cap = model.capture;
+    foreach (next[c]) next[c] = 0;
+    cap.start_run(plan);
+    foreach (plan.passes[p]) begin
+      longint unsigned issue = plan.passes[p].begin_cycle + 3;
+      longint unsigned test_cycle = 0;
+      int mem_type = plan.passes[p].mem_type;
+      cap.start_pass();
+      foreach (plan.passes[p].slots[k]) begin
+        slot_t s = plan.passes[p].slots[k];
+        pin_expect_t x;
+        if (s.pause) begin
+          issue += s.count;
+          test_cycle += s.count;
+          continue;
+        end
+        x = pin_expect(table_, plan.cfg, mem_type, s);
+        for (int c = 0; c < COLLARS_MAX; c++) begin
+          cmb_tb_pkg::pin_op_t op;
+          if (!plan.passes[p].active[c]) continue;
+          op = cmb_tb_pkg::pin_log[inst_position(plan.cfg.group, c)][next[c]];
+          next[c]++;
+          if (s.compare)
+            cap.read_result(s, mem_type, c, issue, test_cycle, x.addr,
+                            cmb_scoreboard::observed_fail_bits(op, x, type_shape(mem_type).width));
+        end
+        issue++;
+        test_cycle++;
+      end
+    end
+  endfunction
+
+  // Search elements in diagnosis mode with a valid cell stuck at 0 in entry
+  // 5 of the first TCAM and a match line stuck at mismatch in entry 9 of the
+  // second. Each hit search of the faulty entry finds the next entry, so its
+  // failing bits are the index bits 5 ^ 6 or 9 ^ 10 (bits 3:2).
+  task automatic test_play_diagnosis();
+    cmb_ref_repair_pkg::repair_model repair = new();
+    group_model model = new(2, repair);
+    data_table table_ = new();
+    run_config cfg = new(2, 2);
+    run_plan plan;
+    capture_model cap;
+    int collar[4] = '{16, 16, 17, 17};
+    int element[4] = '{1, 3, 1, 3};
+    int entry[4] = '{5, 5, 9, 9};
+    cfg.set_program('{tcam_element('{OP_W0}), tcam_element('{OP_S0, OP_W1}, 0, 1, 1),
+                      tcam_element('{OP_N1}, 0, 0, 1), tcam_element('{OP_W0, OP_S0}, 1, 1, 1)});
+    cfg.collar_en = TCAMS;
+    cmb_tb_pkg::clear_faults();
+    cmb_tb_pkg::add_fault_text("64 saf 0 5 64 0");
+    cmb_tb_pkg::add_fault_text("65 match_line 9 mismatch");
+    play_and_check(cfg, model, plan);
+    table_.build(cfg);
+    feed_capture(plan, model, table_);
+    cap = model.capture;
+    check("summary", model.summary, 32'h000E_0308);
+    check("FAIL_MAP", model.fail_map, TCAMS);
+    check("records", cap.kept.size(), 4);
+    for (int k = 0; k < 4 && k < cap.kept.size(); k++) begin
+      datalog_record_t r = cap.kept[k];
+      bit [RECORD_W-1:0] record = record_word(r, 2);
+      int operation = element[k] == 1 ? 0 : 1;
+      int slot = element[k] == 1 ? 256 + 2 * entry[k] : 1024 + 2 * (255 - entry[k]) + 1;
+      check($sformatf("record %0d collar", k), r.collar, collar[k]);
+      check($sformatf("record %0d element", k), r.element, element[k]);
+      check($sformatf("record %0d operation", k), r.operation, operation);
+      check($sformatf("record %0d entry", k), r.addr, entry[k]);
+      check($sformatf("record %0d test cycle", k), r.test_cycle, slot);
+      check($sformatf("record %0d failing bits", k), r.fail_bits, 'h00C);
+      check($sformatf("record %0d word 1", k), record[63:32],
+            {16'(entry[k]), 4'd0, 3'(operation), 5'(element[k]), 4'(collar[k] - 16)});
+      check($sformatf("record %0d word 2", k), record[95:64], 32'h0000_0008);
+      check($sformatf("record %0d word 3", k), record[127:96], 32'h0000_000C);
+    end
+    for (int k = 0; k < 2; k++) begin
+      check($sformatf("SYN_KEY[%0d]", k), cap.syn_key_word(k),
+            {1'b1, 10'b0, 5'(16 + k), 16'(k == 0 ? 5 : 9)});
+      check($sformatf("SYN_LOW[%0d]", k), cap.syn_word(k), 64'h5);
+    end
+    for (int c = 16; c < 18; c++) begin
+      int at = c == 16 ? 5 : 9;
+      check($sformatf("DIAGNOSIS of collar %0d", c), model.collars[c].diag_word(),
+            {19'b0, 8'd2, 8'd2, 16'(at), 4'd0, 3'd0, 5'd1, 1'b1});
+      check($sformatf("EXEC_STATUS of collar %0d", c), model.collars[c].exec_word(),
+            {10'b0, 32'h0000_000A, 1'b0, 1'b1, 3'd0, 5'd1, 4'd0, 3'd1, 5'd3});
+    end
+    cmb_tb_pkg::clear_faults();
+  endtask
+
   // Each fault on the first TCAM alone: program 3 finds it there and the
   // second TCAM passes
   task automatic test_play_faults();
@@ -428,6 +523,7 @@ module tb_ref_model;
       "scrambling": test_scrambling();
       "play_fault_free": test_play_fault_free();
       "play_faults": test_play_faults();
+      "play_diagnosis": test_play_diagnosis();
       default: fail_case("test name", "a listed test", test_name);
     endcase
     if (failures == 0) $display("TEST PASSED");
