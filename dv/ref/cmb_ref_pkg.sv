@@ -68,6 +68,11 @@ package cmb_ref_pkg;
     endcase
   endfunction
 
+  // COLLAR_EN at reset: every collar of the group
+  function automatic collar_mask_t collar_en_reset(int group);
+    return collar_mask_t'((1 << group_collars(group)) - 1);
+  endfunction
+
   // Bus position on the packed memory buses and the pin log: the SRAMs
   // first, then the two TCAMs at 64 and 65
   function automatic int inst_position(int group, int collar);

@@ -76,6 +76,8 @@ module tb_ref_model;
     check("types", TYPES, 8);
     check("collars of group 2", group_collars(2), 18);
     check("collars of group 3", group_collars(3), 16);
+    check("COLLAR_EN reset of group 2", collar_en_reset(2), 18'h3_FFFF);
+    check("COLLAR_EN reset of group 1", collar_en_reset(1), 18'h0_FFFF);
     check("type of collar 16", collar_type(2, 16), TYPE_H);
     check("type of collar 15", collar_type(2, 15), 4);
     check("position of collar 16", inst_position(2, 16), 64);
