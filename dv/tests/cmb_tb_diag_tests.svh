@@ -28,7 +28,7 @@
 
   task automatic configure_capture(run_config cfg);
     int g = cfg.group;
-    write_reg(seq_reg(g, RESUME_CFG), {23'b0, cfg.suppress, 4'b0, 4'(cfg.resume_collar)});
+    write_reg(seq_reg(g, RESUME_CFG), {23'b0, cfg.suppress, 3'b0, 5'(cfg.resume_collar)});
     write_reg(seq_reg(g, RESUME_CYCLE_LO), cfg.resume_cycle[31:0]);
     write_reg(seq_reg(g, RESUME_CYCLE_HI), {30'b0, cfg.resume_cycle[33:32]});
     write_reg(seq_reg(g, SYN_RANGE), cfg.syn_range);
@@ -53,9 +53,8 @@
   // and feeds each compared read to the capture model at its issue cycle.
   function automatic void check_capture_stream(run_plan plan, data_table table_);
     int g = plan.cfg.group;
-    int base = COLLARS * g;
     capture_model cap = models[g].capture;
-    int next[COLLARS];
+    int next[cmb_tb_pkg::CMB_COLLARS_MAX];
     int loggable_ops[$];
     longint unsigned issue = plan.passes.size() != 0 ? plan.passes[0].begin_cycle + 3 : 0;
     longint signed offset = 0;
@@ -95,17 +94,18 @@
         end
         x = pin_expect(table_, plan.cfg, mem_type, s);
         n = s.operation == 0 ? loggable_ops[s.element] : 0;
-        for (int c = 0; c < COLLARS; c++) begin
+        for (int c = 0; c < collar_count(g); c++) begin
+          int inst = instance_of(g, c);
           cmb_tb_pkg::pin_op_t op;
           word_t bits = '0;
           if (!pass.active[c]) continue;
-          if (next[c] >= cmb_tb_pkg::pin_log[base+c].size()) begin
+          if (next[c] >= cmb_tb_pkg::pin_log[inst].size()) begin
             fail_case(where, $sformatf("instance %0d e%0d o%0d n%0d addr 'h%0h at cycle %0d",
-                                       base + c, s.element, s.operation, s.repeat_index, x.addr,
+                                       inst, s.element, s.operation, s.repeat_index, x.addr,
                                        longint'(issue) + offset + 1), "no operation");
             return;
           end
-          op = cmb_tb_pkg::pin_log[base+c][next[c]];
+          op = cmb_tb_pkg::pin_log[inst][next[c]];
           next[c]++;
           if (!aligned) begin
             offset = longint'(op.cycle) - 1 - longint'(issue);
@@ -131,7 +131,7 @@
           end
           if (op.cycle != longint'(issue) + offset + 1 || op.write != x.write || op.addr != x.addr) begin
             fail_case(where, $sformatf("instance %0d %s e%0d o%0d n%0d addr 'h%0h at cycle %0d",
-                                       base + c, x.write ? "write" : "read", s.element, s.operation,
+                                       inst, x.write ? "write" : "read", s.element, s.operation,
                                        s.repeat_index, x.addr, longint'(issue) + offset + 1),
                       $sformatf("%s addr 'h%0h at cycle %0d", op.write ? "write" : "read", op.addr,
                                 op.cycle));
@@ -565,7 +565,8 @@
     use_apb = 1;
   endtask
 
-  // Fault-free logging run with 8-read elements on the deepest type of each group
+  // Fault-free logging run with 8-read elements on the deepest type of each
+  // group, which in group 2 is type H of collar 16
   task automatic test_no_stall();
     run_config cfgs[$];
     run_plan plans[$];
@@ -574,7 +575,7 @@
     program_elements.push_back(element('{OP_R0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0}));
     program_elements[1].diagnosis = 1;
     for (int g = 0; g < GROUPS; g++) begin
-      run_config cfg = single_collar(g, 0, 2);
+      run_config cfg = single_collar(g, g == 2 ? 16 : 0, 2);
       set_program(cfg, program_elements);
       cfgs.push_back(cfg);
     end

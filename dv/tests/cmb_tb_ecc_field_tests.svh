@@ -458,7 +458,7 @@
   // register at 0.
   task automatic check_latent_run(string when, run_config cfg, bit [63:0] expected[int]);
     int g = cfg.group;
-    for (int c = 0; c < COLLARS; c++) begin
+    for (int c = 0; c < collar_count(g); c++) begin
       int inst = instance_of(g, c);
       if (!cfg.collar_en[c]) begin
         check_ecc_register(when, g, c, 0);

@@ -9,7 +9,7 @@
   // Summary after a run, from the model that check_group compared
   function automatic void show_ecc_registers(run_plan plan);
     int g = plan.cfg.group;
-    for (int c = 0; c < COLLARS; c++)
+    for (int c = 0; c < collar_count(g); c++)
       if (plan.cfg.collar_en[c])
         $display("group %0d collar %0d: STATUS 'h%04h ECC 'h%016h", g, c, models[g].collar_status(c),
                  models[g].collars[c].ecc_word());
@@ -20,8 +20,8 @@
   // carry the contents as found and their complements.
   function automatic void check_pin_codewords(run_plan plan);
     if (plan.transparent) return;
-    for (int c = 0; c < COLLARS; c++) begin
-      int inst = COLLARS * plan.cfg.group + c;
+    for (int c = 0; c < collar_count(plan.cfg.group); c++) begin
+      int inst = instance_of(plan.cfg.group, c);
       int checked = 0;
       if (!plan.valid_map[c] || cmb_tb_ecc_pkg::ecc_slices(inst) == 0) continue;
       foreach (cmb_tb_pkg::pin_log[inst][k]) begin
@@ -84,7 +84,7 @@
   // reads, so the first event holds all of them.
   function automatic void check_stuck_outcome(string what, int group, int collar,
                                               int corrected_reads, int failing_reads);
-    int inst = COLLARS * group + collar;
+    int inst = instance_of(group, collar);
     collar_model model = models[group].collars[collar];
     word_t error = '0;
     int unsigned addr = 0;
@@ -135,8 +135,8 @@
   // Codewords in the ECC memories of a group, random words elsewhere, kept
   // for the contents check of a transparent run
   task automatic fill_codewords(int group);
-    for (int c = 0; c < COLLARS; c++) begin
-      int inst = COLLARS * group + c;
+    for (int c = 0; c < collar_count(group); c++) begin
+      int inst = instance_of(group, c);
       if (cmb_tb_ecc_pkg::ecc_slices(inst) != 0) cmb_tb_ecc_pkg::mem_fill_codewords(inst);
       else cmb_tb_pkg::mem_fill_random(inst);
       cmb_tb_pkg::mem_dump(inst, found_contents[inst]);
@@ -316,7 +316,7 @@
       foreach (plans[k]) begin
         int g = plans[k].cfg.group;
         check_seq_corrected(g, 0);
-        for (int c = 0; c < COLLARS; c++)
+        for (int c = 0; c < collar_count(g); c++)
           if (plans[k].cfg.collar_en[c])
             check($sformatf("background %0d, group %0d collar %0d ECC", background, g, c),
                   models[g].collars[c].ecc_word(), 0);
@@ -426,7 +426,7 @@
     run_ecc(cfgs, 0, plans);
     check("INVALID_MAP", models[0].invalid_map, 16'h0111);
     check("passes", plans[0].passes.size(), 0);
-    for (int c = 0; c < COLLARS; c++) begin
+    for (int c = 0; c < collar_count(0); c++) begin
       bit [63:0] wide;
       if (!cfg.collar_en[c]) continue;
       ring_read(0, c, REG_STATUS, wide);

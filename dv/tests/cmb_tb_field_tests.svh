@@ -147,8 +147,8 @@
 
   // Every collar passed, except those named
   function automatic void field_check_passed(string when, bit [63:0] failing);
-    for (int i = 0; i < GROUPS * COLLARS; i++) begin
-      collar_model collar = models[i / COLLARS].collars[i % COLLARS];
+    for (int i = 0; i < SRAM_INSTANCES; i++) begin
+      collar_model collar = models[cmb_tb_pkg::cmb_inst_group(i)].collars[cmb_tb_pkg::cmb_inst_collar(i)];
       if (failing[i])
         check_true($sformatf("%s: instance %0d fails", when, i), collar.fail);
       else
@@ -241,7 +241,8 @@
     for (int g = 0; g < GROUPS; g++) begin
       check_reg($sformatf("%s: SEQ_STATUS group %0d", when, g), seq_reg(g, SEQ_STATUS), 32'h0);
       check_reg($sformatf("%s: RUN_CFG group %0d", when, g), seq_reg(g, RUN_CFG), 32'h0);
-      check_reg($sformatf("%s: COLLAR_EN group %0d", when, g), seq_reg(g, COLLAR_EN), 32'hFFFF);
+      check_reg($sformatf("%s: COLLAR_EN group %0d", when, g), seq_reg(g, COLLAR_EN),
+                g == 2 ? 32'h3_FFFF : 32'hFFFF);
       check_reg($sformatf("%s: DONE_MAP group %0d", when, g), seq_reg(g, DONE_MAP), 32'h0);
       check_reg($sformatf("%s: FAIL_MAP group %0d", when, g), seq_reg(g, FAIL_MAP), 32'h0);
       check_reg($sformatf("%s: CYCLE_LO group %0d", when, g), seq_reg(g, CYCLE_LO), 32'h0);

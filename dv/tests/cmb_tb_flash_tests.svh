@@ -1197,7 +1197,7 @@
       check_reg($sformatf("reset value 0x%04h", a), a, 0);
     for (bit [15:0] a = 16'h5100; a < 16'h5180; a += 4)
       check_reg($sformatf("reset value 0x%04h", a), a, 0);
-    check_reg("WEIGHT16 reset", WEIGHT_FLASH, 32'h0000_0101);
+    check_reg("WEIGHT16 reset", WEIGHT_FLASH, 32'h0101_0101);
 
     // Field widths
     foreach (resets[k]) begin

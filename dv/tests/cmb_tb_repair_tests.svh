@@ -121,7 +121,7 @@
   function automatic void analyse_collar(run_plan plan, data_table table_, int c);
     int g = plan.cfg.group;
     int r = repair_index(g, c);
-    int inst = COLLARS * g + c;
+    int inst = instance_of(g, c);
     int next = 0;
     repair.start_pass(r);
     foreach (plan.passes[p]) begin

@@ -12,7 +12,7 @@ module cmb_tb_tests;
   localparam bit [15:0] SCHED_STATUS = 16'h0008;
   localparam bit [15:0] IRQ_STATUS = 16'h0010;
   localparam bit [15:0] IRQ_ENABLE = 16'h0014;
-  localparam bit [31:0] ID_VALUE = 32'hC3B1_0102;
+  localparam bit [31:0] ID_VALUE = 32'hC3B1_0103;
   localparam bit [31:0] IDCODE_VALUE = 32'h1C3B_1001;
 
   // Sequencer window
@@ -85,6 +85,18 @@ module cmb_tb_tests;
     else $display("TEST FAILED %s (%0d cases)", first_failure, failures);
     $finish;
   endtask
+
+  // Collars of a group and bus positions, from the memory map. Group 2 has
+  // 18 collars, and its TCAMs follow the 64 SRAMs on the buses.
+  function automatic int collar_count(int group);
+    return cmb_tb_pkg::cmb_group_collars(group);
+  endfunction
+
+  localparam int SRAM_INSTANCES = 64;
+
+  function automatic int instance_of(int group, int collar);
+    return cmb_tb_pkg::cmb_inst_position(group, collar);
+  endfunction
 
   // Register access through the TAP or APB
   function automatic bit [15:0] seq_reg(int group, bit [11:0] offset);
@@ -161,7 +173,8 @@ module cmb_tb_tests;
       write_reg(seq_reg(group, RING_DATA_LO), wdata[31:0]);
       write_reg(seq_reg(group, RING_DATA_HI), wdata[63:32]);
     end
-    write_reg(seq_reg(group, RING_CTRL), {22'b0, 1'b1, write, 1'b0, 3'(register), 4'(collar)});
+    write_reg(seq_reg(group, RING_CTRL),
+              {22'b0, 1'b1, write, 1'(collar >> 4), 3'(register), 4'(collar)});
     do begin
       read_reg(seq_reg(group, RING_CTRL), ctrl);
       polls++;
@@ -195,7 +208,7 @@ module cmb_tb_tests;
     int g = cfg.group;
     write_reg(seq_reg(g, RUN_CFG), cfg.run_cfg_word());
     if (cfg.resume || cfg.syn_range != 32'hFFFF_0000) configure_capture(cfg);
-    write_reg(seq_reg(g, COLLAR_EN), {16'b0, cfg.collar_en});
+    write_reg(seq_reg(g, COLLAR_EN), 32'(cfg.collar_en));
     for (int p = 0; p < 3; p++) write_reg(seq_reg(g, PAUSE0 + 4 * p), cfg.pause[p]);
     for (int k = 0; k < group_words(g); k++) begin
       write_reg(seq_reg(g, USER_BG_A + 4 * k), cfg.user_bg_a[32*k+:32]);
@@ -213,7 +226,7 @@ module cmb_tb_tests;
 
   // Seeds every enabled collar's signature with its own value
   task automatic seed_signatures(run_config cfg);
-    for (int c = 0; c < COLLARS; c++) begin
+    for (int c = 0; c < collar_count(cfg.group); c++) begin
       bit [31:0] value;
       if (!cfg.collar_en[c]) continue;
       value = $urandom;
@@ -256,13 +269,14 @@ module cmb_tb_tests;
   function automatic bit [DLOG_WORDS*32-1:0] record_bits(datalog_record_t r);
     bit [DLOG_WORDS*32-1:0] bits = '0;
     bits[31:0] = r.test_cycle[31:0];
-    bits[35:32] = r.collar;
+    bits[35:32] = r.collar[3:0];
     bits[40:36] = r.element;
     bits[43:41] = r.operation;
     bits[47:44] = r.repeat_index;
     bits[63:48] = r.addr;
     bits[65:64] = r.test_cycle[33:32];
     bits[66] = r.bitmap;
+    bits[67] = r.collar[4];
     bits[96+:WORD_W] = r.fail_bits;
     return bits;
   endfunction
@@ -321,8 +335,11 @@ module cmb_tb_tests;
           model.repair.load_pending(cmb_ref_repair_pkg::repair_index(g, c));
 
     // The collar and type fields are named only for sequential runs with a pass
-    if (plan.passes.size() == 0) status_mask[22:16] = '0;
-    else if (!plan.sequential) status_mask[19:16] = '0;
+    if (plan.passes.size() == 0) status_mask[23:16] = '0;
+    else if (!plan.sequential) begin
+      status_mask[19:16] = '0;
+      status_mask[23] = 1'b0;
+    end
     read_reg(seq_reg(g, SEQ_STATUS), data);
     check($sformatf("SEQ_STATUS group %0d", g), data & status_mask,
           model.seq_status() & status_mask);
@@ -335,7 +352,7 @@ module cmb_tb_tests;
       check_reg($sformatf("CYCLE_HI group %0d", g), seq_reg(g, CYCLE_HI), model.cycle_count[33:32]);
     end
 
-    for (int c = 0; c < COLLARS; c++) begin
+    for (int c = 0; c < collar_count(g); c++) begin
       collar_model collar = model.collars[c];
       if (!plan.cfg.collar_en[c]) continue;
       ring_read(g, c, REG_STATUS, wide);
@@ -481,16 +498,16 @@ module cmb_tb_tests;
 
   function automatic run_config single_collar(int group, int collar, int program_select);
     run_config cfg = new(group, program_select);
-    cfg.collar_en = 16'(1) << collar;
+    cfg.collar_en = '0;
+    cfg.collar_en[collar] = 1'b1;
     return cfg;
   endfunction
 
   // Pin log helpers
-  function automatic int first_op_of_element(int instance_index, int element_index,
-                                             run_plan plan);
+  function automatic int first_op_of_element(int collar, int element_index, run_plan plan);
     int count = 0;
     foreach (plan.passes[p]) begin
-      if (!plan.passes[p].active[instance_index % COLLARS]) continue;
+      if (!plan.passes[p].active[collar]) continue;
       foreach (plan.passes[p].slots[s]) begin
         if (plan.passes[p].slots[s].pause) continue;
         if (plan.passes[p].slots[s].element == element_index) return count;
@@ -524,8 +541,8 @@ module cmb_tb_tests;
     check("type A 0x0025 col", col, 1);
     check("type A bit 3 bit line", pcol(0, 3, col), 30);
     check("type A bit 3 inverted", inverted(0, row, 30), 1);
-    for (int inst = 0; inst < GROUPS * COLLARS; inst++) begin
-      int t = collar_type(inst / COLLARS, inst % COLLARS);
+    for (int inst = 0; inst < cmb_tb_pkg::CMB_INSTANCES; inst++) begin
+      int t = collar_type(cmb_tb_pkg::cmb_inst_group(inst), cmb_tb_pkg::cmb_inst_collar(inst));
       shape_t s = type_shape(t);
       for (int l = 0; l < words(t); l += (inst % 5) + 1) begin
         int hb, hr, hc;
@@ -609,7 +626,7 @@ module cmb_tb_tests;
     every_type(program_select, cfgs);
     run_groups(cfgs, 1, 0, plans);
     foreach (plans[k])
-      for (int c = 0; c < COLLARS; c++)
+      for (int c = 0; c < collar_count(plans[k].cfg.group); c++)
         if (plans[k].cfg.collar_en[c])
           check_true($sformatf("group %0d collar %0d passed", plans[k].cfg.group, c),
                      models[plans[k].cfg.group].collars[c].passed);
@@ -659,8 +676,8 @@ module cmb_tb_tests;
     run_groups(cfgs, 1, 1, plans);
 
     foreach (cases[k]) begin
-      int g = cases[k].instance_index / COLLARS;
-      int c = cases[k].instance_index % COLLARS;
+      int g = cmb_tb_pkg::cmb_inst_group(cases[k].instance_index);
+      int c = cmb_tb_pkg::cmb_inst_collar(cases[k].instance_index);
       bit expected = program_select == 0 ? cases[k].march : cases[k].diagnosis;
       foreach (cfgs[j]) begin
         if (cfgs[j].group != g || !cfgs[j].collar_en[c]) continue;
@@ -1134,6 +1151,7 @@ module cmb_tb_tests;
   `include "cmb_tb_transparent_field_tests.svh"
   `include "cmb_tb_ecc_tests.svh"
   `include "cmb_tb_ecc_field_tests.svh"
+  `include "cmb_tb_tcam_tests.svh"
 
   `CMB_LISTED_TEST("sched_admit_all", test_sched_admit_all())
   `CMB_LISTED_TEST("sched_waves", test_sched_waves())

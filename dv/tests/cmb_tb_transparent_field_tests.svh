@@ -19,13 +19,11 @@
     return cfg;
   endfunction
 
-  function automatic int instance_of(int group, int collar);
-    return COLLARS * group + collar;
-  endfunction
-
   function automatic string instance_text(int inst);
-    return $sformatf("instance %0d (group %0d collar %0d, type %s)", inst, inst / COLLARS,
-                     inst % COLLARS, type_shape(collar_type(inst / COLLARS, inst % COLLARS)).name);
+    int g = cmb_tb_pkg::cmb_inst_group(inst);
+    int c = cmb_tb_pkg::cmb_inst_collar(inst);
+    return $sformatf("instance %0d (group %0d collar %0d, type %s)", inst, g, c,
+                     type_shape(collar_type(g, c)).name);
   endfunction
 
   // Back-door copy of the contents, and the compare after a run
@@ -147,7 +145,7 @@
   // PREDICTION of every enabled collar against the model, and for March C-
   // both signatures against the reads at the pins
   task automatic check_predictions(run_config cfg);
-    for (int c = 0; c < COLLARS; c++) begin
+    for (int c = 0; c < collar_count(cfg.group); c++) begin
       int inst = instance_of(cfg.group, c);
       bit [63:0] wide;
       bit [31:0] prediction, signature;
@@ -319,19 +317,21 @@
     run_plan plans[$];
     bit [63:0] faulty = '0;
 
-    for (int inst = 0; inst < GROUPS * COLLARS; inst++) faulty[inst] = has_fault(inst);
+    for (int inst = 0; inst < SRAM_INSTANCES; inst++) faulty[inst] = has_fault(inst);
     if (faulty == 0) begin
       fail_case("fault file", "faults on some instances", "none loaded");
       return;
     end
 
     for (int g = 0; g < GROUPS; g++) begin
-      bit [15:0] collars = faulty[COLLARS*g+:COLLARS];
+      bit [15:0] collars = '0;
+      for (int c = 0; c < 16; c++) collars[c] = faulty[instance_of(g, c)];
       if (collars != 0) cfgs.push_back(transparent_march(g, collars));
     end
     // Spare cells show only under a repair, loaded as soft repair
-    for (int inst = 0; inst < GROUPS * COLLARS; inst++) begin
-      int r = cmb_ref_repair_pkg::repair_index(inst / COLLARS, inst % COLLARS);
+    for (int inst = 0; inst < SRAM_INSTANCES; inst++) begin
+      int r = cmb_ref_repair_pkg::repair_index(cmb_tb_pkg::cmb_inst_group(inst),
+                                               cmb_tb_pkg::cmb_inst_collar(inst));
       if (cmb_tb_pkg::spare_faults[inst].size() == 0 || r < 0) continue;
       resource_write(r, spare_repair(inst));
       cmb_tb_top.wait_cycles(4);
@@ -340,7 +340,7 @@
     end
 
     cmb_tb_pkg::mem_clear_exclusions();
-    for (int inst = 0; inst < GROUPS * COLLARS; inst++) begin
+    for (int inst = 0; inst < SRAM_INSTANCES; inst++) begin
       if (!faulty[inst]) continue;
       cmb_tb_pkg::mem_fill_random(inst);
       prepare_retention(inst);
@@ -352,13 +352,13 @@
     run_groups(cfgs, 1, 0, plans);
     foreach (cfgs[k]) check_predictions(cfgs[k]);
 
-    for (int inst = 0; inst < GROUPS * COLLARS; inst++) begin
+    for (int inst = 0; inst < SRAM_INSTANCES; inst++) begin
       collar_model collar;
       string kind = fault_name(inst);
       string how;
       int changed;
       if (!faulty[inst]) continue;
-      collar = models[inst / COLLARS].collars[inst % COLLARS];
+      collar = models[cmb_tb_pkg::cmb_inst_group(inst)].collars[cmb_tb_pkg::cmb_inst_collar(inst)];
       changed = transparent_unchanged($sformatf("%s under transparent March C-", kind), inst);
       how = !collar.fail ? "not detected" :
             collar.fail_valid && collar.signature_fail ? "detected by compare and signature" :

@@ -5,13 +5,13 @@
   localparam bit [3:0] OP_MASKED = 4'b1000;
 
   // Contents found by the last transparent run, by instance
-  cmb_tb_pkg::word_t found_contents[GROUPS*COLLARS][];
+  cmb_tb_pkg::word_t found_contents[cmb_tb_pkg::CMB_INSTANCES][];
 
   // Random contents in every memory of the groups, kept for the check after the run
   task automatic fill_groups(run_config cfgs[$]);
     foreach (cfgs[k])
-      for (int c = 0; c < COLLARS; c++) begin
-        int inst = COLLARS * cfgs[k].group + c;
+      for (int c = 0; c < collar_count(cfgs[k].group); c++) begin
+        int inst = instance_of(cfgs[k].group, c);
         cmb_tb_pkg::mem_fill_random(inst);
         cmb_tb_pkg::mem_dump(inst, found_contents[inst]);
       end
@@ -20,8 +20,8 @@
   // Every memory of the group against the contents found and against the model's
   task automatic check_transparent_contents(run_plan plan);
     int g = plan.cfg.group;
-    for (int c = 0; c < COLLARS; c++) begin
-      int inst = COLLARS * g + c;
+    for (int c = 0; c < collar_count(g); c++) begin
+      int inst = instance_of(g, c);
       word_t predicted[];
       string difference;
       int count;
@@ -39,7 +39,7 @@
 
   task automatic check_transparent_group(run_plan plan);
     int g = plan.cfg.group;
-    for (int c = 0; c < COLLARS; c++) begin
+    for (int c = 0; c < collar_count(g); c++) begin
       bit [63:0] wide;
       if (!plan.cfg.collar_en[c]) continue;
       ring_read(g, c, REG_PREDICTION, wide);
@@ -58,7 +58,7 @@
 
   function automatic void check_all_passed(run_plan plans[$]);
     foreach (plans[k])
-      for (int c = 0; c < COLLARS; c++)
+      for (int c = 0; c < collar_count(plans[k].cfg.group); c++)
         if (plans[k].cfg.collar_en[c])
           check_true($sformatf("group %0d collar %0d passed", plans[k].cfg.group, c),
                      models[plans[k].cfg.group].collars[c].passed);
@@ -69,7 +69,7 @@
   // checked against itself without a run
   task automatic play_plan(run_plan plan);
     data_table table_ = new();
-    word_t base[COLLARS];
+    word_t base[cmb_tb_pkg::CMB_COLLARS_MAX];
     table_.build(plan.cfg);
     cmb_tb_pkg::clear_pin_log();
     foreach (plan.passes[p]) begin
@@ -82,8 +82,8 @@
           issue += s.count;
           continue;
         end
-        for (int c = 0; c < COLLARS; c++) begin
-          int inst = COLLARS * plan.cfg.group + c;
+        for (int c = 0; c < collar_count(plan.cfg.group); c++) begin
+          int inst = instance_of(plan.cfg.group, c);
           pin_expect_t x = pin_expect(table_, plan.cfg, mem_type, s);
           cmb_tb_pkg::pin_op_t op;
           if (!plan.passes[p].active[c]) continue;
@@ -122,7 +122,7 @@
     cmb_scoreboard::seed = seed;
     if (!cmb_scoreboard::check_run(plan, models[cfg.group], table_))
       fail_case({what, ": stream of the ideal design"}, "predicted stream", cmb_scoreboard::mismatch);
-    for (int c = 0; c < COLLARS; c++) begin
+    for (int c = 0; c < collar_count(cfg.group); c++) begin
       collar_model collar = models[cfg.group].collars[c];
       if (!plan.valid_map[c]) continue;
       check({what, $sformatf(": collar %0d fail", c)}, collar.fail, expect_fail);
@@ -270,11 +270,11 @@
     check({what, ": PROG_SUMMARY[16]"}, data[16], 0);
     read_reg(seq_reg(cfg.group, SEQ_STATUS), data);
     check({what, ": SEQ_STATUS invalid"}, data[4], 1);
-    for (int c = 0; c < COLLARS; c++) begin
+    for (int c = 0; c < collar_count(cfg.group); c++) begin
       bit [63:0] wide;
       if (!cfg.collar_en[c]) continue;
       check({what, $sformatf(": pin operations of collar %0d", c)},
-            cmb_tb_pkg::pin_log[COLLARS*cfg.group+c].size(), 0);
+            cmb_tb_pkg::pin_log[instance_of(cfg.group, c)].size(), 0);
       ring_read(cfg.group, c, REG_STATUS, wide);
       check({what, $sformatf(": STATUS of collar %0d", c)}, wide, 16'h0009);
     end
@@ -359,7 +359,7 @@
     bit [63:0] wide;
     longint signed offset;
     longint unsigned last_issue;
-    int inst = 3 * COLLARS + 12;
+    int inst = instance_of(3, 12);
     int n = words(6);
     int count;
     cfg.collar_en = 16'h3000;
