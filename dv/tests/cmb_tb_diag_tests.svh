@@ -129,16 +129,15 @@
             first_group = 0;
             n = 0;
           end
-          if (op.cycle != longint'(issue) + offset + 1 || op.write != x.write || op.addr != x.addr) begin
-            fail_case(where, $sformatf("instance %0d %s e%0d o%0d n%0d addr 'h%0h at cycle %0d",
-                                       inst, x.write ? "write" : "read", s.element, s.operation,
-                                       s.repeat_index, x.addr, longint'(issue) + offset + 1),
-                      $sformatf("%s addr 'h%0h at cycle %0d", op.write ? "write" : "read", op.addr,
-                                op.cycle));
+          if (op.cycle != longint'(issue) + offset + 1 || !cmb_scoreboard::op_matches(op, x)) begin
+            fail_case(where, $sformatf("instance %0d %s at cycle %0d", inst,
+                                       cmb_scoreboard::expect_text(s, x),
+                                       longint'(issue) + offset + 1),
+                      cmb_scoreboard::pin_text(op));
             return;
           end
           if (s.compare) begin
-            for (int i = 0; i < WORD_W; i++) if (all[i] && op.rdata[i] !== x.expected[i]) bits[i] = 1'b1;
+            bits = cmb_scoreboard::observed_fail_bits(op, x, type_shape(mem_type).width) & all;
             cap.read_result(s, mem_type, c, longint'(issue) + offset, test_cycle, x.addr, bits);
           end
         end

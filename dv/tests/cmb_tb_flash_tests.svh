@@ -783,7 +783,7 @@
     cmb_tb_flash_pkg::clear_pin_events();
     cmb_tb_pkg::clear_pin_log();
     flash_ctrl_setups.delete();
-    cmb_tb_top.u_power.open(what, ones, 16'hFFFF);
+    power_open(what, ones, 16'hFFFF);
     cmb_tb_top.u_apb.write_pair(SCHED_CTRL, 32'h0000_1005, SCHED_CTRL, HOLD_ABORT,
                                 int'(model.abort_at) - 3, error, abort_error);
     check({what, ": start write, error"}, error, 0);

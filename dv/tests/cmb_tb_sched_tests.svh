@@ -199,7 +199,7 @@
     // Start, and abort if asked
     cmb_tb_pkg::clear_pin_log();
     cmb_tb_flash_pkg::clear_pin_events();
-    cmb_tb_top.u_power.open(c.name, c.weight, c.budget);
+    power_open(c.name, c.weight, c.budget);
     sched_ctrl_setups.delete();
     sched_ctrl_readies.delete();
     // Busy held until the run is over, wherever the flash falls in it
@@ -732,7 +732,7 @@
 
     // IRQ_STATUS.done set by a flash run with no bank enabled
     foreach (ones[i]) ones[i] = 8'd1;
-    cmb_tb_top.u_power.open("register meeting", ones, 16'hFFFF);
+    power_open("register meeting", ones, 16'hFFFF);
     write_reg(cmb_ref_flash_pkg::FL_CTRL, 32'h0);
     write_reg(SCHED_CTRL, 32'h0000_1001);
     while (!cmb_tb_top.bist_done && waited < 1000) begin
@@ -823,7 +823,7 @@
     flash_write_config(c.flash_cfg);
     write_reg(IRQ_ENABLE, 32'h1);
     foreach (ones[i]) ones[i] = 8'd1;
-    cmb_tb_top.u_power.open(c.name, ones, 16'hFFFF);
+    power_open(c.name, ones, 16'hFFFF);
     write_reg(SCHED_CTRL, 32'h0000_1F05);
     cmb_tb_top.wait_cycles(2500);
     check("all five running before the reset", {cmb_tb_top.fl_test != 0, cmb_tb_top.mem_test[56],
@@ -992,7 +992,7 @@
     for (int k = 0; k < 2; k++) begin
       string what = k == 0 ? "during a STORE" : "during a LOAD";
       cmb_tb_top.u_fuse.ack_delay = 300;
-      cmb_tb_top.u_power.open({"start refused ", what}, ones, 16'hFFFF);
+      power_open({"start refused ", what}, ones, 16'hFFFF);
       write_reg(REPAIR_CMD, {28'b0, k == 0 ? CMD_STORE : CMD_LOAD});
       access(1, SCHED_CTRL, 32'h0000_1F05, data, error);
       check({"start ", what, ", error"}, error, 1);
@@ -1147,7 +1147,7 @@
     flash_write_config(c.flash_cfg);
     write_reg(IRQ_ENABLE, 32'h1);
     foreach (ones[i]) ones[i] = 8'd1;
-    cmb_tb_top.u_power.open(c.name, ones, 16'hFFFF);
+    power_open(c.name, ones, 16'hFFFF);
     write_reg(SCHED_CTRL, 32'h0000_1F05);
     cmb_tb_top.wait_cycles(2500);
     check("all five running before por_n", {cmb_tb_top.fl_test != 0, cmb_tb_top.mem_test[56],

@@ -1,6 +1,5 @@
 // Ternary CAM tests, included in cmb_tb_tests
 
-  localparam int TCAM_GROUP = 2;
   localparam int TCAM_FIRST = 16;
   localparam int TCAM_ENTRIES = 256;
   localparam int TCAM_TYPE = 7;
@@ -11,17 +10,6 @@
   localparam bit [17:0] TCAM_BOTH = 18'h3_0000;
   localparam bit [11:0] DEMAND2 = 12'h028;
   localparam bit [15:0] WEIGHT16 = 16'h0140;
-  localparam int REG_RESOURCE = 5;
-
-  // Search element operations
-  localparam bit [3:0] OP_EXACT_W0 = 4'b0000;
-  localparam bit [3:0] OP_EXACT_W1 = 4'b0010;
-  localparam bit [3:0] OP_CARE_W0 = 4'b1000;
-  localparam bit [3:0] OP_CARE_W1 = 4'b1010;
-  localparam bit [3:0] OP_HIT0 = 4'b0101;
-  localparam bit [3:0] OP_HIT1 = 4'b0111;
-  localparam bit [3:0] OP_WALK0 = 4'b1101;
-  localparam bit [3:0] OP_WALK1 = 4'b1111;
 
   // TCAM index on the search buses, and bus position
   function automatic int tcam_index(int collar);
@@ -43,7 +31,7 @@
 
   always @(negedge cmb_tb_top.clk) begin
     for (int t = 0; t < 2; t++) begin
-      int inst = cmb_tb_pkg::CMB_SRAMS + t;
+      automatic int inst = cmb_tb_pkg::CMB_SRAMS + t;
       if (cmb_tb_top.mem_search[t] === 1'b1) tcam_searches[t].push_back(cmb_tb_pkg::cycle);
       if (cmb_tb_top.mem_search[t] === 1'b1 || cmb_tb_top.mem_me[inst] === 1'b1)
         tcam_accesses[t].push_back(cmb_tb_pkg::cycle);
@@ -77,15 +65,15 @@
     bit [31:0] value;
     bit [31:0] care;
     bit valid;
-  } entry_t;
+  } tcam_entry_t;
 
   typedef struct {
     bit hit;
     bit multi_hit;
     bit [7:0] index;
-  } outcome_t;
+  } lookup_t;
 
-  function automatic word_t entry_word(entry_t e);
+  function automatic word_t tcam_word(tcam_entry_t e);
     word_t w = '0;
     w[31:0] = e.value;
     w[63:32] = e.care;
@@ -93,62 +81,53 @@
     return w;
   endfunction
 
-  function automatic entry_t word_entry(word_t w);
-    entry_t e;
+  function automatic tcam_entry_t tcam_entry_of(word_t w);
+    tcam_entry_t e;
     e.value = w[31:0];
     e.care = w[63:32];
     e.valid = w[64];
     return e;
   endfunction
 
-  function automatic outcome_t search_entries(entry_t entries[TCAM_ENTRIES], bit [31:0] key);
-    outcome_t o = '{default: 0};
-    int matches = 0;
+  function automatic lookup_t search_entries(tcam_entry_t entries[TCAM_ENTRIES], bit [31:0] key);
+    lookup_t o = '{default: 0};
+    int count = 0;
     for (int e = TCAM_ENTRIES - 1; e >= 0; e--)
       if (entries[e].valid && ((entries[e].value ^ key) & entries[e].care) == 0) begin
-        matches++;
+        count++;
         o.index = e;
       end
-    o.hit = matches > 0;
-    o.multi_hit = matches > 1;
+    o.hit = count > 0;
+    o.multi_hit = count > 1;
     return o;
   endfunction
 
-  // Failing bits of one search, from the expected and returned outcomes. The
-  // index is not compared when a miss is expected.
-  function automatic bit [9:0] search_fail_bits(outcome_t expected, outcome_t seen);
-    bit [9:0] bits = {seen.index, seen.multi_hit, seen.hit} ^ {expected.index, expected.multi_hit,
-                                                              expected.hit};
-    if (!expected.hit) bits[9:2] = '0;
-    return bits;
-  endfunction
-
-  function automatic void tcam_contents(int collar, output entry_t entries[TCAM_ENTRIES]);
+  function automatic void tcam_contents(int collar, output tcam_entry_t entries[TCAM_ENTRIES]);
     for (int e = 0; e < TCAM_ENTRIES; e++)
-      entries[e] = word_entry(cmb_tb_pkg::mem_peek(tcam_instance(collar), e));
+      entries[e] = tcam_entry_of(cmb_tb_pkg::mem_peek(tcam_instance(collar), e));
   endfunction
 
   // Functional search through the testbench top, against the contents the
   // memory model holds
   task automatic functional_search(string what, int collar, bit [31:0] key,
-                                   entry_t entries[TCAM_ENTRIES]);
-    outcome_t expected = search_entries(entries, key);
-    outcome_t seen;
-    cmb_tb_top.func_search_key(tcam_index(collar), key, seen.hit, seen.multi_hit, seen.index);
+                                   tcam_entry_t entries[TCAM_ENTRIES]);
+    lookup_t expected = search_entries(entries, key);
+    lookup_t seen;
+    cmb_tb_top.func_lookup(tcam_instance(collar), key, seen.hit, seen.multi_hit, seen.index);
     check($sformatf("%s: collar %0d key 'h%08h hit", what, collar, key), seen.hit, expected.hit);
     check($sformatf("%s: collar %0d key 'h%08h multi-hit", what, collar, key), seen.multi_hit,
           expected.multi_hit);
-    if (expected.hit)
-      check($sformatf("%s: collar %0d key 'h%08h index", what, collar, key), seen.index,
-            expected.index);
+    check($sformatf("%s: collar %0d key 'h%08h index", what, collar, key), seen.index,
+          expected.index);
+    check($sformatf("%s: collar %0d key 'h%08h, TCAM model's outcome", what, collar, key),
+          cmb_scoreboard::predict_search(tcam_instance(collar), key),
+          outcome_word(expected.hit, expected.multi_hit, expected.index));
   endtask
 
   // Programs
-  function automatic element_t search_element(bit [3:0] ops[$], bit down = 0, bit later = 0,
-                                              int background = 0, bit polarity = 0);
-    element_t e = element(ops, down, 0, background, polarity);
-    e.search = 1'b1;
-    e.later_match = later;
+  function automatic element_t tcam_shaped(bit [3:0] ops[$], bit down, bit later, int background);
+    element_t e = tcam_element(ops, down, later);
+    e.background = background;
     return e;
   endfunction
 
@@ -365,8 +344,8 @@
     element_t program_elements[$];
     int k = 3;
     longint unsigned span;
-    program_elements.push_back(search_element('{OP_EXACT_W0}));
-    program_elements.push_back(search_element('{OP_HIT0, OP_EXACT_W1, OP_WALK1}, 0, 1));
+    program_elements.push_back(tcam_element('{OP_W0}));
+    program_elements.push_back(tcam_element('{OP_S0, OP_W1, OP_N1}, 0, 1));
     set_program(cfg, program_elements);
     clear_tcam_watch();
     run_one(cfg, 1, plan);
@@ -399,7 +378,7 @@
     run_plan plan;
     element_t program_elements[$];
     if (ordinary_first) program_elements.push_back(element('{OP_W0}));
-    else program_elements.push_back(search_element('{OP_EXACT_W0}));
+    else program_elements.push_back(tcam_element('{OP_W0}));
     program_elements.push_back(shaped);
     set_program(cfg, program_elements);
     clear_tcam_watch();
@@ -417,23 +396,23 @@
     bit [31:0] summary;
 
     // Accepted forms with A = 0: up with the search first, down with the write first
-    tcam_shape_run("up form", search_element('{OP_HIT0, OP_EXACT_W1}, 0, 1), 1);
-    tcam_shape_run("down form", search_element('{OP_EXACT_W1, OP_HIT1}, 1, 1), 1);
+    tcam_shape_run("up form", tcam_element('{OP_S0, OP_W1}, 0, 1), 1);
+    tcam_shape_run("down form", tcam_element('{OP_W1, OP_S1}, 1, 1), 1);
 
-    e = search_element('{OP_HIT0, OP_EXACT_W1}, 0, 1);
+    e = tcam_element('{OP_S0, OP_W1}, 0, 1);
     e.mode = 2;
     e.stride = 1;
     tcam_shape_run("stride mode", e, 0);
-    e = search_element('{OP_HIT0, OP_EXACT_W1}, 0, 1);
+    e = tcam_element('{OP_S0, OP_W1}, 0, 1);
     e.mode = 1;
     tcam_shape_run("complement mode", e, 0);
-    e = search_element('{OP_HIT0, OP_EXACT_W1}, 0, 1);
+    e = tcam_element('{OP_S0, OP_W1}, 0, 1);
     e.repeats = 2;
     tcam_shape_run("two repeats", e, 0);
     tcam_shape_run("down element with the search first",
-                   search_element('{OP_HIT0, OP_EXACT_W1}, 1, 1), 0);
-    tcam_shape_run("checkerboard background", search_element('{OP_EXACT_W0, OP_WALK0}, 0, 0, 1), 0);
-    tcam_shape_run("row stripe background", search_element('{OP_EXACT_W0, OP_WALK0}, 0, 0, 2), 0);
+                   tcam_element('{OP_S0, OP_W1}, 1, 1), 0);
+    tcam_shape_run("checkerboard background", tcam_shaped('{OP_W0, OP_N0}, 0, 0, 1), 0);
+    tcam_shape_run("row stripe background", tcam_shaped('{OP_W0, OP_N0}, 0, 0, 2), 0);
     tcam_shape_run("ordinary masked write", element('{OP_W0 | OP_MASKED, OP_R0}), 0, 1);
     summary = models[TCAM_GROUP].summary;
     check("PROG_SUMMARY of the masked write, masked in an ordinary element", summary[2], 1);
@@ -501,7 +480,7 @@
     bit [31:0] data;
     int g = TCAM_GROUP;
     program_elements.push_back(element('{OP_W0}));
-    program_elements.push_back(search_element('{OP_HIT0, OP_EXACT_W1}, 0, 1));
+    program_elements.push_back(tcam_element('{OP_S0, OP_W1}, 0, 1));
     program_elements[1].diagnosis = 1;
     set_program(cfg, program_elements);
     clear_tcam_watch();
@@ -546,7 +525,7 @@
 
   // Functional searches outside test, then a run with the functional search
   // port held busy
-  task automatic fill_entries(int collar, output entry_t entries[TCAM_ENTRIES]);
+  task automatic fill_entries(int collar, output tcam_entry_t entries[TCAM_ENTRIES]);
     int inst = tcam_instance(collar);
     for (int e = 0; e < TCAM_ENTRIES; e++) begin
       entries[e].value = $urandom;
@@ -555,17 +534,17 @@
     end
     // A few entries through the functional port, the rest through the backdoor
     for (int e = 0; e < TCAM_ENTRIES; e++)
-      if (e % 37 == 0) cmb_tb_top.func_write(inst, e, entry_word(entries[e]));
-      else cmb_tb_pkg::mem_poke(inst, e, entry_word(entries[e]));
+      if (e % 37 == 0) cmb_tb_top.func_write(inst, e, tcam_word(entries[e]));
+      else cmb_tb_pkg::mem_poke(inst, e, tcam_word(entries[e]));
   endtask
 
-  function automatic bit [31:0] key_for(entry_t entries[TCAM_ENTRIES], int target);
+  function automatic bit [31:0] key_for(tcam_entry_t entries[TCAM_ENTRIES], int target);
     return (entries[target].value & entries[target].care) | ($urandom & ~entries[target].care);
   endfunction
 
   task automatic test_tcam_functional();
-    entry_t entries[2][TCAM_ENTRIES];
-    entry_t held[TCAM_ENTRIES];
+    tcam_entry_t entries[2][TCAM_ENTRIES];
+    tcam_entry_t held[TCAM_ENTRIES];
     run_config cfg;
     run_plan plan;
     bit running = 1;
@@ -574,9 +553,9 @@
       fill_entries(c, entries[t]);
       tcam_contents(c, held);
       foreach (held[e])
-        if (entry_word(held[e]) !== entry_word(entries[t][e])) begin
+        if (tcam_word(held[e]) !== tcam_word(entries[t][e])) begin
           fail_case($sformatf("collar %0d entry %0d as written", c, e),
-                    $sformatf("'h%0h", entry_word(entries[t][e])), $sformatf("'h%0h", entry_word(held[e])));
+                    $sformatf("'h%0h", tcam_word(entries[t][e])), $sformatf("'h%0h", tcam_word(held[e])));
           break;
         end
       for (int k = 0; k < 64; k++) begin
@@ -586,10 +565,10 @@
       end
       // Entry 255 alone, then no entry at all
       foreach (entries[t][e]) entries[t][e].valid = e == TCAM_ENTRIES - 1;
-      foreach (entries[t][e]) cmb_tb_pkg::mem_poke(tcam_instance(c), e, entry_word(entries[t][e]));
+      foreach (entries[t][e]) cmb_tb_pkg::mem_poke(tcam_instance(c), e, tcam_word(entries[t][e]));
       functional_search("only entry 255 valid", c, key_for(entries[t], 255), entries[t]);
       entries[t][255].valid = 0;
-      cmb_tb_pkg::mem_poke(tcam_instance(c), 255, entry_word(entries[t][255]));
+      cmb_tb_pkg::mem_poke(tcam_instance(c), 255, tcam_word(entries[t][255]));
       functional_search("no valid entry", c, $urandom, entries[t]);
     end
 
@@ -605,9 +584,10 @@
         running = 0;
       end
       while (running) begin
-        outcome_t ignored;
+        lookup_t ignored;
         int target = $urandom_range(TCAM_ENTRIES - 1);
-        cmb_tb_top.func_search_key(0, $urandom, ignored.hit, ignored.multi_hit, ignored.index);
+        cmb_tb_top.func_lookup(tcam_instance(16), $urandom, ignored.hit, ignored.multi_hit,
+                               ignored.index);
         functional_search("collar 17 beside a run", 17, key_for(entries[1], target), entries[1]);
       end
     join
@@ -640,7 +620,7 @@
   task automatic test_tcam_interrupt(bit reset);
     run_config cfg = tcam_run(18'h1_0000, TCAM_PROGRAM);
     run_plan plan;
-    entry_t entries[TCAM_ENTRIES];
+    tcam_entry_t entries[TCAM_ENTRIES];
     bit [31:0] data;
     bit [63:0] wide;
     bit error;

@@ -98,6 +98,16 @@ module cmb_tb_tests;
     return cmb_tb_pkg::cmb_inst_position(group, collar);
   endfunction
 
+  // Opens a window of the power monitor. The monitor takes the weights of
+  // the 64 SRAMs and the two flash banks only, so a TCAM in test is not
+  // counted against the budget.
+  function automatic void power_open(string name, bit [7:0] weights[cmb_ref_sched_pkg::MEMORIES],
+                                     int budget);
+    bit [7:0] monitored[SRAM_INSTANCES+2];
+    foreach (monitored[i]) monitored[i] = weights[i];
+    cmb_tb_top.u_power.open(name, monitored, budget);
+  endfunction
+
   // Register access through the TAP or APB
   function automatic bit [15:0] seq_reg(int group, bit [11:0] offset);
     return 16'h1000 * (group + 1) + offset;

@@ -139,7 +139,7 @@
 
   // Model against the figures of the specification, and the reset values
   task automatic test_transparent_model_check();
-    int gaps[TYPES] = '{5, 4, 2, 3, 3, 7, 2};
+    int gaps[TYPES] = '{5, 4, 2, 3, 3, 7, 2, 4};
     element_t program_elements[$];
     run_config cfg;
     run_plan plan;
@@ -164,6 +164,8 @@
     check("March C- with its element 0", transparent_ok(program_elements, 0), 0);
     default_program(1, program_elements);
     check("diagnosis sequence", transparent_ok(program_elements, 0), 0);
+    default_program(3, program_elements);
+    check("TCAM sequence", transparent_ok(program_elements, 0), 0);
     program_elements = '{element('{OP_R0, OP_W1}), element('{OP_R0, OP_W0})};
     check("(r0,w1) (r0,w0)", transparent_ok(program_elements), 0);
     program_elements = '{element('{OP_R0, OP_W1}, 0, 0, 0, 0, 2), element('{OP_R1, OP_W0})};
