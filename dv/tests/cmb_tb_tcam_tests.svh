@@ -228,6 +228,23 @@
     int bit_count;
   } first_fail_t;
 
+  // The model's DIAGNOSIS of a collar against the expected first failure
+  function automatic void check_model_first_fail(string what, first_fail_t f);
+    collar_model collar = models[TCAM_GROUP].collars[f.collar];
+    check($sformatf("%s: collar %0d detected", what, f.collar), collar.fail, f.detected);
+    if (!f.detected || f.element < 0) return;
+    check($sformatf("%s: first failing element, collar %0d", what, f.collar), collar.diag_element,
+          f.element);
+    check($sformatf("%s: first failing operation, collar %0d", what, f.collar),
+          collar.diag_operation, f.operation);
+    check($sformatf("%s: first failing entry, collar %0d", what, f.collar), collar.diag_addr,
+          f.address);
+    check($sformatf("%s: low failing bit, collar %0d", what, f.collar), collar.diag_low_bit,
+          f.low_bit);
+    check($sformatf("%s: failing bit count, collar %0d", what, f.collar), collar.diag_bit_count,
+          f.bit_count);
+  endfunction
+
   task automatic check_first_fail(string what, first_fail_t f);
     collar_model collar = models[TCAM_GROUP].collars[f.collar];
     bit [63:0] wide;
@@ -287,53 +304,124 @@
     plan = plans[0];
   endtask
 
+  // Fault files and the first failing search of each collar under program 3
+  typedef struct {
+    string name;
+    string path;
+    first_fail_t expected[2];
+  } fault_group_t;
+
+  function automatic void fault_groups(ref fault_group_t groups[$]);
+    groups = '{
+        '{"comparator faults", "dv/tests/cases/tcam_comparator.flt",
+          '{'{16, 1, 9, 0, 5, 0, 1}, '{17, 1, 10, 0, 254, 1, 1}}},
+        '{"match line faults", "dv/tests/cases/tcam_match_line.flt",
+          '{'{16, 1, 6, 0, 0, 0, 1}, '{17, 1, 7, 1, 255, 0, 9}}},
+        '{"index faults", "dv/tests/cases/tcam_index.flt",
+          '{'{16, 1, 7, 1, 254, 2, 1}, '{17, 1, 7, 1, 255, 9, 1}}},
+        '{"multi-hit faults", "dv/tests/cases/tcam_multi_hit.flt",
+          '{'{16, 1, 7, 1, 254, 1, 1}, '{17, 1, 6, 0, 0, 1, 1}}},
+        '{"stored-cell faults", "dv/tests/cases/tcam_cells.flt",
+          '{'{16, 1, 1, 0, 10, 3, 1}, '{17, 1, -1, 0, 0, 0, 0}}}
+    };
+  endfunction
+
   // Comparator of entry 37 bit 5 stuck at match: the walking key of entry 5
   // of element 9 hits entry 37. Comparator of entry 255 bit 31 stuck at
   // mismatch: in element 10 entry 254 is then the only match, so multi-hit
   // is missing there.
-  task automatic test_tcam_faults_comparator();
-    first_fail_t expected[$];
-    expected.push_back('{16, 1, 9, 0, 5, 0, 1});
-    expected.push_back('{17, 1, 10, 0, 254, 1, 1});
-    tcam_fault_runs("comparator faults", "dv/tests/cases/tcam_comparator.flt", expected);
-  endtask
-
+  //
   // Match line of entry 100 stuck at match: the first walking key of element
   // 6 hits. Match line of entry 255 stuck at mismatch: the first search of
   // element 7 misses, which fails the hit and the whole index.
-  task automatic test_tcam_faults_match_line();
-    first_fail_t expected[$];
-    expected.push_back('{16, 1, 6, 0, 0, 0, 1});
-    expected.push_back('{17, 1, 7, 1, 255, 0, 9});
-    tcam_fault_runs("match line faults", "dv/tests/cases/tcam_match_line.flt", expected);
-  endtask
-
+  //
   // Index bit 0 stuck at 1 fails first at entry 254 of element 7, index bit
-  // 7 stuck at 0 at entry 255
-  task automatic test_tcam_faults_index();
+  // 7 stuck at 0 at entry 255. Multi-hit stuck at 0 fails first at entry 254
+  // of element 7, stuck at 1 at the first walking key of element 6.
+  //
+  // Of the stored-cell primitives, the value bit 3 of entry 10 stuck at 1 is
+  // the first failing read of collar 16, in the r0 of element 1. Collar 17's
+  // first failure is left to the model.
+  task automatic test_tcam_faults(int index);
+    fault_group_t groups[$];
     first_fail_t expected[$];
-    expected.push_back('{16, 1, 7, 1, 254, 2, 1});
-    expected.push_back('{17, 1, 7, 1, 255, 9, 1});
-    tcam_fault_runs("index faults", "dv/tests/cases/tcam_index.flt", expected);
+    fault_groups(groups);
+    foreach (groups[index].expected[k]) expected.push_back(groups[index].expected[k]);
+    tcam_fault_runs(groups[index].name, groups[index].path, expected);
   endtask
 
-  // Multi-hit stuck at 0 fails first at entry 254 of element 7, stuck at 1
-  // at the first walking key of element 6
-  task automatic test_tcam_faults_multi_hit();
-    first_fail_t expected[$];
-    expected.push_back('{16, 1, 7, 1, 254, 1, 1});
-    expected.push_back('{17, 1, 6, 0, 0, 1, 1});
-    tcam_fault_runs("multi-hit faults", "dv/tests/cases/tcam_multi_hit.flt", expected);
+  // The model and the TCAM model against the figures of the specification,
+  // with each fault file's first failure played on an ideal design
+  task automatic play_tcam(string what, run_config cfg, output run_plan plan);
+    data_table table_ = new();
+    plan = new(cfg);
+    table_.build(cfg);
+    cmb_scoreboard::play_plan(plan, table_);
+    cmb_scoreboard::test_name = test_name;
+    cmb_scoreboard::seed = seed;
+    if (!cmb_scoreboard::check_run(plan, models[TCAM_GROUP], table_))
+      fail_case({what, ": stream of the ideal design"}, "predicted stream", cmb_scoreboard::mismatch);
+    cmb_tb_pkg::clear_pin_log();
   endtask
 
-  // Stored-cell primitives on both TCAMs. Their first failing read follows
-  // from the March C- part for the stuck-at cell only, so the others are
-  // left to the model.
-  task automatic test_tcam_faults_cells();
-    first_fail_t expected[$];
-    expected.push_back('{16, 1, -1, 0, 0, 0, 0});
-    expected.push_back('{17, 1, -1, 0, 0, 0, 0});
-    tcam_fault_runs("stored-cell faults", "dv/tests/cases/tcam_cells.flt", expected);
+  task automatic test_tcam_model_check();
+    element_t program_elements[$];
+    element_t shaped[$];
+    bit shaped_valid[$];
+    fault_group_t groups[$];
+    run_plan plan;
+
+    default_program(TCAM_PROGRAM, program_elements);
+    check("TCAM sequence elements", program_elements.size(), 16);
+    check("TCAM sequence summary", prog_summary(program_elements, TCAM_PROGRAM), TCAM_SUMMARY);
+    check("TCAM sequence reads and searches", compare_read_count(program_elements), 15);
+    check("TCAM sequence valid on type H", program_valid(TYPE_H, program_elements), 1);
+    check("TCAM sequence valid on type D", program_valid(3, program_elements), 0);
+    check("TCAM sequence valid on type E", program_valid(4, program_elements), 0);
+    plan = new(tcam_run(TCAM_BOTH | 18'h0_8181, TCAM_PROGRAM));
+    check("parallel plan passes", plan.passes.size(), 1);
+    check("parallel plan invalid collars", plan.invalid_map, 18'h0_8181);
+    if (plan.passes.size() != 0) check("TCAM sequence slots", plan.passes[0].slot_count, TCAM_SLOTS);
+    plan = new(tcam_run(TCAM_BOTH, TCAM_PROGRAM, 1));
+    check("sequential plan passes", plan.passes.size(), 2);
+    check("type H latency", latency(TYPE_H), 2);
+    check("group 2 datalog depth", datalog_depth(TCAM_GROUP), 17);
+    check("weight number of collar 17", weight_number(TCAM_GROUP, 17), 67);
+
+    // Element forms with the array polarity 0 that an exact w0 leaves
+    shaped = '{tcam_element('{OP_S0, OP_W1}, 0, 1), tcam_element('{OP_W1, OP_S1}, 1, 1),
+               tcam_element('{OP_S0, OP_W1}, 1, 1), tcam_element('{OP_W1, OP_S1}, 0, 1),
+               tcam_shaped('{OP_W0, OP_N0}, 0, 0, 1), tcam_shaped('{OP_W0, OP_N0}, 0, 0, 2),
+               tcam_shaped('{OP_W0, OP_N0}, 0, 0, 3), tcam_element('{OP_N1, OP_N0})};
+    shaped_valid = '{1, 1, 0, 0, 0, 0, 1, 1};
+    foreach (shaped[k]) begin
+      element_t candidate[$];
+      candidate.push_back(tcam_element('{OP_W0}));
+      candidate.push_back(shaped[k]);
+      check($sformatf("element form %0d on type H", k), program_valid(TYPE_H, candidate),
+            shaped_valid[k]);
+    end
+
+    // Each fault file on an ideal design
+    fault_groups(groups);
+    foreach (groups[g]) begin
+      cmb_tb_pkg::clear_faults();
+      cmb_tb_pkg::load_fault_file(groups[g].path);
+      play_tcam({"ideal, ", groups[g].name}, tcam_run(TCAM_BOTH, TCAM_PROGRAM), plan);
+      foreach (groups[g].expected[k]) begin
+        collar_model collar = models[TCAM_GROUP].collars[groups[g].expected[k].collar];
+        check_model_first_fail({"ideal, ", groups[g].name}, groups[g].expected[k]);
+        $display("ideal, %s: collar %0d %s, first at element %0d operation %0d entry %0d, bits %0d from %0d",
+                 groups[g].name, groups[g].expected[k].collar, collar.fail ? "fails" : "passes",
+                 collar.diag_element, collar.diag_operation, collar.diag_addr,
+                 collar.diag_bit_count, collar.diag_low_bit);
+      end
+    end
+    cmb_tb_pkg::clear_faults();
+    play_tcam("ideal, fault-free", tcam_run(TCAM_BOTH, TCAM_PROGRAM), plan);
+    for (int c = TCAM_FIRST; c < TCAM_FIRST + 2; c++)
+      check_true($sformatf("ideal, fault-free: collar %0d passed", c),
+                 models[TCAM_GROUP].collars[c].passed);
   endtask
 
   // A search element of three operations measured from its first issue to
@@ -824,11 +912,12 @@
 
   `CMB_LISTED_TEST("tcam_program_parallel", test_tcam_program(0))
   `CMB_LISTED_TEST("tcam_program_sequential", test_tcam_program(1))
-  `CMB_LISTED_TEST("tcam_faults_comparator", test_tcam_faults_comparator())
-  `CMB_LISTED_TEST("tcam_faults_match_line", test_tcam_faults_match_line())
-  `CMB_LISTED_TEST("tcam_faults_index", test_tcam_faults_index())
-  `CMB_LISTED_TEST("tcam_faults_multi_hit", test_tcam_faults_multi_hit())
-  `CMB_LISTED_TEST("tcam_faults_cells", test_tcam_faults_cells())
+  `CMB_LISTED_TEST("tcam_model_check", test_tcam_model_check())
+  `CMB_LISTED_TEST("tcam_faults_comparator", test_tcam_faults(0))
+  `CMB_LISTED_TEST("tcam_faults_match_line", test_tcam_faults(1))
+  `CMB_LISTED_TEST("tcam_faults_index", test_tcam_faults(2))
+  `CMB_LISTED_TEST("tcam_faults_multi_hit", test_tcam_faults(3))
+  `CMB_LISTED_TEST("tcam_faults_cells", test_tcam_faults(4))
   `CMB_LISTED_TEST("tcam_element_timing", test_tcam_element_timing())
   `CMB_LISTED_TEST("tcam_refused_shapes", test_tcam_refused_shapes())
   `CMB_LISTED_TEST("tcam_march", test_tcam_march())
