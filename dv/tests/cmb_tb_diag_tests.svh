@@ -704,7 +704,7 @@
 
       // Writable fields
       write_reg(seq_reg(g, RESUME_CFG), 32'hFFFF_FFFF);
-      check_reg("RESUME_CFG fields", seq_reg(g, RESUME_CFG), 32'h0000_010F);
+      check_reg("RESUME_CFG fields", seq_reg(g, RESUME_CFG), 32'h0000_011F);
       write_reg(seq_reg(g, RESUME_CYCLE_LO), 32'hA5C3_0F96);
       check_reg("RESUME_CYCLE_LO", seq_reg(g, RESUME_CYCLE_LO), 32'hA5C3_0F96);
       write_reg(seq_reg(g, RESUME_CYCLE_HI), 32'hFFFF_FFFF);
@@ -728,7 +728,7 @@
     end while (!status[1]);
     foreach (running[k]) begin
       int g = running[k];
-      check_reg("RESUME_CFG kept", seq_reg(g, RESUME_CFG), 32'h0000_010F);
+      check_reg("RESUME_CFG kept", seq_reg(g, RESUME_CFG), 32'h0000_011F);
       check_reg("RESUME_CYCLE_LO kept", seq_reg(g, RESUME_CYCLE_LO), 32'hA5C3_0F96);
       check_reg("RESUME_CYCLE_HI kept", seq_reg(g, RESUME_CYCLE_HI), 32'h3);
       check_reg("SYN_RANGE kept", seq_reg(g, SYN_RANGE), 32'h1234_5678);

@@ -77,7 +77,8 @@
       write_reg(seq_reg(g, RING_DATA_HI), ring_try_wdata[63:32]);
     end
     access(1, seq_reg(g, RING_CTRL),
-           {22'b0, 1'b1, ring_try_write, 1'b0, 3'(ring_try_register), 4'(ring_try_collar)}, unused,
+           {22'b0, 1'b1, ring_try_write, 1'(ring_try_collar >> 4), 3'(ring_try_register),
+            4'(ring_try_collar)}, unused,
            ring_try_refused);
     do begin
       read_reg(seq_reg(g, RING_CTRL), ctrl);
