@@ -409,7 +409,7 @@
     run_config cfgs[$];
     run_plan plans[$];
     element_t program_elements[$];
-    bit [15:0] collars[3] = '{16'h0111, 16'h0101, 16'h0111};
+    collar_mask_t collars[3] = '{18'h0111, 18'h1_0101, 18'h0111};
     int groups[3] = '{0, 2, 3};
     program_elements.push_back(element('{OP_W0}));
     program_elements.push_back(element('{OP_R0}));

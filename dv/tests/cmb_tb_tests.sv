@@ -614,7 +614,8 @@ module cmb_tb_tests;
     check_true("collar 8 passed", models[0].collars[8].passed);
   endtask
 
-  // One collar of every type on the three groups that hold them
+  // One collar of every type on the three groups that hold them, type H
+  // being collar 16 of group 2
   function automatic void every_type(int program_select, ref run_config cfgs[$]);
     run_config cfg;
     cfgs.delete();
@@ -622,7 +623,7 @@ module cmb_tb_tests;
     cfg.collar_en = 16'h0111;
     cfgs.push_back(cfg);
     cfg = new(2, program_select);
-    cfg.collar_en = 16'h0101;
+    cfg.collar_en = 18'h1_0101;
     cfgs.push_back(cfg);
     cfg = new(3, program_select);
     cfg.collar_en = 16'h0111;
