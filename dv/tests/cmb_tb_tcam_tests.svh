@@ -28,6 +28,7 @@
   int unsigned result_mismatches = 0;
   int unsigned idle_key_changes = 0;
   bit [63:0] last_key = '0;
+  bit [1:0] last_test = '0;
 
   always @(negedge cmb_tb_top.clk) begin
     for (int t = 0; t < 2; t++) begin
@@ -35,9 +36,10 @@
       if (cmb_tb_top.mem_search[t] === 1'b1) tcam_searches[t].push_back(cmb_tb_pkg::cycle);
       if (cmb_tb_top.mem_search[t] === 1'b1 || cmb_tb_top.mem_me[inst] === 1'b1)
         tcam_accesses[t].push_back(cmb_tb_pkg::cycle);
-      if (cmb_tb_top.mem_test[inst] === 1'b1 && cmb_tb_top.mem_search[t] !== 1'b1
+      if (last_test[t] && cmb_tb_top.mem_test[inst] === 1'b1 && cmb_tb_top.mem_search[t] !== 1'b1
           && cmb_tb_top.mem_key[32*t+:32] !== last_key[32*t+:32])
         idle_key_changes++;
+      last_test[t] = cmb_tb_top.mem_test[inst] === 1'b1;
     end
     last_key = cmb_tb_top.mem_key;
     tests_seen |= cmb_tb_top.mem_test;
@@ -624,6 +626,8 @@
     for (int e = 0; e < TCAM_ENTRIES; e++)
       if (e % 37 == 0) cmb_tb_top.func_write(inst, e, tcam_word(entries[e]));
       else cmb_tb_pkg::mem_poke(inst, e, tcam_word(entries[e]));
+    // The last functional write reaches the array after the input stage
+    cmb_tb_top.wait_cycles(4);
   endtask
 
   function automatic bit [31:0] key_for(tcam_entry_t entries[TCAM_ENTRIES], int target);
