@@ -424,6 +424,34 @@
     for (int c = TCAM_FIRST; c < TCAM_FIRST + 2; c++)
       check_true($sformatf("ideal, fault-free: collar %0d passed", c),
                  models[TCAM_GROUP].collars[c].passed);
+
+    // The user programs of the timing, form and stall tests
+    begin
+      run_config cfg;
+      element_t timing[$];
+      element_t stall[$];
+      first_fail_t first_miss = '{16, 1, 1, 0, 0, 0, 2};
+      timing = '{tcam_element('{OP_W0}), tcam_element('{OP_S0, OP_W1, OP_N1}, 0, 1)};
+      cfg = tcam_run(18'h1_0000, 2);
+      set_program(cfg, timing);
+      play_tcam("ideal, timing program", cfg, plan);
+      check_true("ideal, timing program passed", models[TCAM_GROUP].collars[16].passed);
+      for (int k = 0; k < 2; k++) begin
+        element_t form[$];
+        form = '{tcam_element('{OP_W0}), shaped[k]};
+        cfg = tcam_run(TCAM_BOTH, 2);
+        set_program(cfg, form);
+        play_tcam($sformatf("ideal, element form %0d", k), cfg, plan);
+        check_true($sformatf("ideal, element form %0d passed", k),
+                   models[TCAM_GROUP].collars[17].passed);
+      end
+      stall = '{element('{OP_W0}), tcam_element('{OP_S0, OP_W1}, 0, 1)};
+      stall[1].diagnosis = 1;
+      cfg = tcam_run(18'h1_0000, 2);
+      set_program(cfg, stall);
+      play_tcam("ideal, searches over invalid entries", cfg, plan);
+      check_model_first_fail("ideal, searches over invalid entries", first_miss);
+    end
   endtask
 
   // A search element of three operations measured from its first issue to
