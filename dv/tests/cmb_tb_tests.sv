@@ -98,14 +98,10 @@ module cmb_tb_tests;
     return cmb_tb_pkg::cmb_inst_position(group, collar);
   endfunction
 
-  // Opens a window of the power monitor. The monitor takes the weights of
-  // the 64 SRAMs and the two flash banks only, so a TCAM in test is not
-  // counted against the budget.
+  // Opens a window of the power monitor with all 68 weights
   function automatic void power_open(string name, bit [7:0] weights[cmb_ref_sched_pkg::MEMORIES],
                                      int budget);
-    bit [7:0] monitored[SRAM_INSTANCES+2];
-    foreach (monitored[i]) monitored[i] = weights[i];
-    cmb_tb_top.u_power.open(name, monitored, budget);
+    cmb_tb_top.u_power.open_weights(name, weights, budget);
   endfunction
 
   // Register access through the TAP or APB
