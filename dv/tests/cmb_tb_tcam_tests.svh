@@ -876,9 +876,15 @@
             status & 32'hFFFF_FFCF, 32'h0400_000E);
       check_untouched($sformatf("over the budget, sequential %0d", sequential), cfg.collar_en);
 
-      // At the demand it runs
+      // At the demand it runs, and the TCAMs' test power stays within it
       write_reg(BUDGET, demand);
+      power_open($sformatf("TCAM budget, sequential %0d", sequential), weights, demand);
       run_one(cfg, 1, plan);
+      cmb_tb_top.u_power.close();
+      check($sformatf("largest summed weight, sequential %0d", sequential),
+            cmb_tb_top.u_power.span_max, demand);
+      check($sformatf("cycle over the budget, sequential %0d", sequential),
+            cmb_tb_top.u_power.over_cycle, -1);
       check_reg($sformatf("DEMAND2 at the budget, sequential %0d", sequential), DEMAND2, demand);
       for (int c = TCAM_FIRST; c < TCAM_FIRST + 2; c++)
         check_true($sformatf("collar %0d passed at the budget", c), models[2].collars[c].passed);
