@@ -17,7 +17,7 @@ module cmb_scheduler_checker #(
     input logic [ 4:0] ctrl_done,
     input logic [ 4:0] ctrl_fail,
     input logic [ 4:0] ctrl_error,
-    input logic [63:0] seq_collar_enable,
+    input logic [65:0] seq_collar_enable,
     input logic [ 3:0] seq_sequential,
     input logic [ 1:0] flash_bank_enable,
     input logic        flash_parallel,
@@ -31,9 +31,13 @@ module cmb_scheduler_checker #(
     input logic [ 4:0] sched_running
 );
 
+  `include "cmb_memory_map.vh"
+
   localparam int CONTROLLERS = 5;
-  localparam int WEIGHTS = 66;
+  localparam int WEIGHTS = CMB_WEIGHTS;
   localparam int WEIGHT_WORDS = 17;
+  localparam int SLOTS = CMB_COLLARS_MAX;
+  localparam int FLASH_WEIGHT = CMB_SRAMS;
 
   localparam logic [11:0] REG_SCHED_CTRL = 12'h004;
   localparam logic [11:0] REG_BUDGET = 12'h00C;
@@ -49,36 +53,32 @@ module cmb_scheduler_checker #(
   end
 
   // Reference demand
-  function automatic logic [15:0] weight_sum(input logic [15:0][7:0] weight, input logic [15:0] enable,
-                                             input logic [15:0] members);
-    weight_sum = '0;
-    for (int i = 0; i < 16; i++) begin
-      if (enable[i] && members[i]) weight_sum = weight_sum + 16'(weight[i]);
-    end
-  endfunction
-
   function automatic logic [15:0] larger(input logic [15:0] a, input logic [15:0] b);
     larger = (a > b) ? a : b;
   endfunction
 
-  function automatic logic [15:0] largest_weight(input logic [15:0][7:0] weight, input logic [15:0] enable);
-    largest_weight = '0;
-    for (int i = 0; i < 16; i++) begin
-      if (enable[i]) largest_weight = larger(largest_weight, 16'(weight[i]));
+  // Weights of a group's enabled collars in collar order, 0 when disabled
+  function automatic logic [SLOTS-1:0][7:0] group_weight(input int group, input logic [WEIGHTS-1:0][7:0] weight,
+                                                         input logic [CMB_INSTANCES-1:0] enable);
+    group_weight = '0;
+    for (int c = 0; c < cmb_group_collars(group); c++) begin
+      if (enable[cmb_inst_position(group, c)]) group_weight[c] = weight[cmb_inst_weight(cmb_inst_position(group, c))];
     end
   endfunction
 
-  // Groups 0, 1 and 3 split their collars into types as 0-3, 4-7, 8-15, and
-  // group 2 as 0-7, 8-15.
-  function automatic logic [15:0] sequencer_demand(input int group, input logic [15:0][7:0] weight,
-                                                   input logic [15:0] enable, input logic sequential);
-    if (sequential) sequencer_demand = largest_weight(weight, enable);
-    else if (group == 2)
-      sequencer_demand = larger(weight_sum(weight, enable, 16'h00FF), weight_sum(weight, enable, 16'hFF00));
-    else
-      sequencer_demand = larger(
-          larger(weight_sum(weight, enable, 16'h000F), weight_sum(weight, enable, 16'h00F0)),
-          weight_sum(weight, enable, 16'hFF00));
+  // The largest per-type sum, or the largest weight of a sequential run
+  function automatic logic [15:0] sequencer_demand(input int group, input logic [SLOTS-1:0][7:0] weight,
+                                                   input logic sequential);
+    logic [15:0] type_sum[CMB_TYPES];
+    sequencer_demand = '0;
+    for (int t = 0; t < CMB_TYPES; t++) type_sum[t] = '0;
+    for (int c = 0; c < cmb_group_collars(group); c++) begin
+      type_sum[cmb_collar_type(group, c)] += 16'(weight[c]);
+      if (sequential) sequencer_demand = larger(sequencer_demand, 16'(weight[c]));
+    end
+    if (!sequential) begin
+      for (int t = 0; t < CMB_TYPES; t++) sequencer_demand = larger(sequencer_demand, type_sum[t]);
+    end
   endfunction
 
   // Register traffic
@@ -131,13 +131,14 @@ module cmb_scheduler_checker #(
 
   always_comb begin
     for (int group = 0; group < 4; group++) begin
-      demand_now[group] = sequencer_demand(group, shadow_weight[16*group+:16],
-                                           seq_collar_enable[16*group+:16], seq_sequential[group]);
+      demand_now[group] = sequencer_demand(group, group_weight(group, shadow_weight, seq_collar_enable),
+                                           seq_sequential[group]);
     end
     demand_now[4] = flash_parallel
-        ? 16'(flash_bank_enable[0] ? shadow_weight[64] : 8'd0) + 16'(flash_bank_enable[1] ? shadow_weight[65] : 8'd0)
-        : larger(flash_bank_enable[0] ? 16'(shadow_weight[64]) : 16'd0,
-                 flash_bank_enable[1] ? 16'(shadow_weight[65]) : 16'd0);
+        ? 16'(flash_bank_enable[0] ? shadow_weight[FLASH_WEIGHT] : 8'd0)
+          + 16'(flash_bank_enable[1] ? shadow_weight[FLASH_WEIGHT+1] : 8'd0)
+        : larger(flash_bank_enable[0] ? 16'(shadow_weight[FLASH_WEIGHT]) : 16'd0,
+                 flash_bank_enable[1] ? 16'(shadow_weight[FLASH_WEIGHT+1]) : 16'd0);
   end
 
   // Controllers as the scheduler sees them
@@ -322,7 +323,6 @@ module cmb_scheduler_checker #(
   weight_reads_back :
   assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
                    s_reg_done && !s_reg_error && !pending_write_reg && pending_weight
-                   && pending_word < 5'(WEIGHT_WORDS - 1)
                    |-> s_reg_rdata == shadow_weight[4*pending_word+:4]);
 
   // Starts

@@ -13,7 +13,7 @@ module cmb_scheduler_formal #(
     input logic [ 4:0] done_choice,
     input logic [ 4:0] fail_choice,
     input logic [ 4:0] error_choice,
-    input logic [63:0] seq_collar_enable,
+    input logic [65:0] seq_collar_enable,
     input logic [ 3:0] seq_sequential,
     input logic [ 1:0] flash_bank_enable,
     input logic        flash_parallel,
@@ -24,8 +24,10 @@ module cmb_scheduler_formal #(
   `include "cmb_memory_map.vh"
 
   localparam int CONTROLLERS = 5;
-  localparam int WEIGHTS = 66;
+  localparam int WEIGHTS = CMB_WEIGHTS;
   localparam int WEIGHT_WORDS = 17;
+  localparam int SLOTS = CMB_COLLARS_MAX;
+  localparam int FLASH_WEIGHT = CMB_SRAMS;
 
   localparam logic [11:0] REG_SCHED_CTRL = 12'h004;
   localparam logic [11:0] REG_BUDGET = 12'h00C;
@@ -80,13 +82,14 @@ module cmb_scheduler_formal #(
   );
 
   // Reference demand, from the weights as written and the controllers' configuration.
-  // Sixteen weights fit in 12 bits, so we sum at the pipeline's width and in
-  // collar order, which lets the solver match the two adders bit for bit.
-  function automatic logic [15:0] weight_sum(input logic [15:0][7:0] weight, input logic [15:0] enable,
-                                             input logic [15:0] members);
+  // A type has at most eight collars in a group, so its sum fits in 12 bits.
+  // We sum at the pipeline's width and in collar order, which lets the solver
+  // match the two adders bit for bit.
+  function automatic logic [15:0] weight_sum(input logic [SLOTS-1:0][7:0] weight, input logic [SLOTS-1:0] enable,
+                                             input logic [SLOTS-1:0] members);
     logic [11:0] total;
     total = '0;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < SLOTS; i++) begin
       if (members[i]) total = total + {4'd0, enable[i] ? weight[i] : 8'd0};
     end
     weight_sum = 16'(total);
@@ -96,24 +99,41 @@ module cmb_scheduler_formal #(
     larger = (a > b) ? a : b;
   endfunction
 
-  function automatic logic [15:0] largest_weight(input logic [15:0][7:0] weight, input logic [15:0] enable);
+  function automatic logic [15:0] largest_weight(input logic [SLOTS-1:0][7:0] weight, input logic [SLOTS-1:0] enable);
     largest_weight = '0;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < SLOTS; i++) begin
       if (enable[i]) largest_weight = larger(largest_weight, 16'(weight[i]));
     end
   endfunction
 
-  // Groups 0, 1 and 3 split their collars into types as 0-3, 4-7, 8-15, and
-  // group 2 as 0-7, 8-15.
-  function automatic logic [15:0] sequencer_demand(input int group, input logic [15:0][7:0] weight,
-                                                   input logic [15:0] enable, input logic sequential);
+  // A group's weights and enables in collar order, from the bus positions
+  // and weight numbers of the memory map. Slots above the group's collars
+  // are 0.
+  function automatic logic [SLOTS-1:0][7:0] group_weight(input int group, input logic [WEIGHTS-1:0][7:0] weight);
+    group_weight = '0;
+    for (int c = 0; c < cmb_group_collars(group); c++) group_weight[c] = weight[cmb_inst_weight(cmb_inst_position(group, c))];
+  endfunction
+
+  function automatic logic [SLOTS-1:0] group_enable(input int group, input logic [CMB_INSTANCES-1:0] enable);
+    group_enable = '0;
+    for (int c = 0; c < cmb_group_collars(group); c++) group_enable[c] = enable[cmb_inst_position(group, c)];
+  endfunction
+
+  // Collars of one type within a group
+  function automatic logic [SLOTS-1:0] type_members(input int group, input int mem_type);
+    type_members = '0;
+    for (int collar = 0; collar < cmb_group_collars(group); collar++)
+      type_members[collar] = cmb_collar_type(group, collar) == mem_type;
+  endfunction
+
+  function automatic logic [15:0] sequencer_demand(input int group, input logic [SLOTS-1:0][7:0] weight,
+                                                   input logic [SLOTS-1:0] enable, input logic sequential);
+    sequencer_demand = '0;
     if (sequential) sequencer_demand = largest_weight(weight, enable);
-    else if (group == 2)
-      sequencer_demand = larger(weight_sum(weight, enable, 16'h00FF), weight_sum(weight, enable, 16'hFF00));
-    else
-      sequencer_demand = larger(
-          larger(weight_sum(weight, enable, 16'h000F), weight_sum(weight, enable, 16'h00F0)),
-          weight_sum(weight, enable, 16'hFF00));
+    else begin
+      for (int mem_type = 0; mem_type < CMB_TYPES; mem_type++)
+        sequencer_demand = larger(sequencer_demand, weight_sum(weight, enable, type_members(group, mem_type)));
+    end
   endfunction
 
   logic [WEIGHTS-1:0][7:0] shadow_weight;
@@ -126,13 +146,14 @@ module cmb_scheduler_formal #(
 
   always_comb begin
     for (int group = 0; group < 4; group++) begin
-      demand_now[group] = sequencer_demand(group, shadow_weight[16*group+:16],
-                                           seq_collar_enable[16*group+:16], seq_sequential[group]);
+      demand_now[group] = sequencer_demand(group, group_weight(group, shadow_weight),
+                                           group_enable(group, seq_collar_enable), seq_sequential[group]);
     end
     demand_now[4] = flash_parallel
-        ? 16'(flash_bank_enable[0] ? shadow_weight[64] : 8'd0) + 16'(flash_bank_enable[1] ? shadow_weight[65] : 8'd0)
-        : larger(flash_bank_enable[0] ? 16'(shadow_weight[64]) : 16'd0,
-                 flash_bank_enable[1] ? 16'(shadow_weight[65]) : 16'd0);
+        ? 16'(flash_bank_enable[0] ? shadow_weight[FLASH_WEIGHT] : 8'd0)
+          + 16'(flash_bank_enable[1] ? shadow_weight[FLASH_WEIGHT+1] : 8'd0)
+        : larger(flash_bank_enable[0] ? 16'(shadow_weight[FLASH_WEIGHT]) : 16'd0,
+                 flash_bank_enable[1] ? 16'(shadow_weight[FLASH_WEIGHT+1]) : 16'd0);
   end
 
   // Reset and arming
@@ -211,7 +232,7 @@ module cmb_scheduler_formal #(
   // a time
   logic        locked_past_reg;
   logic        valid_past_reg;
-  logic [63:0] collar_enable_past_reg;
+  logic [65:0] collar_enable_past_reg;
   logic [ 3:0] sequential_past_reg;
   logic [ 1:0] bank_enable_past_reg;
   logic        flash_parallel_past_reg;
@@ -438,21 +459,16 @@ module cmb_scheduler_formal #(
   // The demand the scheduler registers, against the weights as written. A
   // sequential group's demand is checked as a bound that one enabled weight
   // reaches, which a solver handles far better than a second maximum tree.
-  function automatic logic is_largest(input logic [15:0] value, input logic [15:0][7:0] weight,
-                                      input logic [15:0] enable);
+  function automatic logic is_largest(input logic [15:0] value, input logic [SLOTS-1:0][7:0] weight,
+                                      input logic [SLOTS-1:0] enable);
     logic reached;
     is_largest = value[15:8] == 8'd0;
     reached = 1'b0;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < SLOTS; i++) begin
       if (value < 16'(enable[i] ? weight[i] : 8'd0)) is_largest = 1'b0;
       if (value == 16'(enable[i] ? weight[i] : 8'd0)) reached = 1'b1;
     end
     is_largest = is_largest && reached;
-  endfunction
-
-  // Collars of one type within a group
-  function automatic logic [15:0] type_members(input int group, input int mem_type);
-    for (int collar = 0; collar < 16; collar++) type_members[collar] = cmb_collar_type(group, collar) == mem_type;
   endfunction
 
   // The first demand stage, in the cycle after it summed, against the
@@ -465,14 +481,16 @@ module cmb_scheduler_formal #(
     for (int group = 0; group < 4; group++) begin
       for (int mem_type = 0; mem_type < CMB_TYPES; mem_type++) begin
         type_sum_ok[group][mem_type] = 16'(dut.type_sum_reg[group][mem_type])
-            == weight_sum(shadow_weight[16*group+:16], seq_collar_enable[16*group+:16], type_members(group, mem_type));
+            == weight_sum(group_weight(group, shadow_weight), group_enable(group, seq_collar_enable),
+                          type_members(group, mem_type));
       end
-      max_weight_ok[group] = is_largest(16'(dut.max_weight_reg[group]), shadow_weight[16*group+:16],
-                                        seq_collar_enable[16*group+:16]);
+      max_weight_ok[group] = is_largest(16'(dut.max_weight_reg[group]), group_weight(group, shadow_weight),
+                                        group_enable(group, seq_collar_enable));
     end
-    flash_stage_ok = 16'(dut.flash_sum_reg) == weight_sum(128'(shadow_weight[65:64]), 16'(flash_bank_enable), 16'h0003)
-        && 16'(dut.flash_max_reg) == larger(flash_bank_enable[0] ? 16'(shadow_weight[64]) : 16'd0,
-                                            flash_bank_enable[1] ? 16'(shadow_weight[65]) : 16'd0);
+    flash_stage_ok = 16'(dut.flash_sum_reg)
+        == weight_sum((SLOTS * 8)'(shadow_weight[FLASH_WEIGHT+:2]), SLOTS'(flash_bank_enable), SLOTS'(2'b11))
+        && 16'(dut.flash_max_reg) == larger(flash_bank_enable[0] ? 16'(shadow_weight[FLASH_WEIGHT]) : 16'd0,
+                                            flash_bank_enable[1] ? 16'(shadow_weight[FLASH_WEIGHT+1]) : 16'd0);
   end
 
   logic [CONTROLLERS-1:0] demand_ok;
@@ -483,8 +501,8 @@ module cmb_scheduler_formal #(
   always_comb begin
     for (int group = 0; group < 4; group++) begin
       if (seq_sequential[group])
-        demand_ok[group] = is_largest(dut.demand_next[group], shadow_weight[16*group+:16],
-                                      seq_collar_enable[16*group+:16]);
+        demand_ok[group] = is_largest(dut.demand_next[group], group_weight(group, shadow_weight),
+                                      group_enable(group, seq_collar_enable));
       else demand_ok[group] = dut.demand_next[group] == demand_now[group];
     end
     demand_ok[4] = dut.demand_next[4] == demand_now[4];
@@ -586,7 +604,7 @@ module cmb_scheduler_formal #(
         busy_ctrl_write_abort_only : assert (s_reg_error == !(pending_wdata_reg[1] && !pending_wdata_reg[0]));
       if (s_reg_done && !pending_write_reg && !s_reg_error && pending_addr_reg == REG_BUDGET)
         budget_reads_back : assert (s_reg_rdata == {16'd0, shadow_budget});
-      if (s_reg_done && !pending_write_reg && !s_reg_error && pending_weight && pending_word < 5'(WEIGHT_WORDS - 1))
+      if (s_reg_done && !pending_write_reg && !s_reg_error && pending_weight)
         weight_reads_back : assert (s_reg_rdata == shadow_weight[4*pending_word+:4]);
       if (shadow_budget_held) budget_held : assert (dut.budget_reg == shadow_budget);
       if (shadow_ctrl_held) begin

@@ -33,7 +33,7 @@ module cmb_scheduler #(
     input  wire [CONTROLLERS-1:0] ctrl_done,
     input  wire [CONTROLLERS-1:0] ctrl_fail,
     input  wire [CONTROLLERS-1:0] ctrl_error,
-    input  wire [           63:0] seq_collar_enable,
+    input  wire [           65:0] seq_collar_enable,
     input  wire [            3:0] seq_sequential,
     input  wire [            1:0] flash_bank_enable,
     input  wire                   flash_parallel,
@@ -53,7 +53,8 @@ module cmb_scheduler #(
   `include "cmb_memory_map.vh"
 
   localparam integer FLASH = 4;
-  localparam integer WEIGHTS = CMB_INSTANCES + CMB_FLASH_BANKS;
+  localparam integer WEIGHTS = CMB_WEIGHTS;
+  localparam integer FLASH_WEIGHT = CMB_SRAMS;
   localparam integer WEIGHT_WORDS = (WEIGHTS + 3) / 4;
   localparam integer DEMAND_W = 16;
   localparam integer SUM_W = 12;
@@ -112,8 +113,9 @@ module cmb_scheduler #(
   reg  [CONTROLLERS-1:0]   status_ctrl_fail_reg;
   reg  [CONTROLLERS-1:0]   status_ctrl_error_reg;
 
-  // Controller configuration, sampled every cycle
-  reg  [             63:0] collar_enable_reg;
+  // Controller configuration, sampled every cycle. Collar enables sit at
+  // their bus positions.
+  reg  [CMB_INSTANCES-1:0] collar_enable_reg;
   reg  [              3:0] sequential_reg;
   reg  [              1:0] bank_enable_reg;
   reg                      flash_parallel_reg;
@@ -148,7 +150,7 @@ module cmb_scheduler #(
   reg [SUM_W-1:0] type_sum_next[0:3][0:CMB_TYPES-1];
   reg [7:0] max_weight_next[0:3];
   reg [7:0] collar_weight;
-  reg [7:0] max_tree[0:2*CMB_COLLARS-2];
+  reg [7:0] max_tree[0:2*CMB_COLLARS_MAX-2];
   integer node;
 
   always @(*) begin
@@ -156,29 +158,38 @@ module cmb_scheduler #(
       for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
         type_sum_next[group_index][type_index] = {SUM_W{1'b0}};
       end
-      for (collar_index = 0; collar_index < CMB_COLLARS; collar_index = collar_index + 1) begin
-        collar_weight = collar_enable_reg[group_index*CMB_COLLARS+collar_index]
-            ? weight_reg[group_index*CMB_COLLARS+collar_index] : 8'd0;
-        for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
-          if (cmb_collar_type(group_index, collar_index) == type_index) begin
-            type_sum_next[group_index][type_index] = type_sum_next[group_index][type_index]
-                + {{(SUM_W - 8) {1'b0}}, collar_weight};
+      for (node = 0; node < 2 * CMB_COLLARS_MAX - 1; node = node + 1) begin
+        max_tree[node] = 8'd0;
+      end
+      for (collar_index = 0; collar_index < CMB_COLLARS_MAX; collar_index = collar_index + 1) begin
+        if (collar_index < cmb_group_collars(group_index)) begin
+          collar_weight = collar_enable_reg[cmb_inst_position(group_index, collar_index)]
+              ? weight_reg[cmb_inst_weight(cmb_inst_position(group_index, collar_index))] : 8'd0;
+          for (type_index = 0; type_index < CMB_TYPES; type_index = type_index + 1) begin
+            if (cmb_collar_type(group_index, collar_index) == type_index) begin
+              type_sum_next[group_index][type_index] = type_sum_next[group_index][type_index]
+                  + {{(SUM_W - 8) {1'b0}}, collar_weight};
+            end
           end
+          max_tree[collar_index] = collar_weight;
         end
-        max_tree[collar_index] = collar_weight;
       end
 
-      // Largest weight as a tree of pairwise maxima, four compares deep
-      for (node = CMB_COLLARS; node < 2 * CMB_COLLARS - 1; node = node + 1) begin
-        max_tree[node] = (max_tree[2*(node-CMB_COLLARS)] > max_tree[2*(node-CMB_COLLARS)+1])
-            ? max_tree[2*(node-CMB_COLLARS)] : max_tree[2*(node-CMB_COLLARS)+1];
+      // Largest weight as a tree of pairwise maxima, four compares deep for
+      // 16 collars and five for 18. Node j of the tree sits above the leaves
+      // and takes nodes 2j and 2j + 1.
+      for (node = 0; node < CMB_COLLARS_MAX - 1; node = node + 1) begin
+        if (node < cmb_group_collars(group_index) - 1) begin
+          max_tree[cmb_group_collars(group_index)+node] = (max_tree[2*node] > max_tree[2*node+1])
+              ? max_tree[2*node] : max_tree[2*node+1];
+        end
       end
-      max_weight_next[group_index] = max_tree[2*CMB_COLLARS-2];
+      max_weight_next[group_index] = max_tree[2*cmb_group_collars(group_index)-2];
     end
   end
 
-  wire [7:0] flash_weight_0 = bank_enable_reg[0] ? weight_reg[CMB_INSTANCES] : 8'd0;
-  wire [7:0] flash_weight_1 = bank_enable_reg[1] ? weight_reg[CMB_INSTANCES+1] : 8'd0;
+  wire [7:0] flash_weight_0 = bank_enable_reg[0] ? weight_reg[FLASH_WEIGHT] : 8'd0;
+  wire [7:0] flash_weight_1 = bank_enable_reg[1] ? weight_reg[FLASH_WEIGHT+1] : 8'd0;
 
   always @(posedge clk) begin
     for (group_store = 0; group_store < 4; group_store = group_store + 1) begin
@@ -201,7 +212,8 @@ module cmb_scheduler #(
         demand_next[group_demand] = {8'd0, max_weight_reg[group_demand]};
       end else begin
         for (type_demand = 0; type_demand < CMB_TYPES; type_demand = type_demand + 1) begin
-          if ({4'd0, type_sum_reg[group_demand][type_demand]} > demand_next[group_demand]) begin
+          if (cmb_group_has_type(group_demand, type_demand) != 0
+              && {4'd0, type_sum_reg[group_demand][type_demand]} > demand_next[group_demand]) begin
             demand_next[group_demand] = {4'd0, type_sum_reg[group_demand][type_demand]};
           end
         end

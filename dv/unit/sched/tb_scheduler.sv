@@ -42,7 +42,7 @@ module tb_scheduler;
   logic [CONTROLLERS-1:0] ctrl_done;
   logic [CONTROLLERS-1:0] ctrl_fail;
   logic [CONTROLLERS-1:0] ctrl_error;
-  logic [           63:0] seq_collar_enable = '1;
+  logic [           65:0] seq_collar_enable = '1;
   logic [            3:0] seq_sequential = '0;
   logic [            1:0] flash_bank_enable = 2'b11;
   logic                   flash_parallel = 1'b1;
@@ -261,6 +261,7 @@ module tb_scheduler;
     expect_read(REG_ID, 32'hC3B1_0102);
     expect_read(REG_SCHED_STATUS, 32'd0);
     expect_read(REG_BUDGET, 32'h0000_FFFF);
+    expect_read(REG_WEIGHT0 + 12'h40, 32'h0101_0101);
 
     if ($test$plusargs("abort_early")) begin
       // An abort A cycles after the start. In W + 2 it rejects everything,
@@ -384,6 +385,30 @@ module tb_scheduler;
     seq_sequential = 4'b0000;
     flash_parallel = 1'b1;
     write_ok(REG_WEIGHT0 + 12'h24, 32'h0101_0101);
+
+    // The TCAMs, bus positions 64 and 65, take weights 66 and 67 in the upper
+    // bytes of WEIGHT16 and form group 2's type H sum
+    reset_controllers();
+    write_ok(REG_WEIGHT0 + 12'h40, 32'h0905_0303);
+    expect_read(REG_WEIGHT0 + 12'h40, 32'h0905_0303);
+    write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
+    wait_run_end();
+    expect_read(REG_DEMAND0 + 12'd8, 32'd14);
+    expect_read(REG_DEMAND0 + 12'd16, 32'd6);
+    reset_controllers();
+    seq_collar_enable[65] = 1'b0;
+    write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
+    wait_run_end();
+    expect_read(REG_DEMAND0 + 12'd8, 32'd8);
+    reset_controllers();
+    seq_collar_enable[65] = 1'b1;
+    seq_sequential = 4'b0100;
+    write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
+    wait_run_end();
+    expect_read(REG_DEMAND0 + 12'd8, 32'd9);
+    expect_read(REG_DEMAND0 + 12'd12, 32'd8);
+    seq_sequential = 4'b0000;
+    write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_0101);
 
     // Series mode with one failing controller
     reset_controllers();
