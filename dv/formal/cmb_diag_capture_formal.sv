@@ -4,6 +4,7 @@
 // sequence number in shadow_cycle, and the rest of the record is left free.
 module cmb_diag_capture_formal #(
     parameter int GROUP = 0,
+    parameter int COLLARS = 16,
     parameter int DEPTH = 18
 ) (
     input logic clk,
@@ -32,10 +33,10 @@ module cmb_diag_capture_formal #(
     input logic [ 1:0] shadow_bank,
     input logic [ 9:0] shadow_row,
     input logic [ 2:0] shadow_col,
-    input logic [ 3:0] shadow_collar,
+    input logic [ 4:0] shadow_collar,
     input logic [cmb_group_width(GROUP)-1:0] shadow_fail_bits,
     input logic shadow_fail,
-    input logic [15:0] repair_written
+    input logic [COLLARS-1:0] repair_written
 );
 
   `include "cmb_memory_map.vh"
@@ -54,16 +55,17 @@ module cmb_diag_capture_formal #(
   wire        s_reg_error;
   wire [31:0] s_reg_rdata;
   wire [ 1:0] credit_return;
-  wire [ 3:0] resume_collar;
+  wire [ 4:0] resume_collar;
   wire        log_overflow;
   wire        present_valid;
-  wire [ 3:0] present_collar;
+  wire [ 4:0] present_collar;
   wire [15:0] present_address;
   wire [ 7:0] present_index;
 
   cmb_diag_capture #(
-      .GROUP(GROUP),
-      .DEPTH(DEPTH)
+      .GROUP  (GROUP),
+      .COLLARS(COLLARS),
+      .DEPTH  (DEPTH)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),

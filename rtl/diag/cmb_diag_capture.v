@@ -6,6 +6,7 @@
 // same push cycle presents every failing compared read to the syndrome table.
 module cmb_diag_capture #(
     parameter integer GROUP = 0,
+    parameter integer COLLARS = 16,
     parameter integer DEPTH = 18
 ) (
     input clk,
@@ -38,18 +39,18 @@ module cmb_diag_capture #(
     input [1:0] shadow_bank,
     input [9:0] shadow_row,
     input [2:0] shadow_col,
-    input [3:0] shadow_collar,
+    input [4:0] shadow_collar,
     input [cmb_group_width(GROUP)-1:0] shadow_fail_bits,
     input shadow_fail,
 
-    input [15:0] repair_written,
+    input [COLLARS-1:0] repair_written,
 
     output [1:0] credit_return,
-    output [3:0] resume_collar,
+    output [4:0] resume_collar,
     output log_overflow,
 
     output present_valid,
-    output [3:0] present_collar,
+    output [4:0] present_collar,
     output [15:0] present_address,
     output [7:0] present_index
 );
@@ -57,7 +58,7 @@ module cmb_diag_capture #(
   `include "cmb_memory_map.vh"
 
   localparam integer W = cmb_group_width(GROUP);
-  localparam integer COLLARS = CMB_COLLARS;
+  localparam integer COLLAR_W = CMB_COLLAR_W;
   localparam integer TYPES = CMB_TYPES;
   localparam integer LADDR_W = CMB_LADDR_W;
   localparam integer CYCLE_W = 34;
@@ -67,8 +68,9 @@ module cmb_diag_capture #(
   localparam integer FAIL_WORDS = 5;
 
   // Stored record: the window's words 0 to 2 without their zero bits, then
-  // the failing bits
-  localparam integer HEADER_W = 67;
+  // the failing bits. Bit 4 of the collar index sits at bit 67, apart from
+  // its low bits.
+  localparam integer HEADER_W = 68;
   localparam integer RECORD_W = HEADER_W + W;
   localparam integer WINDOW_W = 256;
 
@@ -118,7 +120,7 @@ module cmb_diag_capture #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam [COLLARS*3-1:0] COLLAR_TYPES = cmb_collar_type_table(GROUP);
+  localparam [CMB_COLLARS_MAX*3-1:0] COLLAR_TYPES = cmb_collar_type_table(GROUP);
   localparam [TYPES*LADDR_W-1:0] COORDINATE_MASKS = coordinate_mask_table(0);
 
   // Logical address, one scrambler per type of the group
@@ -154,7 +156,7 @@ module cmb_diag_capture #(
   wire [LADDR_W-1:0] record_address = run_bitmap ? coordinate : logical_address;
 
   // Configuration
-  reg [3:0] resume_collar_reg;
+  reg [COLLAR_W-1:0] resume_collar_reg;
   reg resume_suppress_reg;
   reg [CYCLE_W-1:0] resume_cycle_reg;
 
@@ -163,19 +165,21 @@ module cmb_diag_capture #(
   wire suppressed = run_resume && resume_suppress_reg && shadow_cycle <= resume_cycle_reg;
   wire [RECORD_W-1:0] record = {
     shadow_fail_bits,
+    shadow_collar[4],
     run_bitmap,
     shadow_cycle[33:32],
     record_address,
     shadow_repeat,
     shadow_operation,
     shadow_element,
-    shadow_collar,
+    shadow_collar[3:0],
     shadow_cycle[31:0]
   };
 
   reg record_valid_reg;
   reg record_suppressed_reg;
   reg [RECORD_W-1:0] record_reg;
+  wire [COLLAR_W-1:0] record_collar = {record_reg[67], record_reg[35:32]};
   reg present_valid_reg;
   reg [LADDR_W-1:0] present_address_reg;
   reg [7:0] present_index_reg;
@@ -268,7 +272,7 @@ module cmb_diag_capture #(
   reg [COLLARS-1:0] repair_changed_reg;
   reg replay_changed_reg;
 
-  wire [COLLARS-1:0] drop_collar = {{COLLARS - 1{1'b0}}, 1'b1} << record_reg[35:32];
+  wire [COLLARS-1:0] drop_collar = {{COLLARS - 1{1'b0}}, 1'b1} << record_collar;
   wire original_start = run_start && run_logging && !run_resume;
 
   always @(posedge clk) begin
@@ -297,7 +301,14 @@ module cmb_diag_capture #(
 
   // Repair changes since the last original logging run. A repair event in
   // the cycle that starts such a run is counted as before it, because the
-  // run's first operation comes later.
+  // run's first operation comes later. A resume collar the group does not
+  // have finds no change.
+  localparam integer INDEXED = 1 << COLLAR_W;
+
+  wire [INDEXED-1:0] changed_any = {
+    {INDEXED - COLLARS{1'b0}}, repair_changed_reg | repair_written
+  };
+
   always @(posedge clk) begin
     if (!rst_n) begin
       repair_changed_reg <= {COLLARS{1'b0}};
@@ -309,8 +320,7 @@ module cmb_diag_capture #(
         repair_changed_reg <= repair_changed_reg | repair_written;
       end
       if (run_start) begin
-        replay_changed_reg <= run_resume
-            && (repair_changed_reg[resume_collar_reg] || repair_written[resume_collar_reg]);
+        replay_changed_reg <= run_resume && changed_any[resume_collar_reg];
       end
     end
   end
@@ -345,7 +355,7 @@ module cmb_diag_capture #(
   wire aligned = offset[1:0] == 2'b00;
   wire locked = cfg_locked || run_busy;
   wire [WINDOW_W-1:0] head_window = {
-    {32 * FAIL_WORDS - W{1'b0}}, head_record[RECORD_W-1:HEADER_W], 29'd0, head_record[HEADER_W-1:0]
+    {32 * FAIL_WORDS - W{1'b0}}, head_record[RECORD_W-1:HEADER_W], 28'd0, head_record[HEADER_W-1:0]
   };
   wire [31:0] dlog_status = {
     19'd0, replay_changed_reg, run_bitmap, overflow_reg, full, empty, 3'd0, occupancy_reg
@@ -368,10 +378,10 @@ module cmb_diag_capture #(
         DLOG_PUSHED: read_value = pushed_reg;
         DLOG_DROPPED: read_value = dropped_reg;
         DLOG_STALLS: read_value = stalls_reg;
-        DLOG_DROP_MASK: read_value = {16'd0, drop_mask_reg};
+        DLOG_DROP_MASK: read_value = {{32 - COLLARS{1'b0}}, drop_mask_reg};
         RESUME_CFG: begin
           writable   = !locked;
-          read_value = {23'd0, resume_suppress_reg, 4'd0, resume_collar_reg};
+          read_value = {23'd0, resume_suppress_reg, 3'd0, resume_collar_reg};
         end
         RESUME_CYCLE_LO: begin
           writable   = !locked;
@@ -396,7 +406,7 @@ module cmb_diag_capture #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      resume_collar_reg <= 4'd0;
+      resume_collar_reg <= {COLLAR_W{1'b0}};
       resume_suppress_reg <= 1'b0;
       resume_cycle_reg <= {CYCLE_W{1'b0}};
       done_reg <= 1'b0;
@@ -411,7 +421,7 @@ module cmb_diag_capture #(
       if (write_accepted) begin
         case (offset)
           RESUME_CFG: begin
-            resume_collar_reg   <= access_wdata_reg[3:0];
+            resume_collar_reg   <= access_wdata_reg[COLLAR_W-1:0];
             resume_suppress_reg <= access_wdata_reg[8];
           end
           RESUME_CYCLE_LO: resume_cycle_reg[31:0] <= access_wdata_reg;
@@ -437,7 +447,7 @@ module cmb_diag_capture #(
   assign log_overflow = overflow_reg;
 
   assign present_valid = present_valid_reg;
-  assign present_collar = record_reg[35:32];
+  assign present_collar = record_collar;
   assign present_address = present_address_reg;
   assign present_index = present_index_reg;
 

@@ -20,7 +20,7 @@ module cmb_diag_syndrome (
     input program_long,
 
     input present_valid,
-    input [3:0] present_collar,
+    input [4:0] present_collar,
     input [15:0] present_address,
     input [7:0] present_index,
 
@@ -28,7 +28,7 @@ module cmb_diag_syndrome (
 );
 
   localparam integer ENTRIES = 8;
-  localparam integer KEY_W = 20;
+  localparam integer KEY_W = 21;
   localparam integer SYNDROME_W = 64;
   localparam integer COUNT_W = 32;
 
@@ -58,7 +58,7 @@ module cmb_diag_syndrome (
 
   // Presentation stage
   reg present_valid_reg;
-  reg [3:0] present_collar_reg;
+  reg [4:0] present_collar_reg;
   reg [15:0] present_address_reg;
   reg [7:0] present_index_reg;
   reg clear_reg;
@@ -248,7 +248,7 @@ module cmb_diag_syndrome (
       case (read_word)
         WORD_LOW:  read_value = read_bits[31:0];
         WORD_HIGH: read_value = read_bits[63:32];
-        WORD_KEY:  read_value = {1'b1, 11'd0, read_key};
+        WORD_KEY:  read_value = {1'b1, 10'd0, read_key};
         default:   read_value = 32'd0;
       endcase
     end

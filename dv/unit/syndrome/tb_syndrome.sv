@@ -26,7 +26,7 @@ module tb_syndrome;
   logic run_clear = 1'b0;
   logic program_long = 1'b0;
   logic present_valid = 1'b0;
-  logic [3:0] present_collar = '0;
+  logic [4:0] present_collar = '0;
   logic [15:0] present_address = '0;
   logic [7:0] present_index = '0;
 
@@ -72,7 +72,7 @@ module tb_syndrome;
   // Model of the table
   typedef struct {
     logic        valid;
-    logic [3:0]  collar;
+    logic [4:0]  collar;
     logic [15:0] address;
     logic [63:0] bits;
   } entry_t;
@@ -103,7 +103,7 @@ module tb_syndrome;
     return count == COUNT_MAX ? count : count + 1;
   endfunction
 
-  function automatic void model_present(input logic [3:0] collar, input logic [15:0] address,
+  function automatic void model_present(input logic [4:0] collar, input logic [15:0] address,
                                         input logic [7:0] index);
     int free;
     if (index >= 64) begin
@@ -167,7 +167,7 @@ module tb_syndrome;
     case (addr[3:2])
       2'd0: return model_entry[e].bits[31:0];
       2'd1: return model_entry[e].bits[63:32];
-      2'd2: return {1'b1, 11'd0, model_entry[e].collar, model_entry[e].address};
+      2'd2: return {1'b1, 10'd0, model_entry[e].collar, model_entry[e].address};
       default: return 32'd0;
     endcase
   endfunction
@@ -186,13 +186,18 @@ module tb_syndrome;
     $finish;
   endtask
 
-  // Keys come from a small pool, so the table fills and entries are hit
-  logic [ 3:0] pool_collar [12];
+  // Keys come from a small pool, so the table fills and entries are hit.
+  // Collars 16 and 17 share their low bits with 0 and 1.
+  logic [ 4:0] pool_collar [12];
   logic [15:0] pool_address[12];
 
   function automatic void draw_pool();
     foreach (pool_collar[k]) begin
-      pool_collar[k]  = 4'($urandom_range(0, 2));
+      case ($urandom_range(0, 4))
+        3: pool_collar[k] = 5'd16;
+        4: pool_collar[k] = 5'd17;
+        default: pool_collar[k] = 5'($urandom_range(0, 2));
+      endcase
       pool_address[k] = ($urandom_range(0, 3) == 0) ? 16'($urandom) : 16'($urandom_range(0, 15));
     end
     pool_address[11] = 16'hFFFF;
@@ -241,7 +246,7 @@ module tb_syndrome;
   logic                   after_reset;
   logic                   reset_edge = 1'b1;
 
-  logic            [ 3:0] last_collar;
+  logic            [ 4:0] last_collar;
   logic            [15:0] last_address;
   logic                   last_valid;
 
