@@ -14,8 +14,13 @@
 /* Sizes */
 #define CMB_GROUPS              4u
 #define CMB_COLLARS_PER_GROUP   16u
-#define CMB_INSTANCES           64u
+#define CMB_COLLARS_MAX         18u
+#define CMB_GROUP_COLLARS(g)    ((g) == 2u ? 18u : 16u)
+#define CMB_COLLAR_BITS         5u
+#define CMB_INSTANCES           66u
+#define CMB_TCAMS               2u
 #define CMB_FLASH_BANKS         2u
+#define CMB_WEIGHTS             68u
 #define CMB_CONTROLLERS         5u
 #define CMB_REPAIRABLE          24u
 #define CMB_ELEMENTS_MAX        32u
@@ -25,7 +30,7 @@
 #define CMB_SYN_ENTRIES         8u
 #define CMB_SYN_READS_MAX       64u
 #define CMB_DLOG_RECORD_WORDS   8u
-#define CMB_DLOG_DEPTH(g)       ((g) < 2u ? 18u : ((g) == 2u ? 16u : 20u))
+#define CMB_DLOG_DEPTH(g)       ((g) < 2u ? 18u : ((g) == 2u ? 17u : 20u))
 #define CMB_GROUP_WIDTH(g)      ((g) < 2u ? 144u : ((g) == 2u ? 72u : 128u))
 #define CMB_FL_STEPS            16u
 #define CMB_FL_LOG_ENTRIES      4u
@@ -51,10 +56,14 @@
 #define CMB_TYPE_E              4u
 #define CMB_TYPE_F              5u
 #define CMB_TYPE_G              6u
+#define CMB_TYPE_H              7u
+#define CMB_TYPES               8u
 
-/* Instance and controller numbering */
-#define CMB_INSTANCE(g, c)      (16u * (g) + (c))
+/* Instance and controller numbering. The SRAMs are instances 0 to 63, the
+   flash banks 64 and 65, and the TCAMs (group 2, collars 16 and 17) 66 and 67. */
+#define CMB_INSTANCE(g, c)      ((c) < 16u ? 16u * (g) + (c) : 50u + (c))
 #define CMB_FLASH_INSTANCE(b)   (64u + (b))
+#define CMB_TCAM_INSTANCE(t)    (66u + (t))
 #define CMB_REPAIR_INDEX(g, c)  (8u * (g) + (c))
 #define CMB_CTRL_SEQ(g)         (g)
 #define CMB_CTRL_FLASH          4u
@@ -112,7 +121,8 @@
 /* IRQ_STATUS, IRQ_ENABLE */
 #define CMB_IRQ_DONE            (1u << 0)
 
-/* WEIGHT: byte k of word w is instance 4w + k */
+/* WEIGHT: byte k of word w is instance 4w + k, so WEIGHT16 holds the flash
+   banks in its low bytes and the TCAMs in its upper bytes */
 #define CMB_WEIGHT_RESET        0x01010101u
 #define CMB_WEIGHT_OF(inst)     CMB_WEIGHT((inst) >> 2)
 #define CMB_WEIGHT_SHIFT(inst)  (8u * ((inst) & 3u))
@@ -181,6 +191,7 @@
 #define CMB_SEQ_STATUS_COLLAR_MASK      0x000F0000u
 #define CMB_SEQ_STATUS_TYPE_SHIFT       20
 #define CMB_SEQ_STATUS_TYPE_MASK        0x00700000u
+#define CMB_SEQ_STATUS_COLLAR_HIGH      (1u << 23)
 
 /* RUN_CFG */
 #define CMB_RUN_CFG_PROGRAM_SHIFT       0
@@ -197,10 +208,14 @@
 #define CMB_PROGRAM_MARCH_C_MINUS       0u
 #define CMB_PROGRAM_DIAGNOSIS           1u
 #define CMB_PROGRAM_USER                2u
+#define CMB_PROGRAM_TCAM                3u
 
-/* COLLAR_EN, DONE_MAP, FAIL_MAP, INVALID_MAP, DLOG_DROP_MASK */
+/* COLLAR_EN, DONE_MAP, FAIL_MAP, INVALID_MAP, DLOG_DROP_MASK. Group 2 has
+   18 collars, the others 16. */
 #define CMB_COLLAR_MAP_MASK             0x0000FFFFu
 #define CMB_COLLAR_EN_RESET             0x0000FFFFu
+#define CMB_GROUP_MAP_MASK(g)           ((g) == 2u ? 0x0003FFFFu : 0x0000FFFFu)
+#define CMB_GROUP_COLLAR_EN_RESET(g)    CMB_GROUP_MAP_MASK(g)
 
 /* PROG_LENGTH */
 #define CMB_PROG_LENGTH_SHIFT           0
@@ -219,6 +234,9 @@
 #define CMB_PROG_SUMMARY_READS_SHIFT    8
 #define CMB_PROG_SUMMARY_READS_MASK     0x0000FF00u
 #define CMB_PROG_SUMMARY_TRANSPARENT_OK (1u << 16)
+#define CMB_PROG_SUMMARY_SEARCH         (1u << 17)
+#define CMB_PROG_SUMMARY_SEARCH_MASKED  (1u << 18)
+#define CMB_PROG_SUMMARY_SEARCH_OK      (1u << 19)
 #define CMB_PROG_SUMMARY_RESET          0x00010500u
 
 /* PAUSE0 to PAUSE2 */
@@ -229,10 +247,15 @@
 #define CMB_RING_CTRL_COLLAR_MASK       0x0000000Fu
 #define CMB_RING_CTRL_REGISTER_SHIFT    4
 #define CMB_RING_CTRL_REGISTER_MASK     0x00000070u
+#define CMB_RING_CTRL_COLLAR_HIGH       (1u << 7)
 #define CMB_RING_CTRL_WRITE             (1u << 8)
 #define CMB_RING_CTRL_START             (1u << 9)
 #define CMB_RING_CTRL_BUSY              (1u << 16)
 #define CMB_RING_CTRL_ERROR             (1u << 17)
+
+/* Collar index c (0 to 17) in the collar and collar_high fields */
+#define CMB_RING_CTRL_COLLAR(c) \
+  (((c) & 0xFu) | (((c) & 0x10u) ? CMB_RING_CTRL_COLLAR_HIGH : 0u))
 
 /* Ring register codes and lengths */
 #define CMB_RING_REG_SELECT             0u
@@ -263,7 +286,7 @@
 
 /* RESUME_CFG */
 #define CMB_RESUME_CFG_COLLAR_SHIFT     0
-#define CMB_RESUME_CFG_COLLAR_MASK      0x0000000Fu
+#define CMB_RESUME_CFG_COLLAR_MASK      0x0000001Fu
 #define CMB_RESUME_CFG_SUPPRESS         (1u << 8)
 
 /* Datalog record, word 1 */
@@ -282,7 +305,14 @@
 #define CMB_DLOG_CYCLE_HIGH_SHIFT       0
 #define CMB_DLOG_CYCLE_HIGH_MASK        0x00000003u
 #define CMB_DLOG_BITMAP                 (1u << 2)
+#define CMB_DLOG_COLLAR_HIGH            (1u << 3)
 #define CMB_DLOG_FAIL_BITS_WORD         3u
+
+/* Failing bits of a search, the outcome word XOR the expected one */
+#define CMB_SEARCH_HIT                  (1u << 0)
+#define CMB_SEARCH_MULTI_HIT            (1u << 1)
+#define CMB_SEARCH_INDEX_SHIFT          2
+#define CMB_SEARCH_INDEX_MASK           0x000003FCu
 
 /* Bitmap coordinate in the record's address field */
 #define CMB_BITMAP_COLUMN_SHIFT         0
@@ -296,7 +326,7 @@
 #define CMB_SYN_KEY_ADDRESS_SHIFT       0
 #define CMB_SYN_KEY_ADDRESS_MASK        0x0000FFFFu
 #define CMB_SYN_KEY_COLLAR_SHIFT        16
-#define CMB_SYN_KEY_COLLAR_MASK         0x000F0000u
+#define CMB_SYN_KEY_COLLAR_MASK         0x001F0000u
 #define CMB_SYN_KEY_VALID               (1u << 31)
 
 /* SYN_STATUS */
@@ -335,6 +365,8 @@
 #define CMB_ELEM_CFG_REPEAT_SHIFT       19
 #define CMB_ELEM_CFG_REPEAT_MASK        0x00780000u
 #define CMB_ELEM_CFG_DIAGNOSIS          (1u << 23)
+#define CMB_ELEM_CFG_SEARCH             (1u << 24)
+#define CMB_ELEM_CFG_LATER_MATCH        (1u << 25)
 
 #define CMB_ORDER_ROW_FAST              0u
 #define CMB_ORDER_COLUMN_FAST           1u
@@ -369,6 +401,14 @@
 #define CMB_OP_W1                       0x2u
 #define CMB_OP_R0                       0x5u
 #define CMB_OP_R1                       0x7u
+
+/* Search elements: exact and don't-care writes, hit and walking-key searches */
+#define CMB_OP_D0                       0x8u
+#define CMB_OP_D1                       0xAu
+#define CMB_OP_S0                       0x5u
+#define CMB_OP_S1                       0x7u
+#define CMB_OP_N0                       0xDu
+#define CMB_OP_N1                       0xFu
 
 #define CMB_ELEM_OP(j, op)              (((op) & CMB_OP_MASK) << (4u * (j)))
 
