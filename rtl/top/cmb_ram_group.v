@@ -1,11 +1,13 @@
 // One RAM group: a sequencer and its collars on a shared test bus. The
-// product's groups have 16 collars, and a smaller group holds the first
-// COLLARS of its row of the inventory.
+// product's groups have 16 collars, and group 2 has 18, whose collars 16 and
+// 17 are the TCAMs. A smaller group holds the first COLLARS of its row of
+// the inventory.
 //
-// The group's slices of the top-level memory buses are contiguous, so each
-// collar's field sits at its inventory offset less the group's first offset.
-// The top passes the slice widths, because the inventory functions are not
-// yet visible in the port list.
+// The group's memory buses hold its collars' fields in collar order with no
+// gaps. The top gathers them from the packed buses, where group 2's TCAMs sit
+// apart from its SRAMs, and passes the widths, because the inventory
+// functions are not yet visible in the port list. The search port of the
+// TCAMs is gathered the same way.
 // The fail return is the OR of every collar's compare register, which is safe
 // because a pass only ever runs one memory type, and the uncorrectable line
 // of the ECC runs is returned the same way. The sequencer window hands
@@ -18,6 +20,9 @@ module cmb_ram_group #(
     parameter integer COLLARS = 16,
     parameter integer REPAIR_SLOTS = 8,
     parameter integer REPAIR_W = 42,
+    parameter integer SEARCH_PORT = 1,
+    parameter integer KEY_W = 32,
+    parameter integer INDEX_W = 8,
     parameter integer ADDR_SPAN = 1,
     parameter integer WADDR_SPAN_PORT = 1,
     parameter integer DATA_SPAN = 1,
@@ -47,7 +52,7 @@ module cmb_ram_group #(
     output wire        ctrl_done,
     output wire        ctrl_fail,
     output wire        ctrl_error,
-    output wire [15:0] seq_collar_enable,
+    output wire [(GROUP == 2 ? 18 : 16)-1:0] seq_collar_enable,
     output wire        seq_sequential,
 
     // Functional side
@@ -72,6 +77,18 @@ module cmb_ram_group #(
     input  wire [DATA_SPAN-1:0] mem_rdata,
     output wire [COLLARS-1:0] mem_test,
 
+    // TCAM search port. A group without a TCAM has one-bit stubs, drives
+    // them low and ignores its inputs.
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [        SEARCH_PORT-1:0] func_search,
+    input  wire [  SEARCH_PORT*KEY_W-1:0] func_key,
+    input  wire [        SEARCH_PORT-1:0] mem_hit,
+    input  wire [        SEARCH_PORT-1:0] mem_multi_hit,
+    input  wire [SEARCH_PORT*INDEX_W-1:0] mem_index,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire [        SEARCH_PORT-1:0] mem_search,
+    output wire [  SEARCH_PORT*KEY_W-1:0] mem_key,
+
     // Repair, slot s is collar s
     output wire [REPAIR_SLOTS*REPAIR_W-1:0] mem_repair,
     input  wire                             repair_busy,
@@ -94,11 +111,67 @@ module cmb_ram_group #(
 
   `include "cmb_memory_map.vh"
 
-  localparam integer FIRST = GROUP * CMB_COLLARS;
-  localparam integer LAST = FIRST + COLLARS;
+  // Offsets of a collar's fields in the group's buses
+  function integer addr_offset;
+    input integer collar_count;
+    integer slot;
+    begin
+      addr_offset = 0;
+      for (slot = 0; slot < collar_count; slot = slot + 1)
+        addr_offset = addr_offset + cmb_type_addr_bits(cmb_collar_type(GROUP, slot));
+    end
+  endfunction
+
+  function integer data_offset;
+    input integer collar_count;
+    integer slot;
+    begin
+      data_offset = 0;
+      for (slot = 0; slot < collar_count; slot = slot + 1)
+        data_offset = data_offset + cmb_type_width(cmb_collar_type(GROUP, slot));
+    end
+  endfunction
+
+  function integer waddr_offset;
+    input integer collar_count;
+    integer slot;
+    begin
+      waddr_offset = 0;
+      for (slot = 0; slot < collar_count; slot = slot + 1)
+        if (cmb_type_two_port(cmb_collar_type(GROUP, slot)) != 0)
+          waddr_offset = waddr_offset + cmb_type_addr_bits(cmb_collar_type(GROUP, slot));
+    end
+  endfunction
+
+  function integer mask_offset;
+    input integer collar_count;
+    integer slot;
+    begin
+      mask_offset = 0;
+      for (slot = 0; slot < collar_count; slot = slot + 1)
+        if (cmb_type_bit_mask(cmb_collar_type(GROUP, slot)) != 0)
+          mask_offset = mask_offset + cmb_type_width(cmb_collar_type(GROUP, slot));
+    end
+  endfunction
+
+  function integer search_offset;
+    input integer collar_count;
+    integer slot;
+    begin
+      search_offset = 0;
+      for (slot = 0; slot < collar_count; slot = slot + 1)
+        if (cmb_type_search(cmb_collar_type(GROUP, slot)) != 0) search_offset = search_offset + 1;
+    end
+  endfunction
+
   localparam integer W = cmb_group_width(GROUP);
-  localparam integer WADDR_SPAN = cmb_waddr_offset(LAST) - cmb_waddr_offset(FIRST);
-  localparam integer MASK_SPAN = cmb_mask_offset(LAST) - cmb_mask_offset(FIRST);
+  localparam integer ROW_COLLARS = cmb_group_collars(GROUP);
+  localparam integer WADDR_SPAN = waddr_offset(COLLARS);
+  localparam integer MASK_SPAN = mask_offset(COLLARS);
+  localparam integer SEARCHES = search_offset(COLLARS);
+
+  // The datalog depth covers the deepest type of the group's whole row, so
+  // it does not depend on COLLARS
   localparam integer LOG_DEPTH = 5 + cmb_group_max_latency(GROUP) + 8 + 2;
 
   // Types among the group's own collars
@@ -129,6 +202,9 @@ module cmb_ram_group #(
   wire         tb_first;
   wire         tb_sigcheck;
   wire         tb_grade;
+  wire         tb_search;
+  wire         tb_dont_care;
+  wire         tb_later;
   wire         run_start;
   wire [COLLARS-1:0] collar_test;
   wire [COLLARS-1:0] collar_invalid;
@@ -158,7 +234,7 @@ module cmb_ram_group #(
   wire [  1:0] shadow_bank;
   wire [  9:0] shadow_row;
   wire [  2:0] shadow_col;
-  wire [  3:0] shadow_collar;
+  wire [  4:0] shadow_collar;
   wire [W-1:0] shadow_fail_bits;
   wire         shadow_fail;
 
@@ -169,7 +245,7 @@ module cmb_ram_group #(
   wire         program_long;
   wire [  1:0] credit_return;
   wire         credit_stall;
-  wire [  3:0] resume_collar;
+  wire [  4:0] resume_collar;
   wire         log_overflow;
   wire         syn_overflow;
 
@@ -182,7 +258,7 @@ module cmb_ram_group #(
 
   // Syndrome presentation
   wire         present_valid;
-  wire [  3:0] present_collar;
+  wire [  4:0] present_collar;
   wire [ 15:0] present_address;
   wire [  7:0] present_index;
 
@@ -212,7 +288,7 @@ module cmb_ram_group #(
   wire [REPAIR_SLOTS:0] repair_chain;
   wire [REPAIR_SLOTS-1:0] slot_busy;
   wire         analysis_busy = |slot_busy;
-  wire [CMB_COLLARS-1:0] repair_written;
+  wire [COLLARS-1:0] repair_written;
 
   // Apply-at-end skips an aborted or timed-out run
   // verilator lint_off UNUSEDSIGNAL
@@ -259,6 +335,9 @@ module cmb_ram_group #(
       .tb_first            (tb_first),
       .tb_sigcheck         (tb_sigcheck),
       .tb_grade            (tb_grade),
+      .tb_search           (tb_search),
+      .tb_dont_care        (tb_dont_care),
+      .tb_later            (tb_later),
       .run_start           (run_start),
       .collar_test         (collar_test),
       .collar_invalid      (collar_invalid),
@@ -308,8 +387,9 @@ module cmb_ram_group #(
   );
 
   cmb_diag_capture #(
-      .GROUP(GROUP),
-      .DEPTH(LOG_DEPTH)
+      .GROUP  (GROUP),
+      .COLLARS(COLLARS),
+      .DEPTH  (LOG_DEPTH)
   ) u_capture (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -400,6 +480,7 @@ module cmb_ram_group #(
   wire [CMB_TYPES-1:0] type_first;
   wire [CMB_TYPES-1:0] type_grade;
   wire [CMB_TYPES-1:0] type_compare;
+  wire [CMB_TYPES-1:0] type_search;
   // verilator lint_on UNUSEDSIGNAL
 
   genvar mem_type;
@@ -438,6 +519,8 @@ module cmb_ram_group #(
             .tb_repeat        (tb_repeat),
             .tb_first         (tb_first),
             .tb_grade         (tb_grade),
+            .tb_search        (tb_search),
+            .tb_later         (tb_later),
             .run_transparent  (run_transparent),
             .run_ecc          (run_ecc),
             .type_test        (type_test),
@@ -452,7 +535,8 @@ module cmb_ram_group #(
             .compare_polarity (type_polarity[mem_type]),
             .compare_first    (type_first[mem_type]),
             .compare_grade    (type_grade[mem_type]),
-            .compare_enabled  (type_compare[mem_type])
+            .compare_enabled  (type_compare[mem_type]),
+            .compare_search   (type_search[mem_type])
         );
 
         if (DW < CMB_WORD_W) begin : g_expected_pad
@@ -471,6 +555,7 @@ module cmb_ram_group #(
         assign type_first[mem_type] = 1'b0;
         assign type_grade[mem_type] = 1'b0;
         assign type_compare[mem_type] = 1'b0;
+        assign type_search[mem_type] = 1'b0;
       end
     end
   endgenerate
@@ -478,14 +563,14 @@ module cmb_ram_group #(
   genvar collar;
   generate
     for (collar = 0; collar < COLLARS; collar = collar + 1) begin : g_collar
-      localparam integer INST = FIRST + collar;
-      localparam integer MEM_TYPE = cmb_inst_type(INST);
+      localparam integer MEM_TYPE = cmb_collar_type(GROUP, collar);
       localparam integer AW = cmb_type_addr_bits(MEM_TYPE);
       localparam integer DW = cmb_type_width(MEM_TYPE);
-      localparam integer ADDR_AT = cmb_addr_offset(INST) - cmb_addr_offset(FIRST);
-      localparam integer DATA_AT = cmb_data_offset(INST) - cmb_data_offset(FIRST);
-      localparam integer WADDR_AT = cmb_waddr_offset(INST) - cmb_waddr_offset(FIRST);
-      localparam integer MASK_AT = cmb_mask_offset(INST) - cmb_mask_offset(FIRST);
+      localparam integer ADDR_AT = addr_offset(collar);
+      localparam integer DATA_AT = data_offset(collar);
+      localparam integer WADDR_AT = waddr_offset(collar);
+      localparam integer MASK_AT = mask_offset(collar);
+      localparam integer SEARCH_AT = search_offset(collar);
 
       wire [AW-1:0] collar_func_waddr;
       wire [DW-1:0] collar_func_bmask;
@@ -496,10 +581,18 @@ module cmb_ram_group #(
       wire resource_write;
       wire [CMB_REPAIR_W-1:0] resource_data;
       // verilator lint_on UNUSEDSIGNAL
+      wire collar_func_search;
+      wire [CMB_KEY_W-1:0] collar_func_key;
+      wire collar_mem_hit;
+      wire collar_mem_multi_hit;
+      wire [CMB_INDEX_W-1:0] collar_mem_index;
       // verilator lint_off UNUSEDSIGNAL
-      // A single-port or unmasked collar drives pins its macro does not have
+      // A single-port, unmasked or SRAM collar drives pins its macro does
+      // not have
       wire [AW-1:0] collar_mem_waddr;
       wire [DW-1:0] collar_mem_bmask;
+      wire collar_mem_search;
+      wire [CMB_KEY_W-1:0] collar_mem_key;
       // verilator lint_on UNUSEDSIGNAL
 
       // Second port and bit mask exist only on some types
@@ -515,6 +608,22 @@ module cmb_ram_group #(
         assign mem_bmask[MASK_AT+:DW] = collar_mem_bmask;
       end else begin : g_no_mask
         assign collar_func_bmask = {DW{1'b1}};
+      end
+
+      if (cmb_type_search(MEM_TYPE) != 0) begin : g_search
+        assign collar_func_search = func_search[SEARCH_AT];
+        assign collar_func_key = func_key[KEY_W*SEARCH_AT+:KEY_W];
+        assign collar_mem_hit = mem_hit[SEARCH_AT];
+        assign collar_mem_multi_hit = mem_multi_hit[SEARCH_AT];
+        assign collar_mem_index = mem_index[INDEX_W*SEARCH_AT+:INDEX_W];
+        assign mem_search[SEARCH_AT] = collar_mem_search;
+        assign mem_key[KEY_W*SEARCH_AT+:KEY_W] = collar_mem_key;
+      end else begin : g_no_search
+        assign collar_func_search = 1'b0;
+        assign collar_func_key = {CMB_KEY_W{1'b0}};
+        assign collar_mem_hit = 1'b0;
+        assign collar_mem_multi_hit = 1'b0;
+        assign collar_mem_index = {CMB_INDEX_W{1'b0}};
       end
 
       cmb_ram_collar #(
@@ -536,6 +645,9 @@ module cmb_ram_group #(
           .tb_operation      (tb_operation),
           .tb_repeat         (tb_repeat),
           .tb_sigcheck       (tb_sigcheck),
+          .tb_search         (tb_search),
+          .tb_dont_care      (tb_dont_care),
+          .tb_later          (tb_later),
           .run_start         (run_start),
           .collar_test       (collar_test[collar]),
           .collar_invalid    (collar_invalid[collar]),
@@ -556,6 +668,7 @@ module cmb_ram_group #(
           .compare_first     (type_first[MEM_TYPE]),
           .compare_grade     (type_grade[MEM_TYPE]),
           .compare_enabled   (type_compare[MEM_TYPE]),
+          .compare_search    (type_search[MEM_TYPE]),
           .fail_flag         (collar_fail_flag[collar]),
           .fail_bits         (collar_fail_bits[collar]),
           .fail_uncorrectable(collar_uncorrectable[collar]),
@@ -577,6 +690,13 @@ module cmb_ram_group #(
           .mem_bmask         (collar_mem_bmask),
           .mem_rdata         (mem_rdata[DATA_AT+:DW]),
           .mem_test          (mem_test[collar]),
+          .func_search       (collar_func_search),
+          .func_key          (collar_func_key),
+          .mem_search        (collar_mem_search),
+          .mem_key           (collar_mem_key),
+          .mem_hit           (collar_mem_hit),
+          .mem_multi_hit     (collar_mem_multi_hit),
+          .mem_index         (collar_mem_index),
           .repair_bundle     (repair_bundle),
           .repair_state      (repair_state),
           .resource_write    (resource_write),
@@ -654,7 +774,7 @@ module cmb_ram_group #(
   genvar slot;
   generate
     for (slot = 0; slot < REPAIR_SLOTS; slot = slot + 1) begin : g_slot
-      if (slot >= COLLARS || cmb_type_repairable(cmb_inst_type(FIRST + slot)) == 0) begin : g_empty
+      if (slot >= COLLARS || cmb_type_repairable(cmb_collar_type(GROUP, slot)) == 0) begin : g_empty
         assign repair_chain[slot] = repair_chain[slot+1];
         assign mem_repair[REPAIR_W*slot+:REPAIR_W] = {REPAIR_W{1'b0}};
         assign analysis_result[REPAIR_W*slot+:REPAIR_W] = {REPAIR_W{1'b0}};
@@ -665,7 +785,7 @@ module cmb_ram_group #(
       end
     end
     for (slot = REPAIR_SLOTS; slot < COLLARS; slot = slot + 1) begin : g_beyond
-      if (cmb_type_repairable(cmb_inst_type(FIRST + slot)) != 0) begin : g_slot_missing
+      if (cmb_type_repairable(cmb_collar_type(GROUP, slot)) != 0) begin : g_slot_missing
         cmb_ram_group_repair_slot_missing u_slot_missing ();
       end
     end
@@ -674,20 +794,27 @@ module cmb_ram_group #(
   assign repair_chain[REPAIR_SLOTS] = repair_chain_si;
   assign repair_chain_so = repair_chain[0];
 
-  // The capture's change tracking keeps a bit for each of 16 collars
-  generate
-    if (COLLARS < CMB_COLLARS) begin : g_no_collar
-      assign repair_written[CMB_COLLARS-1:COLLARS] = {CMB_COLLARS - COLLARS{1'b0}};
-    end
-  endgenerate
-
-  // Groups without a second port or bit mask drive their one-bit stubs low
+  // Groups without a second port, bit mask or search port drive their
+  // one-bit stubs low
   generate
     if (WADDR_SPAN == 0) begin : g_no_waddr
       assign mem_waddr = 1'b0;
     end
     if (MASK_SPAN == 0) begin : g_no_bmask
       assign mem_bmask = 1'b0;
+    end
+    if (SEARCHES == 0) begin : g_no_search
+      assign mem_search = 1'b0;
+      assign mem_key = {KEY_W{1'b0}};
+    end
+  endgenerate
+
+  // The port widths spelled out above must match the memory map
+  generate
+    if (COLLARS < 1 || COLLARS > ROW_COLLARS || (GROUP == 2 ? 18 : 16) != ROW_COLLARS
+        || SEARCH_PORT != (SEARCHES > 0 ? SEARCHES : 1) || KEY_W != CMB_KEY_W
+        || INDEX_W != CMB_INDEX_W) begin : g_port_mismatch
+      cmb_ram_group_port_mismatch u_port_mismatch ();
     end
   endgenerate
 

@@ -2,12 +2,14 @@
 //
 // Register accesses arrive from the TAP (through the TCK crossing) or from APB
 // and are decoded by the arbiter into seven windows. The scheduler starts the
-// controllers, and each RAM group drives its 16 collars. The packed memory
-// buses follow the inventory in cmb_memory_map.vh.
+// controllers, and each RAM group drives its 16 collars, or 18 in group 2,
+// whose collars 16 and 17 are the TCAMs. The packed memory buses follow the
+// bus positions of the inventory in cmb_memory_map.vh, and the TCAMs' search
+// results pass straight through to the functional side.
 module cmb_top #(
-    parameter integer ADDR_BUS_W = 700,
+    parameter integer ADDR_BUS_W = 716,
     parameter integer WADDR_BUS_W = 184,
-    parameter integer DATA_BUS_W = 4352,
+    parameter integer DATA_BUS_W = 4482,
     parameter integer MASK_BUS_W = 3328,
     parameter integer REPAIR_BUS_W = 1008
 ) (
@@ -43,24 +45,36 @@ module cmb_top #(
     output wire irq,
     input  wire fuse_autoload,
 
-    // SRAM functional side
-    input wire [            63:0] func_me,
-    input wire [            63:0] func_we,
+    // SRAM and TCAM functional side
+    input wire [            65:0] func_me,
+    input wire [            65:0] func_we,
     input wire [  ADDR_BUS_W-1:0] func_addr,
     input wire [ WADDR_BUS_W-1:0] func_waddr,
     input wire [  DATA_BUS_W-1:0] func_wdata,
     input wire [  MASK_BUS_W-1:0] func_bmask,
 
-    // SRAM macro side
-    output wire [            63:0] mem_me,
-    output wire [            63:0] mem_we,
+    // SRAM and TCAM macro side
+    output wire [            65:0] mem_me,
+    output wire [            65:0] mem_we,
     output wire [  ADDR_BUS_W-1:0] mem_addr,
     output wire [ WADDR_BUS_W-1:0] mem_waddr,
     output wire [  DATA_BUS_W-1:0] mem_wdata,
     output wire [  MASK_BUS_W-1:0] mem_bmask,
     input  wire [  DATA_BUS_W-1:0] mem_rdata,
-    output wire [            63:0] mem_test,
+    output wire [            65:0] mem_test,
     output wire [REPAIR_BUS_W-1:0] mem_repair,
+
+    // TCAM search pins
+    input  wire [ 1:0] func_search,
+    input  wire [63:0] func_key,
+    output wire [ 1:0] func_hit,
+    output wire [ 1:0] func_multi_hit,
+    output wire [15:0] func_index,
+    output wire [ 1:0] mem_search,
+    output wire [63:0] mem_key,
+    input  wire [ 1:0] mem_hit,
+    input  wire [ 1:0] mem_multi_hit,
+    input  wire [15:0] mem_index,
 
     // Flash banks
     output wire [  1:0] fl_cmd_valid,
@@ -99,10 +113,77 @@ module cmb_top #(
   generate
     if (ADDR_BUS_W != CMB_ADDR_BUS_W || WADDR_BUS_W != CMB_WADDR_BUS_W
         || DATA_BUS_W != CMB_DATA_BUS_W || MASK_BUS_W != CMB_MASK_BUS_W
-        || REPAIR_BUS_W != CMB_REPAIR_BUS_W) begin : g_width_mismatch
+        || REPAIR_BUS_W != CMB_REPAIR_BUS_W || CMB_INSTANCES != 66 || CMB_TCAMS != 2
+        || CMB_KEY_BUS_W != 64 || CMB_INDEX_BUS_W != 16) begin : g_width_mismatch
       cmb_top_width_mismatch u_width_mismatch ();
     end
   endgenerate
+
+  // Offsets of a collar's fields in its group's buses, which hold the
+  // group's collars in collar order
+  function integer group_addr_offset;
+    input integer group;
+    input integer collar_count;
+    integer slot;
+    begin
+      group_addr_offset = 0;
+      for (slot = 0; slot < collar_count; slot = slot + 1)
+        group_addr_offset = group_addr_offset + cmb_type_addr_bits(cmb_collar_type(group, slot));
+    end
+  endfunction
+
+  function integer group_data_offset;
+    input integer group;
+    input integer collar_count;
+    integer slot;
+    begin
+      group_data_offset = 0;
+      for (slot = 0; slot < collar_count; slot = slot + 1)
+        group_data_offset = group_data_offset + cmb_type_width(cmb_collar_type(group, slot));
+    end
+  endfunction
+
+  function integer group_waddr_offset;
+    input integer group;
+    input integer collar_count;
+    integer slot;
+    begin
+      group_waddr_offset = 0;
+      for (slot = 0; slot < collar_count; slot = slot + 1)
+        if (cmb_type_two_port(cmb_collar_type(group, slot)) != 0)
+          group_waddr_offset = group_waddr_offset + cmb_type_addr_bits(cmb_collar_type(group, slot));
+    end
+  endfunction
+
+  function integer group_mask_offset;
+    input integer group;
+    input integer collar_count;
+    integer slot;
+    begin
+      group_mask_offset = 0;
+      for (slot = 0; slot < collar_count; slot = slot + 1)
+        if (cmb_type_bit_mask(cmb_collar_type(group, slot)) != 0)
+          group_mask_offset = group_mask_offset + cmb_type_width(cmb_collar_type(group, slot));
+    end
+  endfunction
+
+  function integer group_search_offset;
+    input integer group;
+    input integer collar_count;
+    integer slot;
+    begin
+      group_search_offset = 0;
+      for (slot = 0; slot < collar_count; slot = slot + 1)
+        if (cmb_type_search(cmb_collar_type(group, slot)) != 0)
+          group_search_offset = group_search_offset + 1;
+    end
+  endfunction
+
+  // Search results pass straight through, with no flop and no mux, so the
+  // functional side sees the results of test searches as well
+  assign func_hit = mem_hit;
+  assign func_multi_hit = mem_multi_hit;
+  assign func_index = mem_index;
 
   // Resets
   wire clk_rst_n;
@@ -275,7 +356,7 @@ module cmb_top #(
   wire [CONTROLLERS-1:0] ctrl_done;
   wire [CONTROLLERS-1:0] ctrl_fail;
   wire [CONTROLLERS-1:0] ctrl_error;
-  wire [           63:0] seq_collar_enable;
+  wire [CMB_INSTANCES-1:0] seq_collar_enable;
   wire [            3:0] seq_sequential;
   wire                   repair_busy;
   wire                   repair_loaded;
@@ -378,30 +459,48 @@ module cmb_top #(
 
   assign mem_repair = group_repair[REPAIR_BITS-1:0];
 
-  // RAM groups
+  // RAM groups. Each group's buses are gathered collar by collar from the
+  // bus positions of the packed buses.
   genvar group;
+  genvar collar;
   generate
     for (group = 0; group < CMB_GROUPS; group = group + 1) begin : g_group
-      localparam integer FIRST = group * CMB_COLLARS;
-      localparam integer LAST = FIRST + CMB_COLLARS;
-      localparam integer ADDR_AT = cmb_addr_offset(FIRST);
-      localparam integer ADDR_SPAN = cmb_addr_offset(LAST) - ADDR_AT;
-      localparam integer DATA_AT = cmb_data_offset(FIRST);
-      localparam integer DATA_SPAN = cmb_data_offset(LAST) - DATA_AT;
-      localparam integer WADDR_AT = cmb_waddr_offset(FIRST);
-      localparam integer WADDR_SPAN = cmb_waddr_offset(LAST) - WADDR_AT;
-      localparam integer MASK_AT = cmb_mask_offset(FIRST);
-      localparam integer MASK_SPAN = cmb_mask_offset(LAST) - MASK_AT;
+      localparam integer COLLARS = cmb_group_collars(group);
+      localparam integer ADDR_SPAN = group_addr_offset(group, COLLARS);
+      localparam integer DATA_SPAN = group_data_offset(group, COLLARS);
+      localparam integer WADDR_SPAN = group_waddr_offset(group, COLLARS);
+      localparam integer MASK_SPAN = group_mask_offset(group, COLLARS);
+      localparam integer SEARCHES = group_search_offset(group, COLLARS);
       localparam integer WADDR_SPAN_PORT = (WADDR_SPAN > 0) ? WADDR_SPAN : 1;
       localparam integer MASK_SPAN_PORT = (MASK_SPAN > 0) ? MASK_SPAN : 1;
+      localparam integer SEARCH_PORT = (SEARCHES > 0) ? SEARCHES : 1;
 
+      wire [        COLLARS-1:0] group_func_me;
+      wire [        COLLARS-1:0] group_func_we;
+      wire [      ADDR_SPAN-1:0] group_func_addr;
       wire [WADDR_SPAN_PORT-1:0] group_func_waddr;
-      // verilator lint_off UNUSEDSIGNAL
-      // Group 2 has no two-port memory, so its one-bit stub goes nowhere
-      wire [WADDR_SPAN_PORT-1:0] group_mem_waddr;
-      // verilator lint_on UNUSEDSIGNAL
+      wire [      DATA_SPAN-1:0] group_func_wdata;
       wire [ MASK_SPAN_PORT-1:0] group_func_bmask;
+      wire [        COLLARS-1:0] group_mem_me;
+      wire [        COLLARS-1:0] group_mem_we;
+      wire [      ADDR_SPAN-1:0] group_mem_addr;
+      wire [      DATA_SPAN-1:0] group_mem_wdata;
       wire [ MASK_SPAN_PORT-1:0] group_mem_bmask;
+      wire [      DATA_SPAN-1:0] group_mem_rdata;
+      wire [        COLLARS-1:0] group_mem_test;
+      wire [    SEARCH_PORT-1:0] group_func_search;
+      wire [SEARCH_PORT*CMB_KEY_W-1:0] group_func_key;
+      wire [    SEARCH_PORT-1:0] group_mem_hit;
+      wire [    SEARCH_PORT-1:0] group_mem_multi_hit;
+      wire [SEARCH_PORT*CMB_INDEX_W-1:0] group_mem_index;
+      wire [        COLLARS-1:0] group_collar_enable;
+      // verilator lint_off UNUSEDSIGNAL
+      // Group 2 has no two-port memory and groups 0, 1 and 3 no TCAM, so
+      // their one-bit stubs go nowhere
+      wire [WADDR_SPAN_PORT-1:0] group_mem_waddr;
+      wire [    SEARCH_PORT-1:0] group_mem_search;
+      wire [SEARCH_PORT*CMB_KEY_W-1:0] group_mem_key;
+      // verilator lint_on UNUSEDSIGNAL
       wire [   REPAIR_SLOTS-1:0] group_mask;
       wire                       group_chain_si;
       // verilator lint_off UNUSEDSIGNAL
@@ -409,11 +508,71 @@ module cmb_top #(
       wire                       group_chain_so;
       // verilator lint_on UNUSEDSIGNAL
 
-      if (WADDR_SPAN > 0) begin : g_waddr
-        assign group_func_waddr = func_waddr[WADDR_AT+:WADDR_SPAN];
-        assign mem_waddr[WADDR_AT+:WADDR_SPAN] = group_mem_waddr;
-      end else begin : g_no_waddr
+      for (collar = 0; collar < COLLARS; collar = collar + 1) begin : g_collar
+        localparam integer POSITION = cmb_inst_position(group, collar);
+        localparam integer MEM_TYPE = cmb_collar_type(group, collar);
+        localparam integer AW = cmb_type_addr_bits(MEM_TYPE);
+        localparam integer DW = cmb_type_width(MEM_TYPE);
+        localparam integer ADDR_AT = cmb_addr_offset(POSITION);
+        localparam integer DATA_AT = cmb_data_offset(POSITION);
+        localparam integer LOCAL_ADDR_AT = group_addr_offset(group, collar);
+        localparam integer LOCAL_DATA_AT = group_data_offset(group, collar);
+
+        assign group_func_me[collar] = func_me[POSITION];
+        assign group_func_we[collar] = func_we[POSITION];
+        assign group_func_addr[LOCAL_ADDR_AT+:AW] = func_addr[ADDR_AT+:AW];
+        assign group_func_wdata[LOCAL_DATA_AT+:DW] = func_wdata[DATA_AT+:DW];
+        assign group_mem_rdata[LOCAL_DATA_AT+:DW] = mem_rdata[DATA_AT+:DW];
+        assign mem_me[POSITION] = group_mem_me[collar];
+        assign mem_we[POSITION] = group_mem_we[collar];
+        assign mem_addr[ADDR_AT+:AW] = group_mem_addr[LOCAL_ADDR_AT+:AW];
+        assign mem_wdata[DATA_AT+:DW] = group_mem_wdata[LOCAL_DATA_AT+:DW];
+        assign mem_test[POSITION] = group_mem_test[collar];
+        assign seq_collar_enable[POSITION] = group_collar_enable[collar];
+
+        if (cmb_type_two_port(MEM_TYPE) != 0) begin : g_waddr
+          localparam integer WADDR_AT = cmb_waddr_offset(POSITION);
+          localparam integer LOCAL_WADDR_AT = group_waddr_offset(group, collar);
+          assign group_func_waddr[LOCAL_WADDR_AT+:AW] = func_waddr[WADDR_AT+:AW];
+          assign mem_waddr[WADDR_AT+:AW] = group_mem_waddr[LOCAL_WADDR_AT+:AW];
+        end
+
+        if (cmb_type_bit_mask(MEM_TYPE) != 0) begin : g_bmask
+          localparam integer MASK_AT = cmb_mask_offset(POSITION);
+          localparam integer LOCAL_MASK_AT = group_mask_offset(group, collar);
+          assign group_func_bmask[LOCAL_MASK_AT+:DW] = func_bmask[MASK_AT+:DW];
+          assign mem_bmask[MASK_AT+:DW] = group_mem_bmask[LOCAL_MASK_AT+:DW];
+        end
+
+        if (cmb_type_search(MEM_TYPE) != 0) begin : g_search
+          localparam integer SEARCH_AT = cmb_search_index(POSITION);
+          localparam integer LOCAL_SEARCH_AT = group_search_offset(group, collar);
+          assign group_func_search[LOCAL_SEARCH_AT] = func_search[SEARCH_AT];
+          assign group_func_key[CMB_KEY_W*LOCAL_SEARCH_AT+:CMB_KEY_W] =
+              func_key[CMB_KEY_W*SEARCH_AT+:CMB_KEY_W];
+          assign group_mem_hit[LOCAL_SEARCH_AT] = mem_hit[SEARCH_AT];
+          assign group_mem_multi_hit[LOCAL_SEARCH_AT] = mem_multi_hit[SEARCH_AT];
+          assign group_mem_index[CMB_INDEX_W*LOCAL_SEARCH_AT+:CMB_INDEX_W] =
+              mem_index[CMB_INDEX_W*SEARCH_AT+:CMB_INDEX_W];
+          assign mem_search[SEARCH_AT] = group_mem_search[LOCAL_SEARCH_AT];
+          assign mem_key[CMB_KEY_W*SEARCH_AT+:CMB_KEY_W] =
+              group_mem_key[CMB_KEY_W*LOCAL_SEARCH_AT+:CMB_KEY_W];
+        end
+      end
+
+      // Stubs of the ports a group does not have
+      if (WADDR_SPAN == 0) begin : g_no_waddr
         assign group_func_waddr = 1'b0;
+      end
+      if (MASK_SPAN == 0) begin : g_no_bmask
+        assign group_func_bmask = 1'b0;
+      end
+      if (SEARCHES == 0) begin : g_no_search
+        assign group_func_search = 1'b0;
+        assign group_func_key = {CMB_KEY_W{1'b0}};
+        assign group_mem_hit = 1'b0;
+        assign group_mem_multi_hit = 1'b0;
+        assign group_mem_index = {CMB_INDEX_W{1'b0}};
       end
 
       // Group 3 has no repairable memory and stays off the chain
@@ -426,17 +585,14 @@ module cmb_top #(
         assign group_chain_si = 1'b0;
       end
 
-      if (MASK_SPAN > 0) begin : g_bmask
-        assign group_func_bmask = func_bmask[MASK_AT+:MASK_SPAN];
-        assign mem_bmask[MASK_AT+:MASK_SPAN] = group_mem_bmask;
-      end else begin : g_no_bmask
-        assign group_func_bmask = 1'b0;
-      end
-
       cmb_ram_group #(
           .GROUP          (group),
+          .COLLARS        (COLLARS),
           .REPAIR_SLOTS   (REPAIR_SLOTS),
           .REPAIR_W       (CMB_REPAIR_W),
+          .SEARCH_PORT    (SEARCH_PORT),
+          .KEY_W          (CMB_KEY_W),
+          .INDEX_W        (CMB_INDEX_W),
           .ADDR_SPAN      (ADDR_SPAN),
           .WADDR_SPAN_PORT(WADDR_SPAN_PORT),
           .DATA_SPAN      (DATA_SPAN),
@@ -459,22 +615,29 @@ module cmb_top #(
           .ctrl_done        (ctrl_done[group]),
           .ctrl_fail        (ctrl_fail[group]),
           .ctrl_error       (ctrl_error[group]),
-          .seq_collar_enable(seq_collar_enable[16*group+:16]),
+          .seq_collar_enable(group_collar_enable),
           .seq_sequential   (seq_sequential[group]),
-          .func_me          (func_me[FIRST+:CMB_COLLARS]),
-          .func_we          (func_we[FIRST+:CMB_COLLARS]),
-          .func_addr        (func_addr[ADDR_AT+:ADDR_SPAN]),
+          .func_me          (group_func_me),
+          .func_we          (group_func_we),
+          .func_addr        (group_func_addr),
           .func_waddr       (group_func_waddr),
-          .func_wdata       (func_wdata[DATA_AT+:DATA_SPAN]),
+          .func_wdata       (group_func_wdata),
           .func_bmask       (group_func_bmask),
-          .mem_me           (mem_me[FIRST+:CMB_COLLARS]),
-          .mem_we           (mem_we[FIRST+:CMB_COLLARS]),
-          .mem_addr         (mem_addr[ADDR_AT+:ADDR_SPAN]),
+          .mem_me           (group_mem_me),
+          .mem_we           (group_mem_we),
+          .mem_addr         (group_mem_addr),
           .mem_waddr        (group_mem_waddr),
-          .mem_wdata        (mem_wdata[DATA_AT+:DATA_SPAN]),
+          .mem_wdata        (group_mem_wdata),
           .mem_bmask        (group_mem_bmask),
-          .mem_rdata        (mem_rdata[DATA_AT+:DATA_SPAN]),
-          .mem_test         (mem_test[FIRST+:CMB_COLLARS]),
+          .mem_rdata        (group_mem_rdata),
+          .mem_test         (group_mem_test),
+          .func_search      (group_func_search),
+          .func_key         (group_func_key),
+          .mem_hit          (group_mem_hit),
+          .mem_multi_hit    (group_mem_multi_hit),
+          .mem_index        (group_mem_index),
+          .mem_search       (group_mem_search),
+          .mem_key          (group_mem_key),
           .mem_repair       (group_repair[REPAIR_SLOTS*CMB_REPAIR_W*group+:REPAIR_SLOTS*CMB_REPAIR_W]),
           .repair_busy      (repair_busy),
           .resource_update  (group_resource_update[group]),
