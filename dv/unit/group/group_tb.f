@@ -32,6 +32,7 @@
 ../../checkers/cmb_repair_register_checker.sv
 ../../tb/cmb_tb_pkg.sv
 ../../tb/cmb_sram_model.sv
+../../tb/cmb_tcam_model.sv
 ../../ref/cmb_ref_repair_pkg.sv
 ../../ref/cmb_ref_pkg.sv
 ../../ref/cmb_scoreboard.sv

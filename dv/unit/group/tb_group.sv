@@ -1,6 +1,7 @@
 `timescale 1ps / 1ps
 
-// RAM group testbench for a group of fewer collars, one build per -GGROUP and -GCOLLARS
+// RAM group testbench, one build per -GGROUP and -GCOLLARS, with TCAM models
+// on the collars of type H
 // Model arithmetic runs on int and narrows into register fields on purpose
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
@@ -18,19 +19,45 @@ module tb_group #(
   localparam int REPAIR_SLOTS = 8;
   localparam int REPAIR_COLLARS = COLLARS < REPAIR_SLOTS ? COLLARS : REPAIR_SLOTS;
 
-  // Slices of the top-level buses, as the top cuts them for a group
-  localparam int FIRST = CMB_COLLARS * GROUP;
-  localparam int LAST = FIRST + COLLARS;
-  localparam int ADDR_AT = cmb_addr_offset(FIRST);
-  localparam int ADDR_SPAN = cmb_addr_offset(LAST) - ADDR_AT;
-  localparam int DATA_AT = cmb_data_offset(FIRST);
-  localparam int DATA_SPAN = cmb_data_offset(LAST) - DATA_AT;
-  localparam int WADDR_AT = cmb_waddr_offset(FIRST);
-  localparam int WADDR_SPAN = cmb_waddr_offset(LAST) - WADDR_AT;
-  localparam int MASK_AT = cmb_mask_offset(FIRST);
-  localparam int MASK_SPAN = cmb_mask_offset(LAST) - MASK_AT;
+  // The group's buses hold its collars' fields in collar order, as the top
+  // gathers them from the bus positions
+  function automatic int addr_at(int collar);
+    addr_at = 0;
+    for (int c = 0; c < collar; c++) addr_at += cmb_type_addr_bits(cmb_collar_type(GROUP, c));
+  endfunction
+
+  function automatic int data_at(int collar);
+    data_at = 0;
+    for (int c = 0; c < collar; c++) data_at += cmb_type_width(cmb_collar_type(GROUP, c));
+  endfunction
+
+  function automatic int waddr_at(int collar);
+    waddr_at = 0;
+    for (int c = 0; c < collar; c++)
+      if (cmb_type_two_port(cmb_collar_type(GROUP, c)) != 0) waddr_at += cmb_type_addr_bits(cmb_collar_type(GROUP, c));
+  endfunction
+
+  function automatic int mask_at(int collar);
+    mask_at = 0;
+    for (int c = 0; c < collar; c++)
+      if (cmb_type_bit_mask(cmb_collar_type(GROUP, c)) != 0) mask_at += cmb_type_width(cmb_collar_type(GROUP, c));
+  endfunction
+
+  function automatic int search_at(int collar);
+    search_at = 0;
+    for (int c = 0; c < collar; c++) if (cmb_type_search(cmb_collar_type(GROUP, c)) != 0) search_at++;
+  endfunction
+
+  localparam int ROW_COLLARS = cmb_group_collars(GROUP);
+  localparam int FIRST = cmb_inst_position(GROUP, 0);
+  localparam int ADDR_SPAN = addr_at(COLLARS);
+  localparam int DATA_SPAN = data_at(COLLARS);
+  localparam int WADDR_SPAN = waddr_at(COLLARS);
+  localparam int MASK_SPAN = mask_at(COLLARS);
+  localparam int SEARCHES = search_at(COLLARS);
   localparam int WADDR_SPAN_PORT = WADDR_SPAN > 0 ? WADDR_SPAN : 1;
   localparam int MASK_SPAN_PORT = MASK_SPAN > 0 ? MASK_SPAN : 1;
+  localparam int SEARCH_PORT = SEARCHES > 0 ? SEARCHES : 1;
 
   // Clock and resets
   logic clk = 1'b0;
@@ -56,7 +83,7 @@ module tb_group #(
   wire         ctrl_done;
   wire         ctrl_fail;
   wire         ctrl_error;
-  wire  [15:0] seq_collar_enable;
+  wire  [ROW_COLLARS-1:0] seq_collar_enable;
   wire         seq_sequential;
 
   // Memory side
@@ -68,6 +95,11 @@ module tb_group #(
   wire [MASK_SPAN_PORT-1:0] mem_bmask;
   wire [DATA_SPAN-1:0] mem_rdata;
   wire [COLLARS-1:0] mem_test;
+  wire [SEARCH_PORT-1:0] mem_search;
+  wire [SEARCH_PORT*CMB_KEY_W-1:0] mem_key;
+  wire [SEARCH_PORT-1:0] mem_hit;
+  wire [SEARCH_PORT-1:0] mem_multi_hit;
+  wire [SEARCH_PORT*CMB_INDEX_W-1:0] mem_index;
 
   // Repair side, with the repair controller held idle
   wire [REPAIR_SLOTS*CMB_REPAIR_W-1:0] mem_repair;
@@ -82,6 +114,9 @@ module tb_group #(
       .COLLARS        (COLLARS),
       .REPAIR_SLOTS   (REPAIR_SLOTS),
       .REPAIR_W       (CMB_REPAIR_W),
+      .SEARCH_PORT    (SEARCH_PORT),
+      .KEY_W          (CMB_KEY_W),
+      .INDEX_W        (CMB_INDEX_W),
       .ADDR_SPAN      (ADDR_SPAN),
       .WADDR_SPAN_PORT(WADDR_SPAN_PORT),
       .DATA_SPAN      (DATA_SPAN),
@@ -120,6 +155,13 @@ module tb_group #(
       .mem_bmask            (mem_bmask),
       .mem_rdata            (mem_rdata),
       .mem_test             (mem_test),
+      .func_search          ('0),
+      .func_key             ('0),
+      .mem_search           (mem_search),
+      .mem_key              (mem_key),
+      .mem_hit              (mem_hit),
+      .mem_multi_hit        (mem_multi_hit),
+      .mem_index            (mem_index),
       .mem_repair           (mem_repair),
       .repair_busy          (1'b0),
       .repair_chain_si      (1'b0),
@@ -136,51 +178,79 @@ module tb_group #(
       .analysis_unrepairable(analysis_unrepairable)
   );
 
-  // Memory models, numbered as in the whole block
+  // Memory models, numbered by their bus positions in the whole block
   for (genvar k = 0; k < COLLARS; k++) begin : g_mem
-    localparam int INST = FIRST + k;
-    localparam int TYPE = cmb_inst_type(INST);
+    localparam int INST = cmb_inst_position(GROUP, k);
+    localparam int TYPE = cmb_collar_type(GROUP, k);
     localparam int W = cmb_type_width(TYPE);
     localparam int AW = cmb_type_addr_bits(TYPE);
-    localparam int A_AT = cmb_addr_offset(INST) - ADDR_AT;
-    localparam int D_AT = cmb_data_offset(INST) - DATA_AT;
+    localparam int A_AT = addr_at(k);
+    localparam int D_AT = data_at(k);
 
-    wire [AW-1:0] waddr_pins;
-    wire [W-1:0] bmask_pins;
-    wire [41:0] repair_pins;
+    if (cmb_type_search(TYPE) != 0) begin : g_tcam
+      localparam int S_AT = search_at(k);
 
-    if (cmb_type_two_port(TYPE) != 0) begin : g_waddr
-      assign waddr_pins = mem_waddr[cmb_waddr_offset(INST)-WADDR_AT+:AW];
-    end else begin : g_no_waddr
-      assign waddr_pins = '0;
+      cmb_tcam_model #(
+          .INST(INST)
+      ) u_mem (
+          .clk      (clk),
+          .me       (mem_me[k]),
+          .we       (mem_we[k]),
+          .addr     (mem_addr[A_AT+:AW]),
+          .wdata    (mem_wdata[D_AT+:W]),
+          .rdata    (mem_rdata[D_AT+:W]),
+          .test     (mem_test[k]),
+          .search   (mem_search[S_AT]),
+          .key      (mem_key[CMB_KEY_W*S_AT+:CMB_KEY_W]),
+          .hit      (mem_hit[S_AT]),
+          .multi_hit(mem_multi_hit[S_AT]),
+          .index    (mem_index[CMB_INDEX_W*S_AT+:CMB_INDEX_W])
+      );
+    end else begin : g_sram
+      wire [AW-1:0] waddr_pins;
+      wire [W-1:0] bmask_pins;
+      wire [41:0] repair_pins;
+
+      if (cmb_type_two_port(TYPE) != 0) begin : g_waddr
+        assign waddr_pins = mem_waddr[waddr_at(k)+:AW];
+      end else begin : g_no_waddr
+        assign waddr_pins = '0;
+      end
+
+      if (cmb_type_bit_mask(TYPE) != 0) begin : g_bmask
+        assign bmask_pins = mem_bmask[mask_at(k)+:W];
+      end else begin : g_no_bmask
+        assign bmask_pins = '1;
+      end
+
+      if (cmb_type_repairable(TYPE) != 0) begin : g_repair
+        assign repair_pins = mem_repair[CMB_REPAIR_W*k+:CMB_REPAIR_W];
+      end else begin : g_no_repair
+        assign repair_pins = '0;
+      end
+
+      cmb_sram_model #(
+          .INST(INST)
+      ) u_mem (
+          .clk   (clk),
+          .me    (mem_me[k]),
+          .we    (mem_we[k]),
+          .addr  (mem_addr[A_AT+:AW]),
+          .waddr (waddr_pins),
+          .wdata (mem_wdata[D_AT+:W]),
+          .bmask (bmask_pins),
+          .rdata (mem_rdata[D_AT+:W]),
+          .test  (mem_test[k]),
+          .repair(repair_pins)
+      );
     end
+  end
 
-    if (cmb_type_bit_mask(TYPE) != 0) begin : g_bmask
-      assign bmask_pins = mem_bmask[cmb_mask_offset(INST)-MASK_AT+:W];
-    end else begin : g_no_bmask
-      assign bmask_pins = '1;
-    end
-
-    if (cmb_type_repairable(TYPE) != 0) begin : g_repair
-      assign repair_pins = mem_repair[CMB_REPAIR_W*k+:CMB_REPAIR_W];
-    end else begin : g_no_repair
-      assign repair_pins = '0;
-    end
-
-    cmb_sram_model #(
-        .INST(INST)
-    ) u_mem (
-        .clk   (clk),
-        .me    (mem_me[k]),
-        .we    (mem_we[k]),
-        .addr  (mem_addr[A_AT+:AW]),
-        .waddr (waddr_pins),
-        .wdata (mem_wdata[D_AT+:W]),
-        .bmask (bmask_pins),
-        .rdata (mem_rdata[D_AT+:W]),
-        .test  (mem_test[k]),
-        .repair(repair_pins)
-    );
+  // A group without a TCAM ties its search stubs
+  if (SEARCHES == 0) begin : g_no_search
+    assign mem_hit = '0;
+    assign mem_multi_hit = '0;
+    assign mem_index = '0;
   end
 
   // Results
@@ -327,7 +397,7 @@ module tb_group #(
   bit done_error;
   longint unsigned start_cycle;
   longint unsigned done_cycle;
-  bit [15:0] enable_seen;
+  bit [ROW_COLLARS-1:0] enable_seen;
   bit [COLLARS-1:0] test_seen;
 
   always @(negedge clk) begin
