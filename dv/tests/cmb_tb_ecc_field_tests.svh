@@ -77,7 +77,8 @@
       write_reg(seq_reg(g, RING_DATA_HI), ring_try_wdata[63:32]);
     end
     access(1, seq_reg(g, RING_CTRL),
-           {22'b0, 1'b1, ring_try_write, 1'b0, 3'(ring_try_register), 4'(ring_try_collar)}, unused,
+           {22'b0, 1'b1, ring_try_write, 1'(ring_try_collar >> 4), 3'(ring_try_register),
+            4'(ring_try_collar)}, unused,
            ring_try_refused);
     do begin
       read_reg(seq_reg(g, RING_CTRL), ctrl);
@@ -458,7 +459,7 @@
   // register at 0.
   task automatic check_latent_run(string when, run_config cfg, bit [63:0] expected[int]);
     int g = cfg.group;
-    for (int c = 0; c < COLLARS; c++) begin
+    for (int c = 0; c < collar_count(g); c++) begin
       int inst = instance_of(g, c);
       if (!cfg.collar_en[c]) begin
         check_ecc_register(when, g, c, 0);

@@ -783,7 +783,7 @@
     cmb_tb_flash_pkg::clear_pin_events();
     cmb_tb_pkg::clear_pin_log();
     flash_ctrl_setups.delete();
-    cmb_tb_top.u_power.open(what, ones, 16'hFFFF);
+    power_open(what, ones, 16'hFFFF);
     cmb_tb_top.u_apb.write_pair(SCHED_CTRL, 32'h0000_1005, SCHED_CTRL, HOLD_ABORT,
                                 int'(model.abort_at) - 3, error, abort_error);
     check({what, ": start write, error"}, error, 0);
@@ -1197,7 +1197,7 @@
       check_reg($sformatf("reset value 0x%04h", a), a, 0);
     for (bit [15:0] a = 16'h5100; a < 16'h5180; a += 4)
       check_reg($sformatf("reset value 0x%04h", a), a, 0);
-    check_reg("WEIGHT16 reset", WEIGHT_FLASH, 32'h0000_0101);
+    check_reg("WEIGHT16 reset", WEIGHT_FLASH, 32'h0101_0101);
 
     // Field widths
     foreach (resets[k]) begin
