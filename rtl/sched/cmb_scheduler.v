@@ -139,6 +139,25 @@ module cmb_scheduler #(
     flash_parallel_reg <= flash_parallel;
   end
 
+  // Types present in each group, as a constant table. A call of
+  // cmb_group_has_type on the loop indices below left latches on the
+  // function's variables in synthesis, so the compare reads the table.
+  function [4*CMB_TYPES-1:0] type_table;
+    input integer unused;
+    integer group;
+    integer mem_type;
+    begin
+      type_table = {4 * CMB_TYPES{1'b0}};
+      for (group = 0; group < 4; group = group + 1) begin
+        for (mem_type = 0; mem_type < CMB_TYPES; mem_type = mem_type + 1) begin
+          type_table[group*CMB_TYPES+mem_type] = cmb_group_has_type(group, mem_type) != 0;
+        end
+      end
+    end
+  endfunction
+
+  localparam [4*CMB_TYPES-1:0] GROUP_TYPES = type_table(0);
+
   // Demand stage 1
   integer group_index;
   integer type_index;
@@ -179,7 +198,7 @@ module cmb_scheduler #(
       // 16 collars and five for 18. Node j of the tree sits above the leaves
       // and takes nodes 2j and 2j + 1.
       for (node = 0; node < CMB_COLLARS_MAX - 1; node = node + 1) begin
-        if (node < cmb_group_collars(group_index) - 1) begin
+        if (node + 1 < cmb_group_collars(group_index)) begin
           max_tree[cmb_group_collars(group_index)+node] = (max_tree[2*node] > max_tree[2*node+1])
               ? max_tree[2*node] : max_tree[2*node+1];
         end
@@ -212,7 +231,7 @@ module cmb_scheduler #(
         demand_next[group_demand] = {8'd0, max_weight_reg[group_demand]};
       end else begin
         for (type_demand = 0; type_demand < CMB_TYPES; type_demand = type_demand + 1) begin
-          if (cmb_group_has_type(group_demand, type_demand) != 0
+          if (GROUP_TYPES[group_demand*CMB_TYPES+type_demand]
               && {4'd0, type_sum_reg[group_demand][type_demand]} > demand_next[group_demand]) begin
             demand_next[group_demand] = {4'd0, type_sum_reg[group_demand][type_demand]};
           end
