@@ -2490,6 +2490,15 @@ module tb_collar_env #(
         fail("reference model disagrees with the worked example");
     end
 
+    // Paired interleave: value cells on even bit lines, care cells on odd
+    // ones and the valid cell on bit line 64
+    if (TCAM) begin
+      if (spec_data(10'd0, 3'd0, 3'd1, 0, '0, '0) != {1'b0, 32'hFFFF_FFFF, 32'd0}
+          || spec_data(10'd1, 3'd0, 3'd1, 0, '0, '0) != {1'b1, 32'd0, 32'hFFFF_FFFF}
+          || spec_data(10'd6, 3'd0, 3'd3, 1, '0, '0) != {1'b1, 32'd0, 32'hFFFF_FFFF})
+        fail("reference model disagrees with the paired interleave");
+    end
+
     // Only the TCAM collar runs search elements
     if (tcam_mode && !TCAM) begin
       finished = 1;
