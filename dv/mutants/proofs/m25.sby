@@ -48,7 +48,7 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w cmb_scheduler
 --
 
 invariant:
-read_slang --top cmb_ram_sequencer -G GROUP=0 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_ring_master.v gold/seq/cmb_seq_pass.v gold/seq/cmb_seq_program.v gold/seq/cmb_seq_element.v gold/seq/cmb_seq_issue.v gold/seq/cmb_seq_regs.v gold/seq/cmb_ram_sequencer.v proof_sequencer.sv
+read_slang --top cmb_ram_sequencer -G GROUP=0 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_ring_master.v gold/seq/cmb_seq_pass.v gold/seq/cmb_seq_search_forms.v gold/seq/cmb_seq_program.v gold/seq/cmb_seq_element.v gold/seq/cmb_seq_issue.v gold/seq/cmb_seq_regs.v gold/seq/cmb_ram_sequencer.v proof_sequencer.sv
 prep -top cmb_ram_sequencer
 flatten
 memory_map
@@ -57,7 +57,7 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w cmb_ram_sequencer
 --
 
 equal:
-read_slang --top cmb_ram_sequencer -G GROUP=0 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_ring_master.v gold/seq/cmb_seq_pass.v gold/seq/cmb_seq_program.v gold/seq/cmb_seq_element.v gold/seq/cmb_seq_issue.v gold/seq/cmb_seq_regs.v gold/seq/cmb_ram_sequencer.v proof_sequencer.sv
+read_slang --top cmb_ram_sequencer -G GROUP=0 -I gold/include gold/seq/cmb_addr_gen.v gold/seq/cmb_ring_master.v gold/seq/cmb_seq_pass.v gold/seq/cmb_seq_search_forms.v gold/seq/cmb_seq_program.v gold/seq/cmb_seq_element.v gold/seq/cmb_seq_issue.v gold/seq/cmb_seq_regs.v gold/seq/cmb_ram_sequencer.v proof_sequencer.sv
 prep -top cmb_ram_sequencer
 flatten
 memory_map
@@ -66,7 +66,7 @@ chformal -assert -assert2assume
 expose -dff
 rename cmb_ram_sequencer gold
 design -stash gold
-read_slang --top cmb_ram_sequencer -G GROUP=0 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_ring_master.v gate/seq/cmb_seq_pass.v gate/seq/cmb_seq_program.v gate/seq/cmb_seq_element.v gate/seq/cmb_seq_issue.v gate/seq/cmb_seq_regs.v gate/seq/cmb_ram_sequencer.v proof_sequencer.sv
+read_slang --top cmb_ram_sequencer -G GROUP=0 -I gate/include gate/seq/cmb_addr_gen.v gate/seq/cmb_ring_master.v gate/seq/cmb_seq_pass.v gate/seq/cmb_seq_search_forms.v gate/seq/cmb_seq_program.v gate/seq/cmb_seq_element.v gate/seq/cmb_seq_issue.v gate/seq/cmb_seq_regs.v gate/seq/cmb_ram_sequencer.v proof_sequencer.sv
 prep -top cmb_ram_sequencer
 flatten
 memory_map

@@ -4,6 +4,7 @@
 ../../../rtl/seq/cmb_addr_gen.v
 ../../../rtl/seq/cmb_ring_master.v
 ../../../rtl/seq/cmb_seq_pass.v
+../../../rtl/seq/cmb_seq_search_forms.v
 ../../../rtl/seq/cmb_seq_program.v
 ../../../rtl/seq/cmb_seq_element.v
 ../../../rtl/seq/cmb_seq_issue.v
