@@ -235,6 +235,14 @@ start and end at 0. The result is registered once, so ``PROG_SUMMARY`` holds
 it as early as the read count. March C- passes by construction and the
 diagnosis sequence never does, so neither needs the tree.
 
+The search elements of a user program are checked against the TCAM array's
+polarity in the same way, by ``cmb_seq_search_forms``. Each element reduces
+to whether it writes, the polarity its last write leaves and whether it
+keeps the search rules from an array polarity of 0 and of 1, and the root of
+the tree is read from polarity 0. The tree is evaluated only in the cycle
+after the store or the program length changed, and its result is
+registered. The default programs keep the rules by construction.
+
 Group size
 ~~~~~~~~~~
 
