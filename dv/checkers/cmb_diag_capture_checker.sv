@@ -1,7 +1,8 @@
 // Bound checker for the datalog buffer and credits of one RAM group
 module cmb_diag_capture_checker #(
     parameter int DEPTH = 18,
-    parameter int MAX_LATENCY = 5
+    parameter int MAX_LATENCY = 5,
+    parameter int COLLARS = 16
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -34,7 +35,10 @@ module cmb_diag_capture_checker #(
     input logic [33:0] shadow_cycle,
     input logic        dropping,
     input logic        record_valid,
-    input logic        record_suppressed
+    input logic        record_suppressed,
+    input logic        present_valid,
+    input logic [ 4:0] present_collar,
+    input logic [ 4:0] shadow_collar
 );
 
   logic armed = 1'b0;
@@ -151,6 +155,13 @@ module cmb_diag_capture_checker #(
   wire deepest = int'(pass_latency) == MAX_LATENCY;
   wire shadow_failed = shadow_valid && shadow_fail;
 
+  // Records and syndromes name only the group's own collars
+  shadow_collar_in_group :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) shadow_failed |-> int'(shadow_collar) < COLLARS);
+
+  present_collar_in_group :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) present_valid |-> int'(present_collar) < COLLARS);
+
   // Customer corner case
   cover_fail_last_address_pipelined :
   cover property (@(posedge clk) disable iff (!armed || !rst_n)
@@ -206,7 +217,8 @@ endmodule
 
 bind cmb_ram_group cmb_diag_capture_checker #(
     .DEPTH      (LOG_DEPTH),
-    .MAX_LATENCY(cmb_group_max_latency(GROUP))
+    .MAX_LATENCY(cmb_group_max_latency(GROUP)),
+    .COLLARS    (COLLARS)
 ) u_cmb_diag_capture_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -239,5 +251,8 @@ bind cmb_ram_group cmb_diag_capture_checker #(
     .shadow_cycle     (u_sequencer.u_issue.shadow_cycle),
     .dropping         (u_capture.dropping_reg),
     .record_valid     (u_capture.record_valid_reg),
-    .record_suppressed(u_capture.record_suppressed_reg)
+    .record_suppressed(u_capture.record_suppressed_reg),
+    .present_valid    (u_capture.present_valid),
+    .present_collar   (u_capture.present_collar),
+    .shadow_collar    (u_sequencer.u_issue.shadow_collar)
 );
