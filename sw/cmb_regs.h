@@ -83,7 +83,7 @@
 #define CMB_WEIGHT_WORDS        17u
 
 /* ID */
-#define CMB_ID_VALUE            0xC3B10102u
+#define CMB_ID_VALUE            0xC3B10103u
 #define CMB_ID_PART_SHIFT       16
 #define CMB_ID_PART_MASK        0xFFFF0000u
 #define CMB_ID_VERSION_SHIFT    0

@@ -70,7 +70,7 @@ module cmb_scheduler #(
   localparam [11:0] REG_DEMAND_END = 12'h034;
   localparam [11:0] REG_WEIGHT_FIRST = 12'h100;
   localparam [11:0] REG_WEIGHT_END = 12'h144;
-  localparam [31:0] ID_VALUE = 32'hC3B1_0102;
+  localparam [31:0] ID_VALUE = 32'hC3B1_0103;
 
   // SCHED_CTRL fields
   localparam integer CTRL_START = 0;

@@ -258,7 +258,7 @@ module tb_scheduler;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    expect_read(REG_ID, 32'hC3B1_0102);
+    expect_read(REG_ID, 32'hC3B1_0103);
     expect_read(REG_SCHED_STATUS, 32'd0);
     expect_read(REG_BUDGET, 32'h0000_FFFF);
     expect_read(REG_WEIGHT0 + 12'h40, 32'h0101_0101);
