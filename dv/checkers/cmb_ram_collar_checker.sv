@@ -48,6 +48,7 @@ module cmb_ram_collar_checker #(
     input logic [  31:0] func_key,
     input logic          mem_search,
     input logic [  31:0] mem_key,
+    input logic          mem_hit,
     input logic          take_search,
     input logic          compare_search,
     input logic          fail_flag,
@@ -116,6 +117,16 @@ module cmb_ram_collar_checker #(
     cover_failing_search :
     cover property (@(posedge clk) disable iff (!armed || !rst_n)
       read_valid && compare_search ##1 fail_flag);
+
+    // A passing search returned what was expected, so the macro's hit line
+    // gives the expected outcome
+    cover_search_hit_passes :
+    cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      compare_valid && compare_search && mem_hit ##1 !fail_flag);
+
+    cover_search_miss_passes :
+    cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      compare_valid && compare_search && !mem_hit ##1 !fail_flag);
 
     cover_search_pass_through :
     cover property (@(posedge clk) disable iff (!armed || !rst_n) !mem_test && func_search);
@@ -293,6 +304,7 @@ bind cmb_ram_collar cmb_ram_collar_checker #(
     .func_key          (func_key),
     .mem_search        (mem_search),
     .mem_key           (mem_key),
+    .mem_hit           (mem_hit),
     .take_search       (take_search),
     .compare_search    (compare_search),
     .fail_flag         (fail_flag),

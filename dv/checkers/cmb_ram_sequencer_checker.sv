@@ -68,6 +68,8 @@ module cmb_ram_sequencer_checker #(
     input logic        tb_search,
     input logic        tb_dont_care,
     input logic        tb_later,
+    input logic        tb_polarity,
+    input logic        direction,
     input logic [ 2:0] pass_type
 );
 
@@ -322,6 +324,33 @@ module cmb_ram_sequencer_checker #(
   cover property (@(posedge clk) disable iff (!armed || !rst_n)
       tb_valid && tb_search && tb_write && tb_masked);
 
+  // Forms and plain keys of hit searches. The bus carries no direction, so
+  // the element's direction is kept from the issue cycle.
+  localparam logic DIRECTION_DOWN = 1'b1;
+
+  logic tb_direction = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (issue) tb_direction <= direction;
+  end
+
+  wire hit_search = tb_valid && tb_search && !tb_write && !tb_masked;
+  wire plain_key_search = hit_search && !tb_dont_care;
+
+  cover_search_up_form :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      hit_search && tb_direction != DIRECTION_DOWN);
+
+  cover_search_down_form :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      hit_search && tb_direction == DIRECTION_DOWN);
+
+  cover_search_key_zero :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) plain_key_search && !tb_polarity);
+
+  cover_search_key_one :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) plain_key_search && tb_polarity);
+
   // Cover points of the test plan
   localparam logic [1:0] ORDER_COLUMN_FAST = 2'd1;
   localparam logic [1:0] ORDER_BANK_FAST = 2'd2;
@@ -463,5 +492,7 @@ bind cmb_ram_sequencer cmb_ram_sequencer_checker #(
     .tb_search     (tb_search),
     .tb_dont_care  (tb_dont_care),
     .tb_later      (tb_later),
+    .tb_polarity   (tb_polarity),
+    .direction     (u_issue.cur_direction),
     .pass_type     (u_pass.pass_type_reg)
 );
