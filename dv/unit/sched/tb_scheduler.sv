@@ -245,6 +245,8 @@ module tb_scheduler;
                    (|fail_bits) | (|error_bits), 1'b1, 1'b0};
   endfunction
 
+  `include "tb_scheduler_flash_banks.svh"
+
   // Watchdog
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -471,6 +473,9 @@ module tb_scheduler;
     write_refused(REG_SCHED_CTRL, CTRL_START | CTRL_ABORT);
     write_refused(REG_SCHED_STATUS, 32'd0);
     if (bist_busy) fail("refused start made the scheduler busy");
+
+    // Flash demand with banks disabled
+    flash_bank_demand();
 
     $display("TEST PASSED");
     $finish;
