@@ -1168,7 +1168,12 @@ class tb_seq_env #(
           "TCAM sequence in a transparent run");
     reg_read(PROG_SUMMARY, value);
     check(value == 32'h000E_0F00, $sformatf("TCAM sequence PROG_SUMMARY 0x%08h", value));
+
+    // The same sequence as a user program
+    test_tcam_user_program();
   endtask
+
+  `include "tb_seq_tcam_user.svh"
 
   // A user program whose last element is the one under test, with the array
   // polarity set by an ordinary element in front when asked
