@@ -752,6 +752,11 @@ named with it.
 * A failing read on the last slot of a pass, on the deepest pipeline
   (``diag_last_address``).
 * Each reset alone in mid-run, and a transfer right after it.
+* Hit searches of the up form and of the down form, plain search keys of
+  value word 0 and 1, a don't-care key and a walking key
+  (``seq2_tcam_program``, ``seq2_search_rules``).
+* Compared searches that pass with a hit expected and with a miss expected,
+  and a failing search (``collar_tcam``).
 
 Where the design shows the event on its own signals, the point is also a
 ``cover property`` in the bound checker of the unit that sees it, and ``make
@@ -990,13 +995,13 @@ what the load changes.
 Mutants
 ~~~~~~~
 
-The table has had 79 rows drawn. Nine have left it, each with its reason in
+The table has had 87 rows drawn. Nine have left it, each with its reason in
 ``dv/mutants/mutants.tsv``: m06, m07, m11, m19, m30, m40 and m41 because
 their lines are gone, and m52 and m56 because they do not build. In the CI
 run of commit e4d94ab, 40 of the 51 rows then in the table were killed, 10
 were proved equivalent (see "Surviving mutants") and m09 is waived, with its
-reason in ``dv/mutants/waivers.txt``. No mutant survived. Of the 70 rows in
-the table now, 57 are killed by their tests, 12 are proved equivalent and m09
+reason in ``dv/mutants/waivers.txt``. No mutant survived. Of the 78 rows in
+the table now, 64 are killed by their tests, 13 are proved equivalent and m09
 is waived, each row as last measured below.
 
 Rows m61 to m69 were drawn over the transparent runs alone. With
@@ -1116,6 +1121,59 @@ m78    ``cmb_seq_program.v`` 148  data    The bit mask and ECC shape   killed by
                                                                        watchdog
 m79    ``cmb_seq_regs.v`` 199     control A ring start that writes     killed by ``seq0_ecc_regs``
                                           ECC or RESOURCE is refused
+====== ========================== ======= ============================ ==============================
+
+Rows m80 to m87 cover the ternary CAM. They were drawn with
+``MUTANT_BASE=877c287``, the commit before the release 1.3 RTL, from
+``dv/mutants/units_tcam.txt``. The collar's search logic, the sequencer's
+search elements and program rules, the datalog capture and the scheduler got
+rows, and each file runs against a unit test of the feature that takes
+seconds (``collar_tcam``, ``seq2_tcam_program``, ``seq2_search_rules``,
+``diag_capture_g2`` and ``sched_unit``). ``cmb_top.v`` and
+``cmb_ram_group.v`` got no row, because only a top-level or a whole group 2
+bench reaches their changed lines. As in the ECC draw, the list also names
+``cmb_seq_pass.v`` at the rows it holds, so that its data rows count toward
+the control half, and five of the eight rows are control. The collar bench of
+``dv/mutants/benches.txt`` builds type A alone, where ``collar_tcam`` finds
+no TCAM and passes at once, so m80 and m81 build type H alone
+(``-GENABLE=256``).
+
+We ran the eight rows with ``taskset -c 0 python3 dv/mutants/run.py -j 1``
+and the ids. m80, m81, m84 and m85 were killed at once. m82 and m83 survived
+``seq2_tcam_program`` at first, because program 3 takes its summary from a
+table and never reaches the form rules. The test now also loads the TCAM
+sequence as a user program (``dv/unit/seq/tb_seq_tcam_user.svh``), which
+must read the same ``PROG_SUMMARY``, be valid on type H and run the same
+passes. m87 survived ``sched_unit``, which never disabled a flash bank. The
+test now ends with the flash demand under all four bank enables in both
+flash modes (``dv/unit/sched/tb_scheduler_flash_banks.svh``). m86 survived
+and is proved equivalent (see "Surviving mutants").
+
+====== ========================== ======= ============================ ==============================
+Mutant Line                       Class   Fault                        Result
+====== ========================== ======= ============================ ==============================
+m80    ``cmb_ram_collar.v`` 315   control The don't-care key choice is killed by ``collar_tcam``
+                                          inverted
+m81    ``cmb_ram_collar.v`` 479   control A search compares its        killed by ``collar_tcam``
+                                          outcome only when no compare
+                                          is made
+m82    ``cmb_seq_program.v`` 693  control A search element at array    killed by ``seq2_tcam_program``
+                                          polarity 0 is valid only     with the TCAM sequence as a
+                                          under the row stripe         user program
+m83    ``cmb_seq_program.v`` 646  data    Every hit search counts as   killed by ``seq2_tcam_program``
+                                          after a write, so no element with the TCAM sequence as a
+                                          has the up form              user program
+m84    ``cmb_seq_issue.v`` 359    control The don't-care key scan      killed by ``seq2_search_rules``
+                                          swaps writes and searches
+m85    ``cmb_seq_issue.v`` 356    data    Operation 0 of every search  killed by ``seq2_search_rules``,
+                                          element takes the don't-care through the sequencer
+                                          key                          checker's don't-care
+                                                                       assertion
+m86    ``cmb_diag_capture.v`` 358 data    The datalog window's zero    proved equivalent by
+                                          fill is ``FAIL_WORDS`` bits  ``m86.ys``
+                                          wider
+m87    ``cmb_scheduler.v`` 210    control Flash bank 0 demands 1 while killed by ``sched_unit`` with
+                                          it is disabled               the bank enable block
 ====== ========================== ======= ============================ ==============================
 
 Each mutant is compiled in a bench of its own. ``dv/mutants/benches.txt`` can
@@ -1860,6 +1918,14 @@ the output to nothing else was read in the RTL, not proved. The same file
 rejected a copy whose compare line inverts its expected word, with a failed
 induction step in all four tasks.
 
+m86 widens the zero fill at the top of the datalog window by ``FAIL_WORDS``
+bits. The concatenation is then wider than the 256-bit window, and the
+assignment drops exactly those zeros. ``m86.ys`` elaborates the capture of
+each group with the collar count and buffer depth that ``cmb_ram_group``
+gives it, maps the record buffer to flops and matches the two copies register
+by register, as ``m60.ys`` does. The same file rejected a copy whose window
+sets the lowest of its 28 spare bits.
+
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result
 ====== ===================================== ========= ==========================
@@ -1875,6 +1941,7 @@ m42    ``m42.sby``, types A, B and D         69 s      proved equivalent
 m60    ``m60.ys``, types A, B and D          190 s     proved equivalent
 m62    ``m62.sby``                           1 s       proved equivalent
 m72    ``m72.sby``, types C, E, F and G      5 s       proved equivalent
+m86    ``m86.ys``, groups 0 to 3             37 s      proved equivalent
 ====== ===================================== ========= ==========================
 
 Redundancy analyser
