@@ -1,5 +1,4 @@
 +incdir+../../../rtl/include
-+incdir+.
 ../../../rtl/sched/cmb_scheduler.v
 ../../checkers/cmb_scheduler_checker.sv
 tb_scheduler.sv

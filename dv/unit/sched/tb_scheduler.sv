@@ -245,7 +245,36 @@ module tb_scheduler;
                    (|fail_bits) | (|error_bits), 1'b1, 1'b0};
   endfunction
 
-  `include "tb_scheduler_flash_banks.svh"
+  // Flash demand under every bank enable, in both flash modes. Banks 0 and 1
+  // take weights 3 and 5 in the low bytes of WEIGHT16. Every controller runs,
+  // so the flash starts whatever its demand.
+  task automatic flash_bank_demand();
+    write_ok(REG_BUDGET, 32'hFFFF);
+    write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_0503);
+    for (int banks = 0; banks < 4; banks++) begin
+      for (int parallel = 0; parallel < 2; parallel++) begin
+        int unsigned weight0;
+        int unsigned weight1;
+        int unsigned demand;
+
+        reset_controllers();
+        flash_bank_enable = 2'(banks);
+        flash_parallel = parallel[0];
+        write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1F00);
+        wait_run_end();
+
+        weight0 = banks[0] ? 3 : 0;
+        weight1 = banks[1] ? 5 : 0;
+        demand = parallel != 0 ? weight0 + weight1 : (weight0 > weight1 ? weight0 : weight1);
+        if (start_count[4] != 1) fail($sformatf("flash not started with banks %b", 2'(banks)));
+        expect_read(REG_DEMAND0 + 12'd16, demand);
+      end
+    end
+
+    flash_bank_enable = 2'b11;
+    flash_parallel = 1'b1;
+    write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_0101);
+  endtask
 
   // Watchdog
   initial begin
