@@ -811,6 +811,35 @@ Cover property                           Checker                   Hits
 ``cover_trst_in_shift``                  cmb_tap_checker           4
 ======================================== ========================= ==========
 
+The search points of the ternary CAM came after that run. We ran
+``taskset -c 0 make test COVERAGE=1 JOBS=1 TESTS="collar_tcam
+seq2_tcam_program seq2_search_rules"`` and split the hits by test with
+``python3 dv/coverage_report.py --build-dir build/sim`` and one test name.
+The collar points are hit by ``collar_tcam`` alone, because only the collar
+bench binds the collar checker. The sequencer points are counted per hit
+search on the test bus, and the form is the element's direction, kept from
+the issue cycle. A plain key is a hit search without the don't-care key.
+
+======================================== ========================= ========================= ==========
+Cover property                           Checker                   Test                      Hits
+======================================== ========================= ========================= ==========
+``cover_failing_search``                 cmb_ram_collar_checker    ``collar_tcam``           498
+``cover_search_hit_passes``              cmb_ram_collar_checker    ``collar_tcam``           15,614
+``cover_search_miss_passes``             cmb_ram_collar_checker    ``collar_tcam``           6,665
+``cover_search_up_form``                 cmb_ram_sequencer_checker ``seq2_tcam_program``     4,608
+``cover_search_up_form``                 cmb_ram_sequencer_checker ``seq2_search_rules``     1,024
+``cover_search_down_form``               cmb_ram_sequencer_checker ``seq2_tcam_program``     6,144
+``cover_search_down_form``               cmb_ram_sequencer_checker ``seq2_search_rules``     1,024
+``cover_search_key_zero``                cmb_ram_sequencer_checker ``seq2_tcam_program``     3,072
+``cover_search_key_zero``                cmb_ram_sequencer_checker ``seq2_search_rules``     1,024
+``cover_search_key_one``                 cmb_ram_sequencer_checker ``seq2_tcam_program``     6,144
+``cover_search_key_one``                 cmb_ram_sequencer_checker ``seq2_search_rules``     768
+``cover_dont_care_search``               cmb_ram_sequencer_checker ``seq2_tcam_program``     1,536
+``cover_dont_care_search``               cmb_ram_sequencer_checker ``seq2_search_rules``     256
+``cover_walking_key_search``             cmb_ram_sequencer_checker ``seq2_tcam_program``     4,608
+``cover_walking_key_search``             cmb_ram_sequencer_checker ``seq2_search_rules``     1,024
+======================================== ========================= ========================= ==========
+
 Code coverage
 -------------
 
@@ -1146,7 +1175,7 @@ sequence as a user program (``dv/unit/seq/tb_seq_tcam_user.svh``), which
 must read the same ``PROG_SUMMARY``, be valid on type H and run the same
 passes. m87 survived ``sched_unit``, which never disabled a flash bank. The
 test now ends with the flash demand under all four bank enables in both
-flash modes (``dv/unit/sched/tb_scheduler_flash_banks.svh``). m86 survived
+flash modes (task ``flash_bank_demand`` of the scheduler bench). m86 survived
 and is proved equivalent (see "Surviving mutants").
 
 ====== ========================== ======= ============================ ==============================
