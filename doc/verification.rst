@@ -1953,7 +1953,8 @@ assignment drops exactly those zeros. ``m86.ys`` elaborates the capture of
 each group with the collar count and buffer depth that ``cmb_ram_group``
 gives it, maps the record buffer to flops and matches the two copies register
 by register, as ``m60.ys`` does. The same file rejected a copy whose window
-sets the lowest of its 28 spare bits.
+sets the lowest of its 28 spare bits. For group 2, eqy with a ``sat`` strategy of depth 5
+also proved the two copies equal, outside the runner, in 465 s of one core.
 
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result

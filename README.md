@@ -240,9 +240,10 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   The routed netlists of the analyser and the group 0 sequencer leave reset
   with every output known (`make gate`), so the shape did no harm there.
 - **Mutant proofs** (limitation). The requirements name eqy or mcy for the
-  equivalent mutants. The twelve proofs are SymbiYosys miters and, for three
+  equivalent mutants. The thirteen proofs are SymbiYosys miters and, for three
   rows, Yosys's equivalence passes, because eqy's partitioner had not
-  finished after ten minutes on the 4,352-bit buses of their scope.
+  finished after ten minutes on the 4,352-bit buses of their scope. m60 and
+  m86 use the same passes, and eqy proved m86 on group 2 outside the runner.
 - **Grading of latent errors** (limitation). A transparent ECC run grades a
   word as found by its syndrome, as the SoC's decoder would, so a latent
   error of three or more bits whose syndrome equals a column is counted as
