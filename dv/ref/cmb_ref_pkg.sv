@@ -508,9 +508,10 @@ package cmb_ref_pkg;
     // Bits 17:16 stay clear unless a test enables the TCAMs
     collar_mask_t collar_en = 16'hFFFF;
     int unsigned pause[3];
-    word_t user_bg_a;
-    word_t user_bg_b;
-    word_t user_mask;
+    // Register reset values, which the TCAM sequence reads through USER_MASK
+    word_t user_bg_a = '0;
+    word_t user_bg_b = '0;
+    word_t user_mask = '0;
     bit drop;
     bit bitmap;
     bit resume;

@@ -484,16 +484,18 @@ module tb_ref_model;
     cmb_tb_pkg::clear_faults();
   endtask
 
-  // Each fault on the first TCAM alone: program 3 finds it there and the
-  // second TCAM passes
+  // Each fault on the first TCAM alone: program 3 finds it there, in the
+  // part of the sequence that the specification names for it, and the
+  // second TCAM passes. USER_MASK is at its reset value 0.
   task automatic test_play_faults();
     string fault_texts[$] = '{
         "comparator 10 3 match", "comparator 200 31 match", "comparator 10 3 mismatch",
-        "comparator 255 0 mismatch", "match_line 200 match", "match_line 0 match",
-        "match_line 200 mismatch", "match_line 255 mismatch", "index_saf 0 0", "index_saf 7 1",
-        "multi_hit_saf 0", "multi_hit_saf 1", "saf 0 5 64 0", "saf 0 5 64 1", "saf 0 77 33 0",
-        "saf 0 77 33 1", "saf 0 250 12 1"
+        "comparator 255 0 mismatch", "comparator 255 31 mismatch", "match_line 200 match",
+        "match_line 0 match", "match_line 200 mismatch", "match_line 255 mismatch",
+        "index_saf 0 0", "index_saf 7 1", "multi_hit_saf 0", "multi_hit_saf 1", "saf 0 5 64 0",
+        "saf 0 5 64 1", "saf 0 77 33 0", "saf 0 77 33 1", "saf 0 250 12 1"
     };
+    int first_element[$] = '{9, 9, 10, 10, 10, 6, 6, 7, 7, 7, 7, 7, 6, 2, 1, 2, 1, 1};
     cmb_ref_repair_pkg::repair_model repair = new();
     group_model model = new(2, repair);
     foreach (fault_texts[k]) begin
@@ -504,6 +506,8 @@ module tb_ref_model;
       cmb_tb_pkg::add_fault_text($sformatf("%0d %s", TCAM_POSITION, fault_texts[k]));
       play_and_check(cfg, model, plan);
       check($sformatf("FAIL_MAP with %s", fault_texts[k]), model.fail_map, 18'h1_0000);
+      check($sformatf("first failing element with %s", fault_texts[k]),
+            model.collars[TCAM_FIRST].fail_element, first_element[k]);
       $display("fault %-26s first failing element %2d, DIAGNOSIS 'h%016h, elements 'h%04h",
                fault_texts[k], model.collars[TCAM_FIRST].fail_element,
                model.collars[TCAM_FIRST].diag_word(), model.collars[TCAM_FIRST].element_fail);
