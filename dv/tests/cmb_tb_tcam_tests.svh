@@ -24,6 +24,8 @@
   // macro's in every cycle, because they pass through the block unflopped.
   longint unsigned tcam_searches[2][$];
   longint unsigned tcam_accesses[2][$];
+  longint unsigned tcam_test_searches[2][$];
+  longint unsigned tcam_test_accesses[2][$];
   bit [cmb_tb_pkg::CMB_INSTANCES-1:0] tests_seen = '0;
   int unsigned result_mismatches = 0;
   int unsigned idle_key_changes = 0;
@@ -36,6 +38,11 @@
       if (cmb_tb_top.mem_search[t] === 1'b1) tcam_searches[t].push_back(cmb_tb_pkg::cycle);
       if (cmb_tb_top.mem_search[t] === 1'b1 || cmb_tb_top.mem_me[inst] === 1'b1)
         tcam_accesses[t].push_back(cmb_tb_pkg::cycle);
+      if (cmb_tb_top.mem_test[inst] === 1'b1) begin
+        if (cmb_tb_top.mem_search[t] === 1'b1) tcam_test_searches[t].push_back(cmb_tb_pkg::cycle);
+        if (cmb_tb_top.mem_search[t] === 1'b1 || cmb_tb_top.mem_me[inst] === 1'b1)
+          tcam_test_accesses[t].push_back(cmb_tb_pkg::cycle);
+      end
       if (last_test[t] && cmb_tb_top.mem_test[inst] === 1'b1 && cmb_tb_top.mem_search[t] !== 1'b1
           && cmb_tb_top.mem_key[32*t+:32] !== last_key[32*t+:32])
         idle_key_changes++;
@@ -53,6 +60,8 @@
     for (int t = 0; t < 2; t++) begin
       tcam_searches[t].delete();
       tcam_accesses[t].delete();
+      tcam_test_searches[t].delete();
+      tcam_test_accesses[t].delete();
     end
     tests_seen = '0;
   endfunction
@@ -144,6 +153,9 @@
     run_config cfg = new(TCAM_GROUP, program_select);
     cfg.collar_en = collars;
     cfg.sequential = sequential;
+    cfg.user_mask = '0;
+    cfg.user_bg_a = '0;
+    cfg.user_bg_b = '0;
     return cfg;
   endfunction
 
@@ -177,6 +189,8 @@
     run_plan plan;
     bit [31:0] data;
     string what = sequential ? "sequential TCAM sequence" : "parallel TCAM sequence";
+    // The sequence is exact for any USER_MASK, so the parallel run takes a random one
+    if (!sequential) cfg.user_mask = random_word();
     clear_tcam_watch();
     run_one(cfg, 1, plan);
 
@@ -712,7 +726,7 @@
       end
     join
     check_true("collar 16 passed with functional searches", models[TCAM_GROUP].collars[16].passed);
-    check("searches at the pins of collar 16 in test", tcam_searches[0].size(), TCAM_SEARCHES);
+    check("searches at the pins of collar 16 in test", tcam_test_searches[0].size(), TCAM_SEARCHES);
     check_tcam_watch("functional searches");
   endtask
 
@@ -767,6 +781,23 @@
       check({what, ": bist_busy fall after the abort setup phase"}, busy_falls[0] - setup, 12);
       check({what, ": bist_fail"}, cmb_tb_top.bist_fail, 1);
       check({what, ": bist_done"}, cmb_tb_top.bist_done, 1);
+      check_true({what, ": searches in element 7 before the abort"},
+                 tcam_test_searches[0].size() > TCAM_ENTRIES + 100);
+      check_true({what, ": no TCAM operation after the abort took effect"},
+                 tcam_test_accesses[0].size() != 0
+                 && longint'(tcam_test_accesses[0][$]) <= setup + 4);
+      // Every operation issued before the abort completed, so the aborted
+      // run's reads and searches at the pins carry SIGNATURE on from its seed
+      begin
+        collar_model collar = models[TCAM_GROUP].collars[16];
+        foreach (cmb_tb_pkg::pin_log[tcam_instance(16)][k]) begin
+          cmb_tb_pkg::pin_op_t op = cmb_tb_pkg::pin_log[tcam_instance(16)][k];
+          if (op.write) continue;
+          collar.signature = signature_step(collar.signature,
+                                            op.search ? word_t'(op.rdata[OUTCOME_W-1:0]) : op.rdata,
+                                            type_shape(TYPE_H).width);
+        end
+      end
       fork
         begin
           tcam_contents(16, entries);
@@ -778,10 +809,6 @@
           check({what, ": start in the first idle cycle, error"}, error, 0);
         end
       join
-      check_true({what, ": searches in element 7 before the abort"},
-                 tcam_searches[0].size() > TCAM_ENTRIES + 100);
-      check_true({what, ": no TCAM operation after the abort took effect"},
-                 tcam_accesses[0].size() != 0 && longint'(tcam_accesses[0][$]) <= setup + 4);
       plan = new(cfg);
     end else begin
       fork
