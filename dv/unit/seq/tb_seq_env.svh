@@ -1171,6 +1171,7 @@ class tb_seq_env #(
 
     // The same sequence as a user program
     test_tcam_user_program();
+    test_tcam_user_length();
   endtask
 
   `include "tb_seq_tcam_user.svh"

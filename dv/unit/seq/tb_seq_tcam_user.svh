@@ -30,3 +30,31 @@ task automatic test_tcam_user_program();
     end
   end
 endtask
+
+// The same element is an up form at A = 1 and breaks the forms at A = 0, so
+// search_ok and the H collars follow PROG_LENGTH alone
+task automatic test_tcam_user_length();
+  logic [31:0] value;
+  int lengths[3] = '{2, 3, 2};
+  collars_t enabled;
+
+  configure(2, 0, search_enable());
+  enabled = collars_t'(collar_enable);
+  write_length(3);
+  write_element(0, 26'h000_0001, 32'h002);
+  write_element(1, 26'h300_0002, 32'h007);
+  write_element(2, 26'h300_0002, 32'h007);
+  reg_read(PROG_SUMMARY, value);
+  check(value[17] && !value[19], $sformatf("TCAM length 3 PROG_SUMMARY 0x%08h", value));
+
+  // Length writes only
+  foreach (lengths[i]) begin
+    write_length(lengths[i]);
+    reg_read(PROG_SUMMARY, value);
+    check(value[17] && value[19] == (lengths[i] == 2), $sformatf(
+          "TCAM length %0d PROG_SUMMARY 0x%08h", lengths[i], value));
+    run_checked();
+    if (lengths[i] == 2) reg_expect(INVALID_MAP, 32'(enabled & ~tcam_collars()));
+    else reg_expect(INVALID_MAP, 32'(enabled));
+  end
+endtask
