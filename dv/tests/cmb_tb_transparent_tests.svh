@@ -191,7 +191,7 @@
     cmb_tb_pkg::clear_faults();
 
     read_reg(ID, data);
-    check("ID", data, 32'hC3B1_0102);
+    check("ID", data, 32'hC3B1_0103);
     for (int g = 0; g < GROUPS; g++)
       check_reg($sformatf("PROG_SUMMARY reset group %0d", g), seq_reg(g, PROG_SUMMARY),
                 32'h0001_0500);
