@@ -253,7 +253,7 @@ collar. The count sets the width of every per-collar vector, the number of
 collars in the validity check and the pass selection, and the length of the
 select scan (two bits a collar). Register fields, the record's collar field
 and ``seq_collar_enable`` keep their widths, with the bits of missing collars
-at 0. The product builds only 16-collar groups. The unit build
+at 0. The product builds 16-collar groups, and group 2 with 18 collars, its two TCAMs last. The unit build
 ``seq_dedicated`` runs a sequencer of group 0 with a single type A collar, and
 its tests in ``dv/tests.txt`` run March C-, the diagnosis program and every
 ring register on it.
@@ -373,6 +373,69 @@ uncorrectable one. Latent errors count in the ECC register with a flag of
 their own and do not fail the run, because they live in the contents and not
 in the memory, and the base stays the raw word so the contents are still
 left exactly as found.
+
+Ternary CAM
+~~~~~~~~~~~
+
+The network group identifies streams with two TCAMs of type H, collars 16
+and 17 of group 2, so that group has 18 collars and the block serves 66 RAM
+instances. An entry holds a 32-bit value, a 32-bit care word and a valid bit,
+65 bits in all, and the macro has a search port beside its read/write port.
+A search returns hit, multi-hit and the lowest matching entry at the read
+latency (I = 1, O = 1). Everything sized by the inventory grew with it: the
+packed buses, the weights (68 with the flash banks), the power demand, the
+select scan and every collar index field, which is now 5 bits wide. Group 2's
+widest word stays 72, so its test bus and fail return keep their width, but
+type H's issue-to-push latency of 7 is now the deepest of the group and the
+datalog holds 17 records.
+
+Ordinary elements see an entry as a 65-bit word without a bit mask, so March
+C-, the diagnosis sequence, user programs, transparent runs, records and
+signatures work on the TCAM as on any SRAM and test its cells with every
+physical background. The scrambling table maps entry ``i`` to physical row
+``i``, because the priority encoder works in row order, and puts the value
+and care cells of a key bit side by side. It has no inverted cells. If
+inversion depended on the row, one background would give the entries
+different value words and the expected index of a search would be wrong.
+
+Searches come from search elements (``ELEM_CFG.search``). In such an element
+a write stores an exact entry (value ``V`` from the data generator, care all
+ones, valid 1), a masked write stores a don't-care entry with
+``USER_MASK[31:0]`` as its care word, a read searches for ``V`` and expects a
+hit at the current entry, and a masked read searches with a walking key (bit
+``i mod 32`` of ``V`` inverted) and expects a miss. A hit search right after a
+don't-care write searches ``V ^ ~USER_MASK[31:0]``, which differs from the
+entry only on its don't-care bits. The collar builds the key and the entry
+word in front of its input register, and the compare line carries the
+expected outcome word (hit, multi-hit, entry) with ``compare_search``, so
+the collar compares the macro's outcome in place of the read data and feeds
+it to the signature. From there on a search is a read: fail line, maps,
+EXEC_STATUS, DIAGNOSIS, records, March syndromes and credits see no
+difference, and a search element keeps ``k x N + 6``.
+
+The expected index is only right when every entry below the current one
+misses. The sequencer cannot see the array, so the program summary tracks its
+polarity through every element with a write, in program order, and admits a
+hit-searching element on type H only in two forms. The up form searches the
+old polarity before writing the new one, so the entries below have already
+been rewritten. The down form writes the new polarity first and then searches
+it, so the entries below still hold the old one. Both need linear order, one
+repeat and a background that gives every entry the same value word (solid,
+column stripe or user). The later-match bit of ``ELEM_CFG`` says that the
+entries above also match, so multi-hit is expected at every entry but 255.
+A search element makes the test invalid on every other type, an ordinary
+masked operation and an ECC run are invalid on type H, and a transparent run
+refuses a program with a search element, because its exact writes replace the
+contents. Masked operations of search elements need no bit mask, so the
+summary keeps them apart from those of ordinary elements.
+
+Program 3, the TCAM sequence, runs March C- over the 65-bit word, then
+searches invalid entries with walking keys (valid bit and match lines stuck
+at match), don't-care entries (care cells), exact arrays of both polarities
+with walking keys (every comparator stuck at match, eight times per bit), every
+entry's full match up and down at both polarities (match lines and
+comparators stuck at mismatch, every index bit at 0 and 1, multi-hit set),
+and finally each entry as the only match (multi-hit clear).
 
 Clocking and resets
 -------------------

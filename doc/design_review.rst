@@ -9,7 +9,8 @@ added cases 19 to 24, and the two protocol models added cases 25 to 31. The
 specification carries the fixes of cases 1 to 31. Case 32 is a fault of the
 RTL against a rule that the specification already had. The plan for the later
 work (transparent runs and ECC) was reviewed in the same way. Cases 33 and 34
-concern transparent runs, and cases 35 to 38 ECC runs.
+concern transparent runs, and cases 35 to 38 ECC runs. The plan for the
+ternary CAM was reviewed the same way again, which gave cases 39 to 41.
 
 The last column names the test, proof or run that covers the case. Every
 named test is in ``dv/tests.txt`` and runs in CI, and so do the proofs of
@@ -329,3 +330,42 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
      - ``make synth-units`` of the type A and type D collars and compare
        lines with ECC, ``make synth``, ``make pnr PNR_UNIT=collar_g0_a``,
        ``ecc_element_timing_a`` (3 x 16,384 + 6 cycles)
+   * - 39
+     - All 256 entries hold exact 0 in a fault-free TCAM. ⇑(s0,w1) in
+       stride 1 searches entry 2 while entry 1 still holds 0, so the TCAM
+       returns index 1 against an expected 2. Complement order, ⇓(s0,w1),
+       ⇓(w1,s1) over an array already at 1, inverted rows in the
+       scrambling table and a multi-hit expectation taken from the sweep's
+       last address fail the same way.
+     - serious
+     - Hit searches are valid on type H only in linear order with one
+       repeat, in the up form or the down form against the array polarity
+       that the program summary tracks, and only with the solid,
+       column-stripe or user background. Multi-hit is expected clear at
+       physical entry 255 only, and type H has no inverted cells.
+     - ``tcam_refused_shapes`` (every refused shape invalid on H with no
+       pin activity), ``tcam_program_parallel``,
+       ``tcam_program_sequential``, ``seq0_search_rules``,
+       ``seq2_search_rules``, ``seq2_tcam_program``
+   * - 40
+     - Program 3 holds don't-care writes and walking-key searches, which
+       are masked operations, and type H has no bit mask. The masked
+       operation rule then marks the TCAM program invalid on all 18 collars
+       of group 2.
+     - serious
+     - The program summary keeps the masked operations of ordinary elements
+       and of search elements apart, and the bit-mask rule takes only the
+       former.
+     - ``tcam_program_parallel``, ``tcam_program_sequential`` (both TCAMs
+       tested, D and E invalid), ``seq2_tcam_program``,
+       ``group_tcam_program``
+   * - 41
+     - Type H's issue-to-push latency of 7 is deeper than that of group 2's
+       other types, so the depth rule gives 17 records and 16 are one short.
+     - minor
+     - Group 2's datalog holds 17 records (2,380 bits).
+     - ``tcam_stall`` and ``group_tcam_full_log`` (a full buffer in a type
+       H diagnosis element stalls only between entries, every record equal
+       to the model's), the fault-free type H diagnosis runs of both, which
+       never stall, ``diag_capture_g2``, and the group 2 task of the
+       datalog proof in ``make formal``

@@ -203,10 +203,22 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``repair_ctrl``        9,122  19.8% 0        0   +985.4    +51.0    +1,321.1  +13.0    31 min  3.9 GB 0b2a41a pass
 ``flash_bist``         22,995 42.5% 0        0   +370.3    +96.3    +707.6    +45.4    55 min  7.5 GB 4f7c193 pass
 ``sequencer_g0``       36,675 32.8% 0        0   +113.0    +61.6    +523.8    +27.7    92 min  13 GB  79ba35c pass
+``collar_g2_h``        7,017  49.2% 0        0   +610.5    +53.2    +761.1    +18.2    12 min  2.6 GB 7e1f95d pass
+``sequencer_g2``       39,416 31.6% 0        0   +153.7    +64.2    +557.6    +31.4    105 min 13.8 GB d4a1a7c pass
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
 Slacks are in ps. The RTL column names the last commit that had changed
-``rtl/`` when the unit was laid out. The type A collar and its compare line
+``rtl/`` when the unit was laid out. The type H collar and the group 2 sequencer with
+its 18 collars were laid out on the TCAM RTL of release 1.3, each beside
+other work on a shared machine, and both routed netlists left reset with
+every control output known in ``make gate``. The sequencer's form check
+moved into a module of its own after its layout (commit 7f77eb3), which
+``dv/formal/equiv/program_equiv.sby`` proves equal to the store it left, so
+that layout was not repeated. The type H collar alone keeps +765.4 ps of
+setup slack before placement and its compare line +748.3 ps, the 18-collar
+group 2 sequencer +441.6 ps (30,297 cells) after the split, group 2's
+diagnosis capture with 17 records +406.4 ps and the scheduler with 68
+weights +554.7 ps, all from ``make synth-units`` rows run one at a time. The type A collar and its compare line
 were laid out again on the RTL that evaluates the collar's idle logic only
 when it is used (8a4fc91), one after the other on two cores at a load
 average of 6 to 11, and the scheduler on its new ``ID`` constant (9032418).

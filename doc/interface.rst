@@ -1064,10 +1064,8 @@ of a codeword has the syndrome 8'hFF, which is neither 0 nor a column.
 Ternary CAM
 -----------
 
-The ternary CAM is specified here for release 1.3 and is not built in the
-release 1.2 RTL. That RTL has no type H and 16 collars in group 2, treats
-``ELEM_CFG`` bits 24 and 25 as reserved, and refuses program 3. Elsewhere on
-this page the rows and values that belong to release 1.3 are marked so.
+The ternary CAM came with release 1.3. Rows and values marked release 1.3 on
+this page belong to it, and release 1.2 had none of them.
 
 The network group identifies streams with two ternary CAMs (TCAMs) of type H,
 collars 16 and 17 of group 2. An entry holds a 32-bit value word, a 32-bit
@@ -1189,7 +1187,13 @@ walking key  0     0                                      not compared
 ============ ===== ====================================== =============
 
 A search without its compare bit is issued and compares nothing. The
-``later_match`` bit is ignored outside search elements. ``PROG_SUMMARY``
+``later_match`` bit is ignored outside search elements. A hit search is a
+search with its masked bit at 0, with or without its compare bit, and rule 9
+counts it either way. The closest write before a hit search is taken among
+the element's earlier operations at the same entry, and a hit search with no
+write before it uses ``V``. ``PROG_SUMMARY.search_ok`` reads 0 when the
+program holds no search element, so March C- keeps the register's reset
+value. ``PROG_SUMMARY``
 keeps the masked operations of ordinary elements and of search elements in
 separate bits, and rule 4 of `Test validity`_ takes only the former, because a
 don't-care write and a walking-key search need no bit mask.
@@ -1307,7 +1311,9 @@ TCAM model
 
 The TCAM model injects the SRAM model's fault primitives on the 65 stored
 cells of an entry through the scrambling table, and a search compares the
-stored contents as the faults leave them. It also injects these faults of the
+stored contents as the faults leave them. A search does not disturb the
+cells, so read-destructive faults act on reads alone. Fault files and pin
+logs name a TCAM by its bus position, 64 or 65, not by its weight number. It also injects these faults of the
 search logic, and the reference model predicts every search outcome under
 them.
 
