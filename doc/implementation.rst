@@ -204,7 +204,7 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``flash_bist``         22,995 42.5% 0        0   +370.3    +96.3    +707.6    +45.4    55 min  7.5 GB 4f7c193 pass
 ``sequencer_g0``       36,675 32.8% 0        0   +113.0    +61.6    +523.8    +27.7    92 min  13 GB  79ba35c pass
 ``collar_g2_h``        7,017  49.2% 0        0   +610.5    +53.2    +761.1    +18.2    12 min  2.6 GB 7e1f95d pass
-``sequencer_g2``       39,416 31.6% 0        0   +153.7    +64.2    +557.6    +31.4    105 min 13.8 GB d4a1a7c pass
+``sequencer_g2``       39,416 31.6% 0        0   +153.7    +64.2    +557.6    +31.4    105 min 14 GB  d4a1a7c pass
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
 Slacks are in ps. The RTL column names the last commit that had changed
