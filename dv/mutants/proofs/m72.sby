@@ -108,7 +108,17 @@ module proof_line (
     repair_bundle,
     repair_state,
     resource_write,
-    resource_data
+    resource_data,
+    tb_search,
+    tb_dont_care,
+    tb_later,
+    func_search,
+    func_key,
+    mem_search,
+    mem_key,
+    mem_hit,
+    mem_multi_hit,
+    mem_index
 );
 
   parameter integer GROUP = 0;
@@ -175,6 +185,16 @@ module proof_line (
   input [1:0] repair_state;
   output resource_write;
   output [CMB_REPAIR_W-1:0] resource_data;
+  input tb_search;
+  input tb_dont_care;
+  input tb_later;
+  input func_search;
+  input [CMB_KEY_W-1:0] func_key;
+  output mem_search;
+  output [CMB_KEY_W-1:0] mem_key;
+  input mem_hit;
+  input mem_multi_hit;
+  input [CMB_INDEX_W-1:0] mem_index;
 
   wire [DW-1:0] compare_expected;
   wire [AW-1:0] compare_address;
@@ -185,6 +205,7 @@ module proof_line (
   wire compare_first;
   wire compare_grade;
   wire compare_enabled;
+  wire compare_search;
 
   cmb_compare_desc #(
       .GROUP   (GROUP),

@@ -1,19 +1,20 @@
 # Corsham-MBIST
 
-Memory built-in self-test, diagnosis and repair for the 64 SRAMs and two
-NOR-flash banks of the zonal SoC, in hand-written Verilog-2005. A tester
+Memory built-in self-test, diagnosis and repair for the 64 SRAMs, two
+ternary CAMs and two NOR-flash banks of the zonal SoC, in hand-written Verilog-2005. A tester
 reaches it through a 1149.1 TAP and the safety processor through APB. Four
-RAM sequencers each drive a group of 16 collars on a broadcast test bus, a
+RAM sequencers each drive a group of 16 collars (18 in group 2) on a broadcast test bus, a
 flash controller drives both flash banks, and a scheduler starts the five
 controllers under a power budget. Failures are logged cycle by cycle,
 analysed for the spare rows and columns of the 24 repairable SRAMs, and the
 repair is held in soft repair registers that a fuse chain stores and loads.
 
-This is release 1.2. Release 1.1 added transparent runs for periodic tests in
-the field, and 1.2 adds ECC runs with syndrome capture on the memories that
-store SECDED codewords. The `ID` register at offset 0x000 reads 0xC3B10102
-(part number 0xC3B1, major version 1, minor version 2), and the TAP IDCODE is
-0x1C3B1001, whose version field is 1.
+This is release 1.3. Release 1.1 added transparent runs for periodic tests in
+the field, 1.2 ECC runs with syndrome capture on the memories that store
+SECDED codewords, and 1.3 the two ternary CAMs of the network group with
+search elements and a TCAM test program. The `ID` register at offset 0x000
+reads 0xC3B10103 (part number 0xC3B1, major version 1, minor version 3), and
+the TAP IDCODE is 0x1C3B1001, whose version field is 1.
 
 ```
    tck/tms/tdi ──► cmb_tap ─► cmb_tap_regif ══(TCK│clk)══╗
@@ -120,6 +121,15 @@ OpenROAD's ASAP7 platform come with the machine image.
   event's slice, syndrome, class and address in a ring register. A
   transparent ECC run grades the contents as found at each address once and
   counts latent errors without touching them. Raw runs stay the default.
+- **Ternary CAM.** Collars 16 and 17 of group 2 test two 256 x 65 TCAMs
+  (value, care and valid bits). Ordinary elements test the stored cells
+  like any SRAM word. Search elements store exact or don't-care entries and
+  search with the value word, a walking key or a don't-care key, and the
+  collar compares hit, multi-hit and index with the expected outcome. The
+  program summary tracks the array polarity so that only element forms with
+  an exact expected index are valid. Program 3, the TCAM sequence, covers
+  the cells, every comparator and match line, the priority encoder's index
+  bits, multi-hit and the valid bit.
 - **Diagnosis capture.** Every failing read gets a cycle-exact record.
   Credits stall the sequencer only between address groups, and a resume run
   completes a log after drops. Bitmap mode and March syndromes are included.
@@ -163,6 +173,11 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Invalid transparent programs of the program check | refused for every collar, contents untouched | all six refused with no pin activity, and a valid program with repeats and a pause passes with the contents as found | `make test` (`transparent_programs`) |
 | In-field flow over APB beside other controllers under the budget | functional reads after the run return the data written before | 4,608 of 4,608 reads equal | `make test` (`transparent_field_flow`) |
 | Signature claim, every error of up to 3 bits in one word at widths 32, 64, 72, 128 and 144 | changes the CRC | 440 single, 23,492 double and 934,984 triple errors checked exhaustively on the RTL's CRC, every one changes it | `make test` (`crc_signature`) |
+| Search element of 3 operations over the 256 type H entries | at most k x N + 6, no idle cycle | 773 cycles (3 x 256 + 5) | `make test` (`tcam_element_timing`) |
+| TCAM sequence (program 3) on group 2, parallel and sequential, fault-free | both TCAMs pass, D and E invalid with no pin activity, pin stream and STATUS equal the model's | as specified, 7,168 slots a TCAM | `make test` (`tcam_program_parallel`, `tcam_program_sequential`) |
+| TCAM faults: comparator, match line, index bit and multi-hit stuck, and the stored-cell primitives | detected where the model says, every record equal to the model's | every fault class detected at its first failing search as derived from the specification, every record equal to the model's, including a failure at entry 255 in element 15 | `make test` (`tcam_faults_*`, `tcam_model_check`) |
+| Full datalog buffer in a type H diagnosis element | stalls only between entries, every record equal to the model's, no stall when fault-free | 256 records and 13,486 stall cycles in the group bench, every record equal to the model's, and no stall in the fault-free runs | `make test` (`group_tcam_full_log`, `tcam_stall`) |
+| Type H collar and the 18-collar group 2 sequencer, ASAP7 slow corner | no negative setup slack at 2.222 ns | collar +765.4 ps and its compare line +748.3 ps before placement, +610.5 ps at WC after routing (7,017 cells); sequencer +441.6 ps before placement, +153.7 ps at WC after routing (39,416 cells, on the RTL before its form check became a module of its own) | `make synth-units`, `make pnr PNR_UNIT=collar_g2_h`, `make pnr PNR_UNIT=sequencer_g2` |
 | Datalog of the diagnosis sequence over the fault primitives | every record as the reference model predicts | 33 records over three groups, each equal to the model's in every field | `make test` (`faults_diagnosis_log`) |
 | Full datalog buffer in mid-element | stall only between address groups, resume at the next operation | 1,024 records and 99,526 stall cycles, every stall where the credit model puts it | `make test` (`diag_stall_mid_element`) |
 | Datalog drained through the TAP alone | every record equal to the model's | 28 records, in order and equal to the model's | `make test` (`diag_tap_drain`) |
@@ -179,8 +194,8 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On the RTL with ECC runs (commit d48c17e) the five builds whose units changed passed all twelve of their tests, `transparent_marchc_sequential`, `ecc_type_a_slices`, `ecc_group0_sequential` and `ecc_single_bit` among them, so every unit type has run as a netlist of that RTL except the flash and repair units, which are unchanged since. The largest build (group 0, 214,284 cell instances) built in 433 s and peaked at 3.7 GB. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since. After the collars and analysers came to evaluate their idle logic only when it is used, the group 0 collars passed `fault_free_marchc` and `ecc_type_a_slices` as netlists, and the group 0 build with the type A and B analysers and compare lines passed `parallel_group0_faults`. The collars of groups 2 and 3 and the type D analyser have not run as netlists of that RTL | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
-| RTL line and branch coverage, 45 exclusions | 90% of each, every cover point hit | 99.7% of lines (3,548 of 3,560), 99.1% of branches (1,304 of 1,316) and all 46 cover points, over the 327 tests of the CI run of commit 472d4c1. That run's own report, with 44 exclusions, gave 99.4% and 98.9%, because the data generator's new constant function was not yet excluded like the others | `make test COVERAGE=1` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 70 rows: 57 killed, 12 proved equivalent, 1 waived. In the CI run of commit 472d4c1 all 70 rows passed `make mutants` against that run's test results | `make mutants` |
+| RTL line and branch coverage, 48 exclusions | 90% of each, every cover point hit | 97.6% of lines, 98.2% of branches and all 58 cover points, over the 384 tests of a `.ci/run` of commit 8db82a4 on the release 1.3 RTL (six cores, test stage 967 s) | `make test COVERAGE=1` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 78 rows, with the draws over the ternary CAM lines (m80 to m90, of which m82 and m83 left when the form check moved to a module of its own): all pass `make mutants` against the test results of commit 8db82a4, with m72's proof given the compare line's new search ports, except m89, a listed survivor (see the known issues). 1 row is waived | `make mutants` |
 | CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 472d4c1 passed in 75 min 54 s on two pinned cores (`taskset -c 4,5`) while the machine's other six cores ran layouts and other simulations (load average 5 to 11): lint and proofs 550 s, `make test COVERAGE=1` 3,108 s with 6,013 s of processor time and 327 passed, `make mutants` 872 s with 1,724 s of processor time and all 70 rows passing. The busy machine inflated processor times (the lint and proof stage took 465 s against 291 s on the idle machine), so these are upper bounds. Commit 833fc3c took 108 min 55 s on two cores that another run shared, and commit 3adbff3 105 min 2 s | `.ci/run` |
 
 ## Known issues
@@ -202,12 +217,20 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   proof stage and the mutant builds. The collar bench change after that
   run cuts its build from about 460 s to 85 s of processor time, and no
   two-core run has measured it yet.
-- **Ternary CAM** (feature not yet built). The ternary CAM of release 1.3
-  (memory type H as collars 16 and 17 of group 2, search elements and the
-  TCAM sequence as program 3) is specified in `doc/interface.rst`, where every
-  row and value that belongs to it is marked. The RTL, the models and the
-  tests do not have it yet, so a `RUN_CFG` write with program 3 still
-  completes with an error.
+- **TCAM reset test** (new test that fails). `tcam_reset` expects the
+  functional search two cycles into `rst_n` to return index 'h9c from the
+  contents the test reads, and sees 'h9b. It is not yet known whether a
+  test write still in the macro's input stage or the RTL is at fault, so it
+  is listed in `dv/known_failures.txt`.
+- **Mutant m89** (survivor). It skips the form check's update in the cycle
+  after a `PROG_LENGTH` change. The register port keeps two length writes at
+  least two cycles apart, so no test that keeps the protocol has told it
+  apart, and no equivalence proof has been run yet
+  (`dv/mutants/known_survivors.txt`).
+- **Release 1.3 sign-off runs not yet repeated** (open). The whole-block
+  `make synth`, `make gate-top` with the new units and a `.ci/run` on two
+  pinned cores have not been run on the release 1.3 RTL. The figures of
+  those rows below the ternary CAM rows are of release 1.2.
 - **Transparent element timing** (limitation). A transparent element with
   a write leaves `max(0, 3 + I + O - j)` empty slots before its first write
   (at index `j`) at every address, so an (r0,w1) element on type A takes
