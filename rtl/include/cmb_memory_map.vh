@@ -533,6 +533,69 @@ function integer cmb_repair_offset;
   end
 endfunction
 
+// Offsets of a collar's fields in its group's buses, which hold the group's
+// collars in collar order with no gaps
+function integer cmb_group_addr_offset;
+  input integer group;
+  input integer collar_count;
+  integer slot;
+  begin
+    cmb_group_addr_offset = 0;
+    for (slot = 0; slot < collar_count; slot = slot + 1)
+      cmb_group_addr_offset = cmb_group_addr_offset
+          + cmb_type_addr_bits(cmb_collar_type(group, slot));
+  end
+endfunction
+
+function integer cmb_group_data_offset;
+  input integer group;
+  input integer collar_count;
+  integer slot;
+  begin
+    cmb_group_data_offset = 0;
+    for (slot = 0; slot < collar_count; slot = slot + 1)
+      cmb_group_data_offset = cmb_group_data_offset + cmb_type_width(cmb_collar_type(group, slot));
+  end
+endfunction
+
+function integer cmb_group_waddr_offset;
+  input integer group;
+  input integer collar_count;
+  integer slot;
+  begin
+    cmb_group_waddr_offset = 0;
+    for (slot = 0; slot < collar_count; slot = slot + 1)
+      if (cmb_type_two_port(cmb_collar_type(group, slot)) != 0)
+        cmb_group_waddr_offset = cmb_group_waddr_offset
+            + cmb_type_addr_bits(cmb_collar_type(group, slot));
+  end
+endfunction
+
+function integer cmb_group_mask_offset;
+  input integer group;
+  input integer collar_count;
+  integer slot;
+  begin
+    cmb_group_mask_offset = 0;
+    for (slot = 0; slot < collar_count; slot = slot + 1)
+      if (cmb_type_bit_mask(cmb_collar_type(group, slot)) != 0)
+        cmb_group_mask_offset = cmb_group_mask_offset
+            + cmb_type_width(cmb_collar_type(group, slot));
+  end
+endfunction
+
+function integer cmb_group_search_offset;
+  input integer group;
+  input integer collar_count;
+  integer slot;
+  begin
+    cmb_group_search_offset = 0;
+    for (slot = 0; slot < collar_count; slot = slot + 1)
+      if (cmb_type_search(cmb_collar_type(group, slot)) != 0)
+        cmb_group_search_offset = cmb_group_search_offset + 1;
+  end
+endfunction
+
 localparam integer CMB_ADDR_BUS_W = 716;
 localparam integer CMB_WADDR_BUS_W = 184;
 localparam integer CMB_DATA_BUS_W = 4482;

@@ -111,64 +111,11 @@ module cmb_ram_group #(
 
   `include "cmb_memory_map.vh"
 
-  // Offsets of a collar's fields in the group's buses
-  function integer addr_offset;
-    input integer collar_count;
-    integer slot;
-    begin
-      addr_offset = 0;
-      for (slot = 0; slot < collar_count; slot = slot + 1)
-        addr_offset = addr_offset + cmb_type_addr_bits(cmb_collar_type(GROUP, slot));
-    end
-  endfunction
-
-  function integer data_offset;
-    input integer collar_count;
-    integer slot;
-    begin
-      data_offset = 0;
-      for (slot = 0; slot < collar_count; slot = slot + 1)
-        data_offset = data_offset + cmb_type_width(cmb_collar_type(GROUP, slot));
-    end
-  endfunction
-
-  function integer waddr_offset;
-    input integer collar_count;
-    integer slot;
-    begin
-      waddr_offset = 0;
-      for (slot = 0; slot < collar_count; slot = slot + 1)
-        if (cmb_type_two_port(cmb_collar_type(GROUP, slot)) != 0)
-          waddr_offset = waddr_offset + cmb_type_addr_bits(cmb_collar_type(GROUP, slot));
-    end
-  endfunction
-
-  function integer mask_offset;
-    input integer collar_count;
-    integer slot;
-    begin
-      mask_offset = 0;
-      for (slot = 0; slot < collar_count; slot = slot + 1)
-        if (cmb_type_bit_mask(cmb_collar_type(GROUP, slot)) != 0)
-          mask_offset = mask_offset + cmb_type_width(cmb_collar_type(GROUP, slot));
-    end
-  endfunction
-
-  function integer search_offset;
-    input integer collar_count;
-    integer slot;
-    begin
-      search_offset = 0;
-      for (slot = 0; slot < collar_count; slot = slot + 1)
-        if (cmb_type_search(cmb_collar_type(GROUP, slot)) != 0) search_offset = search_offset + 1;
-    end
-  endfunction
-
   localparam integer W = cmb_group_width(GROUP);
   localparam integer ROW_COLLARS = cmb_group_collars(GROUP);
-  localparam integer WADDR_SPAN = waddr_offset(COLLARS);
-  localparam integer MASK_SPAN = mask_offset(COLLARS);
-  localparam integer SEARCHES = search_offset(COLLARS);
+  localparam integer WADDR_SPAN = cmb_group_waddr_offset(GROUP, COLLARS);
+  localparam integer MASK_SPAN = cmb_group_mask_offset(GROUP, COLLARS);
+  localparam integer SEARCHES = cmb_group_search_offset(GROUP, COLLARS);
 
   // The datalog depth covers the deepest type of the group's whole row, so
   // it does not depend on COLLARS
@@ -566,11 +513,11 @@ module cmb_ram_group #(
       localparam integer MEM_TYPE = cmb_collar_type(GROUP, collar);
       localparam integer AW = cmb_type_addr_bits(MEM_TYPE);
       localparam integer DW = cmb_type_width(MEM_TYPE);
-      localparam integer ADDR_AT = addr_offset(collar);
-      localparam integer DATA_AT = data_offset(collar);
-      localparam integer WADDR_AT = waddr_offset(collar);
-      localparam integer MASK_AT = mask_offset(collar);
-      localparam integer SEARCH_AT = search_offset(collar);
+      localparam integer ADDR_AT = cmb_group_addr_offset(GROUP, collar);
+      localparam integer DATA_AT = cmb_group_data_offset(GROUP, collar);
+      localparam integer WADDR_AT = cmb_group_waddr_offset(GROUP, collar);
+      localparam integer MASK_AT = cmb_group_mask_offset(GROUP, collar);
+      localparam integer SEARCH_AT = cmb_group_search_offset(GROUP, collar);
 
       wire [AW-1:0] collar_func_waddr;
       wire [DW-1:0] collar_func_bmask;

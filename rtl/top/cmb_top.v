@@ -119,66 +119,6 @@ module cmb_top #(
     end
   endgenerate
 
-  // Offsets of a collar's fields in its group's buses, which hold the
-  // group's collars in collar order
-  function integer group_addr_offset;
-    input integer group;
-    input integer collar_count;
-    integer slot;
-    begin
-      group_addr_offset = 0;
-      for (slot = 0; slot < collar_count; slot = slot + 1)
-        group_addr_offset = group_addr_offset + cmb_type_addr_bits(cmb_collar_type(group, slot));
-    end
-  endfunction
-
-  function integer group_data_offset;
-    input integer group;
-    input integer collar_count;
-    integer slot;
-    begin
-      group_data_offset = 0;
-      for (slot = 0; slot < collar_count; slot = slot + 1)
-        group_data_offset = group_data_offset + cmb_type_width(cmb_collar_type(group, slot));
-    end
-  endfunction
-
-  function integer group_waddr_offset;
-    input integer group;
-    input integer collar_count;
-    integer slot;
-    begin
-      group_waddr_offset = 0;
-      for (slot = 0; slot < collar_count; slot = slot + 1)
-        if (cmb_type_two_port(cmb_collar_type(group, slot)) != 0)
-          group_waddr_offset = group_waddr_offset + cmb_type_addr_bits(cmb_collar_type(group, slot));
-    end
-  endfunction
-
-  function integer group_mask_offset;
-    input integer group;
-    input integer collar_count;
-    integer slot;
-    begin
-      group_mask_offset = 0;
-      for (slot = 0; slot < collar_count; slot = slot + 1)
-        if (cmb_type_bit_mask(cmb_collar_type(group, slot)) != 0)
-          group_mask_offset = group_mask_offset + cmb_type_width(cmb_collar_type(group, slot));
-    end
-  endfunction
-
-  function integer group_search_offset;
-    input integer group;
-    input integer collar_count;
-    integer slot;
-    begin
-      group_search_offset = 0;
-      for (slot = 0; slot < collar_count; slot = slot + 1)
-        if (cmb_type_search(cmb_collar_type(group, slot)) != 0)
-          group_search_offset = group_search_offset + 1;
-    end
-  endfunction
-
   // Search results pass straight through, with no flop and no mux, so the
   // functional side sees the results of test searches as well
   assign func_hit = mem_hit;
@@ -466,11 +406,11 @@ module cmb_top #(
   generate
     for (group = 0; group < CMB_GROUPS; group = group + 1) begin : g_group
       localparam integer COLLARS = cmb_group_collars(group);
-      localparam integer ADDR_SPAN = group_addr_offset(group, COLLARS);
-      localparam integer DATA_SPAN = group_data_offset(group, COLLARS);
-      localparam integer WADDR_SPAN = group_waddr_offset(group, COLLARS);
-      localparam integer MASK_SPAN = group_mask_offset(group, COLLARS);
-      localparam integer SEARCHES = group_search_offset(group, COLLARS);
+      localparam integer ADDR_SPAN = cmb_group_addr_offset(group, COLLARS);
+      localparam integer DATA_SPAN = cmb_group_data_offset(group, COLLARS);
+      localparam integer WADDR_SPAN = cmb_group_waddr_offset(group, COLLARS);
+      localparam integer MASK_SPAN = cmb_group_mask_offset(group, COLLARS);
+      localparam integer SEARCHES = cmb_group_search_offset(group, COLLARS);
       localparam integer WADDR_SPAN_PORT = (WADDR_SPAN > 0) ? WADDR_SPAN : 1;
       localparam integer MASK_SPAN_PORT = (MASK_SPAN > 0) ? MASK_SPAN : 1;
       localparam integer SEARCH_PORT = (SEARCHES > 0) ? SEARCHES : 1;
@@ -515,8 +455,8 @@ module cmb_top #(
         localparam integer DW = cmb_type_width(MEM_TYPE);
         localparam integer ADDR_AT = cmb_addr_offset(POSITION);
         localparam integer DATA_AT = cmb_data_offset(POSITION);
-        localparam integer LOCAL_ADDR_AT = group_addr_offset(group, collar);
-        localparam integer LOCAL_DATA_AT = group_data_offset(group, collar);
+        localparam integer LOCAL_ADDR_AT = cmb_group_addr_offset(group, collar);
+        localparam integer LOCAL_DATA_AT = cmb_group_data_offset(group, collar);
 
         assign group_func_me[collar] = func_me[POSITION];
         assign group_func_we[collar] = func_we[POSITION];
@@ -532,21 +472,21 @@ module cmb_top #(
 
         if (cmb_type_two_port(MEM_TYPE) != 0) begin : g_waddr
           localparam integer WADDR_AT = cmb_waddr_offset(POSITION);
-          localparam integer LOCAL_WADDR_AT = group_waddr_offset(group, collar);
+          localparam integer LOCAL_WADDR_AT = cmb_group_waddr_offset(group, collar);
           assign group_func_waddr[LOCAL_WADDR_AT+:AW] = func_waddr[WADDR_AT+:AW];
           assign mem_waddr[WADDR_AT+:AW] = group_mem_waddr[LOCAL_WADDR_AT+:AW];
         end
 
         if (cmb_type_bit_mask(MEM_TYPE) != 0) begin : g_bmask
           localparam integer MASK_AT = cmb_mask_offset(POSITION);
-          localparam integer LOCAL_MASK_AT = group_mask_offset(group, collar);
+          localparam integer LOCAL_MASK_AT = cmb_group_mask_offset(group, collar);
           assign group_func_bmask[LOCAL_MASK_AT+:DW] = func_bmask[MASK_AT+:DW];
           assign mem_bmask[MASK_AT+:DW] = group_mem_bmask[LOCAL_MASK_AT+:DW];
         end
 
         if (cmb_type_search(MEM_TYPE) != 0) begin : g_search
           localparam integer SEARCH_AT = cmb_search_index(POSITION);
-          localparam integer LOCAL_SEARCH_AT = group_search_offset(group, collar);
+          localparam integer LOCAL_SEARCH_AT = cmb_group_search_offset(group, collar);
           assign group_func_search[LOCAL_SEARCH_AT] = func_search[SEARCH_AT];
           assign group_func_key[CMB_KEY_W*LOCAL_SEARCH_AT+:CMB_KEY_W] =
               func_key[CMB_KEY_W*SEARCH_AT+:CMB_KEY_W];
