@@ -429,7 +429,11 @@ pass remains to run.
 
 The last slot of a pass may be a pause slot. The pass then ends as if an
 operation had been issued in that slot, so a trailing pause is waited out in
-full. Elements without slots take no cycle.
+full. Elements without slots take no cycle. A pass without any slot ends as if
+an operation had been issued in cycle ``B + 2``. An ordinary run has such
+passes when every element of its program is a pure pause with pause select
+"none" or a pause register of 0. A run of one such pass on type D reports done
+in cycle ``B + 7 + I + O``, which is ``S + 9``.
 
 Test bus operation
 ~~~~~~~~~~~~~~~~~~
