@@ -2146,7 +2146,7 @@ Only a logging run can be a resume run. When the program has no diagnosis elemen
 
 We want a replay to see the repair state that the original pass saw. The replay does not feed the redundancy analysers, and apply-at-end (RUN_CFG[6]) has no effect in any logging run, so a run cannot change the repair state on its own. If the collar's repair register has been written (by APPLY, CLEAR, LOAD or a RESOURCE write) since the start of the group's last logging run that was not a resume run, the resume run still goes ahead, and DLOG_STATUS[12] is set at its start to flag that the replay ran on a different repair state. Syndromes are gathered in a replay as in any logging run.
 
-Every start of a run of this sequencer clears the buffer, C (back to the depth), DLOG_STATUS flags, DLOG_PUSHED, DLOG_DROPPED, DLOG_STALLS, DLOG_DROP_MASK and the syndrome table. Records that software has not popped are lost at that point. A DLOG_POP that completes in the same cycle as this clear returns no error and has no further effect.
+Every start of a run of this sequencer clears the buffer, C (back to the depth), DLOG_STATUS flags, DLOG_PUSHED, DLOG_DROPPED, DLOG_STALLS, DLOG_DROP_MASK and the syndrome table in the ``run_start`` cycle, S + 1 of `Pass timing`_. Records that software has not popped are lost at that point. A DLOG_POP that completes in that cycle returns no error and has no further effect.
 
 March syndromes
 ~~~~~~~~~~~~~~~
@@ -2903,7 +2903,8 @@ tb_search       1     cycle    release 1.3: the operation belongs to a search
                                element
 tb_dont_care    1     cycle    release 1.3: a hit search uses the don't-care key
 tb_later        1     cycle    release 1.3: ``later_match`` of the element
-run_start       1     pulse    a run starts: enabled collars clear their status
+run_start       1     pulse    cycle S + 1 of a run (see `Pass timing`_), in
+                               which enabled collars clear their status
 collar_test     c     run      collars in test mode (enabled and valid)
 collar_invalid  c     run      enabled collars for which the test is invalid
 collar_active   c     pass     collars that execute this pass's operations
