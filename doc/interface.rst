@@ -1508,6 +1508,15 @@ start of the run. ``FAIL_MAP`` records exactly the collars whose own compare
 failed, also in a parallel run. ``CYCLE_LO`` and ``CYCLE_HI`` show the test cycle of the
 current pass while running, and the count of slots of the last pass after it.
 
+Every pass, including both passes of a transparent run, replaces the
+``SEQ_STATUS`` collar and type of the previous pass in its cycle ``B + 1`` of
+`Pass timing`_, and the cycle count in its cycle ``B + 2``. An abort that
+reaches the sequencer in cycle ``a`` keeps every earlier value that was due to
+change after ``a``. A failing read or signature check shows in ``FAIL_MAP``
+and ``SEQ_STATUS.fail``, and a corrected read in ``SEQ_STATUS.corrected``,
+from cycle ``5 + I + O`` of its slot, the cycle after its fail return
+register.
+
 ``PROG_SUMMARY`` follows the selected program: [0] column-fast used, [1]
 bank-fast used, [2] masked operation used in an ordinary element, [3]
 diagnosis element present, [7:4] largest stride exponent used in stride mode,
