@@ -2293,21 +2293,23 @@ The walk branches on the two ways of covering the first uncovered point, so it i
 
 As an example, take a type B instance with no applied spares. Failing words at row 10 with I/O 3, row 10 with I/O 40 and row 10 with I/Os 41 and 42 arrive in that order. The first two are listed in slots 0 and 1. The third makes four distinct I/Os at row 10 against two free columns, so spare row 0 goes to row 10 and both entries are removed. Failures at row 200 with I/O 5 and row 300 with I/O 6 are then listed in slots 0 and 1, because neither rule holds for them. The final allocation has fr = 1 and fc = 2 and tries RCC first. R gives spare row 1 to row 200 and C gives spare column 0 to I/O 6, which covers the list, so the result is row0_addr = 10, row1_addr = 200, col0_io = 6, row_en = 2'b11 and col_en = 2'b01. Had the last failure been at row 300 with I/O 5, the column rule would have held for I/O 5 (rows 200 and 300 against one free row), and spare column 0 would have gone to I/O 5 in the second stage with nothing left for the final allocation. The order decides which of several valid repairs is chosen, and the reference model must follow it.
 
-The final allocation takes at most 30 cycles, and the sequencer reports done only after every analyser of its group has finished.
+`Analyser timing and corner cases`_ gives the cycles of the walk.
 
 Analyser timing and corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The analysis of a collar begins in the first cycle since ``run_start`` in which its ``collar_active`` bit is set and ``run_analysis`` is 1. That cycle takes the applied spares and clears the list, the result, the flags and the counts. ``RESULT`` shows the applied spares plus every allocation made so far, so it is only final once the pass has ended.
 
-The failing bits are encoded straight from the compare register (cycle 3 + I + O) and registered. In the next cycle they are registered again together with {bank, row} from the shadow (cycle 4 + I + O), and the decision stage works on the word in cycle 5 + I + O. The last word of a pass is therefore decided in the ``pass_end`` cycle, and the walk starts in the cycle after it. Each walk cycle either takes one letter or checks a finished order and takes the first letter of the next one, so six orders of four letters take at most 25 cycles. ``busy`` is high from the ``pass_end`` cycle until the walk ends, 26 cycles at most.
+The failing bits are encoded straight from the compare register (cycle 3 + I + O) and registered. In the next cycle they are registered again together with {bank, row} from the shadow (cycle 4 + I + O), and the decision stage works on the word in cycle 5 + I + O. The last word of a pass is therefore decided in the ``pass_end`` cycle, and the walk of the final allocation starts in the cycle after it, walk cycle 1. With n = fr + fc, letter k of order i (both counted from 0) is taken in walk cycle ``i * n + k + 1``, so the cycle that checks a finished order also takes the first letter of the next one. When order i is the first to leave no entry uncovered, after k of its letters, the walk ends in walk cycle ``i * n + k + 1``. When no order covers the list, it ends with the check of the last order, in walk cycle ``m * n + 1`` for m orders. An empty list or a memory that is already unrepairable ends the walk in walk cycle 1. The longest walk, six orders of four letters with no cover, therefore takes 25 cycles. In the example of `Final allocation`_, RCC covers the list after two letters, so the walk ends in walk cycle 3.
+
+``busy`` is high from the ``pass_end`` cycle through the last walk cycle. When the last pass of a run is analysed and the run ends normally, ``ctrl_done`` therefore falls in the cycle after the last walk cycle of the group's analysers.
 
 These cases are settled as follows.
 
 - A word that marks the memory unrepairable changes neither the spares nor the list. Columns that rule 2 or rule 7 would have allocated for it are not allocated.
 - ANALYSIS[5] is set by every word at an applied row (rule 2) and by every word whose unmasked I/Os hold an applied column (rule 6), also when the word then marks the memory unrepairable.
 - ANALYSIS[6] is set by every failing word that arrives while the memory is not yet unrepairable.
-- ANALYSIS[11:8] is taken in the first walk cycle, also when the memory is already unrepairable. The walk then ends at once.
+- ANALYSIS[11:8] is taken in walk cycle 1, also when the memory is already unrepairable.
 - An aborted pass has no ``pass_end``, so the walk does not run. The pending flag stays clear, ANALYSIS[0] keeps its value, and the partial state stays visible until the next analysed pass of the collar.
 - In a run without analysis the analyser ignores its collar entirely and keeps its last result and pending flag.
 
