@@ -1379,7 +1379,9 @@ Offset Register      Access Reset        Fields
 0x014  IRQ_ENABLE    RW     0            [0] done
 0x020  DEMAND0-4     RO     0            controller ``n`` at ``0x020 + 4n``
                                          (up to 0x030), [15:0] demand
-                                         registered at the last start
+                                         registered at the last start, 0
+                                         for a controller that start
+                                         did not request
 0x100  WEIGHT0-16    RW     32'h01010101 word ``w`` at ``0x100 + 4w`` (up to
                                          0x140) holds the weights of
                                          instances ``4w`` to ``4w + 3``, byte
@@ -1394,7 +1396,8 @@ Offset Register      Access Reset        Fields
 
 ``SCHED_CTRL`` while the scheduler is busy accepts only a write with
 ``abort = 1`` and ``start = 0``, which aborts every running controller,
-rejects every pending one and ignores the other bits. An abort before the
+rejects every pending one and ignores the other bits. While idle, such a
+write sets the other fields and aborts nothing. An abort before the
 first launch decision rejects every requested controller (see `Launch
 timing`_). Any other write while busy completes with an error. A write with
 ``start = 1`` while idle clears the previous result and starts the requested
