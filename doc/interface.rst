@@ -2036,9 +2036,12 @@ Reset        Effect
 ============ =================================================================
 ``rst_n``    Every controller, collar, ring, log and the scheduler return to
              idle. From the first clock edge in reset every macro is on its
-             functional port. Memory contents and soft repair are kept. A
-             TAP access in flight on the register bus is aborted and answered
-             with the error bit, one already performed reports success, and
+             functional port. Memory contents and soft repair are kept. Every
+             register of the register map returns to its reset value, except
+             those that `Repair controller registers`_ gives as reset by
+             ``por_n`` only. A TAP access in flight on the register bus is
+             aborted and answered with the error bit, one already performed
+             reports success, and
              every access made during the reset reports an error. APB
              completes every transfer with ``pslverr``.
 ``por_n``    Everything ``rst_n`` resets, plus the repair registers, the
