@@ -1553,10 +1553,11 @@ Bits   Field       Meaning
 ====== =========== ==============================================================
 
 A write to ``RING_CTRL``, ``RING_DATA_LO`` or ``RING_DATA_HI`` while busy
-completes with an error. A start with register 0 completes with an
-error, and so does a start that writes EXEC_STATUS, DIAGNOSIS or PREDICTION,
-which are read only, or one that names a collar the group does not have (see `Groups of
-fewer collars`_). Reads are allowed at any time. When the access ends, busy
+completes with an error. A start with register 0 completes with an error,
+leaves ``RING_CTRL.error`` alone and moves nothing on the ring. So does a start
+that writes EXEC_STATUS, DIAGNOSIS or PREDICTION, which are read only, or one
+that names a collar the group does not have (see `Groups of fewer collars`_).
+Reads are allowed at any time. When the access ends, busy
 falls and, for a read, ``RING_DATA`` holds the register right-aligned. A write
 leaves ``RING_DATA`` unchanged. The next accepted start clears
 ``RING_CTRL.error``.
@@ -3073,9 +3074,8 @@ The ring runs from ``ring_si`` through collars 0 to ``c - 1`` and back on
 ``c + n + c - 1``, which for a dedicated collar is 2 and ``n + 1``.
 The collar index of ``RING_CTRL`` keeps its width (four bits, five with
 ``collar_high`` in release 1.3) and takes the values 0 to ``c - 1``.
-A start that names collar ``c`` or above completes with an error, leaves
-``RING_CTRL.error`` alone and moves nothing on the ring, as a start with
-register 0 does.
+A start that names collar ``c`` or above completes with an error, as
+`Ring window`_ gives for a collar the group does not have.
 
 Bits ``c`` and above of ``COLLAR_EN`` read as 0 and ignore writes, and
 ``COLLAR_EN`` resets with its ``c`` low bits set. The same bits of
