@@ -582,8 +582,8 @@ nonzero reserved bit completes with an error and changes nothing.
 ELEM_OPS
 ~~~~~~~~
 
-Operation ``j`` (0 to 7) is the nibble at bits ``4j+3:4j``. Nibbles at or above
-``op_count`` are ignored.
+Operation ``j`` (0 to 7) is the nibble at bits ``4j+3:4j``. A run ignores the
+nibbles at or above ``op_count``.
 
 ==== ======== ==============================================================
 Bit  Field    Meaning
@@ -594,8 +594,10 @@ Bit  Field    Meaning
 3    masked   masked write or masked read
 ==== ======== ==============================================================
 
-A nibble with ``read = 0`` and ``compare = 1`` completes the write with an
-error. We write operations in March notation, so ``r0`` is nibble 4'b0101,
+A nibble with ``read = 0`` and ``compare = 1`` in any position completes the
+write with an error and changes nothing, because ``ELEM_CFG`` may be written
+after ``ELEM_OPS`` and raise ``op_count``. We write operations in March
+notation, so ``r0`` is nibble 4'b0101,
 ``r1`` is 4'b0111, ``w0`` is 4'b0000 and ``w1`` is 4'b0010.
 
 Default programs
