@@ -2632,7 +2632,7 @@ The run ends with FAIL at cycle 59, FL_FAIL_COUNT = 1 and FL_PROG_PULSES[0] = 2.
 Abort
 ~~~~~
 
-When the controller sees abort in cycle a, no action later than a + 1 is issued. A pulse that is high at a + 1 is low from a + 2. The bank then waits for busy under rules 3 and 2 and the timeout, and it is released at j + 3. A bank that is reading, pausing or between steps when the abort arrives has nothing to wait for and is released at a + 2. The run reports ABORTED, and also sets the bank's timeout flag if the wait timed out. For example, an abort at a = 150 during a sector erase pulse that rose at p = 100, on a bank with B = 2 and Trec = 1, leaves the pulse high for cycles 100 to 151. Busy is high from 102 to 154 and is considered from 154, so the bank is released at 158. If the pulse rises at a + 1 it lasts one cycle. Busy rises by a + 3 and sampling starts at a + 4, so the bank is released only after that busy has fallen and no action can meet a busy bank. The aborted erase has no effect in the model, because its pulse is shorter than Terase.
+When the controller sees abort in cycle a, no action later than a + 1 is issued. A pulse that is high at a + 1 is low from a + 2. The bank then waits for busy under rules 3 and 2 and the timeout, and it is released at j + 3. A bank that is reading, pausing or between steps when the abort arrives has nothing to wait for and is released at a + 2. A bank that saw ``fl_busy`` low in cycle j, but whose action due in j + 3 falls after a + 1, is released at j + 3. The run reports ABORTED, and also sets the bank's timeout flag if the wait timed out. For example, an abort at a = 150 during a sector erase pulse that rose at p = 100, on a bank with B = 2 and Trec = 1, leaves the pulse high for cycles 100 to 151. Busy is high from 102 to 154 and is considered from 154, so the bank is released at 158. If the pulse rises at a + 1 it lasts one cycle. Busy rises by a + 3 and sampling starts at a + 4, so the bank is released only after that busy has fallen and no action can meet a busy bank. The aborted erase has no effect in the model, because its pulse is shorter than Terase.
 
 Failure log
 ~~~~~~~~~~~
