@@ -429,7 +429,11 @@ pass remains to run.
 
 The last slot of a pass may be a pause slot. The pass then ends as if an
 operation had been issued in that slot, so a trailing pause is waited out in
-full. Elements without slots take no cycle.
+full. Elements without slots take no cycle. A pass without any slot ends as if
+an operation had been issued in cycle ``B + 2``. An ordinary run has such
+passes when every element of its program is a pure pause with pause select
+"none" or a pause register of 0. A run of one such pass on type D reports done
+in cycle ``B + 7 + I + O``, which is ``S + 9``.
 
 Test bus operation
 ~~~~~~~~~~~~~~~~~~
@@ -578,8 +582,8 @@ nonzero reserved bit completes with an error and changes nothing.
 ELEM_OPS
 ~~~~~~~~
 
-Operation ``j`` (0 to 7) is the nibble at bits ``4j+3:4j``. Nibbles at or above
-``op_count`` are ignored.
+Operation ``j`` (0 to 7) is the nibble at bits ``4j+3:4j``. A run ignores the
+nibbles at or above ``op_count``.
 
 ==== ======== ==============================================================
 Bit  Field    Meaning
@@ -590,8 +594,10 @@ Bit  Field    Meaning
 3    masked   masked write or masked read
 ==== ======== ==============================================================
 
-A nibble with ``read = 0`` and ``compare = 1`` completes the write with an
-error. We write operations in March notation, so ``r0`` is nibble 4'b0101,
+A nibble with ``read = 0`` and ``compare = 1`` in any position completes the
+write with an error and changes nothing, because ``ELEM_CFG`` may be written
+after ``ELEM_OPS`` and raise ``op_count``. We write operations in March
+notation, so ``r0`` is nibble 4'b0101,
 ``r1`` is 4'b0111, ``w0`` is 4'b0000 and ``w1`` is 4'b0010.
 
 Default programs
@@ -1375,7 +1381,9 @@ Offset Register      Access Reset        Fields
 0x014  IRQ_ENABLE    RW     0            [0] done
 0x020  DEMAND0-4     RO     0            controller ``n`` at ``0x020 + 4n``
                                          (up to 0x030), [15:0] demand
-                                         registered at the last start
+                                         registered at the last start, 0
+                                         for a controller that start
+                                         did not request
 0x100  WEIGHT0-16    RW     32'h01010101 word ``w`` at ``0x100 + 4w`` (up to
                                          0x140) holds the weights of
                                          instances ``4w`` to ``4w + 3``, byte
@@ -1390,7 +1398,8 @@ Offset Register      Access Reset        Fields
 
 ``SCHED_CTRL`` while the scheduler is busy accepts only a write with
 ``abort = 1`` and ``start = 0``, which aborts every running controller,
-rejects every pending one and ignores the other bits. An abort before the
+rejects every pending one and ignores the other bits. While idle, such a
+write sets the other fields and aborts nothing. An abort before the
 first launch decision rejects every requested controller (see `Launch
 timing`_). Any other write while busy completes with an error. A write with
 ``start = 1`` while idle clears the previous result and starts the requested
@@ -1504,6 +1513,15 @@ start of the run. ``FAIL_MAP`` records exactly the collars whose own compare
 failed, also in a parallel run. ``CYCLE_LO`` and ``CYCLE_HI`` show the test cycle of the
 current pass while running, and the count of slots of the last pass after it.
 
+Every pass, including both passes of a transparent run, replaces the
+``SEQ_STATUS`` collar and type of the previous pass in its cycle ``B + 1`` of
+`Pass timing`_, and the cycle count in its cycle ``B + 2``. An abort that
+reaches the sequencer in cycle ``a`` keeps every earlier value that was due to
+change after ``a``. A failing read or signature check shows in ``FAIL_MAP``
+and ``SEQ_STATUS.fail``, and a corrected read in ``SEQ_STATUS.corrected``,
+from cycle ``5 + I + O`` of its slot, the cycle after its fail return
+register.
+
 ``PROG_SUMMARY`` follows the selected program: [0] column-fast used, [1]
 bank-fast used, [2] masked operation used in an ordinary element, [3]
 diagnosis element present, [7:4] largest stride exponent used in stride mode,
@@ -1537,10 +1555,11 @@ Bits   Field       Meaning
 ====== =========== ==============================================================
 
 A write to ``RING_CTRL``, ``RING_DATA_LO`` or ``RING_DATA_HI`` while busy
-completes with an error. A start with register 0 completes with an
-error, and so does a start that writes EXEC_STATUS, DIAGNOSIS or PREDICTION,
-which are read only, or one that names a collar the group does not have (see `Groups of
-fewer collars`_). Reads are allowed at any time. When the access ends, busy
+completes with an error. A start with register 0 completes with an error,
+leaves ``RING_CTRL.error`` alone and moves nothing on the ring. So does a start
+that writes EXEC_STATUS, DIAGNOSIS or PREDICTION, which are read only, or one
+that names a collar the group does not have (see `Groups of fewer collars`_).
+Reads are allowed at any time. When the access ends, busy
 falls and, for a read, ``RING_DATA`` holds the register right-aligned. A write
 leaves ``RING_DATA`` unchanged. The next accepted start clears
 ``RING_CTRL.error``.
@@ -2020,9 +2039,12 @@ Reset        Effect
 ============ =================================================================
 ``rst_n``    Every controller, collar, ring, log and the scheduler return to
              idle. From the first clock edge in reset every macro is on its
-             functional port. Memory contents and soft repair are kept. A
-             TAP access in flight on the register bus is aborted and answered
-             with the error bit, one already performed reports success, and
+             functional port. Memory contents and soft repair are kept. Every
+             register of the register map returns to its reset value, except
+             those that `Repair controller registers`_ gives as reset by
+             ``por_n`` only. A TAP access in flight on the register bus is
+             aborted and answered with the error bit, one already performed
+             reports success, and
              every access made during the reset reports an error. APB
              completes every transfer with ``pslverr``.
 ``por_n``    Everything ``rst_n`` resets, plus the repair registers, the
@@ -2142,7 +2164,7 @@ Only a logging run can be a resume run. When the program has no diagnosis elemen
 
 We want a replay to see the repair state that the original pass saw. The replay does not feed the redundancy analysers, and apply-at-end (RUN_CFG[6]) has no effect in any logging run, so a run cannot change the repair state on its own. If the collar's repair register has been written (by APPLY, CLEAR, LOAD or a RESOURCE write) since the start of the group's last logging run that was not a resume run, the resume run still goes ahead, and DLOG_STATUS[12] is set at its start to flag that the replay ran on a different repair state. Syndromes are gathered in a replay as in any logging run.
 
-Every start of a run of this sequencer clears the buffer, C (back to the depth), DLOG_STATUS flags, DLOG_PUSHED, DLOG_DROPPED, DLOG_STALLS, DLOG_DROP_MASK and the syndrome table. Records that software has not popped are lost at that point. A DLOG_POP that completes in the same cycle as this clear returns no error and has no further effect.
+Every start of a run of this sequencer clears the buffer, C (back to the depth), DLOG_STATUS flags, DLOG_PUSHED, DLOG_DROPPED, DLOG_STALLS, DLOG_DROP_MASK and the syndrome table in the ``run_start`` cycle, S + 1 of `Pass timing`_. Records that software has not popped are lost at that point. A DLOG_POP that completes in that cycle returns no error and has no further effect.
 
 March syndromes
 ~~~~~~~~~~~~~~~
@@ -2280,21 +2302,23 @@ The walk branches on the two ways of covering the first uncovered point, so it i
 
 As an example, take a type B instance with no applied spares. Failing words at row 10 with I/O 3, row 10 with I/O 40 and row 10 with I/Os 41 and 42 arrive in that order. The first two are listed in slots 0 and 1. The third makes four distinct I/Os at row 10 against two free columns, so spare row 0 goes to row 10 and both entries are removed. Failures at row 200 with I/O 5 and row 300 with I/O 6 are then listed in slots 0 and 1, because neither rule holds for them. The final allocation has fr = 1 and fc = 2 and tries RCC first. R gives spare row 1 to row 200 and C gives spare column 0 to I/O 6, which covers the list, so the result is row0_addr = 10, row1_addr = 200, col0_io = 6, row_en = 2'b11 and col_en = 2'b01. Had the last failure been at row 300 with I/O 5, the column rule would have held for I/O 5 (rows 200 and 300 against one free row), and spare column 0 would have gone to I/O 5 in the second stage with nothing left for the final allocation. The order decides which of several valid repairs is chosen, and the reference model must follow it.
 
-The final allocation takes at most 30 cycles, and the sequencer reports done only after every analyser of its group has finished.
+`Analyser timing and corner cases`_ gives the cycles of the walk.
 
 Analyser timing and corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The analysis of a collar begins in the first cycle since ``run_start`` in which its ``collar_active`` bit is set and ``run_analysis`` is 1. That cycle takes the applied spares and clears the list, the result, the flags and the counts. ``RESULT`` shows the applied spares plus every allocation made so far, so it is only final once the pass has ended.
 
-The failing bits are encoded straight from the compare register (cycle 3 + I + O) and registered. In the next cycle they are registered again together with {bank, row} from the shadow (cycle 4 + I + O), and the decision stage works on the word in cycle 5 + I + O. The last word of a pass is therefore decided in the ``pass_end`` cycle, and the walk starts in the cycle after it. Each walk cycle either takes one letter or checks a finished order and takes the first letter of the next one, so six orders of four letters take at most 25 cycles. ``busy`` is high from the ``pass_end`` cycle until the walk ends, 26 cycles at most.
+The failing bits are encoded straight from the compare register (cycle 3 + I + O) and registered. In the next cycle they are registered again together with {bank, row} from the shadow (cycle 4 + I + O), and the decision stage works on the word in cycle 5 + I + O. The last word of a pass is therefore decided in the ``pass_end`` cycle, and the walk of the final allocation starts in the cycle after it, walk cycle 1. With n = fr + fc, letter k of order i (both counted from 0) is taken in walk cycle ``i * n + k + 1``, so the cycle that checks a finished order also takes the first letter of the next one. When order i is the first to leave no entry uncovered, after k of its letters, the walk ends in walk cycle ``i * n + k + 1``. When no order covers the list, it ends with the check of the last order, in walk cycle ``m * n + 1`` for m orders. An empty list or a memory that is already unrepairable ends the walk in walk cycle 1. The longest walk, six orders of four letters with no cover, therefore takes 25 cycles. In the example of `Final allocation`_, RCC covers the list after two letters, so the walk ends in walk cycle 3.
+
+``busy`` is high from the ``pass_end`` cycle through the last walk cycle. When the last pass of a run is analysed and the run ends normally, ``ctrl_done`` therefore falls in the cycle after the last walk cycle of the group's analysers.
 
 These cases are settled as follows.
 
 - A word that marks the memory unrepairable changes neither the spares nor the list. Columns that rule 2 or rule 7 would have allocated for it are not allocated.
 - ANALYSIS[5] is set by every word at an applied row (rule 2) and by every word whose unmasked I/Os hold an applied column (rule 6), also when the word then marks the memory unrepairable.
 - ANALYSIS[6] is set by every failing word that arrives while the memory is not yet unrepairable.
-- ANALYSIS[11:8] is taken in the first walk cycle, also when the memory is already unrepairable. The walk then ends at once.
+- ANALYSIS[11:8] is taken in walk cycle 1, also when the memory is already unrepairable.
 - An aborted pass has no ``pass_end``, so the walk does not run. The pending flag stays clear, ANALYSIS[0] keeps its value, and the partial state stays visible until the next analysed pass of the collar.
 - In a run without analysis the analyser ignores its collar entirely and keeps its last result and pending flag.
 
@@ -2608,7 +2632,7 @@ The run ends with FAIL at cycle 59, FL_FAIL_COUNT = 1 and FL_PROG_PULSES[0] = 2.
 Abort
 ~~~~~
 
-When the controller sees abort in cycle a, no action later than a + 1 is issued. A pulse that is high at a + 1 is low from a + 2. The bank then waits for busy under rules 3 and 2 and the timeout, and it is released at j + 3. A bank that is reading, pausing or between steps when the abort arrives has nothing to wait for and is released at a + 2. The run reports ABORTED, and also sets the bank's timeout flag if the wait timed out. For example, an abort at a = 150 during a sector erase pulse that rose at p = 100, on a bank with B = 2 and Trec = 1, leaves the pulse high for cycles 100 to 151. Busy is high from 102 to 154 and is considered from 154, so the bank is released at 158. If the pulse rises at a + 1 it lasts one cycle. Busy rises by a + 3 and sampling starts at a + 4, so the bank is released only after that busy has fallen and no action can meet a busy bank. The aborted erase has no effect in the model, because its pulse is shorter than Terase.
+When the controller sees abort in cycle a, no action later than a + 1 is issued. A pulse that is high at a + 1 is low from a + 2. The bank then waits for busy under rules 3 and 2 and the timeout, and it is released at j + 3. A bank that is reading, pausing or between steps when the abort arrives has nothing to wait for and is released at a + 2. A bank that saw ``fl_busy`` low in cycle j, but whose action due in j + 3 falls after a + 1, is released at j + 3. The run reports ABORTED, and also sets the bank's timeout flag if the wait timed out. For example, an abort at a = 150 during a sector erase pulse that rose at p = 100, on a bank with B = 2 and Trec = 1, leaves the pulse high for cycles 100 to 151. Busy is high from 102 to 154 and is considered from 154, so the bank is released at 158. If the pulse rises at a + 1 it lasts one cycle. Busy rises by a + 3 and sampling starts at a + 4, so the bank is released only after that busy has fallen and no action can meet a busy bank. The aborted erase has no effect in the model, because its pulse is shorter than Terase.
 
 Failure log
 ~~~~~~~~~~~
@@ -2899,7 +2923,8 @@ tb_search       1     cycle    release 1.3: the operation belongs to a search
                                element
 tb_dont_care    1     cycle    release 1.3: a hit search uses the don't-care key
 tb_later        1     cycle    release 1.3: ``later_match`` of the element
-run_start       1     pulse    a run starts: enabled collars clear their status
+run_start       1     pulse    cycle S + 1 of a run (see `Pass timing`_), in
+                               which enabled collars clear their status
 collar_test     c     run      collars in test mode (enabled and valid)
 collar_invalid  c     run      enabled collars for which the test is invalid
 collar_active   c     pass     collars that execute this pass's operations
@@ -3051,9 +3076,8 @@ The ring runs from ``ring_si`` through collars 0 to ``c - 1`` and back on
 ``c + n + c - 1``, which for a dedicated collar is 2 and ``n + 1``.
 The collar index of ``RING_CTRL`` keeps its width (four bits, five with
 ``collar_high`` in release 1.3) and takes the values 0 to ``c - 1``.
-A start that names collar ``c`` or above completes with an error, leaves
-``RING_CTRL.error`` alone and moves nothing on the ring, as a start with
-register 0 does.
+A start that names collar ``c`` or above completes with an error, as
+`Ring window`_ gives for a collar the group does not have.
 
 Bits ``c`` and above of ``COLLAR_EN`` read as 0 and ignore writes, and
 ``COLLAR_EN`` resets with its ``c`` low bits set. The same bits of
