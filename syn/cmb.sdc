@@ -21,10 +21,19 @@ proc is_tck_port {name} {
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# TCK and clk meet only through the synchronizer wrappers
+# TCK and clk meet in the TAP crossing, through its synchronizer wrappers and
+# through the command, answer and snapshot registers. Those buses hold still
+# while the other side samples them only if they settle within the
+# synchronizer latency of their request or acknowledge, which is at least two
+# clk periods. So every path between the clocks is bounded to one clk period
+# of data path, without clock latency, and has no hold check, because the
+# edges of the two clocks have no fixed relation.
 if {[llength [get_ports -quiet tck]] > 0} {
   create_clock -name tck -period $tck_period [get_ports tck]
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+  foreach {from to} {clk tck tck clk} {
+    set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $clk_period
+    set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+  }
 }
 
 # Split the data ports by clock

@@ -59,6 +59,20 @@ foreach clock [all_clocks] {
     [worst_slack $name max] [worst_slack $name min]]
 }
 
+# Paths between the two clocks, under the crossing's bound
+foreach {from to} {clk tck tck clk} {
+  if {[llength [get_clocks -quiet $from]] == 0 || [llength [get_clocks -quiet $to]] == 0} {
+    continue
+  }
+  set paths [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
+    -group_path_count 1]
+  if {[llength $paths] == 0} {
+    error "no timed path from $from to $to"
+  }
+  puts $summary [format "%s: crossing %s to %s, setup slack %.1f ps" $top $from $to \
+    [get_property [lindex $paths 0] slack]]
+}
+
 # Register or port of a pin, without cell suffix and bit indices
 proc register_name {pin} {
   set name [string map {\\ {}} [get_full_name $pin]]

@@ -26,11 +26,17 @@ proc port_matches {name patterns} {
 
 create_clock -name clk -period $clk_period [get_ports -quiet clk]
 
-# TCK and clk meet only through the synchronizer wrappers
+# TCK and clk meet in the TAP crossing. As in cmb.sdc, every path between
+# the clocks is bounded to one clk period of data path and has no hold check,
+# so that the command, answer and snapshot buses settle within the
+# synchronizer latency of their request or acknowledge.
 if {[llength [get_ports -quiet tck]] > 0} {
   create_clock -name tck -period $tck_period [get_ports tck]
   if {[llength [get_ports -quiet clk]] > 0} {
-    set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+    foreach {from to} {clk tck tck clk} {
+      set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $clk_period
+      set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+    }
   }
 }
 

@@ -106,6 +106,24 @@ foreach corner $::env(CORNERS) {
       [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
   }
 }
+
+# Worst path under the TAP crossing's bound, in units with both clocks
+if {[llength [get_clocks -quiet clk]] > 0 && [llength [get_clocks -quiet tck]] > 0} {
+  foreach corner $::env(CORNERS) {
+    foreach {from to} {clk tck tck clk} {
+      set paths [find_timing_paths -corner $corner -from [get_clocks $from] -to [get_clocks $to] \
+        -path_delay max -group_path_count 1]
+      if {[llength $paths] == 0} {
+        puts $summary "crossing_${from}_${to}_$corner none"
+        continue
+      }
+      set path [lindex $paths 0]
+      puts $summary [format "crossing_%s_%s_%s %.1f %s -> %s" $from $to $corner \
+        [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+        [get_full_name [get_property $path endpoint]]]
+    }
+  }
+}
 close $summary
 
 foreach corner $::env(CORNERS) {
