@@ -1916,14 +1916,16 @@ A controller's end D follows from its pins.
   ``pass_end`` cycle, D = L + 4 + I + O. L is the cycle in which the last slot
   of the last pass is at the memory pins (a trailing pause slot counts as if
   an operation were there), and I and O are the stages of that pass's memory
-  type. In a run with analysis (``RUN_CFG[7]``) ``ctrl_done`` also waits until
-  no analyser of the group is busy (see `Analyser timing and corner cases`_).
+  type. In a run with analysis (``RUN_CFG[7]``) ``ctrl_done`` also waits
+  until the analysers of the collars whose passes ended in this run have
+  finished their walks (see `Analyser timing and corner cases`_). A walk left
+  running by an earlier, aborted run never delays it. A sequencer with no
+  pass to run has D = S + 2, whatever the analysers are doing.
 * An aborted sequencer has D = a + 5 + I + O, where a is the cycle in which
   it sees ``ctrl_abort``, as the sequencer's abort rule under `Test pipeline
   and issue schedule`_ gives. I + O is the largest over every memory type of
   the group, whichever collars are enabled: 3 for groups 0 and 1, 1 for
-  group 2 (2 in release 1.3, from type H) and 5 for group 3. A sequencer
-  with no pass to run has D = S + 2.
+  group 2 (2 in release 1.3, from type H) and 5 for group 3.
 * The flash controller's D is the cycle in which its last enabled bank ends.
   A bank that is released ends in its release cycle, the first cycle in which
   its ``fl_test`` is low again. A bank that times out ends in cycle
@@ -2280,7 +2282,7 @@ The walk branches on the two ways of covering the first uncovered point, so it i
 
 As an example, take a type B instance with no applied spares. Failing words at row 10 with I/O 3, row 10 with I/O 40 and row 10 with I/Os 41 and 42 arrive in that order. The first two are listed in slots 0 and 1. The third makes four distinct I/Os at row 10 against two free columns, so spare row 0 goes to row 10 and both entries are removed. Failures at row 200 with I/O 5 and row 300 with I/O 6 are then listed in slots 0 and 1, because neither rule holds for them. The final allocation has fr = 1 and fc = 2 and tries RCC first. R gives spare row 1 to row 200 and C gives spare column 0 to I/O 6, which covers the list, so the result is row0_addr = 10, row1_addr = 200, col0_io = 6, row_en = 2'b11 and col_en = 2'b01. Had the last failure been at row 300 with I/O 5, the column rule would have held for I/O 5 (rows 200 and 300 against one free row), and spare column 0 would have gone to I/O 5 in the second stage with nothing left for the final allocation. The order decides which of several valid repairs is chosen, and the reference model must follow it.
 
-The final allocation takes at most 30 cycles, and the sequencer reports done only after every analyser of its group has finished.
+The final allocation takes at most 30 cycles, and the sequencer reports done only after the analysers of the run's own passes have finished.
 
 Analyser timing and corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2296,6 +2298,7 @@ These cases are settled as follows.
 - ANALYSIS[6] is set by every failing word that arrives while the memory is not yet unrepairable.
 - ANALYSIS[11:8] is taken in the first walk cycle, also when the memory is already unrepairable. The walk then ends at once.
 - An aborted pass has no ``pass_end``, so the walk does not run. The pending flag stays clear, ANALYSIS[0] keeps its value, and the partial state stays visible until the next analysed pass of the collar.
+- A walk still running when its run is aborted goes on after ``ctrl_done`` until it ends or until the first cycle of the collar's next analysed pass, which drops it with the rest of the old analysis (ANALYSIS[0] is then set only if that cycle was the walk's last). A run that does not analyse the collar leaves the walk to finish, and its apply-at-end loads the walk's result only if the walk has ended by its ``ctrl_done``.
 - In a run without analysis the analyser ignores its collar entirely and keeps its last result and pending flag.
 
 Pending result and apply
@@ -2970,16 +2973,18 @@ run_bitmap      1     ``RUN_CFG[4]``
 run_resume      1     ``RUN_CFG[5]`` and ``run_logging``
 run_analysis    1     ``RUN_CFG[7]``, not a resume run and not transparent
 run_apply_end   1     ``RUN_CFG[6]``, not a logging run and not transparent
-analysis_busy   1     into the sequencer: an analyser of the group is
-                      still working, so ``ctrl_done`` waits
+analysis_busy   c     into the sequencer: the collar's analyser is busy,
+                      0 for a collar without one
 =============== ===== ==================================================
 
-Each analyser drives its part of ``analysis_busy`` combinationally from
+Each analyser drives its bit of ``analysis_busy`` combinationally from
 ``pass_end`` of its own pass, so the sequencer sees it in the cycle it would
-otherwise raise ``ctrl_done``. A run that ends normally raises ``ctrl_done``
-in the first cycle in which it is over and ``analysis_busy`` is low. An
-aborted run ends in a + 5 + I + O whatever the analysers do, and a walk still
-running then finishes after ``ctrl_done``.
+otherwise raise ``ctrl_done``. The sequencer registers the collars to which
+its analysed passes gave a ``pass_end`` since ``run_start``, and only their
+bits hold the run. A run that ends normally raises ``ctrl_done`` in the first
+cycle in which it is over and none of those bits is high. An aborted run ends
+in a + 5 + I + O whatever the analysers do, and a walk still running then
+finishes after ``ctrl_done``.
 
 Analyser feed
 ~~~~~~~~~~~~~

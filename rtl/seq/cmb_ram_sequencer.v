@@ -32,7 +32,7 @@ module cmb_ram_sequencer #(
     output ctrl_error,
     output [(GROUP == 2 ? 18 : 16)-1:0] seq_collar_enable,
     output seq_sequential,
-    input analysis_busy,
+    input [COLLARS-1:0] analysis_busy,
     input repair_busy,
 
     output tb_valid,

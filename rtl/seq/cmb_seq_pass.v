@@ -32,7 +32,7 @@ module cmb_seq_pass #(
     input [4:0] run_options,
     input [4:0] resume_collar,
     input diagnosis,
-    input analysis_busy,
+    input [COLLARS-1:0] analysis_busy,
 
     input slots_done,
     input fail_flag,
@@ -126,6 +126,19 @@ module cmb_seq_pass #(
       end
     end
   endfunction
+
+  function [COLLARS-1:0] analyser_collar_table;
+    input integer group;
+    integer slot;
+    begin
+      analyser_collar_table = {COLLARS{1'b0}};
+      for (slot = 0; slot < COLLARS; slot = slot + 1) begin
+        if (cmb_type_repairable(cmb_collar_type(group, slot)) != 0) begin
+          analyser_collar_table[slot] = 1'b1;
+        end
+      end
+    end
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [CMB_COLLARS_MAX*3-1:0] GROUP_TYPES = cmb_collar_type_table(GROUP);
@@ -135,6 +148,7 @@ module cmb_seq_pass #(
   localparam [TYPES*4-1:0] TYPE_ROW_BITS = type_shape_table(1);
   localparam [TYPES*4-1:0] TYPE_COL_BITS = type_shape_table(2);
   localparam [TYPES*4-1:0] TYPE_LATENCY = type_shape_table(3);
+  localparam [COLLARS-1:0] ANALYSER_COLLARS = analyser_collar_table(GROUP);
   localparam integer MAX_LATENCY = cmb_group_max_latency(GROUP);
   localparam [COUNT_W-1:0] DRAIN_BASE = 4'd4;
   localparam [COUNT_W-1:0] ABORT_COUNT = 4'd3 + MAX_LATENCY[COUNT_W-1:0];
@@ -191,16 +205,21 @@ module cmb_seq_pass #(
   reg run_ecc_reg;
   reg pass_predict_reg;
   reg pass_predict_next;
+  reg [COLLARS-1:0] walk_collars_reg;
+  reg [COLLARS-1:0] walk_collars_next;
 
-  // A finished run waits in ST_END while an analyser is busy, and ctrl_done
-  // follows analysis_busy in the same cycle. An aborted run ends on its own
-  // count and leaves a late walk to finish after ctrl_done.
-  wire finishing = state_reg == ST_END && (!analysis_busy || aborted_reg);
+  // A finished run waits in ST_END for the walks that its own passes
+  // started, and ctrl_done follows their busy lines in the same cycle. We
+  // keep those collars in a flop, so a walk that an earlier, aborted run left
+  // behind holds nothing. An abort empties the set, so an aborted run ends on
+  // its own count and leaves its walk to finish after ctrl_done.
+  wire walks_busy = |(analysis_busy & walk_collars_reg);
+  wire finishing = state_reg == ST_END && !walks_busy;
   wire busy = state_reg != ST_IDLE && !finishing;
   wire start_run = ctrl_start && !busy;
   // Outside ST_END busy is the state alone, so we decode the abort for the
   // issue stage from the state and keep analysis_busy off its path. An abort
-  // in ST_END counts only while an analyser holds the run.
+  // in ST_END counts only while a walk holds the run.
   wire abort_issue = ctrl_abort && state_reg != ST_IDLE && state_reg != ST_ABORT
       && state_reg != ST_END;
   wire abort_run = abort_issue || (ctrl_abort && state_reg == ST_END && !finishing);
@@ -270,6 +289,7 @@ module cmb_seq_pass #(
     collar_active_next = collar_active_reg;
     pass_end_next = 1'b0;
     pass_predict_next = pass_predict_reg;
+    walk_collars_next = walk_collars_reg;
     done_next = done_reg;
     fail_next = fail_reg;
     corrected_next = corrected_reg;
@@ -301,6 +321,7 @@ module cmb_seq_pass #(
     if (abort_run) begin
       state_next = ST_ABORT;
       count_next = ABORT_COUNT;
+      walk_collars_next = {COLLARS{1'b0}};
     end else begin
       case (state_reg)
         ST_IDLE: begin
@@ -347,6 +368,9 @@ module cmb_seq_pass #(
             if (!pass_predict_reg) begin
               done_map_next = done_map_reg | collar_active_reg;
             end
+            if (run_analysis_reg) begin
+              walk_collars_next = walk_collars_reg | (collar_active_reg & ANALYSER_COLLARS);
+            end
             if (pass_left || pass_predict_reg) begin
               state_next = ST_SELECT;
             end else begin
@@ -378,6 +402,7 @@ module cmb_seq_pass #(
       collar_invalid_next = run_collars & ~collar_valid;
       collar_active_next = {COLLARS{1'b0}};
       pass_predict_next = 1'b0;
+      walk_collars_next = {COLLARS{1'b0}};
       done_next = 1'b0;
       fail_next = 1'b0;
       corrected_next = 1'b0;
@@ -427,6 +452,7 @@ module cmb_seq_pass #(
       collar_active_reg <= {COLLARS{1'b0}};
       pass_end_reg <= 1'b0;
       pass_predict_reg <= 1'b0;
+      walk_collars_reg <= {COLLARS{1'b0}};
       done_reg <= 1'b0;
       fail_reg <= 1'b0;
       corrected_reg <= 1'b0;
@@ -451,6 +477,7 @@ module cmb_seq_pass #(
       collar_active_reg <= collar_active_next;
       pass_end_reg <= pass_end_next;
       pass_predict_reg <= pass_predict_next;
+      walk_collars_reg <= walk_collars_next;
       done_reg <= done_next;
       fail_reg <= fail_next;
       corrected_reg <= corrected_next;

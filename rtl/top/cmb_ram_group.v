@@ -233,8 +233,7 @@ module cmb_ram_group #(
 
   // Repair, slot s drives repair_chain[s] from repair_chain[s + 1]
   wire [REPAIR_SLOTS:0] repair_chain;
-  wire [REPAIR_SLOTS-1:0] slot_busy;
-  wire         analysis_busy = |slot_busy;
+  wire [COLLARS-1:0] analysis_busy;
   wire [COLLARS-1:0] repair_written;
 
   // Apply-at-end skips an aborted or timed-out run
@@ -672,7 +671,7 @@ module cmb_ram_group #(
             .shadow_row   (shadow_row),
             .pass_end     (pass_end),
             .load_pending (result_loaded),
-            .busy         (slot_busy[collar]),
+            .busy         (analysis_busy[collar]),
             .result       (result),
             .pending      (pending),
             .unrepairable (unrepairable),
@@ -713,6 +712,7 @@ module cmb_ram_group #(
         assign repair_bundle = {CMB_REPAIR_W{1'b0}};
         assign repair_state = 2'd0;
         assign repair_written[collar] = 1'b0;
+        assign analysis_busy[collar] = 1'b0;
       end
     end
   endgenerate
@@ -728,7 +728,6 @@ module cmb_ram_group #(
         assign analysis_status[20*slot+:20] = 20'd0;
         assign analysis_pending[slot] = 1'b0;
         assign analysis_unrepairable[slot] = 1'b0;
-        assign slot_busy[slot] = 1'b0;
       end
     end
     for (slot = REPAIR_SLOTS; slot < COLLARS; slot = slot + 1) begin : g_beyond
