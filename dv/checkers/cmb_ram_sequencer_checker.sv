@@ -54,6 +54,8 @@ module cmb_ram_sequencer_checker #(
     input logic        run_resume,
     input logic        run_analysis,
     input logic        run_apply_end,
+    input logic [COLLARS-1:0] analysis_busy,
+    input logic [ 2:0] run_state,
     input logic        in_gap,
     input logic        in_check,
     input logic        fail_uncorrectable,
@@ -192,6 +194,42 @@ module cmb_ram_sequencer_checker #(
   abort_ends_run :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
       abort_pipe[ABORT_CYCLES-1] |-> ctrl_done && ctrl_error);
+
+  // Only the walks of the run's own analysed passes hold ctrl_done. A walk
+  // starts with the pass_end of its pass, so that cycle's collars count at
+  // once.
+  localparam logic [2:0] RUN_OVER = 3'd6;
+
+  logic [COLLARS-1:0] own_walks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) own_walks <= '0;
+    else if (pass_end && run_analysis) own_walks <= own_walks | collar_active;
+  end
+
+  wire [COLLARS-1:0] walk_hold = analysis_busy
+      & (own_walks | (pass_end && run_analysis ? collar_active : '0));
+
+  done_after_own_walks :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      ctrl_done && !ctrl_error |-> walk_hold == '0);
+
+  end_waits_for_nothing_else :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      run_state == RUN_OVER && walk_hold == '0 |-> ctrl_done);
+
+  // A run with no pass ends in S + 2, whatever the analysers do
+  no_pass_run_ends :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
+      run_start && collar_test == '0 && !ctrl_abort |=> ctrl_done);
+
+  cover_end_held_by_walk :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      run_state == RUN_OVER && walk_hold != '0);
+
+  cover_end_past_other_walk :
+  cover property (@(posedge clk) disable iff (!armed || !rst_n)
+      ctrl_done && analysis_busy != '0 && walk_hold == '0);
 
   // Test cycle counts slots, not stalls
   test_cycle_step :
@@ -478,6 +516,8 @@ bind cmb_ram_sequencer cmb_ram_sequencer_checker #(
     .run_resume    (run_resume),
     .run_analysis  (run_analysis),
     .run_apply_end (run_apply_end),
+    .analysis_busy (analysis_busy),
+    .run_state     (u_pass.state_reg),
     .in_gap        (u_issue.in_gap),
     .in_check      (u_issue.in_check),
     .fail_uncorrectable(fail_uncorrectable),

@@ -30,6 +30,19 @@ module tb_seq #(
   assign bus.collar_active = 18'(collar_active);
   assign bus.seq_collar_enable = 18'(seq_collar_enable);
 
+  // Analysers as the group wires them: busy from pass_end of an analysed
+  // pass, then for the walk that the test's model plays out. The model's
+  // walk lines may also be high on collars without an analyser, which the
+  // sequencer must ignore.
+  function automatic logic [17:0] analyser_collars();
+    logic [17:0] collars = '0;
+    for (int c = 0; c < COLLARS; c++) collars[c] = cmb_type_repairable(cmb_collar_type(GROUP, c)) != 0;
+    return collars;
+  endfunction
+
+  assign bus.analysis_busy = bus.walk_busy
+      | ({18{bus.pass_end && bus.run_analysis}} & bus.collar_active & analyser_collars());
+
   cmb_ram_sequencer #(
       .GROUP  (GROUP),
       .COLLARS(COLLARS)
@@ -52,7 +65,7 @@ module tb_seq #(
       .ctrl_error(bus.ctrl_error),
       .seq_collar_enable(seq_collar_enable),
       .seq_sequential(bus.seq_sequential),
-      .analysis_busy(1'b0),
+      .analysis_busy(bus.analysis_busy[COLLARS-1:0]),
       .repair_busy(1'b0),
       .tb_valid(bus.tb_valid),
       .tb_write(bus.tb_write),

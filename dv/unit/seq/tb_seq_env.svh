@@ -1434,6 +1434,89 @@ class tb_seq_env #(
     vif.resume_collar <= 0;
   endtask
 
+  // ctrl_done waits for the walks of the run's own analysed passes and for
+  // nothing else. Passes of a few pause slots let the walks of earlier
+  // passes outlast the later ones, and stale walks stand for those an
+  // aborted run leaves behind.
+  function automatic void random_walks();
+    for (int c = 0; c < CMB_COLLARS_MAX; c++) walk_length[c] = $urandom_range(1, 25);
+  endfunction
+
+  function automatic int analyser_enable();
+    int enable = 0;
+    for (int c = 0; c < COLLARS; c++) if (has_analyser(c)) enable |= 1 << c;
+    return enable;
+  endfunction
+
+  task automatic walk_run(input int enable, input bit run_sequential, input bit analysis,
+                          input int stale);
+    random_walks();
+    stale_walk = stale;
+    configure(2, run_sequential, enable, $urandom_range(0, 3), 0, 0, 0, analysis ? 5'b10000 : 0);
+    run_checked();
+    stale_walk = 0;
+    if (passes.size() == 0) begin
+      $display("group %0d: walks run without a pass, analysis %0d, stale walks %0d, done in S + %0d",
+               GROUP, analysis, stale, done_due - start_cycle);
+    end else begin
+      $display("group %0d: walks run of %0d passes, analysis %0d, stale walks %0d, done %0d cycles after the last pass_end",
+               GROUP, passes.size(), analysis, stale, done_due - pass_begin);
+    end
+  endtask
+
+  task automatic test_walks();
+    int own = analyser_enable();
+    int others = all_enable() & COLLAR_MASK & ~own;
+    int first = own & -own;
+    int second = (own & ~first) & -(own & ~first);
+    write_element(0, 24'h020000, 32'h0);
+    write_length(1);
+
+    // Own walks, with and without stale ones, in parallel and in sequence
+    for (int variant = 0; variant < 8; variant++) begin
+      walk_run(variant < 4 ? all_enable() : own, variant % 2, 1, variant / 2 % 2 ? 25 : 0);
+    end
+
+    // One analyser collar, and only collars without one, past stale walks
+    if (first != 0) walk_run(first, 0, 1, 25);
+    if (others != 0) walk_run(others, 1, 1, 25);
+
+    // The first of two passes walks longest and holds the end
+    if (second != 0) begin
+      random_walks();
+      for (int c = 0; c < CMB_COLLARS_MAX; c++) walk_length[c] = (1 << c) == first ? 25 : 1;
+      configure(2, 1, first | second, 1, 0, 0, 0, 5'b10000);
+      run_checked();
+      check(passes.size() == 2 && done_due > pass_begin + 2, $sformatf(
+            "done %0d cycles after the last pass_end, expected the first pass's walk to hold it",
+            done_due - pass_begin));
+    end
+
+    // Runs without analysis, and runs without a pass, ignore every walk
+    walk_run(all_enable(), 1, 0, 25);
+    walk_run(0, 0, 1, 25);
+    walk_run(0, 1, 0, 25);
+
+    // An abort 1 to 3 cycles after the pass_end, while the run waits for its
+    // walk, ends on the abort count. The next run starts among stale walks.
+    for (int variant = 0; variant < 3; variant++) begin
+      for (int c = 0; c < CMB_COLLARS_MAX; c++) walk_length[c] = 25;
+      configure(2, 0, first != 0 ? first : 1, 2, 0, 0, 0, 5'b10000);
+      fork
+        run_checked();
+        begin
+          do @(posedge vif.clk); while (!vif.pass_end);
+          repeat (variant) @(posedge vif.clk);
+          vif.ctrl_abort <= 1;
+          @(posedge vif.clk);
+          vif.ctrl_abort <= 0;
+        end
+      join
+      check(first == 0 || abort_cycle >= 0, "abort in the walk not taken");
+      walk_run(variant == 2 ? own : 0, variant == 2, 1, 25);
+    end
+  endtask
+
   task automatic test_reset();
     logic [31:0] value;
     bit error;
@@ -1497,6 +1580,13 @@ class tb_seq_env #(
     collar_enable = all_enable();
     resume_collar = 0;
     vif.resume_collar = 0;
+    stale_walk = 0;
+    walks_end = -1;
+    for (int c = 0; c < CMB_COLLARS_MAX; c++) begin
+      walk_left[c] = 0;
+      walk_length[c] = 1;
+    end
+    vif.walk_busy = '0;
     user_length = 1;
     pause = '{0, 0, 0};
     for (int e = 0; e < 32; e++) begin
@@ -1547,6 +1637,7 @@ class tb_seq_env #(
       "search_timing": test_search_timing();
       "search_random": test_search_random();
       "resume": test_resume();
+      "walks": test_walks();
       default: fail_check($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge vif.clk);

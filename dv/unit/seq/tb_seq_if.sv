@@ -79,6 +79,8 @@ interface tb_seq_if #(
   logic [4:0] shadow_collar;
   logic [W-1:0] shadow_fail_bits;
   logic shadow_fail;
+  logic [17:0] analysis_busy;
+  logic [17:0] walk_busy;
   logic [1:0] ring_cmd;
   logic [2:0] ring_reg;
   logic ring_si;

@@ -733,6 +733,19 @@ class tb_seq_model #(
   bit credit_hold;
   int credit_pool;
 
+  // Analyser walks. A pass_end of an analysed pass starts a walk of
+  // walk_length cycles on each of its collars with an analyser, and
+  // stale_walk puts a walk of that length on every analyser at a start, as
+  // an earlier, aborted run would leave it.
+  int walk_left[CMB_COLLARS_MAX];
+  int walk_length[CMB_COLLARS_MAX];
+  int stale_walk;
+  int walks_end;
+
+  function automatic bit has_analyser(int collar);
+    return collar < COLLARS && cmb_type_repairable(type_of(collar)) != 0;
+  endfunction
+
   // Schedule checker
   bit model_on;
   bit in_reset;
@@ -968,6 +981,7 @@ class tb_seq_model #(
         slot_index = 0;
         pass_end_due = -1;
         done_due = passes.size() == 0 ? t + 2 : -1;
+        walks_end = -1;
         expect_fail = 0;
         expect_corrected = 0;
         grade_count = 0;
@@ -994,13 +1008,21 @@ class tb_seq_model #(
         fail_check($sformatf("cycle %0d: pass_end %0d, due %0d", t, vif.pass_end, pass_end_due));
       if (model_on && t == pass_end_due) begin
         if (passes[pass_index].kind != PASS_PREDICT) expect_done_map |= passes[pass_index].active;
+        // The run's own walks are busy from this cycle to the one before
+        // walks_end
+        if (expect_flags[1]) begin
+          for (int c = 0; c < COLLARS; c++) begin
+            if (passes[pass_index].active[c] && has_analyser(c) && t + walk_length[c] + 1 > walks_end)
+              walks_end = t + walk_length[c] + 1;
+          end
+        end
         last_pass_slots = model_slots;
         pass_index++;
         pass_begin   = t;
         slot_index   = 0;
         pass_end_due = -1;
         if (pass_index == passes.size()) begin
-          done_due = t;
+          done_due = walks_end > t ? walks_end : t;
           pass_index--;
           passes_done = 1;
         end
@@ -1123,6 +1145,23 @@ class tb_seq_model #(
     if (vif.credit_hold !== credit_hold) vif.credit_hold <= credit_hold;
   endtask
 
+  // Walks as the analysers run them: busy from the cycle after pass_end
+  // for walk_length cycles. The pass_end cycle itself is the testbench top's.
+  task automatic walk_model();
+    logic [17:0] busy = '0;
+    for (int c = 0; c < CMB_COLLARS_MAX; c++) begin
+      if (!vif.rst_n || !has_analyser(c)) begin
+        walk_left[c] = 0;
+      end else begin
+        if (walk_left[c] > 0) walk_left[c]--;
+        if (vif.pass_end && vif.run_analysis && vif.collar_active[c]) walk_left[c] = walk_length[c];
+        if (vif.ctrl_start && !vif.ctrl_busy && stale_walk > walk_left[c]) walk_left[c] = stale_walk;
+      end
+      busy[c] = walk_left[c] > 0;
+    end
+    if (vif.walk_busy !== busy) vif.walk_busy <= busy;
+  endtask
+
   // The models run one after the other at every rising edge, from one
   // process, because every process that waits on the interface's clock is
   // evaluated again at each step of the time slot.
@@ -1132,6 +1171,7 @@ class tb_seq_model #(
       ring_model();
       schedule_model();
       credit_model();
+      walk_model();
     end
   endtask
 
