@@ -1935,14 +1935,16 @@ A controller's end D follows from its pins.
   ``pass_end`` cycle, D = L + 4 + I + O. L is the cycle in which the last slot
   of the last pass is at the memory pins (a trailing pause slot counts as if
   an operation were there), and I and O are the stages of that pass's memory
-  type. In a run with analysis (``RUN_CFG[7]``) ``ctrl_done`` also waits until
-  no analyser of the group is busy (see `Analyser timing and corner cases`_).
+  type. In a run with analysis (``RUN_CFG[7]``) ``ctrl_done`` also waits
+  until the analysers of the collars whose passes ended in this run have
+  finished their walks (see `Analyser timing and corner cases`_). A walk left
+  running by an earlier, aborted run never delays it. A sequencer with no
+  pass to run has D = S + 2, whatever the analysers are doing.
 * An aborted sequencer has D = a + 5 + I + O, where a is the cycle in which
   it sees ``ctrl_abort``, as the sequencer's abort rule under `Test pipeline
   and issue schedule`_ gives. I + O is the largest over every memory type of
   the group, whichever collars are enabled: 3 for groups 0 and 1, 1 for
-  group 2 (2 in release 1.3, from type H) and 5 for group 3. A sequencer
-  with no pass to run has D = S + 2.
+  group 2 (2 in release 1.3, from type H) and 5 for group 3.
 * The flash controller's D is the cycle in which its last enabled bank ends.
   A bank that is released ends in its release cycle, the first cycle in which
   its ``fl_test`` is low again. A bank that times out ends in cycle
@@ -2311,7 +2313,7 @@ The analysis of a collar begins in the first cycle since ``run_start`` in which 
 
 The failing bits are encoded straight from the compare register (cycle 3 + I + O) and registered. In the next cycle they are registered again together with {bank, row} from the shadow (cycle 4 + I + O), and the decision stage works on the word in cycle 5 + I + O. The last word of a pass is therefore decided in the ``pass_end`` cycle, and the walk of the final allocation starts in the cycle after it, walk cycle 1. With n = fr + fc, letter k of order i (both counted from 0) is taken in walk cycle ``i * n + k + 1``, so the cycle that checks a finished order also takes the first letter of the next one. When order i is the first to leave no entry uncovered, after k of its letters, the walk ends in walk cycle ``i * n + k + 1``. When no order covers the list, it ends with the check of the last order, in walk cycle ``m * n + 1`` for m orders. An empty list or a memory that is already unrepairable ends the walk in walk cycle 1. The longest walk, six orders of four letters with no cover, therefore takes 25 cycles. In the example of `Final allocation`_, RCC covers the list after two letters, so the walk ends in walk cycle 3.
 
-``busy`` is high from the ``pass_end`` cycle through the last walk cycle. When the last pass of a run is analysed and the run ends normally, ``ctrl_done`` therefore falls in the cycle after the last walk cycle of the group's analysers.
+``busy`` is high from the ``pass_end`` cycle through the last walk cycle. When the last pass of a run is analysed and the run ends normally, ``ctrl_done`` therefore falls in the cycle after the last walk cycle of the analysers that the run's own passes started (see `Run flags`_).
 
 These cases are settled as follows.
 
@@ -2320,6 +2322,7 @@ These cases are settled as follows.
 - ANALYSIS[6] is set by every failing word that arrives while the memory is not yet unrepairable.
 - ANALYSIS[11:8] is taken in walk cycle 1, also when the memory is already unrepairable.
 - An aborted pass has no ``pass_end``, so the walk does not run. The pending flag stays clear, ANALYSIS[0] keeps its value, and the partial state stays visible until the next analysed pass of the collar.
+- A walk still running when its run is aborted goes on after ``ctrl_done`` until it ends or until the first cycle of the collar's next analysed pass, which drops it with the rest of the old analysis (ANALYSIS[0] is then set only if that cycle was the walk's last). A run that does not analyse the collar leaves the walk to finish, and its apply-at-end loads the walk's result only if the walk has ended by its ``ctrl_done``.
 - In a run without analysis the analyser ignores its collar entirely and keeps its last result and pending flag.
 
 Pending result and apply
@@ -2995,16 +2998,18 @@ run_bitmap      1     ``RUN_CFG[4]``
 run_resume      1     ``RUN_CFG[5]`` and ``run_logging``
 run_analysis    1     ``RUN_CFG[7]``, not a resume run and not transparent
 run_apply_end   1     ``RUN_CFG[6]``, not a logging run and not transparent
-analysis_busy   1     into the sequencer: an analyser of the group is
-                      still working, so ``ctrl_done`` waits
+analysis_busy   c     into the sequencer: the collar's analyser is busy,
+                      0 for a collar without one
 =============== ===== ==================================================
 
-Each analyser drives its part of ``analysis_busy`` combinationally from
+Each analyser drives its bit of ``analysis_busy`` combinationally from
 ``pass_end`` of its own pass, so the sequencer sees it in the cycle it would
-otherwise raise ``ctrl_done``. A run that ends normally raises ``ctrl_done``
-in the first cycle in which it is over and ``analysis_busy`` is low. An
-aborted run ends in a + 5 + I + O whatever the analysers do, and a walk still
-running then finishes after ``ctrl_done``.
+otherwise raise ``ctrl_done``. The sequencer registers the collars to which
+its analysed passes gave a ``pass_end`` since ``run_start``, and only their
+bits hold the run. A run that ends normally raises ``ctrl_done`` in the first
+cycle in which it is over and none of those bits is high. An aborted run ends
+in a + 5 + I + O whatever the analysers do, and a walk still running then
+finishes after ``ctrl_done``.
 
 Analyser feed
 ~~~~~~~~~~~~~
