@@ -102,7 +102,9 @@ module cmb_tap_regif (
       .q({sync_settled, access_ack_sync, status_ack_sync})
   );
 
-  // trst_n, Test-Logic-Reset and power-on clear the TAP side only
+  // trst_n, Test-Logic-Reset and power-on clear the TAP side only. trst_n
+  // asserts tap_clear between TCK edges, so it acts only as the reset of the
+  // flops below and never reaches the request or the command enable.
   wire tap_clear = !tck_rst_n || !tck_por_rst_n || tap_reset;
 
   wire busy = pending_reg || issue_reg || access_req_reg || access_ack_sync || answered_reg;
@@ -110,7 +112,7 @@ module cmb_tap_regif (
   wire shift_access = reg_access_select && tap_shift_dr;
   wire update_access = reg_access_select && tap_update_dr && !capture_busy_reg;
   wire commit = pending_reg && (tap_idle || tap_capture_dr || tap_capture_ir);
-  wire raise = issue_reg && !tap_clear && sync_settled && !access_req_reg && !access_ack_sync;
+  wire raise = issue_reg && sync_settled && !access_req_reg && !access_ack_sync;
   wire complete = access_req_reg && access_ack_sync;
   wire finish = answered_reg && !access_ack_sync;
 
@@ -168,9 +170,6 @@ module cmb_tap_regif (
     end else if (complete) begin
       access_req_next = 1'b0;
     end
-    if (tap_clear) begin
-      wanted_next = 1'b0;
-    end
   end
 
   // Status snapshot handshake
@@ -190,6 +189,7 @@ module cmb_tap_regif (
       capture_busy_reg <= 1'b0;
       pending_reg <= 1'b0;
       issue_reg <= 1'b0;
+      wanted_reg <= 1'b0;
       answered_reg <= 1'b0;
       done_reg <= 1'b0;
       error_reg <= 1'b0;
@@ -198,6 +198,7 @@ module cmb_tap_regif (
       capture_busy_reg <= capture_busy_next;
       pending_reg <= pending_next;
       issue_reg <= issue_next;
+      wanted_reg <= wanted_next;
       answered_reg <= answered_next;
       done_reg <= done_next;
       error_reg <= error_next;
@@ -219,14 +220,12 @@ module cmb_tap_regif (
   always @(posedge tck) begin
     if (!tck_por_rst_n) begin
       access_req_reg <= 1'b0;
-      wanted_reg <= 1'b0;
       status_req_reg <= 1'b0;
-      snapshot_reg <= {DATA_WIDTH{1'b0}};
+      snapshot_reg   <= {DATA_WIDTH{1'b0}};
     end else begin
       access_req_reg <= access_req_next;
-      wanted_reg <= wanted_next;
       status_req_reg <= status_req_next;
-      snapshot_reg <= snapshot_next;
+      snapshot_reg   <= snapshot_next;
     end
   end
 
