@@ -23,13 +23,21 @@ module cmb_apb_slave_checker (
     clk_armed <= 1'b1;
   end
 
-  // Reset answers every transfer
+  // The response flops hold the reset answer into the first cycle after it
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
+  // Reset answers every transfer, from the flops, one cycle on
   reset_completes_with_error :
-  assert property (@(posedge clk) disable iff (!clk_armed) !rst_n |-> pready && pslverr);
+  assert property (@(posedge clk) disable iff (!clk_armed) !rst_n |=> pready && pslverr);
 
   // APB side
   ready_in_access_phase :
-  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n || reset_seen)
+                   pready |-> psel && penable);
 
   partial_strobe_fails :
   assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)

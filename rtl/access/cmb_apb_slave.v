@@ -2,7 +2,8 @@
 // access, and the access phase waits with PREADY low until the bus answers.
 // A write with a partial strobe and an access phase without its setup phase
 // complete with PSLVERR and touch nothing. While rst_n is asserted every
-// transfer completes at once with PSLVERR.
+// transfer completes with PSLVERR. PREADY and PSLVERR leave flops, and rst_n
+// is the retimed warm reset, so both change only after a clock edge.
 module cmb_apb_slave (
     input clk,
     input rst_n,
@@ -69,27 +70,6 @@ module cmb_apb_slave (
     slverr_next = 1'b0;
     prdata_next = prdata_reg;
     case (state_reg)
-      ST_IDLE: begin
-        if (setup) begin
-          write_next  = pwrite;
-          addr_next   = paddr;
-          wdata_next  = pwdata;
-          prdata_next = {DATA_WIDTH{1'b0}};
-          if (strobe_error) begin
-            ready_next  = 1'b1;
-            slverr_next = 1'b1;
-            state_next  = ST_RESPOND;
-          end else begin
-            valid_next = 1'b1;
-            state_next = ST_WAIT;
-          end
-        end else if (access) begin
-          prdata_next = {DATA_WIDTH{1'b0}};
-          ready_next  = 1'b1;
-          slverr_next = 1'b1;
-          state_next  = ST_RESPOND;
-        end
-      end
       ST_WAIT: begin
         if (m_reg_done) begin
           valid_next  = 1'b0;
@@ -99,22 +79,43 @@ module cmb_apb_slave (
           state_next  = ST_RESPOND;
         end
       end
+      // IDLE and RESPOND. PREADY is high in RESPOND, so the access phase on
+      // the bus then is the one that completes. A setup phase meets RESPOND
+      // only in the first cycle after reset, whose error answer leaves us in
+      // RESPOND, and is taken as in IDLE.
       default: begin
-        prdata_next = {DATA_WIDTH{1'b0}};
         state_next  = ST_IDLE;
+        prdata_next = {DATA_WIDTH{1'b0}};
+        if (setup) begin
+          write_next = pwrite;
+          addr_next  = paddr;
+          wdata_next = pwdata;
+          if (strobe_error) begin
+            ready_next  = 1'b1;
+            slverr_next = 1'b1;
+            state_next  = ST_RESPOND;
+          end else begin
+            valid_next = 1'b1;
+            state_next = ST_WAIT;
+          end
+        end else if (access && state_reg == ST_IDLE) begin
+          ready_next  = 1'b1;
+          slverr_next = 1'b1;
+          state_next  = ST_RESPOND;
+        end
       end
     endcase
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg  <= ST_IDLE;
+      state_reg  <= ST_RESPOND;
       valid_reg  <= 1'b0;
       write_reg  <= 1'b0;
       addr_reg   <= {ADDR_WIDTH{1'b0}};
       wdata_reg  <= {DATA_WIDTH{1'b0}};
-      ready_reg  <= 1'b0;
-      slverr_reg <= 1'b0;
+      ready_reg  <= 1'b1;
+      slverr_reg <= 1'b1;
       prdata_reg <= {DATA_WIDTH{1'b0}};
     end else begin
       state_reg  <= state_next;
@@ -128,10 +129,10 @@ module cmb_apb_slave (
     end
   end
 
-  // Reset forces the response so that no transfer hangs or lands while the
-  // register space is held in reset.
-  assign pready = ready_reg || !rst_n;
-  assign pslverr = slverr_reg || !rst_n;
+  // In reset both flops hold the error response, so no transfer hangs or lands
+  // while the register space is held in reset
+  assign pready = ready_reg;
+  assign pslverr = slverr_reg;
   assign prdata = prdata_reg;
 
   assign m_reg_valid = valid_reg;

@@ -45,6 +45,10 @@ module cmb_reg_arbiter (
   localparam [0:0] MASTER_TAP = 1'b0;
   localparam [0:0] MASTER_APB = 1'b1;
 
+  // The repair window resets from the same retimed rst_n as we do. Every other
+  // window is cleared one edge earlier by the synchronizer output itself.
+  localparam [BLOCK_COUNT-1:0] RETIMED_WINDOWS = 7'b100_0000;
+
   reg state_reg;
   reg state_next;
   reg master_reg;
@@ -104,6 +108,7 @@ module cmb_reg_arbiter (
   wire block_error = |(s_blk_error & window_reg);
   wire timeout = watchdog_reg == WATCHDOG_LAST;
   wire tap_answered = state_reg == ST_WAIT && master_reg == MASTER_TAP && block_done;
+  wire tap_landed = tap_answered && |(s_blk_done & window_reg & RETIMED_WINDOWS);
   reg [DATA_WIDTH-1:0] block_rdata;
   integer block;
 
@@ -172,14 +177,16 @@ module cmb_reg_arbiter (
 
     // Answer in reset
     // The TAP crossing keeps its access through rst_n and waits for us, so we
-    // answer it in the first reset cycle. A block answer arriving in that
-    // cycle belongs to an access that has landed and is passed on, and
-    // anything else is an error. The APB slave answers its own master.
+    // answer it in the first reset cycle. An answer of the repair window in
+    // that cycle belongs to an access that has landed and is passed on, and
+    // anything else is an error. The other windows were cleared at the edge
+    // before, where some of their answer flops may have missed the reset, so
+    // we never pass their answer on. The APB slave answers its own master.
     if (!rst_n) begin
       tap_done_next = tap_request;
       apb_done_next = 1'b0;
-      error_next = !tap_answered || block_error;
-      rdata_next = tap_answered && !block_error ? block_rdata : {DATA_WIDTH{1'b0}};
+      error_next = !tap_landed || block_error;
+      rdata_next = tap_landed && !block_error ? block_rdata : {DATA_WIDTH{1'b0}};
     end
   end
 

@@ -126,33 +126,47 @@ module cmb_top #(
   assign func_index = mem_index;
 
   // Resets
+  // The retimed warm reset asserts one edge after clk_rst_n. The register
+  // path from the APB pins and the TAP crossing to the arbiter resets on it,
+  // so the response flops all take the reset at the same edge.
   wire clk_rst_n;
+  wire clk_retimed_rst_n;
   wire por_rst_n;
   wire tck_rst_n;
   wire tck_por_rst_n;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the warm reset needs its retimed copy
+  wire por_retimed_rst_n;
+  wire tck_retimed_rst_n;
+  wire tck_por_retimed_rst_n;
+  // verilator lint_on UNUSEDSIGNAL
 
   cmb_reset_sync u_clk_reset (
-      .clk      (clk),
-      .rst_in_n (rst_n & por_n),
-      .rst_out_n(clk_rst_n)
+      .clk          (clk),
+      .rst_in_n     (rst_n & por_n),
+      .rst_out_n    (clk_rst_n),
+      .retimed_rst_n(clk_retimed_rst_n)
   );
 
   cmb_reset_sync u_por_reset (
-      .clk      (clk),
-      .rst_in_n (por_n),
-      .rst_out_n(por_rst_n)
+      .clk          (clk),
+      .rst_in_n     (por_n),
+      .rst_out_n    (por_rst_n),
+      .retimed_rst_n(por_retimed_rst_n)
   );
 
   cmb_reset_sync u_tck_reset (
-      .clk      (tck),
-      .rst_in_n (trst_n),
-      .rst_out_n(tck_rst_n)
+      .clk          (tck),
+      .rst_in_n     (trst_n),
+      .rst_out_n    (tck_rst_n),
+      .retimed_rst_n(tck_retimed_rst_n)
   );
 
   cmb_reset_sync u_tck_por_reset (
-      .clk      (tck),
-      .rst_in_n (por_n),
-      .rst_out_n(tck_por_rst_n)
+      .clk          (tck),
+      .rst_in_n     (por_n),
+      .rst_out_n    (tck_por_rst_n),
+      .retimed_rst_n(tck_por_retimed_rst_n)
   );
 
   // TAP and crossing
@@ -209,7 +223,7 @@ module cmb_top #(
       .reg_access_tdo   (reg_access_tdo),
       .status_snapshot  (status_snapshot),
       .clk              (clk),
-      .rst_n            (clk_rst_n),
+      .rst_n            (clk_retimed_rst_n),
       .por_rst_n        (por_rst_n),
       .summary_status   (summary_status),
       .m_reg_valid      (tap_reg_valid),
@@ -232,7 +246,7 @@ module cmb_top #(
 
   cmb_apb_slave u_apb (
       .clk        (clk),
-      .rst_n      (clk_rst_n),
+      .rst_n      (clk_retimed_rst_n),
       .psel       (psel),
       .penable    (penable),
       .pwrite     (pwrite),
@@ -263,7 +277,7 @@ module cmb_top #(
 
   cmb_reg_arbiter u_arbiter (
       .clk        (clk),
-      .rst_n      (clk_rst_n),
+      .rst_n      (clk_retimed_rst_n),
       .s_tap_valid(tap_reg_valid),
       .s_tap_write(tap_reg_write),
       .s_tap_addr (tap_reg_addr),

@@ -2,11 +2,13 @@
 module cmb_reset_sync (
     input  clk,
     input  rst_in_n,
-    output rst_out_n
+    output rst_out_n,
+    output retimed_rst_n
 );
 
   reg meta_reg;
   reg sync_reg;
+  reg retimed_reg;
 
   // Besides trst_n at the TAP, this is the only asynchronous reset. Assertion must reach
   // the flops without a running clock, and release is retimed through two
@@ -21,6 +23,15 @@ module cmb_reset_sync (
     end
   end
 
+  // Retimed copy
+  // rst_out_n falls between clock edges. This copy has no asynchronous reset,
+  // so it falls at the next edge and every flop that reads it sees the same
+  // value. Taken from the first stage, it rises at the same edge as rst_out_n.
+  always @(posedge clk) begin
+    retimed_reg <= meta_reg;
+  end
+
   assign rst_out_n = sync_reg;
+  assign retimed_rst_n = retimed_reg;
 
 endmodule

@@ -1,10 +1,13 @@
 `timescale 1ps / 1ps
 // Register blocks behind the arbiter, with counted side effects
 module cmb_access_block_model #(
-    parameter int BLOCK_COUNT = 7
+    parameter int BLOCK_COUNT = 7,
+    // Windows that reset on the retimed reset, as the repair window does
+    parameter logic [BLOCK_COUNT-1:0] RETIMED_BLOCKS = '0
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
+    input  logic                      retimed_rst_n,
     input  logic [   BLOCK_COUNT-1:0] blk_valid,
     input  logic                      blk_write,
     input  logic [              11:0] blk_addr,
@@ -75,39 +78,40 @@ module cmb_access_block_model #(
     end
   endtask
 
+  function automatic bit in_reset(int index);
+    return RETIMED_BLOCKS[index] ? !retimed_rst_n : !rst_n;
+  endfunction
+
   always @(posedge clk) begin
     logic error;
     logic [31:0] rdata;
     blk_done  <= '0;
     blk_error <= '0;
-    if (!rst_n) begin
-      busy = 0;
-    end else begin
-      if (blk_valid != '0) begin
-        if ($countones(blk_valid) != 1 || busy) begin
-          $display("TEST FAILED block model: valid 0x%0h while busy %0d", blk_valid, busy);
-          $finish;
-        end
-        requests++;
-        block  = block_index(blk_valid);
-        write  = blk_write;
-        offset = blk_addr;
-        wdata  = blk_wdata;
-        if (offset != OFFSET_HANG) begin
-          busy = 1;
-          countdown = $urandom_range(max_latency, min_latency);
-        end
+    if (busy && in_reset(block)) busy = 0;
+    if (blk_valid != '0 && !in_reset(block_index(blk_valid))) begin
+      if ($countones(blk_valid) != 1 || busy) begin
+        $display("TEST FAILED block model: valid 0x%0h while busy %0d", blk_valid, busy);
+        $finish;
       end
-      if (busy) begin
-        countdown--;
-        if (countdown == 0) begin
-          busy = 0;
-          perform(error, rdata);
-          blk_done[block] <= 1'b1;
-          blk_error[block] <= error;
-          blk_rdata <= '0;
-          blk_rdata[block*32+:32] <= error ? 32'hDEAD_BEEF : rdata;
-        end
+      requests++;
+      block  = block_index(blk_valid);
+      write  = blk_write;
+      offset = blk_addr;
+      wdata  = blk_wdata;
+      if (offset != OFFSET_HANG) begin
+        busy = 1;
+        countdown = $urandom_range(max_latency, min_latency);
+      end
+    end
+    if (busy) begin
+      countdown--;
+      if (countdown == 0) begin
+        busy = 0;
+        perform(error, rdata);
+        blk_done[block] <= 1'b1;
+        blk_error[block] <= error;
+        blk_rdata <= '0;
+        blk_rdata[block*32+:32] <= error ? 32'hDEAD_BEEF : rdata;
       end
     end
   end

@@ -33,6 +33,7 @@ module cmb_access_tb;
   logic rst_in_n = 1'b1;
   logic por_in_n = 1'b1;
   logic rst_n;
+  logic retimed_rst_n;
   logic por_rst_n;
   logic tck;
   logic tms;
@@ -46,29 +47,38 @@ module cmb_access_tb;
 
   always #(CLK_HALF_PS) clk = ~clk;
 
-  // As in the top, por_n also asserts the warm reset
+  // As in the top, por_n also asserts the warm reset, and the register path
+  // resets on the retimed copy while the blocks reset on rst_n itself
+  logic unused_por_retimed_rst_n;
+  logic unused_tck_retimed_rst_n;
+  logic unused_tck_por_retimed_rst_n;
+
   cmb_reset_sync u_clk_reset (
       .clk(clk),
       .rst_in_n(rst_in_n && por_in_n),
-      .rst_out_n(rst_n)
+      .rst_out_n(rst_n),
+      .retimed_rst_n(retimed_rst_n)
   );
 
   cmb_reset_sync u_por_reset (
       .clk(clk),
       .rst_in_n(por_in_n),
-      .rst_out_n(por_rst_n)
+      .rst_out_n(por_rst_n),
+      .retimed_rst_n(unused_por_retimed_rst_n)
   );
 
   cmb_reset_sync u_tck_reset (
       .clk(tck),
       .rst_in_n(trst_n),
-      .rst_out_n(tck_rst_n)
+      .rst_out_n(tck_rst_n),
+      .retimed_rst_n(unused_tck_retimed_rst_n)
   );
 
   cmb_reset_sync u_tck_por_reset (
       .clk(tck),
       .rst_in_n(por_in_n),
-      .rst_out_n(tck_por_rst_n)
+      .rst_out_n(tck_por_rst_n),
+      .retimed_rst_n(unused_tck_por_retimed_rst_n)
   );
 
   // The scheduler clears its summary in reset
@@ -131,7 +141,7 @@ module cmb_access_tb;
       .status_snapshot(status_snapshot),
       .clk(clk),
       .por_rst_n(por_rst_n),
-      .rst_n(rst_n),
+      .rst_n(retimed_rst_n),
       .summary_status(summary_in_reset),
       .m_reg_valid(tap_valid),
       .m_reg_write(tap_write),
@@ -164,7 +174,7 @@ module cmb_access_tb;
 
   cmb_apb_slave u_apb (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(retimed_rst_n),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -195,7 +205,7 @@ module cmb_access_tb;
 
   cmb_reg_arbiter u_arbiter (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(retimed_rst_n),
       .s_tap_valid(tap_valid),
       .s_tap_write(tap_write),
       .s_tap_addr(tap_addr),
@@ -220,10 +230,12 @@ module cmb_access_tb;
   );
 
   cmb_access_block_model #(
-      .BLOCK_COUNT(BLOCK_COUNT)
+      .BLOCK_COUNT(BLOCK_COUNT),
+      .RETIMED_BLOCKS(7'b100_0000)
   ) u_blocks (
       .clk(clk),
       .rst_n(rst_n),
+      .retimed_rst_n(retimed_rst_n),
       .blk_valid(blk_valid),
       .blk_write(blk_write),
       .blk_addr(blk_addr),
@@ -833,6 +845,30 @@ module cmb_access_tb;
       do access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured); while (captured.busy);
       if (captured.error) fail("pop answered in the first reset cycle reported an error");
       check_reported_pop(1, pops_before, captured);
+    end
+
+    // Reset just before the edge at which a window performs a pop. The repair
+    // window resets on the retimed reset, so it still performs the pop there,
+    // and the arbiter passes its answer on one edge later. Window 1 is
+    // cleared at that edge and must report an error.
+    for (int round = 0; round < 8; round++) begin
+      int window = round % 2 == 0 ? 6 : 1;
+      pops_before = u_blocks.pops[window];
+      do access_scan(1'b1, {4'(window), OFFSET_POP}, 32'h0, 1'b1, captured); while (captured.busy);
+      fork
+        tap.idle(40);
+        begin
+          wait (u_blocks.busy && u_blocks.countdown == 1);
+          rst_in_n <= 1'b0;
+          clk_cycles($urandom_range(12, 1));
+          rst_in_n <= 1'b1;
+        end
+      join
+      tap_last_unknown = 1;
+      do access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured); while (captured.busy);
+      if (window == 6 && captured.error) fail("repair window pop at the first reset edge failed");
+      if (window == 1 && !captured.error) fail("pop cleared at the first reset edge succeeded");
+      check_reported_pop(window, pops_before, captured);
     end
 
     // Request left high by a stopped TCK across the clk reset

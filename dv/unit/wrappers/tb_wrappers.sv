@@ -25,6 +25,7 @@ module tb_wrappers;
   wire  [   SYNC_WIDTH-1:0] sync_q;
   logic                     rst_in_n;
   wire                      rst_out_n;
+  wire                      retimed_rst_n;
   logic                     rf_wr_en;
   logic [RF_ADDR_WIDTH-1:0] rf_wr_addr;
   logic [     RF_WIDTH-1:0] rf_wr_data;
@@ -44,8 +45,9 @@ module tb_wrappers;
 
   cmb_reset_sync u_reset_sync (
       .clk      (reset_sync_clk),
-      .rst_in_n (rst_in_n),
-      .rst_out_n(rst_out_n)
+      .rst_in_n     (rst_in_n),
+      .rst_out_n    (rst_out_n),
+      .retimed_rst_n(retimed_rst_n)
   );
 
   cmb_rf_1r1w #(
@@ -135,8 +137,9 @@ module tb_wrappers;
     repeat (2) @(posedge clk);
     #(HALF_PERIOD / 2);
     check(rst_out_n == 1'b0, "reset output not asserted under reset");
+    check(retimed_rst_n == 1'b0, "retimed reset not asserted under reset");
 
-    // Release takes exactly two edges
+    // Release takes exactly two edges, for both outputs
     for (int attempt = 0; attempt < 3; attempt++) begin
       @(negedge clk);
       rst_in_n = 1'b1;
@@ -145,8 +148,24 @@ module tb_wrappers;
         @(posedge clk);
         edges++;
         #(HALF_PERIOD / 2);
+        check(retimed_rst_n == rst_out_n, "retimed reset released on another edge");
       end
       check(edges == 2, $sformatf("reset released after %0d edges, expected 2", edges));
+
+      // Assertion between edges: the retimed copy follows at the next edge
+      @(negedge clk);
+      rst_in_n = 1'b0;
+      #(HALF_PERIOD / 4);
+      check(rst_out_n == 1'b0, "reset output not asserted at once");
+      check(retimed_rst_n == 1'b1, "retimed reset asserted before a clock edge");
+      @(posedge clk);
+      #(HALF_PERIOD / 2);
+      check(retimed_rst_n == 1'b0, "retimed reset not asserted at the next edge");
+      @(negedge clk);
+      rst_in_n = 1'b1;
+      repeat (2) @(posedge clk);
+      #(HALF_PERIOD / 2);
+      check(rst_out_n && retimed_rst_n, "reset not released after the assertion between edges");
 
       // Assertion without a clock edge
       reset_sync_clk_en = 1'b0;
@@ -155,8 +174,12 @@ module tb_wrappers;
       #(HALF_PERIOD / 4);
       check(rst_out_n == 1'b0, "reset output not asserted while the clock is stopped");
       #(HALF_PERIOD * 3);
+      check(retimed_rst_n == 1'b1, "retimed reset asserted without a clock edge");
       @(negedge clk);
       reset_sync_clk_en = 1'b1;
+      @(posedge clk);
+      #(HALF_PERIOD / 2);
+      check(retimed_rst_n == 1'b0, "retimed reset not asserted at the first edge");
     end
   endtask
 
