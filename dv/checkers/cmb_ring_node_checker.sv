@@ -5,6 +5,7 @@ module cmb_ring_node_checker #(
 ) (
     input logic        clk,
     input logic        rst_n,
+    input logic        retimed_rst_n,
     input logic [ 1:0] ring_cmd,
     input logic [ 2:0] ring_reg,
     input logic        test_mode,
@@ -46,9 +47,10 @@ module cmb_ring_node_checker #(
   ));
 
   // Repair hook
+  // The retimed reset decides, so an update in the cycle rst_n falls still lands
   resource_write_legal :
   assert property (@(posedge clk) disable iff (!armed)
-    resource_write |-> rst_n && REPAIRABLE != 0 && ring_cmd == CMD_UPDATE
+    resource_write |-> retimed_rst_n && REPAIRABLE != 0 && ring_cmd == CMD_UPDATE
         && ring_reg == REG_RESOURCE && select_hold_reg && !test_mode);
 
   no_write_in_test :
@@ -121,6 +123,7 @@ bind cmb_ring_node cmb_ring_node_checker #(
 ) u_cmb_ring_node_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .retimed_rst_n        (retimed_rst_n),
     .ring_cmd             (ring_cmd),
     .ring_reg             (ring_reg),
     .test_mode            (test_mode),

@@ -17,6 +17,7 @@
 module cmb_ram_collar (
     clk,
     rst_n,
+    retimed_rst_n,
     tb_valid,
     tb_write,
     tb_compare,
@@ -118,6 +119,7 @@ module cmb_ram_collar (
 
   input clk;
   input rst_n;
+  input retimed_rst_n;
 
   // Test bus
   input tb_valid;
@@ -668,6 +670,7 @@ module cmb_ram_collar (
   ) u_ring_node (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .retimed_rst_n        (retimed_rst_n),
       .ring_cmd             (ring_cmd),
       .ring_reg             (ring_reg),
       .ring_si              (ring_si),

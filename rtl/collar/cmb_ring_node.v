@@ -10,6 +10,7 @@
 module cmb_ring_node (
     clk,
     rst_n,
+    retimed_rst_n,
     ring_cmd,
     ring_reg,
     ring_si,
@@ -106,6 +107,7 @@ module cmb_ring_node (
 
   input clk;
   input rst_n;
+  input retimed_rst_n;
 
   input [1:0] ring_cmd;
   input [2:0] ring_reg;
@@ -635,8 +637,9 @@ module cmb_ring_node (
 
   // A RESOURCE update lands in the repair register at the update itself, so
   // a run that starts in the next cycle already sees it. An update that
-  // meets rst_n is dropped.
-  assign resource_write = write_resource && rst_n;
+  // meets the reset is dropped. The retimed copy decides, because rst_n falls
+  // between edges and only por_n clears the repair register.
+  assign resource_write = write_resource && retimed_rst_n;
   assign resource_data  = shift_reg[REPAIR_LSB+:CMB_REPAIR_W];
 
   always @(posedge clk) begin

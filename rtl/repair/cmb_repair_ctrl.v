@@ -188,7 +188,9 @@ module cmb_repair_ctrl #(
 
   // A write lands only while rst_n is high. In a reset cycle rst_n clears the
   // answer, so the arbiter reports the access failed, and the por_n state
-  // must then stay as it was.
+  // must then stay as it was. rst_n must therefore assert at a clock edge
+  // (the retimed warm reset), or one landing could reach only part of the
+  // por_n flops.
   wire request_lands = request_reg && request_write_reg && rst_n;
 
   wire [3:0] code = request_wdata_reg[3:0];

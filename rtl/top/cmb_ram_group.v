@@ -30,6 +30,7 @@ module cmb_ram_group #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire retimed_rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Group 3 has no repairable memory and ignores the repair inputs
     input wire por_rst_n,
@@ -237,9 +238,10 @@ module cmb_ram_group #(
   wire         analysis_busy = |slot_busy;
   wire [COLLARS-1:0] repair_written;
 
-  // Apply-at-end skips an aborted or timed-out run
+  // Apply-at-end skips an aborted or timed-out run. It loads repair
+  // registers, which rst_n does not clear, so the retimed reset decides.
   // verilator lint_off UNUSEDSIGNAL
-  wire         apply_end = ctrl_done && !ctrl_error && run_apply_end;
+  wire         apply_end = ctrl_done && !ctrl_error && run_apply_end && retimed_rst_n;
   // verilator lint_on UNUSEDSIGNAL
 
   cmb_ram_sequencer #(
@@ -579,6 +581,7 @@ module cmb_ram_group #(
       ) u_collar (
           .clk               (clk),
           .rst_n             (rst_n),
+          .retimed_rst_n     (retimed_rst_n),
           .tb_valid          (tb_valid),
           .tb_write          (tb_write),
           .tb_compare        (tb_compare),
@@ -651,6 +654,9 @@ module cmb_ram_group #(
       );
 
       // Analyser and repair register
+      // The analyser resets on the retimed reset like the repair controller,
+      // so an APPLY that landed at the edge before still finds its result
+      // whole in the cycle of the apply pulse.
       if (cmb_type_repairable(MEM_TYPE) != 0) begin : g_repair
         wire [CMB_REPAIR_W-1:0] result;
         wire                    pending;
@@ -661,7 +667,7 @@ module cmb_ram_group #(
             .MEM_TYPE(MEM_TYPE)
         ) u_analyzer (
             .clk          (clk),
-            .rst_n        (rst_n),
+            .rst_n        (retimed_rst_n),
             .run_start    (run_start),
             .run_analysis (run_analysis),
             .applied      (repair_bundle),

@@ -126,9 +126,10 @@ module cmb_top #(
   assign func_index = mem_index;
 
   // Resets
-  // The retimed warm reset asserts one edge after clk_rst_n. The register
-  // path from the APB pins and the TAP crossing to the arbiter resets on it,
-  // so the response flops all take the reset at the same edge.
+  // The retimed warm reset asserts one edge after clk_rst_n. It decides every
+  // landing in state that rst_n does not clear, and the register path from
+  // the APB pins and the TAP crossing through the arbiter to the repair
+  // window resets on it, so its answers agree with those landings.
   wire clk_rst_n;
   wire clk_retimed_rst_n;
   wire por_rst_n;
@@ -376,7 +377,7 @@ module cmb_top #(
       .REPAIRABLE(CMB_REPAIRABLE)
   ) u_repair_ctrl (
       .clk                  (clk),
-      .rst_n                (clk_rst_n),
+      .rst_n                (clk_retimed_rst_n),
       .por_rst_n            (por_rst_n),
       .fuse_autoload        (fuse_autoload),
       .s_reg_valid          (blk_valid[REPAIR]),
@@ -554,6 +555,7 @@ module cmb_top #(
       ) u_group (
           .clk              (clk),
           .rst_n            (clk_rst_n),
+          .retimed_rst_n    (clk_retimed_rst_n),
           .por_rst_n        (por_rst_n),
           .s_reg_valid      (blk_valid[group+1]),
           .s_reg_write      (blk_write),

@@ -230,7 +230,13 @@ module tb_collar_env #(
   endtask
 
   // Device under test
+  // rst_n stands for the synchronized warm reset. Its retimed copy asserts at
+  // the next edge and releases with it, as in the top.
   logic                    rst_n;
+  logic                    retimed_reg = 1'b0;
+  wire                     retimed_rst_n = retimed_reg || rst_n;
+
+  always @(posedge clk) retimed_reg <= rst_n;
   logic                    tb_valid;
   logic                    tb_write;
   logic                    tb_compare;
@@ -369,6 +375,7 @@ module tb_collar_env #(
         ) u_dut (
             .clk              (clk),
             .rst_n            (rst_n),
+            .retimed_rst_n    (retimed_rst_n),
             .tb_valid         (tb_valid),
             .tb_write         (tb_write),
             .tb_compare       (tb_compare),
@@ -837,7 +844,8 @@ module tb_collar_env #(
       fail($sformatf("fail_uncorrectable %0b, expected %0b", fail_uncorrectable, model_uncorrectable));
 
     // Repair hook, at the update itself
-    expect_resource_write = rst_n && update_allowed() && ring_reg == 3'd5 && SPEC_REPAIRABLE[T];
+    expect_resource_write = retimed_rst_n && update_allowed() && ring_reg == 3'd5
+        && SPEC_REPAIRABLE[T];
     if (resource_write !== expect_resource_write) fail("resource_write wrong");
     if (expect_resource_write && resource_data !== update_value[57:16])
       fail("resource_data wrong");

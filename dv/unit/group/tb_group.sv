@@ -64,6 +64,12 @@ module tb_group #(
   logic rst_n = 1'b0;
   logic por_rst_n = 1'b0;
 
+  // Retimed copy of rst_n, as the top's reset synchronizer makes it
+  logic retimed_reg = 1'b0;
+  wire retimed_rst_n = retimed_reg || rst_n;
+
+  always @(posedge clk) retimed_reg <= rst_n;
+
   always #(CLK_HALF_PS) clk = ~clk;
 
   always @(posedge clk) cmb_tb_pkg::cycle <= cmb_tb_pkg::cycle + 1;
@@ -124,6 +130,7 @@ module tb_group #(
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .retimed_rst_n        (retimed_rst_n),
       .por_rst_n            (por_rst_n),
       .s_reg_valid          (reg_valid),
       .s_reg_write          (reg_write),
