@@ -70,22 +70,30 @@ foreach {clock period inputs outputs} [list \
 # them. Until then they start at the synchronizer's output at 30% of the
 # period, as the reset ports of a unit do in syn/pnr/reset_delays.tcl, in place
 # of one unbuffered gate driving the whole block. OpenSTA counts the buffers
-# right behind that point as part of the tree, at no delay.
+# right behind that point as part of the tree, at no delay. The retimed copy
+# of the warm reset fans out to the register path and the repair landings in
+# the same way and is treated the same. A copy that synthesis has removed is
+# skipped.
 foreach {sync clock period} [list u_clk_reset clk $clk_period u_por_reset clk $clk_period \
     u_tck_reset tck $tck_period u_tck_por_reset tck $tck_period] {
   if {[llength [get_cells -quiet $sync]] == 0} {
     continue
   }
-  set output {}
-  foreach pin [get_pins -of_objects [get_cells $sync/*] -filter "direction==output"] {
-    if {[get_full_name [get_nets -of_objects $pin]] eq "$sync/rst_out_n"} {
-      lappend output $pin
+  foreach net {rst_out_n retimed_rst_n} {
+    set output {}
+    foreach pin [get_pins -of_objects [get_cells $sync/*] -filter "direction==output"] {
+      if {[get_full_name [get_nets -of_objects $pin]] eq "$sync/$net"} {
+        lappend output $pin
+      }
     }
+    if {$net eq "retimed_rst_n" && [llength $output] == 0} {
+      continue
+    }
+    if {[llength $output] != 1} {
+      error "reset synchronizer $sync: expected one driver of $net, found [llength $output]"
+    }
+    set_disable_timing [get_cells -of_objects $output]
+    set_input_delay -clock $clock -max [expr {$io_max_fraction * $period}] $output
+    set_input_delay -clock $clock -min $io_min_delay $output
   }
-  if {[llength $output] != 1} {
-    error "reset synchronizer $sync: expected one driver of rst_out_n, found [llength $output]"
-  }
-  set_disable_timing [get_cells -of_objects $output]
-  set_input_delay -clock $clock -max [expr {$io_max_fraction * $period}] $output
-  set_input_delay -clock $clock -min $io_min_delay $output
 }
