@@ -1793,7 +1793,11 @@ register access completes, then drives ``pready`` high for one cycle with
 * A write with ``pstrb`` other than 4'b1111 completes with ``pslverr`` and no
   effect.
 * While ``rst_n`` is asserted, every transfer completes with ``pready`` and
-  ``pslverr`` high and no effect.
+  ``pslverr`` high and no effect. Both leave flops that take the retimed reset
+  (see `Resets`_), so they change only after a rising edge of ``clk``. A
+  transfer can still complete normally at F + 1, and from F + 2 on every
+  transfer completes with ``pslverr``, where F is the first rising edge after
+  ``rst_n`` falls.
 * An access phase (``psel`` and ``penable``) seen without its setup phase
   completes with ``pslverr`` and no effect. This includes the access phase of
   a transfer whose setup phase came before a reset.
@@ -2015,6 +2019,19 @@ synchronously. The TAP's state and instruction registers are the exception:
 they are reset and released by ``trst_n`` itself, without the synchronizer, as
 1149.1 requires.
 
+The synchronized reset falls between clock edges, so at the edge where it is
+first seen some flops may see it and others not. That is harmless for a flop it
+clears, because the reset holds it at the next edge. It is not harmless where
+it decides a load of state that ``rst_n`` does not clear. The warm reset
+synchronizer therefore has a second output, the retimed reset, taken from its
+first stage through one more flop without an asynchronous reset. Let F be the
+first rising edge of ``clk`` after ``rst_n`` falls. The synchronized reset is
+low at F, and the retimed reset falls at F, so flops see it low from F + 1.
+Both rise at the same edge when the reset ends. The register path resets on
+the retimed reset (the APB slave, the arbiter, the ``clk`` side of the crossing
+and the repair controller), and so do the analysers. They are cleared at
+F + 1, and everything else that ``rst_n`` resets is cleared at F.
+
 ============ =================================================================
 Reset        Effect
 ============ =================================================================
@@ -2038,7 +2055,12 @@ Reset        Effect
 The crossing is a four-phase level handshake, and neither one-sided reset
 touches it. ``trst_n`` and Test-Logic-Reset leave the request line alone and
 only mark the outstanding access unwanted, so its result is discarded when its
-acknowledge arrives. ``rst_n`` clears only the ``clk`` side's armed flag. The
+acknowledge arrives. They reach the TCK side only as the reset of the flops
+they clear (the pending access, the committed access and the wanted flag),
+never as a term of the request or the command load. An access raised at the
+edge where a TAP reset starts is therefore performed, with its result
+discarded, and a committed access not yet raised by then is discarded.
+``rst_n`` clears only the ``clk`` side's armed flag. The
 acknowledge and the request synchronizers reset on ``por_n`` alone. The result
 and snapshot registers have no reset. Each is written in the cycle that raises
 its acknowledge, and the TCK side copies it only once it sees that acknowledge.
@@ -2057,22 +2079,28 @@ levels sampled after ``por_n``, because their reset value would otherwise read
 as a low request. After a TAP reset, captures report busy, with done, error and
 data at 0, until an abandoned access has completed.
 
-A register write lands in the cycle its block acts on it, and only if
-``rst_n`` is high in that cycle, so a write made during the reset has no effect
-even on state that ``rst_n`` does not clear (the repair window). The ``clk``
-side keeps an access in flight through ``rst_n``, and the arbiter answers it in
-the first reset cycle. If the block's answer arrives in that cycle, the access
-has landed and it is passed on unchanged, and otherwise the answer carries the
-error bit. A TAP write that reports success has therefore landed, and one that
-reports an error has not. Note that APB does not follow this rule yet: a
-transfer still waiting when ``rst_n`` asserts completes with ``pslverr``, as
-listed for APB, even when its write has landed.
+The retimed reset decides whether a register write lands. A write lands at the
+edge at which its block acts on it, and only if the retimed reset is high
+before that edge. A write acted on at F or earlier lands, and from F + 1 until
+the reset ends no write lands, even on state that ``rst_n`` does not clear (the
+repair window). A write acted on at F to state that ``rst_n`` clears is cleared
+at the same edge. The same rule holds for a RESOURCE update of a repair
+register and for the apply at the end of a run. The ``clk`` side keeps an
+access in flight through ``rst_n``, and the arbiter answers it at F + 1. If the
+block's answer is present at F + 1, the access has landed and it is passed on
+unchanged, and otherwise the answer carries the error bit. Only the repair
+window can still answer there, because every other window is cleared at F. A
+TAP write that reports success has therefore landed, and one that reports an
+error has not. Note that APB does not follow this rule yet: a transfer still
+waiting when ``rst_n`` asserts completes with ``pslverr``, as listed for APB,
+even when its write has landed.
 
 A reset ends inside the block two rising edges of its clock after the reset
-pin rises, because of the reset synchronizer. In the first cycle after that,
-every port accepts a transfer normally. A register access in that cycle is
-served, and an APB transfer whose setup phase is in that cycle completes
-normally. An APB transfer set up earlier completes with ``pslverr``.
+pin rises, because of the reset synchronizer, and writes land again from the
+next edge. In the first cycle after that, every port accepts a transfer
+normally. A register access in that cycle is served, and an APB transfer whose
+setup phase is in that cycle completes normally. An APB transfer set up earlier
+completes with ``pslverr``.
 
 Diagnosis capture
 -----------------
