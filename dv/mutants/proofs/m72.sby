@@ -57,6 +57,7 @@ gate
 module proof_line (
     clk,
     rst_n,
+    retimed_rst_n,
     tb_valid,
     tb_write,
     tb_compare,
@@ -133,6 +134,7 @@ module proof_line (
 
   input clk;
   input rst_n;
+  input retimed_rst_n;
   input tb_valid;
   input tb_write;
   input tb_compare;
