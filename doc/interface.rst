@@ -1370,7 +1370,10 @@ Offset Register      Access Reset        Fields
                                          [12:8] request mask (sequencers 0 to 3,
                                          flash)
 0x008  SCHED_STATUS  RO     0            see below
-0x00C  BUDGET        RW     32'h0000FFFF [15:0] power budget; locked
+0x00C  BUDGET        RW     32'h0000FFFF [15:0] power budget; locked. A
+                                         write below the weight of the held
+                                         flash banks is refused (see `Held
+                                         flash banks`_)
 0x010  IRQ_STATUS    W1C    0            [0] done
 0x014  IRQ_ENABLE    RW     0            [0] done
 0x020  DEMAND0-4     RO     0            controller ``n`` at ``0x020 + 4n``
@@ -1385,7 +1388,9 @@ Offset Register      Access Reset        Fields
                                          WEIGHT16 read 0 and ignore writes in
                                          release 1.2, and hold the weights of
                                          the TCAMs, instances 66 and 67, in
-                                         release 1.3; locked
+                                         release 1.3; locked. A write that
+                                         changes the byte of a held flash bank
+                                         is refused
 ====== ============= ====== ============ =========================================
 
 ``SCHED_CTRL`` while the scheduler is busy accepts only a write with
@@ -1819,17 +1824,20 @@ done.
   types, of the sum of the weights of its enabled collars of that type.
 * A sequencer running sequentially demands the largest weight of its enabled
   collars.
-* The flash controller demands the sum of the enabled banks' weights when the
-  banks run in parallel, and the larger one in series.
+* The flash controller demands the sum of the weights of the banks that are
+  enabled or held when the banks run in parallel. In series it demands the
+  larger weight of the enabled banks, or that sum when a bank is held (see
+  `Held flash banks`_).
 
 Series mode runs the requested controllers one at a time in index order.
 Parallel mode launches at most one controller a cycle: the lowest-index
 pending one whose demand fits beside the running ones, so a controller that
 waits does not block those behind it. A controller whose demand exceeds the
 whole budget is not started. It is rejected, which sets its ``ctrl_error``
-bit. The running demand never exceeds ``BUDGET``, because the budget, the
-weights and every controller's configuration are locked while the scheduler
-is busy.
+bit. The demand of the running controllers and the weight of the held flash
+banks never exceed ``BUDGET`` together, because the budget, the weights and
+every controller's configuration are locked while the scheduler is busy, and
+a write between runs cannot take the budget below the held weight.
 
 The run ends when every requested controller is done or rejected. Then
 ``done`` rises, ``fail`` is set if any controller failed or has its
@@ -1869,7 +1877,8 @@ Cycle        Step
 W            start write at the register port
 W + 1        ``bist_busy`` high. The per-type weight sums and the largest
              weights are formed from ``COLLAR_EN``, the sequential flags, the
-             bank enables and the weights
+             bank enables, the held flash banks (``fl_test`` in W) and the
+             weights
 W + 2        every requested controller's demand is registered
              (``DEMAND0-4``). A controller whose demand is over ``BUDGET``
              is rejected in this cycle
@@ -1888,11 +1897,13 @@ Launches follow these rules.
    S = D + 3 at the earliest.
 3. In parallel mode each decision launches the lowest-index pending
    controller whose demand fits into ``BUDGET`` less the demand held in that
-   cycle. A controller that does not fit stays pending, and the ones behind
-   it are still considered.
+   cycle and the weight of the held flash banks charged in it (see `Held
+   flash banks`_ for the flash controller's own fit). A controller that does
+   not fit stays pending, and the ones behind it are still considered.
 4. In series mode a decision launches the lowest-index pending controller
-   when no controller holds demand. Each controller after the first
-   therefore starts in D + 3 of the one before it.
+   when no controller holds demand and it fits beside the held flash banks.
+   Each controller after the first therefore starts in D + 3 of the one
+   before it, or later when it waits for the release of a held bank.
 5. Rejected controllers leave the pending set in W + 2. They take no
    decision cycle in either mode, and the other controllers launch as if
    the rejected ones had not been requested.
@@ -1929,8 +1940,8 @@ A controller's end D follows from its pins.
   its ``fl_test`` is low again. A bank that times out ends in cycle
   k0 + T + 1 of the flash `Timing rules`_ (k0 the first busy sample of the
   wait that timed out, T = ``FL_BUSY_TIMEOUT``), although its ``fl_test``
-  stays high after that. With no bank enabled, or on a CONFIG_ERROR,
-  D = S + 1.
+  stays high after that and the bank is held. With no bank enabled, or on a
+  CONFIG_ERROR, D = S + 1.
 
 An abort is accepted in cycle A, the cycle in which the register port carries
 the abort write. The scheduler's register port takes an abort from W + 2 on.
@@ -2005,6 +2016,95 @@ P + 9, P + 10                W + 9,  0 to 4         0 to 4      none
 The aborted controllers see ``ctrl_abort`` in A + 1. In series mode each of
 these aborts stops controller 0, started in W + 4, and rejects controllers 1
 to 4. An abort on the register port in W + 2 rejects all five.
+
+Held flash banks
+~~~~~~~~~~~~~~~~
+
+A flash bank is held when its ``fl_test`` is high and the flash controller's
+demand does not cover it. In a run that is up to the flash controller's
+launch decision and from the decision in D + 2 of its ``ctrl_done`` on, or the
+whole run when the flash controller is not launched. Between runs every bank
+with ``fl_test`` high is held. A bank gets there by timing out, because it
+keeps ``fl_test`` high until it sees ``fl_busy`` low (see the flash `Timing
+rules`_), and it can stay held long after its run and into the next one. It
+still draws test power, so the scheduler charges its weight (``WEIGHT16`` byte
+0 for bank 0, byte 1 for bank 1) against ``BUDGET`` at every launch decision,
+like the demand of a running controller.
+
+Counted at the pins, bank b is charged in the decision of cycle t when
+``fl_test[b]`` is high in cycle t - 2, except in the decisions from L + 1 to
+D + 1, where L is the flash controller's launch decision and D its
+``ctrl_done``. With R the release cycle, the first cycle in which the bank's
+``fl_test`` is low again, its weight counts up to the decision in R + 1 and is
+free for the decision in R + 2, so a launch that the release makes room for
+has S = R + 3 at the earliest. This is rule 2 of `Launch timing`_ with R in
+place of D. A bank whose ``fl_test`` is still high in D of the flash
+controller's ``ctrl_done`` is charged again from the decision in D + 2. A
+bank released in D + 1 is therefore charged in the decision in D + 2 only.
+
+The flash controller's demand, registered in W + 2, covers every bank that
+can be in test during its run. For this a bank is held when its ``fl_test``
+is high in W.
+
+* In a parallel run ``DEMAND4`` is the sum of the weights of the banks that
+  are enabled or held.
+* In a series run with no bank held it is the larger weight of the enabled
+  banks, because bank 1 takes over in the cycle in which bank 0 lets go.
+* In a series run with a bank held it is the sum of the weights of the banks
+  that are enabled or held, because a held bank stays in test while the
+  other one runs.
+
+The fit in a launch decision is checked as follows.
+
+* A sequencer fits when its demand is at most ``BUDGET`` less the demand held
+  in that cycle and the weight of the banks charged in it.
+* The flash controller fits when ``DEMAND4`` is at most ``BUDGET`` less the
+  demand held by the other controllers. Its demand already contains the held
+  banks, so its own fit leaves out the banks charged in that decision. From
+  the decision after its launch up to D + 1 they are not charged at all.
+
+Only a demand over ``BUDGET`` itself is rejected in W + 2. A controller whose
+demand fits ``BUDGET`` but not beside the held weight stays pending until the
+release, under rule 3 in parallel mode and rule 4 in series mode. A bank that
+never sees ``fl_busy`` low keeps such a controller pending until an abort
+rejects it. The run does not wait for a held bank, so it ends by rule 6 and
+the bank stays held into the next run.
+
+Between runs the register port keeps ``BUDGET`` at or above the held weight.
+A write to ``BUDGET`` of a value below the sum of the held banks' weights,
+and a write to ``WEIGHT16`` that changes byte 0 while bank 0 is held or byte 1
+while bank 1 is held, completes with an error and no effect. The write is
+judged on ``fl_test`` in V - 1, where V is the cycle in which the register
+port carries it (P + 2 through APB, as for W). ``fl_test`` never rises
+between runs, so the judgement stays valid until the next start. A
+``WEIGHT16`` write that leaves the held banks' bytes as they are may change
+the other bytes. While the scheduler is busy both registers are locked
+anyway.
+
+Example, with bank 0 still held after a timeout in the previous run,
+``WEIGHT16`` byte 0 = 10, every other weight 1 and ``BUDGET`` = 12, which the
+write accepted because 12 is not below 10 (a write of 9 would have been
+refused). Controller 3 alone in parallel mode has demand 8.
+
+======= ======================================================================
+Cycle   Event
+======= ======================================================================
+100     start write (W)
+102     ``DEMAND3`` = 8 registered, within ``BUDGET``, so not rejected
+103     decision: 8 does not fit beside the held 10, controller 3 pending
+500     bank 0 sees ``fl_busy`` low
+503     ``fl_test[0]`` low (R)
+504     last decision that charges bank 0
+505     decision: controller 3 (8 of 12)
+506     ``ctrl_start`` 3 (S = R + 3)
+511     sequencer 3 slot 0 at the pins
+======= ======================================================================
+
+If the same start also requests the flash controller with bank 1 enabled,
+``DEMAND4`` is 11 (banks 0 and 1). The decision in 103 finds that controller
+3 does not fit and that the flash controller does (11 of 12), and launches
+it. Controller 3 is then launched by the decision in D + 2 of the flash
+controller's ``ctrl_done`` or in R + 2 of bank 0, whichever is later.
 
 Resets
 ------
@@ -2727,7 +2827,7 @@ endurance, pulses   saturate at 0xFFFFFFFF
 Scheduler interface
 ~~~~~~~~~~~~~~~~~~~
 
-The flash controller is the scheduler's controller 4. It reports pass for PASS and fail for every other final result, so a timed-out, aborted or rejected run raises ``bist_fail``. Its power demand uses the weights of collars 64 (bank 0) and 65 (bank 1): in a parallel run it is the sum of the enabled banks' weights, and in a series run the larger of them. A run with no bank enabled has demand 0.
+The flash controller is the scheduler's controller 4. It reports pass for PASS and fail for every other final result, so a timed-out, aborted or rejected run raises ``bist_fail``. Its power demand uses the weights of collars 64 (bank 0) and 65 (bank 1) and covers every bank that can be in test during its run, including a bank still held after an earlier timeout. In a parallel run it is the sum of the weights of the banks that are enabled or held, and in a series run the larger weight of the enabled banks, or that sum when a bank is held. A run with no bank enabled and none held has demand 0. A held bank is charged to the budget by the scheduler while the flash controller holds no demand (see `Held flash banks`_).
 
 Protocol models
 ---------------
