@@ -21,6 +21,7 @@ module cmb_scheduler_checker #(
     input logic [ 3:0] seq_sequential,
     input logic [ 1:0] flash_bank_enable,
     input logic        flash_parallel,
+    input logic [ 1:0] flash_test,
     input logic        repair_busy,
     input logic        bist_busy,
     input logic        bist_done,
@@ -81,20 +82,37 @@ module cmb_scheduler_checker #(
     end
   endfunction
 
+  // fl_test one and two cycles back
+  logic [1:0] test_past_reg;
+  logic [1:0] test_past2_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_past_reg  <= '0;
+      test_past2_reg <= '0;
+    end else begin
+      test_past_reg  <= flash_test;
+      test_past2_reg <= test_past_reg;
+    end
+  end
+
   // Register traffic
   logic        pending_write_reg;
   logic [11:0] pending_addr_reg;
   logic [31:0] pending_wdata_reg;
   logic        pending_locked_reg;
   logic        pending_repair_busy_reg;
+  logic        pending_held_refusal_reg;
+  logic        held_refusal;
 
   always_ff @(posedge clk) begin
     if (s_reg_valid) begin
-      pending_write_reg       <= s_reg_write;
-      pending_addr_reg        <= s_reg_addr;
-      pending_wdata_reg       <= s_reg_wdata;
-      pending_locked_reg      <= cfg_locked;
-      pending_repair_busy_reg <= repair_busy;
+      pending_write_reg        <= s_reg_write;
+      pending_addr_reg         <= s_reg_addr;
+      pending_wdata_reg        <= s_reg_wdata;
+      pending_locked_reg       <= cfg_locked;
+      pending_repair_busy_reg  <= repair_busy;
+      pending_held_refusal_reg <= held_refusal;
     end
   end
 
@@ -127,6 +145,25 @@ module cmb_scheduler_checker #(
     end
   end
 
+  // Weight of a set of flash banks
+  function automatic logic [15:0] bank_weight(input logic [1:0] banks, input logic [WEIGHTS-1:0][7:0] weight);
+    bank_weight = (banks[0] ? 16'(weight[FLASH_WEIGHT]) : 16'd0) + (banks[1] ? 16'(weight[FLASH_WEIGHT+1]) : 16'd0);
+  endfunction
+
+  // A write between runs is judged on the banks held in the cycle before it
+  // reaches the port
+  always_comb begin
+    held_refusal = 1'b0;
+    if (s_reg_addr == REG_BUDGET) held_refusal = s_reg_wdata[15:0] < bank_weight(test_past_reg, shadow_weight);
+    if (s_reg_addr == REG_WEIGHT_FIRST + 12'(FLASH_WEIGHT))
+      held_refusal = (test_past_reg[0] && s_reg_wdata[7:0] != shadow_weight[FLASH_WEIGHT])
+          || (test_past_reg[1] && s_reg_wdata[15:8] != shadow_weight[FLASH_WEIGHT+1]);
+  end
+
+  // Banks held at the start write count as enabled for the flash demand
+  logic [1:0] start_held_reg;
+  logic [1:0] flash_banks;
+
   logic [15:0] demand_now[CONTROLLERS];
 
   always_comb begin
@@ -134,11 +171,10 @@ module cmb_scheduler_checker #(
       demand_now[group] = sequencer_demand(group, group_weight(group, shadow_weight, seq_collar_enable),
                                            seq_sequential[group]);
     end
-    demand_now[4] = flash_parallel
-        ? 16'(flash_bank_enable[0] ? shadow_weight[FLASH_WEIGHT] : 8'd0)
-          + 16'(flash_bank_enable[1] ? shadow_weight[FLASH_WEIGHT+1] : 8'd0)
-        : larger(flash_bank_enable[0] ? 16'(shadow_weight[FLASH_WEIGHT]) : 16'd0,
-                 flash_bank_enable[1] ? 16'(shadow_weight[FLASH_WEIGHT+1]) : 16'd0);
+    flash_banks = flash_bank_enable | start_held_reg;
+    demand_now[4] = (flash_parallel || start_held_reg != '0)
+        ? bank_weight(flash_banks, shadow_weight)
+        : larger(bank_weight(flash_banks & 2'b01, shadow_weight), bank_weight(flash_banks & 2'b10, shadow_weight));
   end
 
   // Controllers as the scheduler sees them
@@ -230,11 +266,13 @@ module cmb_scheduler_checker #(
       abort_seen_reg <= 1'b0;
       parallel_reg   <= 1'b0;
       done_past_reg  <= '0;
+      start_held_reg <= '0;
     end else begin
       if (start_write) begin
         setup_reg      <= 2'd1;
         abort_seen_reg <= 1'b0;
         parallel_reg   <= s_reg_wdata[2];
+        start_held_reg <= flash_test;
       end else begin
         if (setup_reg != 2'd0 && setup_reg != 2'd3) setup_reg <= setup_reg + 2'd1;
         if (!cfg_locked) setup_reg <= 2'd0;
@@ -249,7 +287,15 @@ module cmb_scheduler_checker #(
   wire [CONTROLLERS-1:0] pending = run_request_reg & ~run_started_reg & ~ctrl_start & ~over_budget
       & {CONTROLLERS{deciding}};
 
+  // Held flash banks: charged in a decision when fl_test was high two cycles
+  // before and the flash controller's demand does not cover them. The flash
+  // controller's own fit leaves them out.
+  wire [1:0] charged = holding[4] ? 2'b00 : test_past2_reg;
+  wire [CONTROLLERS-1:0] lowest_pending = pending & ~(pending - 1'b1);
+
   logic [           18:0] held_demand;
+  logic [           18:0] charge;
+  logic [CONTROLLERS-1:0] fits;
   logic [CONTROLLERS-1:0] launchable;
   logic [CONTROLLERS-1:0] expected_launch;
 
@@ -259,11 +305,17 @@ module cmb_scheduler_checker #(
       if (holding[c]) held_demand = held_demand + 19'(demand_now[c]);
     end
     for (int c = 0; c < CONTROLLERS; c++) begin
-      launchable[c] = pending[c] && (parallel_reg
-          ? 19'(demand_now[c]) + held_demand <= 19'(shadow_budget) : holding == '0);
+      charge = (c == 4) ? '0 : 19'(bank_weight(charged, shadow_weight));
+      fits[c] = 19'(demand_now[c]) + held_demand + charge <= 19'(shadow_budget);
     end
+    launchable = parallel_reg ? pending & fits : (holding == '0 ? lowest_pending & fits : '0);
     expected_launch = launchable & ~(launchable - 1'b1);
   end
+
+  // The power drawn at the pins: the running controllers' demand and the
+  // banks in test that the flash controller's demand does not cover
+  wire [1:0] held_now = (ctrl_start[4] || running_reg[4]) ? 2'b00 : flash_test;
+  wire [18:0] drawn = running_demand + 19'(bank_weight(held_now, shadow_weight));
 
   // Decision cycles in which a controller could have been launched and was
   // passed over for a lower one
@@ -302,7 +354,13 @@ module cmb_scheduler_checker #(
 
   // Budget
   budget_never_exceeded :
-  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) running_demand <= 19'(shadow_budget));
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) drawn <= 19'(shadow_budget));
+
+  held_write_refused :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   s_reg_done && pending_write_reg && !pending_locked_reg
+                   && (pending_addr_reg == REG_BUDGET || pending_addr_reg == REG_WEIGHT_FIRST + 12'(FLASH_WEIGHT))
+                   |-> s_reg_error == pending_held_refusal_reg);
 
   // Locked configuration
   locked_write_refused :
@@ -406,6 +464,7 @@ bind cmb_scheduler cmb_scheduler_checker u_cmb_scheduler_checker (
     .seq_sequential   (seq_sequential),
     .flash_bank_enable(flash_bank_enable),
     .flash_parallel   (flash_parallel),
+    .flash_test       (flash_test),
     .repair_busy      (repair_busy),
     .bist_busy        (bist_busy),
     .bist_done        (bist_done),

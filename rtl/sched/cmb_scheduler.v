@@ -6,7 +6,9 @@
 // most one controller a cycle: in series mode the lowest pending one once
 // nothing holds demand, in parallel mode the lowest pending one that fits in
 // the headroom. Ends are taken from a register on ctrl_done, and results are
-// published to SCHED_STATUS in one cycle when the last controller ends.
+// published to SCHED_STATUS in one cycle when the last controller ends. A
+// flash bank whose fl_test stays high outside the flash controller's demand
+// is charged to the headroom like a running controller until we see it low.
 module cmb_scheduler #(
     parameter integer CONTROLLERS = 5
 ) (
@@ -37,6 +39,7 @@ module cmb_scheduler #(
     input  wire [            3:0] seq_sequential,
     input  wire [            1:0] flash_bank_enable,
     input  wire                   flash_parallel,
+    input  wire [            1:0] flash_test,
 
     // Repair controller state
     input wire repair_busy,
@@ -125,6 +128,15 @@ module cmb_scheduler #(
   reg  [              7:0] max_weight_reg       [0:3];
   reg  [        SUM_W-1:0] flash_sum_reg;
   reg  [              7:0] flash_max_reg;
+  reg                      flash_held_reg;
+
+  // Held flash banks. The flash charges are kept one cycle ahead, so that
+  // neither the fit compare nor the headroom adder grows.
+  reg  [              1:0] test_seen_reg;
+  reg  [              1:0] charged_reg;
+  reg  [     DEMAND_W:0]   flash_fit_reg;
+  reg  [     DEMAND_W:0]   flash_cost_reg;
+  reg  [     DEMAND_W:0]   flash_return_reg;
 
   wire                     busy = (state_reg != STATE_IDLE);
   assign cfg_locked = busy;
@@ -138,6 +150,21 @@ module cmb_scheduler #(
     bank_enable_reg    <= flash_bank_enable;
     flash_parallel_reg <= flash_parallel;
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) test_seen_reg <= 2'b00;
+    else test_seen_reg <= flash_test;
+  end
+
+  // Weight of a set of flash banks
+  function [8:0] bank_weight;
+    input [1:0] banks;
+    input [7:0] weight_0;
+    input [7:0] weight_1;
+    begin
+      bank_weight = (banks[0] ? {1'b0, weight_0} : 9'd0) + (banks[1] ? {1'b0, weight_1} : 9'd0);
+    end
+  endfunction
 
   // Types present in each group, as a constant table. A call of
   // cmb_group_has_type on the loop indices below left latches on the
@@ -207,8 +234,11 @@ module cmb_scheduler #(
     end
   end
 
-  wire [7:0] flash_weight_0 = bank_enable_reg[0] ? weight_reg[FLASH_WEIGHT] : 8'd0;
-  wire [7:0] flash_weight_1 = bank_enable_reg[1] ? weight_reg[FLASH_WEIGHT+1] : 8'd0;
+  // A bank held at the start counts as enabled, so its weight is in the
+  // flash demand
+  wire [1:0] flash_banks = bank_enable_reg | test_seen_reg;
+  wire [7:0] flash_weight_0 = flash_banks[0] ? weight_reg[FLASH_WEIGHT] : 8'd0;
+  wire [7:0] flash_weight_1 = flash_banks[1] ? weight_reg[FLASH_WEIGHT+1] : 8'd0;
 
   always @(posedge clk) begin
     for (group_store = 0; group_store < 4; group_store = group_store + 1) begin
@@ -219,6 +249,7 @@ module cmb_scheduler #(
     end
     flash_sum_reg <= {{(SUM_W - 8) {1'b0}}, flash_weight_0} + {{(SUM_W - 8) {1'b0}}, flash_weight_1};
     flash_max_reg <= (flash_weight_0 > flash_weight_1) ? flash_weight_0 : flash_weight_1;
+    flash_held_reg <= |test_seen_reg;
   end
 
   // Demand stage 2
@@ -238,21 +269,41 @@ module cmb_scheduler #(
         end
       end
     end
-    demand_next[FLASH] = flash_parallel_reg ? {4'd0, flash_sum_reg} : {8'd0, flash_max_reg};
+    demand_next[FLASH] = (flash_parallel_reg || flash_held_reg) ? {4'd0, flash_sum_reg} : {8'd0, flash_max_reg};
     for (group_demand = 0; group_demand < CONTROLLERS; group_demand = group_demand + 1) begin
       over_budget[group_demand] = demand_next[group_demand] > budget_reg;
     end
   end
 
+  // Held flash banks. The headroom holds the weight of the charged banks
+  // beside the running demand. A charged bank whose fl_test we saw low is
+  // released, and the end of the flash controller charges the banks still
+  // high. The flash controller's own fit and launch leave the charged banks
+  // out, because its demand covers them.
+  wire [7:0] bank_weight_0 = weight_reg[FLASH_WEIGHT];
+  wire [7:0] bank_weight_1 = weight_reg[FLASH_WEIGHT+1];
+  wire [8:0] held_weight = bank_weight(test_seen_reg, bank_weight_0, bank_weight_1);
+  wire [8:0] release_weight = bank_weight(charged_reg & ~test_seen_reg, bank_weight_0, bank_weight_1);
+  wire [1:0] charged_kept = (state_reg == STATE_DEMAND) ? test_seen_reg : charged_reg & test_seen_reg;
+  wire [DEMAND_W:0] flash_demand = (state_reg != STATE_DEMAND) ? {1'b0, demand_reg[FLASH]}
+      : request_reg[FLASH] ? {1'b0, demand_next[FLASH]} : {(DEMAND_W + 1) {1'b0}};
+
+  always @(posedge clk) begin
+    flash_fit_reg    <= flash_demand - {8'd0, bank_weight(charged_kept, bank_weight_0, bank_weight_1)};
+    flash_cost_reg   <= flash_demand - {8'd0, bank_weight(charged_kept & flash_test, bank_weight_0, bank_weight_1)};
+    flash_return_reg <= flash_demand - {8'd0, bank_weight(flash_test, bank_weight_0, bank_weight_1)};
+  end
+
   // Launch choice. Over-budget controllers never become pending, so only
   // the headroom is compared here. In series mode the headroom is the whole
-  // budget, and the fit check there only keeps the headroom proof local.
+  // budget less the charged banks, and the fit check there also keeps the
+  // headroom proof local.
   integer controller;
   integer controller_run;
   reg [CONTROLLERS-1:0] fits;
   reg [CONTROLLERS-1:0] launch;
   reg [DEMAND_W:0] launch_demand;
-  reg [DEMAND_W:0] finish_demand;
+  reg [DEMAND_W:0] credit;
   wire [CONTROLLERS-1:0] finish = done_reg & running_reg;
 
   // A launched controller leaves pending_reg in the cycle after its start
@@ -263,8 +314,11 @@ module cmb_scheduler #(
 
   always @(*) begin
     for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
-      fits[controller] = pending[controller]
-          && ({1'b0, demand_reg[controller]} <= headroom_reg);
+      if (controller == FLASH) begin
+        fits[controller] = pending[controller] && (flash_fit_reg <= headroom_reg);
+      end else begin
+        fits[controller] = pending[controller] && ({1'b0, demand_reg[controller]} <= headroom_reg);
+      end
     end
 
     launch = {CONTROLLERS{1'b0}};
@@ -276,11 +330,18 @@ module cmb_scheduler #(
       end
     end
 
+    // Everything credited comes from flops, so the late launch demand is
+    // the only slow operand of the headroom adder
     launch_demand = {(DEMAND_W + 1) {1'b0}};
-    finish_demand = {(DEMAND_W + 1) {1'b0}};
+    credit = {8'd0, release_weight};
     for (controller = 0; controller < CONTROLLERS; controller = controller + 1) begin
-      if (launch[controller]) launch_demand = launch_demand | {1'b0, demand_reg[controller]};
-      if (finish[controller]) finish_demand = finish_demand + {1'b0, demand_reg[controller]};
+      if (controller == FLASH) begin
+        if (launch[controller]) launch_demand = launch_demand | flash_cost_reg;
+        if (finish[controller]) credit = credit + flash_return_reg;
+      end else begin
+        if (launch[controller]) launch_demand = launch_demand | {1'b0, demand_reg[controller]};
+        if (finish[controller]) credit = credit + {1'b0, demand_reg[controller]};
+      end
     end
   end
 
@@ -297,6 +358,12 @@ module cmb_scheduler #(
       : !(start_bit && abort_bit) && !(start_bit && repair_busy);
   wire        start_request = ctrl_write && ctrl_write_ok && !busy && start_bit;
   wire        abort_request = ctrl_write && ctrl_write_ok && busy && abort_bit;
+
+  // Writes that would take the budget below the held banks
+  wire        budget_below_held = s_reg_wdata[15:0] < {7'd0, held_weight};
+  wire        held_weight_change = ({27'd0, weight_word} == FLASH_WEIGHT / 4)
+      && ((test_seen_reg[0] && s_reg_wdata[7:0] != bank_weight_0)
+          || (test_seen_reg[1] && s_reg_wdata[15:8] != bank_weight_1));
 
   wire [31:0] status_word = {
     3'b000,
@@ -347,7 +414,7 @@ module cmb_scheduler #(
       for (read_word = 0; read_word < WEIGHT_WORDS; read_word = read_word + 1) begin
         if ({27'd0, weight_word} == read_word) access_rdata = weight_word_value[read_word];
       end
-      access_error = s_reg_write && busy;
+      access_error = s_reg_write && (busy || held_weight_change);
     end else if (is_demand) begin
       access_rdata = {16'd0, demand_reg[demand_index]};
       access_error = s_reg_write;
@@ -367,7 +434,7 @@ module cmb_scheduler #(
         end
         REG_BUDGET: begin
           access_rdata = {16'd0, budget_reg};
-          access_error = s_reg_write && busy;
+          access_error = s_reg_write && (busy || budget_below_held);
         end
         REG_IRQ_STATUS: access_rdata = {31'd0, irq_status_reg};
         REG_IRQ_ENABLE: access_rdata = {31'd0, irq_enable_reg};
@@ -443,6 +510,7 @@ module cmb_scheduler #(
       pending_reg           <= {CONTROLLERS{1'b0}};
       running_reg           <= {CONTROLLERS{1'b0}};
       headroom_reg          <= {(DEMAND_W + 1) {1'b0}};
+      charged_reg           <= 2'b00;
       run_done_reg          <= {CONTROLLERS{1'b0}};
       run_fail_reg          <= {CONTROLLERS{1'b0}};
       run_error_reg         <= {CONTROLLERS{1'b0}};
@@ -490,7 +558,8 @@ module cmb_scheduler #(
                 ? demand_next[controller_run] : {DEMAND_W{1'b0}};
           end
           running_reg  <= {CONTROLLERS{1'b0}};
-          headroom_reg <= {1'b0, budget_reg};
+          headroom_reg <= {1'b0, budget_reg} - {8'd0, held_weight};
+          charged_reg  <= test_seen_reg;
           state_reg    <= STATE_RUN;
           if (abort_request) begin
             pending_reg   <= {CONTROLLERS{1'b0}};
@@ -511,6 +580,10 @@ module cmb_scheduler #(
           // the two clears agree.
           running_reg  <= (running_reg | launch) & ~done_reg;
 
+          if (launch[FLASH] && !abort_request) charged_reg <= 2'b00;
+          else if (finish[FLASH]) charged_reg <= test_seen_reg;
+          else charged_reg <= charged_reg & test_seen_reg;
+
           // An abort launches nothing in its cycle, so no start meets it.
           // A controller whose done is in or just before this cycle has
           // ended and is left alone.
@@ -518,12 +591,12 @@ module cmb_scheduler #(
             ctrl_abort    <= running_reg & ~done_reg & ~ctrl_done;
             pending_reg   <= {CONTROLLERS{1'b0}};
             running_reg   <= running_reg & ~done_reg;
-            headroom_reg  <= headroom_reg + finish_demand;
+            headroom_reg  <= headroom_reg + credit;
             run_error_reg <= run_error_reg | pending | (finish & error_reg);
           end else begin
             ctrl_start    <= launch;
             pending_reg   <= pending_reg & ~ctrl_start;
-            headroom_reg  <= headroom_reg - launch_demand + finish_demand;
+            headroom_reg  <= headroom_reg + credit - launch_demand;
             run_error_reg <= run_error_reg | (finish & error_reg);
           end
 

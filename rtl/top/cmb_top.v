@@ -324,6 +324,7 @@ module cmb_top #(
       .seq_sequential   (seq_sequential),
       .flash_bank_enable(flash_bank_enable),
       .flash_parallel   (flash_parallel),
+      .flash_test       (fl_test),
       .repair_busy      (repair_busy),
       .repair_loaded    (repair_loaded),
       .bist_busy        (bist_busy),

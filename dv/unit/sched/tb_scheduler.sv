@@ -46,6 +46,7 @@ module tb_scheduler;
   logic [            3:0] seq_sequential = '0;
   logic [            1:0] flash_bank_enable = 2'b11;
   logic                   flash_parallel = 1'b1;
+  logic [            1:0] flash_test = 2'b00;
   logic                   repair_busy = 1'b0;
   logic                   repair_loaded = 1'b0;
   wire                    bist_busy;
@@ -75,6 +76,7 @@ module tb_scheduler;
       .seq_sequential   (seq_sequential),
       .flash_bank_enable(flash_bank_enable),
       .flash_parallel   (flash_parallel),
+      .flash_test       (flash_test),
       .repair_busy      (repair_busy),
       .repair_loaded    (repair_loaded),
       .bist_busy        (bist_busy),
@@ -152,6 +154,15 @@ module tb_scheduler;
     end
     if (bist_done && !done_past) end_cycle = cycle;
     done_past <= bist_done;
+  end
+
+  // Release cycles of the flash banks, the first cycle with fl_test low
+  longint unsigned  release_cycle   [2];
+  logic [1:0]       test_past = 2'b00;
+
+  always @(posedge clk) begin
+    for (int b = 0; b < 2; b++) if (test_past[b] && !flash_test[b]) release_cycle[b] = cycle;
+    test_past <= flash_test;
   end
 
   // Register port
@@ -276,6 +287,88 @@ module tb_scheduler;
     write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_0101);
   endtask
 
+  // A write to the global window whose cycle at the port is also the first
+  // cycle with fl_test low
+  task automatic write_at_release(input logic [11:0] addr, input logic [31:0] wdata, input logic refused);
+    @(posedge clk);
+    s_reg_valid <= 1'b1;
+    s_reg_write <= 1'b1;
+    s_reg_addr  <= addr;
+    s_reg_wdata <= wdata;
+    flash_test  <= 2'b00;
+    @(posedge clk);
+    s_reg_valid <= 1'b0;
+    while (!s_reg_done) @(posedge clk);
+    if (s_reg_error != refused) fail($sformatf("write of %h to %h in the release cycle: error %b", wdata, addr,
+                                               s_reg_error));
+  endtask
+
+  task automatic hold_banks(input logic [1:0] banks);
+    @(posedge clk);
+    flash_test <= banks;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Flash demand with held banks. Banks 0 and 1 weigh 3 and 5, and the flash
+  // controller runs alone.
+  task automatic held_flash_demand();
+    write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_0503);
+    for (int held = 0; held < 4; held++) begin
+      for (int banks = 0; banks < 4; banks++) begin
+        for (int parallel = 0; parallel < 2; parallel++) begin
+          logic [1:0] covered;
+          int unsigned demand;
+
+          reset_controllers();
+          hold_banks(2'(held));
+          flash_bank_enable = 2'(banks);
+          flash_parallel = parallel[0];
+          write_ok(REG_SCHED_CTRL, CTRL_START | 32'h1000);
+          wait_run_end();
+
+          covered = 2'(banks) | 2'(held);
+          if (parallel != 0 || held != 0) demand = (covered[0] ? 3 : 0) + (covered[1] ? 5 : 0);
+          else demand = covered[1] ? 5 : (covered[0] ? 3 : 0);
+          expect_read(REG_DEMAND0 + 12'd16, demand);
+          expect_cycle("flash start", start_cycle[4], write_cycle + 4);
+        end
+      end
+    end
+    hold_banks(2'b00);
+    flash_bank_enable = 2'b11;
+    flash_parallel = 1'b1;
+  endtask
+
+  // Controller 3 waits beside held bank 0 (weight 10, BUDGET 12) while the
+  // flash controller, with bank 1 enabled, runs. Bank 0 is released
+  // release_delay cycles after the cycle following the flash done, or before
+  // that done when release_delay is negative.
+  task automatic flash_beside_held(input int release_delay);
+    reset_controllers();
+    run_length[4] = 30;
+    flash_bank_enable = 2'b10;
+    hold_banks(2'b01);
+    write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1800);
+    if (release_delay < 0) begin
+      while (!(ctrl_busy[4] && remaining[4] == 10)) @(posedge clk);
+      @(posedge clk);
+      flash_test <= 2'b00;
+    end else begin
+      while (!ctrl_done[4]) @(posedge clk);
+      repeat (release_delay) @(posedge clk);
+      flash_test <= 2'b00;
+    end
+    wait_run_end();
+    expect_read(REG_DEMAND0 + 12'd16, 32'd11);
+    expect_cycle("flash start", start_cycle[4], write_cycle + 4);
+    if (release_delay < 0) expect_cycle("controller 3 start", start_cycle[3], done_cycle[4] + 3);
+    else expect_cycle("controller 3 start", start_cycle[3], release_cycle[0] + 3);
+    if (release_cycle[0] != done_cycle[4] + 1 + longint'(release_delay) && release_delay >= 0)
+      fail($sformatf("bank released in %0d, flash done in %0d", release_cycle[0], done_cycle[4]));
+    expect_read(REG_SCHED_STATUS, status_word(5'h18, 5'h00, 5'h00));
+    flash_bank_enable = 2'b11;
+  endtask
+
   // Watchdog
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -293,6 +386,88 @@ module tb_scheduler;
     expect_read(REG_SCHED_STATUS, 32'd0);
     expect_read(REG_BUDGET, 32'h0000_FFFF);
     expect_read(REG_WEIGHT0 + 12'h40, 32'h0101_0101);
+
+    if ($test$plusargs("held")) begin
+      // Bank 0 is held at weight 10. BUDGET cannot go below it, and its
+      // weight byte cannot change while it is held.
+      write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_010A);
+      hold_banks(2'b01);
+      write_refused(REG_BUDGET, 32'd9);
+      write_ok(REG_BUDGET, 32'd10);
+      write_refused(REG_WEIGHT0 + 12'h40, 32'h0101_010B);
+      write_ok(REG_WEIGHT0 + 12'h40, 32'h0302_070A);
+      expect_read(REG_WEIGHT0 + 12'h40, 32'h0302_070A);
+      write_ok(REG_BUDGET, 32'd17);
+      hold_banks(2'b11);
+      write_refused(REG_WEIGHT0 + 12'h40, 32'h0302_080A);
+      write_refused(REG_BUDGET, 32'd16);
+      write_ok(REG_BUDGET, 32'd17);
+      write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_070A);
+      expect_read(REG_WEIGHT0 + 12'h40, 32'h0101_070A);
+      expect_read(REG_BUDGET, 32'd17);
+
+      // The write is judged on fl_test in the cycle before it reaches the
+      // port, so a write in the release cycle is still refused
+      write_at_release(REG_BUDGET, 32'd9, 1'b1);
+      hold_banks(2'b01);
+      write_at_release(REG_WEIGHT0 + 12'h40, 32'h0101_0109, 1'b1);
+      write_ok(REG_BUDGET, 32'd9);
+      write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_0109);
+      write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_010A);
+      write_ok(REG_BUDGET, 32'd12);
+
+      // Controller 3 (demand 8) fits BUDGET but not beside the held bank. It
+      // launches in R + 2 of the release and starts in R + 3.
+      reset_controllers();
+      hold_banks(2'b01);
+      write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h0800);
+      repeat (60) @(posedge clk);
+      if (start_count[3] != 0) fail("controller 3 launched beside the held bank");
+      flash_test <= 2'b00;
+      wait_run_end();
+      expect_read(REG_DEMAND0 + 12'd12, 32'd8);
+      expect_cycle("controller 3 start", start_cycle[3], release_cycle[0] + 3);
+      expect_read(REG_SCHED_STATUS, status_word(5'h08, 5'h00, 5'h00));
+
+      // Series mode waits for the release with the lowest pending
+      // controller, and the flash controller behind it does not overtake
+      reset_controllers();
+      flash_bank_enable = 2'b10;
+      hold_banks(2'b01);
+      write_ok(REG_SCHED_CTRL, CTRL_START | 32'h1F00);
+      repeat (40) @(posedge clk);
+      if (start_count[0] != 0 || start_count[4] != 0) fail("series run launched beside the held bank");
+      flash_test <= 2'b00;
+      wait_run_end();
+      expect_cycle("controller 0 start", start_cycle[0], release_cycle[0] + 3);
+      for (int c = 1; c < CONTROLLERS; c++)
+        expect_cycle($sformatf("controller %0d start", c), start_cycle[c], done_cycle[c-1] + 3);
+      expect_read(REG_DEMAND0 + 12'd16, 32'd11);
+      flash_bank_enable = 2'b11;
+
+      // A bank that is never released keeps the controller pending until
+      // an abort rejects it
+      reset_controllers();
+      hold_banks(2'b01);
+      write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h0800);
+      repeat (200) @(posedge clk);
+      if (!bist_busy || start_count[3] != 0) fail("pending controller lost beside the held bank");
+      write_ok(REG_SCHED_CTRL, CTRL_ABORT);
+      wait_run_end();
+      expect_read(REG_SCHED_STATUS, status_word(5'h00, 5'h00, 5'h08));
+      flash_test <= 2'b00;
+
+      // The flash controller fits beside its own held bank, and the held
+      // bank is charged again from D + 2 of its done until R + 1
+      for (int release_delay = -1; release_delay <= 3; release_delay++) flash_beside_held(release_delay);
+
+      // Flash demand with held banks
+      write_ok(REG_BUDGET, 32'hFFFF);
+      held_flash_demand();
+
+      $display("TEST PASSED");
+      $finish;
+    end
 
     if ($test$plusargs("abort_early")) begin
       // An abort A cycles after the start. In W + 2 it rejects everything,
