@@ -17,6 +17,7 @@ module cmb_scheduler_formal #(
     input logic [ 3:0] seq_sequential,
     input logic [ 1:0] flash_bank_enable,
     input logic        flash_parallel,
+    input logic [ 1:0] flash_test,
     input logic        repair_busy,
     input logic        repair_loaded
 );
@@ -72,6 +73,7 @@ module cmb_scheduler_formal #(
       .seq_sequential   (seq_sequential),
       .flash_bank_enable(flash_bank_enable),
       .flash_parallel   (flash_parallel),
+      .flash_test       (flash_test),
       .repair_busy      (repair_busy),
       .repair_loaded    (repair_loaded),
       .bist_busy        (bist_busy),
@@ -142,18 +144,40 @@ module cmb_scheduler_formal #(
   logic [CONTROLLERS-1:0]  shadow_request;
   logic                    shadow_irq_enable;
 
+  // Weight of a set of flash banks
+  function automatic logic [15:0] bank_weight(input logic [1:0] banks, input logic [7:0] weight_0,
+                                              input logic [7:0] weight_1);
+    bank_weight = (banks[0] ? 16'(weight_0) : 16'd0) + (banks[1] ? 16'(weight_1) : 16'd0);
+  endfunction
+
+  // fl_test one and two cycles back. In the demand cycle W + 2 the older
+  // one is fl_test of the start write's cycle W.
+  logic [1:0] test_past_reg;
+  logic [1:0] test_past2_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_past_reg  <= '0;
+      test_past2_reg <= '0;
+    end else begin
+      test_past_reg  <= flash_test;
+      test_past2_reg <= test_past_reg;
+    end
+  end
+
   logic [15:0] demand_now[CONTROLLERS];
+  logic [ 1:0] flash_banks;
 
   always_comb begin
     for (int group = 0; group < 4; group++) begin
       demand_now[group] = sequencer_demand(group, group_weight(group, shadow_weight),
                                            group_enable(group, seq_collar_enable), seq_sequential[group]);
     end
-    demand_now[4] = flash_parallel
-        ? 16'(flash_bank_enable[0] ? shadow_weight[FLASH_WEIGHT] : 8'd0)
-          + 16'(flash_bank_enable[1] ? shadow_weight[FLASH_WEIGHT+1] : 8'd0)
-        : larger(flash_bank_enable[0] ? 16'(shadow_weight[FLASH_WEIGHT]) : 16'd0,
-                 flash_bank_enable[1] ? 16'(shadow_weight[FLASH_WEIGHT+1]) : 16'd0);
+    flash_banks = flash_bank_enable | test_past2_reg;
+    demand_now[4] = (flash_parallel || test_past2_reg != '0)
+        ? bank_weight(flash_banks, shadow_weight[FLASH_WEIGHT], shadow_weight[FLASH_WEIGHT+1])
+        : larger(bank_weight(flash_banks & 2'b01, shadow_weight[FLASH_WEIGHT], shadow_weight[FLASH_WEIGHT+1]),
+                 bank_weight(flash_banks & 2'b10, shadow_weight[FLASH_WEIGHT], shadow_weight[FLASH_WEIGHT+1]));
   end
 
   // Reset and arming
@@ -172,6 +196,9 @@ module cmb_scheduler_formal #(
   logic [31:0] pending_wdata_reg;
   logic        pending_locked_reg;
   logic        pending_repair_busy_reg;
+  logic [ 1:0] pending_held_reg;
+  logic        pending_refused_reg;
+  logic        held_refusal;
 
   always_comb begin
     if (outstanding_reg || !rst_n) assume (!s_reg_valid);
@@ -190,10 +217,25 @@ module cmb_scheduler_formal #(
       pending_wdata_reg       <= s_reg_wdata;
       pending_locked_reg      <= cfg_locked;
       pending_repair_busy_reg <= repair_busy;
+      pending_held_reg        <= test_past_reg;
+      pending_refused_reg     <= held_refusal;
     end else if (s_reg_done) begin
       outstanding_reg <= 1'b0;
     end
   end
+
+  // A BUDGET or WEIGHT16 write between runs is judged on the banks held in
+  // the cycle before it reaches the port
+  function automatic logic refused_for_held(input logic [11:0] addr, input logic [31:0] wdata, input logic [1:0] banks,
+                                            input logic [7:0] weight_0, input logic [7:0] weight_1);
+    refused_for_held = 1'b0;
+    if (addr == REG_BUDGET) refused_for_held = wdata[15:0] < bank_weight(banks, weight_0, weight_1);
+    if (addr == REG_WEIGHT_FIRST + 12'(FLASH_WEIGHT))
+      refused_for_held = (banks[0] && wdata[7:0] != weight_0) || (banks[1] && wdata[15:8] != weight_1);
+  endfunction
+
+  assign held_refusal = refused_for_held(s_reg_addr, s_reg_wdata, test_past_reg, shadow_weight[FLASH_WEIGHT],
+                                         shadow_weight[FLASH_WEIGHT+1]);
 
   wire write_taken = s_reg_done && !s_reg_error && pending_write_reg;
   wire pending_weight = pending_addr_reg >= REG_WEIGHT_FIRST
@@ -350,6 +392,31 @@ module cmb_scheduler_formal #(
     error_past_reg  <= rst_n ? ctrl_error : '0;
   end
 
+  // fl_test as the flash controller drives it: low after a reset, rising
+  // only while the flash controller runs, and while it runs the banks in test
+  // fit into its demand
+  wire [7:0] flash_weight_0 = dut.weight_reg[FLASH_WEIGHT];
+  wire [7:0] flash_weight_1 = dut.weight_reg[FLASH_WEIGHT+1];
+  wire [15:0] flash_demand = dut.demand_reg[4];
+
+  logic flash_busy_past_reg;
+
+  always_ff @(posedge clk) flash_busy_past_reg <= rst_n && busy_reg[4];
+
+  always_comb begin
+    if (armed && reset_past_reg) assume (flash_test == '0);
+    if (armed && rst_n && !busy_reg[4]) assume ((flash_test & ~test_past_reg) == '0);
+    if (armed && rst_n && busy_reg[4]) assume (bank_weight(flash_test, flash_weight_0, flash_weight_1) <= flash_demand);
+  end
+
+  // Held banks: those with fl_test high in this cycle or in the two before,
+  // while the flash controller holds no demand. The scheduler charges the
+  // banks of two cycles back, and fl_test does not rise meanwhile.
+  wire       flash_holding = ctrl_start[4] || busy_reg[4] || done_past_reg[4];
+  wire [1:0] held = flash_holding ? 2'b00 : test_past2_reg | test_past_reg | flash_test;
+  wire [15:0] held_weight = bank_weight(held, shadow_weight[FLASH_WEIGHT], shadow_weight[FLASH_WEIGHT+1]);
+  wire [15:0] charged_weight = bank_weight(dut.charged_reg, flash_weight_0, flash_weight_1);
+
   // Demand of every running controller, the one being started included,
   // and of one that ended in the cycle before. The scheduler holds that one
   // a cycle longer, so the bound is proven over the demand it holds, which
@@ -418,6 +485,17 @@ module cmb_scheduler_formal #(
       for (int c = 0; c < CONTROLLERS; c++) charge_reg[c] <= charge_next[c];
     end
   end
+
+  // What the headroom moves by in one cycle of a run, against the ledger
+  // and the charged banks. The flash controller's launch takes over the
+  // charged banks, its end charges the banks still in test, and a charged
+  // bank seen low is released.
+  wire        flash_launch_taken = dut.launch[4] && !dut.abort_request;
+  wire [ 1:0] charged_next = flash_launch_taken ? 2'b00 : dut.finish[4] ? dut.test_seen_reg
+      : dut.charged_reg & dut.test_seen_reg;
+  wire [16:0] headroom_moved = dut.credit - (dut.abort_request ? 17'd0 : dut.launch_demand);
+  wire [16:0] ledger_moved = 17'(finish_total) - 17'(launch_total) + 17'(charged_weight)
+      - 17'(bank_weight(charged_next, flash_weight_0, flash_weight_1));
 
   logic [CONTROLLERS-1:0] demand_captured;
   logic [CONTROLLERS-1:0] demand_nonzero;
@@ -488,9 +566,10 @@ module cmb_scheduler_formal #(
                                         group_enable(group, seq_collar_enable));
     end
     flash_stage_ok = 16'(dut.flash_sum_reg)
-        == weight_sum((SLOTS * 8)'(shadow_weight[FLASH_WEIGHT+:2]), SLOTS'(flash_bank_enable), SLOTS'(2'b11))
-        && 16'(dut.flash_max_reg) == larger(flash_bank_enable[0] ? 16'(shadow_weight[FLASH_WEIGHT]) : 16'd0,
-                                            flash_bank_enable[1] ? 16'(shadow_weight[FLASH_WEIGHT+1]) : 16'd0);
+        == weight_sum((SLOTS * 8)'(shadow_weight[FLASH_WEIGHT+:2]), SLOTS'(flash_banks), SLOTS'(2'b11))
+        && 16'(dut.flash_max_reg) == larger(flash_banks[0] ? 16'(shadow_weight[FLASH_WEIGHT]) : 16'd0,
+                                            flash_banks[1] ? 16'(shadow_weight[FLASH_WEIGHT+1]) : 16'd0)
+        && dut.flash_held_reg == (test_past2_reg != '0);
   end
 
   logic [CONTROLLERS-1:0] demand_ok;
@@ -508,7 +587,8 @@ module cmb_scheduler_formal #(
     demand_ok[4] = dut.demand_next[4] == demand_now[4];
     for (int i = 0; i < WEIGHTS; i++) begin
       weight_matches[i] = dut.weight_reg[i] == shadow_weight[i];
-      pending_bytes[i] = !shadow_weight_held && pending_addr_reg[1:0] == 2'b00 && i / 4 == int'(pending_word);
+      pending_bytes[i] = !shadow_weight_held && !pending_refused_reg && pending_addr_reg[1:0] == 2'b00
+          && i / 4 == int'(pending_word);
       written_matches[i] = dut.weight_reg[i] == pending_wdata_reg[8*(i%4)+:8];
     end
   end
@@ -544,7 +624,16 @@ module cmb_scheduler_formal #(
   wire [CONTROLLERS-1:0] unstarted = run_request_reg & ~run_started_reg & ~ctrl_start & ~over_budget;
   wire [CONTROLLERS-1:0] waiting = unstarted & {CONTROLLERS{deciding}};
 
+  // A decision charges the banks with fl_test high two cycles before, while
+  // the flash controller holds no demand, and the flash controller's own fit
+  // leaves them out
+  wire [ 1:0] decision_charged = holding[4] ? 2'b00 : test_past2_reg;
+  wire [18:0] decision_charge = 19'(bank_weight(decision_charged, shadow_weight[FLASH_WEIGHT],
+                                                shadow_weight[FLASH_WEIGHT+1]));
+  wire [CONTROLLERS-1:0] lowest_waiting = waiting & ~(waiting - 1'b1);
+
   logic [           18:0] held_demand;
+  logic [CONTROLLERS-1:0] fits_beside;
   logic [CONTROLLERS-1:0] launchable;
   logic [CONTROLLERS-1:0] expected_launch;
   logic [            2:0] lower_started[CONTROLLERS];
@@ -555,8 +644,10 @@ module cmb_scheduler_formal #(
       if (holding[c]) held_demand = held_demand + 19'(dut.demand_reg[c]);
     end
     for (int c = 0; c < CONTROLLERS; c++) begin
-      launchable[c] = waiting[c] && (shadow_parallel
-          ? 19'(dut.demand_reg[c]) <= 19'(shadow_budget) - held_demand : holding == '0);
+      fits_beside[c] = 19'(dut.demand_reg[c]) <= 19'(shadow_budget) - held_demand - (c == 4 ? 19'd0 : decision_charge);
+    end
+    launchable = shadow_parallel ? waiting & fits_beside : (holding == '0 ? lowest_waiting & fits_beside : '0);
+    for (int c = 0; c < CONTROLLERS; c++) begin
       lower_started[c] = '0;
       for (int j = 0; j < c; j++) lower_started[c] = lower_started[c] + 3'(run_started_reg[j]);
     end
@@ -594,7 +685,7 @@ module cmb_scheduler_formal #(
   always_comb begin
     if (armed && rst_n) begin
       // Budget
-      budget_never_exceeded : assert (running_demand <= 19'(shadow_budget));
+      budget_never_exceeded : assert (running_demand + 19'(held_weight) <= 19'(shadow_budget));
 
       // Locked configuration
       if (s_reg_done && pending_write_reg && pending_locked_reg
@@ -613,6 +704,22 @@ module cmb_scheduler_formal #(
       end
       weight_held : assert ((weight_matches | pending_bytes) == '1);
       weight_write_applied : assert ((written_matches | ~pending_bytes) == '1);
+      flash_weight_held : assert ((weight_matches[FLASH_WEIGHT+:2] | pending_bytes[FLASH_WEIGHT+:2]) == '1);
+      flash_weight_write_applied : assert ((written_matches[FLASH_WEIGHT+:2] | ~pending_bytes[FLASH_WEIGHT+:2]) == '1);
+
+      // Held banks at the register port
+      test_seen : assert (dut.test_seen_reg == test_past_reg);
+      if (!flash_busy_past_reg) test_rose_busy : assert ((test_past_reg & ~test_past2_reg) == '0);
+      if (dut.state_reg != STATE_RUN) quiet_before_run : assert (!flash_busy_past_reg);
+      if (outstanding_reg) begin
+        held_at_request : assert (pending_held_reg == test_past2_reg);
+        refusal_at_request : assert (pending_refused_reg == refused_for_held(
+            pending_addr_reg, pending_wdata_reg, pending_held_reg, shadow_weight[FLASH_WEIGHT],
+            shadow_weight[FLASH_WEIGHT+1]));
+      end
+      if (s_reg_done && pending_write_reg && !pending_locked_reg
+          && (pending_addr_reg == REG_BUDGET || pending_addr_reg == REG_WEIGHT_FIRST + 12'(FLASH_WEIGHT)))
+        held_write_refused : assert (s_reg_error == pending_refused_reg);
       if (dut.state_reg == STATE_DEMAND) begin
         pipeline_matches_weights : assert (type_sum_ok == '1 && max_weight_ok == '1 && flash_stage_ok);
       end
@@ -665,7 +772,7 @@ module cmb_scheduler_formal #(
       if (s_reg_done && pending_addr_reg[1:0] != 2'b00) unaligned_refused : assert (s_reg_error);
       dropped_by_abort : assert (dropped_reg == '0 || run_aborted_reg || abort_in_flight);
       if (s_reg_done && pending_write_reg && !pending_locked_reg && pending_weight && pending_addr_reg[1:0] == 2'b00)
-        weight_write_accepted : assert (!s_reg_error);
+        weight_write_accepted : assert (s_reg_error == pending_refused_reg);
       if (outstanding_reg && !pending_locked_reg)
         unlocked_request_idle : assert (dut.state_reg == STATE_IDLE || dut.state_reg == STATE_SUM);
       started_covers_busy : assert (((busy_reg | done_past_reg) & ~run_started_reg) == '0);
@@ -679,9 +786,40 @@ module cmb_scheduler_formal #(
         ledger_sums : assert (charge_next_total == charge_total + launch_total - finish_total);
         ledger_budget : assert (dut.budget_reg == ledger_budget_reg);
         ledger_charges : assert (charge_matches == '1);
-        ledger_headroom : assert (19'(dut.headroom_reg) + charge_total == 19'(ledger_budget_reg));
+        ledger_headroom : assert (19'(dut.headroom_reg) + charge_total + 19'(charged_weight) == 19'(ledger_budget_reg));
+        flash_return_matches : assert (dut.flash_return_reg
+                                       == 17'(flash_demand) - 17'(bank_weight(dut.test_seen_reg, flash_weight_0,
+                                                                              flash_weight_1)));
+        if (dut.pending[4]) begin
+          flash_fit_matches : assert (dut.flash_fit_reg == 17'(flash_demand) - 17'(charged_weight));
+          flash_cost_matches : assert (dut.flash_cost_reg
+                                       == 17'(flash_demand) - 17'(bank_weight(dut.charged_reg & dut.test_seen_reg,
+                                                                              flash_weight_0, flash_weight_1)));
+        end
+        if (dut.running_reg[4]) flash_uncharged : assert (dut.charged_reg == '0);
+        headroom_moves_with_ledger : assert (headroom_moved == ledger_moved);
+        if (!flash_holding)
+          held_charged : assert (dut.charged_reg == test_past2_reg
+                                 && ((test_past_reg | flash_test) & ~test_past2_reg) == '0);
       end
-      if (dut.state_reg == STATE_RUN) headroom_balance : assert (19'(dut.headroom_reg) + committed_demand == 19'(dut.budget_reg));
+      held_within_budget : assert (19'(held_weight) <= 19'(shadow_budget));
+      if (dut.state_reg == STATE_RUN && (dut.pending_reg[4] || dut.running_reg[4]))
+        flash_within_budget : assert (flash_demand <= dut.budget_reg);
+      if (ctrl_start[4])
+        flash_covers_start : assert (bank_weight(test_past_reg | flash_test, flash_weight_0, flash_weight_1)
+                                     <= flash_demand);
+      if (busy_reg[4] || done_past_reg[4])
+        flash_covers_test : assert (bank_weight(test_past_reg, flash_weight_0, flash_weight_1) <= flash_demand);
+      if (dut.state_reg == STATE_RUN)
+        headroom_balance : assert (19'(dut.headroom_reg) + committed_demand + 19'(charged_weight)
+                                   == 19'(dut.budget_reg));
+
+      // The flash demand covers the banks held at the start
+      if (dut.state_reg == STATE_DEMAND)
+        flash_stage_held : assert (dut.flash_held_reg == (test_past2_reg != '0)
+                                   && 16'(dut.flash_sum_reg)
+                                      >= bank_weight(test_past2_reg, flash_weight_0, flash_weight_1));
+      if (dut.state_reg == STATE_RUN && dut.pending[4]) flash_covers_charged : assert (charged_weight <= flash_demand);
       demand_held : assert ((busy_reg & ~demand_captured) == '0);
       if (dut.state_reg == STATE_RUN || status_done_rose)
         started_within_budget : assert ((run_started_reg & over_budget) == '0);
