@@ -699,6 +699,17 @@ are compared with the models.
        maps at 0, ``seq_collar_enable`` at 0 during the run, ``ctrl_fail``
        low and an empty datalog. The other collars keep the status of the run
        before.
+   * - ``group_dedicated_restart_in_walk``, ``group_dedicated_restart_in_long_walk``
+     - The user program (w0), (r0) with analysis on collar 0 is aborted one,
+       two and three cycles after its ``pass_end``, and ``ctrl_done`` follows
+       in a + 7. ``COLLAR_EN`` is then cleared and a run with no pass starts
+       six cycles after that done, which must end in S + 2 with
+       ``ctrl_fail`` and ``ctrl_error`` low. The walk of the aborted run
+       then ends on its own with the result of the repair model. The faults
+       of ``group_restart_in_walk.flt`` leave four list entries, which the
+       first order covers, so that walk is over before the next start. The
+       long variant adds a fifth entry that no order covers, so the walk
+       takes all 25 cycles and still runs when the next run starts.
 
 The figures below come from ``python3 dv/run_tests.py -j 2`` over these ten
 tests (the same as ``make test TESTS=...``), on the shared machine at a load

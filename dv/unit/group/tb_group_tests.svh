@@ -769,6 +769,119 @@
              model.capture.kept.size(), model.capture.stalls);
   endtask
 
+  // A run with no pass started six cycles after the end of a run aborted one
+  // to three cycles after its pass_end. The fault files leave four list
+  // entries for the final allocation, which its first order covers, or five,
+  // which no order covers, so that the walk takes all 25 cycles and still
+  // runs at the next start.
+  localparam int RESTART_GAP = 6;
+  localparam int RESTART_LIMIT = 200;
+
+  function automatic int deepest_latency();
+    int deepest = 0;
+    for (int c = 0; c < group_collars(GROUP); c++)
+      if (latency(collar_type(GROUP, c)) > deepest) deepest = latency(collar_type(GROUP, c));
+    return deepest;
+  endfunction
+
+  // The analyser model of collar 0 fed from the pin log of the run
+  function automatic analyser_model analysed_collar(run_plan plan);
+    data_table table_ = new();
+    table_.build(plan.cfg);
+    analyse_collar(plan, table_, 0);
+    return repair.analysers[repair_index(GROUP, 0)];
+  endfunction
+
+  task automatic wait_until(longint unsigned target);
+    while (cmb_tb_pkg::cycle < target) @(negedge clk);
+  endtask
+
+  task automatic wait_done(int limit);
+    int waited = 0;
+    while (!done_seen && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic restart_in_walk_run(run_config cfg, int offset);
+    string what = $sformatf("abort at pass_end + %0d", offset);
+    run_plan plan;
+    longint unsigned pass_end;
+    longint unsigned abort_cycle;
+    longint unsigned first_done;
+    bit [31:0] status;
+    analyser_model analysed;
+
+    start_configured(cfg, plan);
+    pass_end = start_cycle + plan.passes[0].end_cycle + 1;
+    wait_until(pass_end + offset);
+    ctrl_abort = 1'b1;
+    abort_cycle = cmb_tb_pkg::cycle;
+    @(negedge clk);
+    ctrl_abort = 1'b0;
+    wait_done(RESTART_LIMIT);
+    if (!done_seen) begin
+      fail_case({what, ": ctrl_done of the aborted run"}, "seen", "never");
+      return;
+    end
+    first_done = done_cycle;
+    check({what, ": ctrl_done of the aborted run, cycles after the abort"},
+          first_done - abort_cycle, 5 + deepest_latency());
+    check({what, ": ctrl_error of the aborted run"}, done_error, 1);
+    analysed = analysed_collar(plan);
+
+    // Scheduler idle again, COLLAR_EN cleared, then the next start
+    @(negedge clk);
+    cfg_locked = 1'b0;
+    write_reg(COLLAR_EN, 32'h0);
+    check_true({what, ": COLLAR_EN written before the next start"},
+               cmb_tb_pkg::cycle < first_done + RESTART_GAP);
+    wait_until(first_done + RESTART_GAP);
+    done_seen = 0;
+    ctrl_start = 1'b1;
+    cfg_locked = 1'b1;
+    start_cycle = cmb_tb_pkg::cycle;
+    @(negedge clk);
+    ctrl_start = 1'b0;
+    wait_done(RESTART_LIMIT);
+    if (!done_seen) begin
+      fail_case({what, ": ctrl_done of the run with no pass"}, "seen", "never");
+      return;
+    end
+    $display("RESULT restart in walk, %s: pass_end %0d, abort %0d, done %0d, next start %0d, done %0d",
+             what, pass_end, abort_cycle, first_done, start_cycle, done_cycle);
+    check({what, ": ctrl_done of the run with no pass, cycles after ctrl_start"},
+          done_cycle - start_cycle, 2);
+    check({what, ": ctrl_fail of the run with no pass"}, done_fail, 0);
+    check({what, ": ctrl_error of the run with no pass"}, done_error, 0);
+    @(negedge clk);
+    cfg_locked = 1'b0;
+    wait_cycles(RESTART_LIMIT);
+    read_reg(SEQ_STATUS, status);
+    check({what, ": SEQ_STATUS[3:0] after the run with no pass"}, status[3:0], 4'b0010);
+    check_reg({what, ": DONE_MAP"}, DONE_MAP, 0);
+
+    // The walk of the aborted run finished on its own
+    check({what, ": analysis_result of collar 0"}, analysis_result[CMB_REPAIR_W-1:0],
+          analysed.result());
+    check({what, ": analysis_unrepairable of collar 0"}, analysis_unrepairable[0],
+          analysed.unrepairable);
+    $display("%s: %s", what, analysed.text());
+  endtask
+
+  task automatic test_restart_in_walk();
+    run_config cfg = group_config(2);
+    element_t program_elements[$];
+    program_elements.push_back(element('{OP_W0}));
+    program_elements.push_back(element('{OP_R0}));
+    set_program(cfg, program_elements);
+    cfg.collar_en = 1;
+    cfg.analysis = 1;
+    check("RUN_CFG of the aborted runs", cfg.run_cfg_word(), 32'h082);
+    for (int offset = 1; offset <= 3; offset++) restart_in_walk_run(cfg, offset);
+  endtask
+
   // Test selection
   longint unsigned max_cycles = DEFAULT_MAX_CYCLES;
 
@@ -806,6 +919,7 @@
       "tcam_program": test_tcam_program();
       "tcam_diagnosis": test_tcam_diagnosis();
       "tcam_full_log": test_tcam_full_log();
+      "restart_in_walk": test_restart_in_walk();
       default: fail_case("test name", "a listed test", test_name);
     endcase
     if (cmb_tb_pkg::protocol_errors != 0)
