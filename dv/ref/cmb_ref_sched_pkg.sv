@@ -46,11 +46,29 @@ package cmb_ref_sched_pkg;
     return largest;
   endfunction
 
-  function automatic int flash_demand(bit [2:0] fl_ctrl, weight_table_t weight);
-    int bank0 = fl_ctrl[0] ? weight[64] : 0;
-    int bank1 = fl_ctrl[1] ? weight[65] : 0;
-    if (fl_ctrl[2]) return bank0 > bank1 ? bank0 : bank1;
+  // A held bank (fl_test high in W) counts in parallel and, as a sum, in series
+  function automatic int flash_demand(bit [2:0] fl_ctrl, weight_table_t weight,
+                                      bit [1:0] held = 2'b00);
+    bit [1:0] counted = fl_ctrl[1:0] | held;
+    int bank0 = counted[0] ? weight[64] : 0;
+    int bank1 = counted[1] ? weight[65] : 0;
+    if (fl_ctrl[2] && held == 0) return bank0 > bank1 ? bank0 : bank1;
     return bank0 + bank1;
+  endfunction
+
+  function automatic int held_weight(bit [1:0] held, weight_table_t weight);
+    return (held[0] ? int'(weight[64]) : 0) + (held[1] ? int'(weight[65]) : 0);
+  endfunction
+
+  // Writes between runs that would take the budget below the held banks
+  function automatic bit budget_write_refused(bit [31:0] value, bit [1:0] held,
+                                              weight_table_t weight);
+    return int'(value[15:0]) < held_weight(held, weight);
+  endfunction
+
+  function automatic bit weight16_write_refused(bit [31:0] present, bit [31:0] value,
+                                                bit [1:0] held);
+    return (held[0] && value[7:0] != present[7:0]) || (held[1] && value[15:8] != present[15:8]);
   endfunction
 
   function automatic bit [31:0] weight_word(weight_table_t weight, int index);
@@ -117,9 +135,14 @@ package cmb_ref_sched_pkg;
   // and the abort write A at the register port, and for each controller
   // either its run length from S to ctrl_done (sequencers, and a flash run
   // that times out) or the ctrl_done seen at the pins (the flash release).
-  // plan() then gives every launch decision, start, end and the run's end.
+  // When a flash bank is held, the test also gives the bank weights and the
+  // bank's fl_test spans at the pins. plan() then gives every launch
+  // decision, start, end and the run's end.
   class sched_model;
     int budget = 16'hFFFF;
+    int bank_weight[FLASH_BANKS];
+    longint bank_rise[FLASH_BANKS][$];
+    longint bank_fall[FLASH_BANKS][$];
     bit parallel;
     bit [4:0] request;
     int demand[CONTROLLERS];
@@ -143,9 +166,11 @@ package cmb_ref_sched_pkg;
     longint done_at[CONTROLLERS];
     longint run_end;
     int launch_cause[CONTROLLERS];
+    int launch_bank[CONTROLLERS];
     int order[$];
 
     function new();
+      foreach (bank_weight[b]) bank_weight[b] = 0;
       foreach (demand[n]) begin
         demand[n] = 0;
         end_fail[n] = 0;
@@ -160,6 +185,40 @@ package cmb_ref_sched_pkg;
     function longint normal_done(int n);
       if (run_length[n] >= 0) return start_at[n] + run_length[n];
       return pin_done[n];
+    endfunction
+
+    // fl_test of bank b high from rise up to fall - 1 (fall UNKNOWN: still high)
+    function void add_bank_span(int b, longint rise, longint fall);
+      bank_rise[b].push_back(rise);
+      bank_fall[b].push_back(fall);
+    endfunction
+
+    function bit bank_high(int b, longint t);
+      foreach (bank_rise[b][k])
+        if (bank_rise[b][k] <= t && (bank_fall[b][k] < 0 || t < bank_fall[b][k])) return 1;
+      return 0;
+    endfunction
+
+    function bit [1:0] held_at(longint t);
+      bit [1:0] held;
+      for (int b = 0; b < FLASH_BANKS; b++) held[b] = bank_high(b, t);
+      return held;
+    endfunction
+
+    // Weight of the held banks charged in decision t: fl_test high in t - 2,
+    // except while the flash controller's demand covers them (L + 1 to D + 1)
+    function int charged(longint t, output bit [1:0] banks);
+      int sum = 0;
+      banks = '0;
+      if (launched[FLASH_CONTROLLER] && t > decision[FLASH_CONTROLLER]
+          && (done_at[FLASH_CONTROLLER] < 0 || t <= done_at[FLASH_CONTROLLER] + 1))
+        return 0;
+      for (int b = 0; b < FLASH_BANKS; b++)
+        if (bank_high(b, t - 2)) begin
+          banks[b] = 1'b1;
+          sum += bank_weight[b];
+        end
+      return sum;
     endfunction
 
     // Demand held in decision cycle t
@@ -190,6 +249,7 @@ package cmb_ref_sched_pkg;
         start_at[n] = UNKNOWN;
         done_at[n] = UNKNOWN;
         launch_cause[n] = -1;
+        launch_bank[n] = -1;
       end
 
       // Over the whole budget, rejected in W + 2
@@ -209,12 +269,16 @@ package cmb_ref_sched_pkg;
       // One decision a cycle until nothing is pending or the abort arrives
       while (pending != 0 && !(abort_in_run && t >= abort_write)) begin
         bit [4:0] holders;
+        bit [1:0] banks;
         int sum = held(t, holders);
+        int bank_sum = charged(t, banks);
         int chosen = -1;
         longint next = UNKNOWN;
+        // The flash controller's demand already holds the banks charged here
         for (int n = 0; n < CONTROLLERS && chosen < 0; n++) begin
+          int beside = n == FLASH_CONTROLLER ? 0 : bank_sum;
           if (!pending[n]) continue;
-          if (parallel ? sum + demand[n] <= budget : holders == 0) chosen = n;
+          if ((parallel || holders == 0) && sum + beside + demand[n] <= budget) chosen = n;
           if (!parallel) break;
         end
         if (chosen >= 0) begin
@@ -229,6 +293,11 @@ package cmb_ref_sched_pkg;
             if (launched[m] && m != chosen && done_at[m] >= 0 && done_at[m] + FREE_AFTER_DONE == t
                 && launch_cause[chosen] < 0 && t > start_write + FIRST_DECISION)
               launch_cause[chosen] = m;
+          for (int b = 0; b < FLASH_BANKS; b++)
+            foreach (bank_fall[b][k])
+              if (bank_fall[b][k] >= 0 && bank_fall[b][k] + FREE_AFTER_DONE == t
+                  && t > start_write + FIRST_DECISION)
+                launch_bank[chosen] = b;
           t++;
           continue;
         end
@@ -240,8 +309,24 @@ package cmb_ref_sched_pkg;
           free_at = done_at[n] + FREE_AFTER_DONE;
           if (free_at > t && (next < 0 || free_at < next)) next = free_at;
         end
+        // or a release, R + 2 of a charged bank
+        for (int b = 0; b < FLASH_BANKS; b++)
+          foreach (bank_fall[b][k]) begin
+            longint free_at;
+            if (!banks[b] || bank_fall[b][k] < 0) continue;
+            free_at = bank_fall[b][k] + FREE_AFTER_DONE;
+            if (free_at > t && (next < 0 || free_at < next)) next = free_at;
+          end
         if (next < 0) break;
         t = next;
+      end
+
+      // A controller kept waiting by a bank that is never released stays
+      // pending until an abort
+      if (pending != 0 && !abort_in_run && end_unknown == 0) begin
+        end_unknown |= pending;
+        run_end = UNKNOWN;
+        return;
       end
 
       // The abort stops every started controller that has not ended and
@@ -314,6 +399,8 @@ package cmb_ref_sched_pkg;
           s = {s, $sformatf(" S = W + %0d", start_at[n] - start_write)};
           if (launch_cause[n] >= 0)
             s = {s, $sformatf(" (D + 3 of c%0d)", launch_cause[n])};
+          if (launch_bank[n] >= 0)
+            s = {s, $sformatf(" (R + 3 of flash bank %0d)", launch_bank[n])};
           if (done_at[n] >= 0) s = {s, $sformatf(" D = S + %0d", done_at[n] - start_at[n])};
         end
         if (aborted[n]) s = {s, " aborted"};

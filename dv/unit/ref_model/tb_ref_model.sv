@@ -515,6 +515,107 @@ module tb_ref_model;
     cmb_tb_pkg::clear_faults();
   endtask
 
+  // Held flash banks: the demand and write rules, the example of the
+  // specification and its variants with a flash run beside the held bank
+  task automatic test_held_banks();
+    cmb_ref_sched_pkg::weight_table_t weight;
+    cmb_ref_sched_pkg::sched_model model;
+    longint flash_lengths[2] = '{200, 600};
+    foreach (weight[w]) weight[w] = 8'd1;
+    weight[64] = 8'd10;
+
+    check("parallel demand of bank 1 beside held bank 0",
+          cmb_ref_sched_pkg::flash_demand(3'b010, weight, 2'b01), 11);
+    check("series demand of bank 1 beside held bank 0",
+          cmb_ref_sched_pkg::flash_demand(3'b110, weight, 2'b01), 11);
+    check("series demand of bank 1, nothing held", cmb_ref_sched_pkg::flash_demand(3'b110, weight),
+          1);
+    check("series demand of both banks, nothing held",
+          cmb_ref_sched_pkg::flash_demand(3'b111, weight), 10);
+    check("parallel demand of bank 0 enabled and held",
+          cmb_ref_sched_pkg::flash_demand(3'b001, weight, 2'b01), 10);
+    check("demand of no bank enabled, bank 0 held",
+          cmb_ref_sched_pkg::flash_demand(3'b000, weight, 2'b01), 10);
+
+    check("BUDGET 12 beside held bank 0 refused",
+          cmb_ref_sched_pkg::budget_write_refused(12, 2'b01, weight), 0);
+    check("BUDGET 10 beside held bank 0 refused",
+          cmb_ref_sched_pkg::budget_write_refused(10, 2'b01, weight), 0);
+    check("BUDGET 9 beside held bank 0 refused",
+          cmb_ref_sched_pkg::budget_write_refused(9, 2'b01, weight), 1);
+    check("BUDGET 9 beside held bank 1 refused",
+          cmb_ref_sched_pkg::budget_write_refused(9, 2'b10, weight), 0);
+    check("BUDGET 10 beside both banks held refused",
+          cmb_ref_sched_pkg::budget_write_refused(32'hFFFF_000A, 2'b11, weight), 1);
+    check("WEIGHT16 byte 0 changed, bank 0 held, refused",
+          cmb_ref_sched_pkg::weight16_write_refused(32'h0101_010A, 32'h0101_0109, 2'b01), 1);
+    check("WEIGHT16 byte 1 changed, bank 0 held, refused",
+          cmb_ref_sched_pkg::weight16_write_refused(32'h0101_010A, 32'h0101_020A, 2'b01), 0);
+    check("WEIGHT16 byte 1 changed, bank 1 held, refused",
+          cmb_ref_sched_pkg::weight16_write_refused(32'h0101_010A, 32'h0101_020A, 2'b10), 1);
+    check("WEIGHT16 bytes 2 and 3 changed, both held, refused",
+          cmb_ref_sched_pkg::weight16_write_refused(32'h0101_010A, 32'h0505_010A, 2'b11), 0);
+
+    // Example: start write in 100, bank 0 released in 503
+    model = new();
+    model.budget = 12;
+    model.parallel = 1;
+    model.request = 5'h08;
+    model.demand[3] = 8;
+    model.run_length[3] = 50;
+    model.bank_weight[0] = 10;
+    model.bank_weight[1] = 1;
+    model.add_bank_span(0, 0, 503);
+    model.start_write = 100;
+    model.plan();
+    $display("example: %s", model.text());
+    check("example, controller 3 rejected", model.rejected, 0);
+    check("example, decision of controller 3", model.decision[3], 505);
+    check("example, ctrl_start of controller 3", model.start_at[3], 506);
+    check("example, run end", model.run_end, 506 + 50 + 2);
+
+    // The same start with the flash controller on bank 1, which ends before
+    // or after the release
+    foreach (flash_lengths[k]) begin
+      longint flash_done = 104 + flash_lengths[k];
+      longint expected = flash_done + 2 > 505 ? flash_done + 2 : 505;
+      model.request = 5'h18;
+      model.demand[4] = cmb_ref_sched_pkg::flash_demand(3'b010, weight, model.held_at(100));
+      model.run_length[4] = flash_lengths[k];
+      model.plan();
+      $display("example with the flash controller: %s", model.text());
+      check("example with the flash controller, DEMAND4", model.demand[4], 11);
+      check("example with the flash controller, its decision", model.decision[4], 103);
+      check($sformatf("example with the flash controller done in %0d, decision of controller 3",
+                      flash_done), model.decision[3], expected);
+    end
+
+    // In series controller 3 comes first and waits for the release, and the
+    // flash controller follows it
+    model.parallel = 0;
+    model.plan();
+    check("series example, decision of controller 3", model.decision[3], 505);
+    check("series example, decision of the flash controller", model.decision[4], 506 + 50 + 2);
+
+    // A bank that is never released keeps controller 3 pending until an abort
+    model = new();
+    model.budget = 12;
+    model.parallel = 1;
+    model.request = 5'h08;
+    model.demand[3] = 8;
+    model.run_length[3] = 50;
+    model.bank_weight[0] = 10;
+    model.add_bank_span(0, 0, cmb_ref_sched_pkg::UNKNOWN);
+    model.start_write = 100;
+    model.plan();
+    check("bank never released, run end", model.run_end, cmb_ref_sched_pkg::UNKNOWN);
+    check("bank never released, controller 3 launched", model.launched[3], 0);
+    model.abort_write = 1000;
+    model.plan();
+    check("bank never released, controller 3 rejected by the abort", model.rejected[3], 1);
+    check("bank never released, run end after the abort", model.run_end, 1002);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) begin
       $display("TEST FAILED no +test=NAME given");
@@ -530,6 +631,7 @@ module tb_ref_model;
       "play_fault_free": test_play_fault_free();
       "play_faults": test_play_faults();
       "play_diagnosis": test_play_diagnosis();
+      "held_banks": test_held_banks();
       default: fail_case("test name", "a listed test", test_name);
     endcase
     if (failures == 0) $display("TEST PASSED");
