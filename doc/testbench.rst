@@ -175,7 +175,11 @@ search is an operation), and for every flash bank each stretch with
 test power under the specification's budget rule. At ``close()`` it adds up
 the weights of the spans that overlap at each span's first cycle, which is
 where the sum can rise, and reports the largest sum and the first cycle over
-the budget, if any. It also reports the largest sum of the weights of every
+the budget, if any. A bank counts by its ``fl_test`` alone, also after the
+flash controller's done, and a bank that is already high when a window opens,
+such as one still held after a timeout, counts from that cycle. Its stretches
+stay in ``bank_rise[b]`` and ``bank_last[b]`` for the tests, which take the
+release of a held bank from there. It also reports the largest sum of the weights of every
 memory with ``mem_test`` or ``fl_test`` high, which is larger in any parallel
 run of more than one type and is not held against the budget.
 

@@ -1200,3 +1200,336 @@
     sched_execute(c);
     sched_report();
   endtask
+
+  // Held flash banks. Bank 0 times out after its program pulse and stays in
+  // test until its busy falls, and the runs after it meet the held bank.
+  localparam int HELD_WEIGHT = 10;
+  localparam int HELD_BUDGET = 12;
+  localparam longint HELD_BUSY = 3000;
+  localparam longint HELD_LONG = 1_000_000;
+  localparam bit [15:0] FL_CYCLE_LOW = cmb_ref_flash_pkg::FL_CYCLE_LOW;
+  localparam bit [15:0] FL_STATUS = cmb_ref_flash_pkg::FL_STATUS;
+
+  class held_case;
+    string name;
+    run_config seq_cfg[GROUPS];
+    flash_config flash_cfg;
+    bit [7:0] weight[SCHED_MEMORIES];
+    int budget = 16'hFFFF;
+    bit parallel = 1;
+    // Bank 0 stays busy this many cycles past its pulse rise and times out
+    longint hold = -1;
+    // Bank 0's busy falls this many cycles after the start write completes
+    longint release_after = -1;
+    bit wait_release = 1;
+
+    function new(string case_name);
+      name = case_name;
+      foreach (weight[i]) weight[i] = 8'd1;
+      weight[64] = HELD_WEIGHT;
+    endfunction
+  endclass
+
+  // Busy of bank 0 held from the cycle after held_from up to held_free_at - 1
+  longint held_from = UNKNOWN;
+  longint held_free_at = UNKNOWN;
+
+  // Bank 0 alone: PROGRAM all zeros over words 0 and 1, with a busy timeout
+  // of 20, so the wait after the first pulse times out
+  function automatic held_case held_timeout_case(string name, longint hold);
+    held_case c = new(name);
+    flash_config cfg = new();
+    cfg.ctrl = 3'b001;
+    cfg.read_wait = 4;
+    cfg.busy_timeout = 20;
+    cfg.prog_pulse = 3;
+    cfg.range[0] = 32'h0001_0000;
+    cfg.steps[0] = 32'h0000_000A;
+    cfg.steps[1] = 32'h0;
+    c.flash_cfg = cfg;
+    c.hold = hold;
+    c.wait_release = 0;
+    return c;
+  endfunction
+
+  // Group 3 collars 8 to 15 (type G), one element (w0) up, in parallel
+  function automatic run_config held_group3();
+    run_config cfg = new(3, 2);
+    element_t program_elements[$];
+    cfg.collar_en = 16'hFF00;
+    program_elements.push_back(element('{OP_W0}));
+    set_program(cfg, program_elements);
+    return cfg;
+  endfunction
+
+  task automatic held_execute_now(held_case c);
+    sched_model model = new();
+    cmb_ref_sched_pkg::sequencer_timing timing[GROUPS];
+    bit [4:0] request = '0;
+    bit [31:0] status;
+    bit [31:0] data;
+    bit [1:0] held;
+    longint start_write;
+    longint fall;
+    int waited = 0;
+    string starts = "";
+
+    for (int w = 0; w < cmb_ref_sched_pkg::WEIGHT_WORDS; w++)
+      write_reg(WEIGHT0 + 4 * w, cmb_ref_sched_pkg::weight_word(c.weight, w));
+    write_reg(BUDGET, c.budget);
+    model.budget = c.budget;
+    model.parallel = c.parallel;
+    for (int b = 0; b < cmb_tb_flash_pkg::BANKS; b++) model.bank_weight[b] = c.weight[64+b];
+
+    for (int g = 0; g < GROUPS; g++) begin
+      element_t program_elements[$];
+      run_plan plan;
+      if (c.seq_cfg[g] == null) continue;
+      request[g] = 1'b1;
+      configure(c.seq_cfg[g]);
+      c.seq_cfg[g].elements(program_elements);
+      model.demand[g] = cmb_ref_sched_pkg::sequencer_demand(
+          g, c.seq_cfg[g].collar_en, c.seq_cfg[g].sequential || has_diagnosis(program_elements),
+          c.weight);
+      plan = new(c.seq_cfg[g]);
+      timing[g] = new(plan);
+      model.run_length[g] = timing[g].done;
+    end
+    if (c.flash_cfg != null) begin
+      request[FLASH_CONTROLLER] = 1'b1;
+      flash_write_config(c.flash_cfg);
+      model.end_fail[FLASH_CONTROLLER] = c.hold >= 0;
+      model.end_error[FLASH_CONTROLLER] = c.hold >= 0;
+    end
+    model.request = request;
+
+    // Start, then the busy of bank 0 held or let go
+    cmb_tb_pkg::clear_pin_log();
+    cmb_tb_flash_pkg::clear_pin_events();
+    power_open(c.name, c.weight, c.budget);
+    sched_ctrl_setups.delete();
+    write_reg(SCHED_CTRL, {19'b0, request, 5'b0, c.parallel, 2'b01});
+    if (c.release_after >= 0) begin
+      held_free_at = longint'(cmb_tb_pkg::cycle) + c.release_after;
+      cmb_tb_flash_pkg::stuck_until[0] = held_free_at;
+    end
+    if (c.hold >= 0) begin
+      flash_wait_event(0, cmb_tb_flash_pkg::EVENT_PULSE_RISE, 1, 20000);
+      held_from = longint'(cmb_tb_pkg::cycle);
+      held_free_at = held_from + c.hold;
+      cmb_tb_flash_pkg::stuck_until[0] = held_free_at;
+    end
+
+    // End of the run, the memories idle and, when asked, the release
+    while (cmb_tb_top.u_power.done_rise < 0 && waited < 1_000_000) begin
+      cmb_tb_top.wait_cycles(16);
+      waited += 16;
+    end
+    if (cmb_tb_top.u_power.done_rise < 0)
+      fail_case($sformatf("%s: bist_done", c.name), "rises", "never rose");
+    waited = 0;
+    while ((cmb_tb_top.mem_test !== '0 || (c.wait_release && cmb_tb_top.fl_test !== '0))
+           && waited < 50000) begin
+      cmb_tb_top.wait_cycles(8);
+      waited += 8;
+    end
+    cmb_tb_top.wait_cycles(8);
+    cmb_tb_top.u_power.close();
+    if (cmb_tb_top.u_power.over_cycle >= 0)
+      fail_case($sformatf("%s: summed weight in test", c.name), $sformatf("at most %0d", c.budget),
+                $sformatf("%0d at cycle %0d", cmb_tb_top.u_power.over_sum,
+                          cmb_tb_top.u_power.over_cycle));
+    if (sched_ctrl_setups.size() != 1) begin
+      fail_case($sformatf("%s: SCHED_CTRL setup phases at the APB pins", c.name), "1",
+                $sformatf("%0d", sched_ctrl_setups.size()));
+      return;
+    end
+    start_write = sched_ctrl_setups[0] + 2;
+    model.start_write = start_write;
+    check($sformatf("%s: bist_busy rise, cycles after the start write W", c.name),
+          cmb_tb_top.u_power.busy_rise - start_write, 1);
+
+    // fl_test spans at the pins. A bank whose busy the test let go falls
+    // three cycles after it sees busy low.
+    for (int b = 0; b < cmb_tb_flash_pkg::BANKS; b++)
+      foreach (cmb_tb_top.u_power.bank_rise[b][k]) begin
+        bit open_span = k == cmb_tb_top.u_power.bank_rise[b].size() - 1 && cmb_tb_top.fl_test[b];
+        fall = open_span ? UNKNOWN : cmb_tb_top.u_power.bank_last[b][k] + 1;
+        model.add_bank_span(b, cmb_tb_top.u_power.bank_rise[b][k], fall);
+        if (b == 0 && fall >= 0 && held_free_at >= 0 && fall > held_free_at)
+          check($sformatf("%s: bank 0 release, cycles after its busy fell", c.name),
+                fall - held_free_at, 3);
+      end
+    held = model.held_at(start_write);
+    if (c.flash_cfg != null) begin
+      bit [31:0] flash_cycle;
+      model.demand[FLASH_CONTROLLER] =
+          cmb_ref_sched_pkg::flash_demand(c.flash_cfg.ctrl, c.weight, held);
+      read_reg(FL_CYCLE_LOW, flash_cycle);
+      model.run_length[FLASH_CONTROLLER] = flash_cycle;
+    end
+    model.plan();
+    $display("scheduler %s: banks held in W %b, %s", c.name, held, model.text());
+
+    // Summary and demands
+    read_reg(SCHED_STATUS, status);
+    check($sformatf("%s: SCHED_STATUS", c.name), status & 32'hFFFF_FFCF, model.status_word());
+    if (model.run_end >= 0) begin
+      check($sformatf("%s: bist_done rise, cycles after W", c.name),
+            cmb_tb_top.u_power.done_rise - start_write, model.run_end - start_write);
+      check($sformatf("%s: bist_busy fall, cycles after W", c.name),
+            cmb_tb_top.u_power.busy_fall - start_write, model.run_end - start_write);
+    end else begin
+      fail_case($sformatf("%s: scheduler model", c.name), "a run end", "none");
+    end
+    for (int n = 0; n < SCHED_CONTROLLERS; n++) begin
+      if (!request[n]) continue;
+      read_reg(DEMAND0 + 4 * n, data);
+      check($sformatf("%s: DEMAND%0d", c.name, n), data, model.demand[n]);
+    end
+
+    // Launches at the pins: a sequencer's first operation, the rise of a
+    // bank that the flash run starts
+    for (int n = 0; n < SCHED_CONTROLLERS; n++) begin
+      longint start = model.start_at[n];
+      if (!request[n] || !model.launched[n]) continue;
+      starts = {starts, $sformatf(" c%0d %0d", n, start - start_write)};
+      if (n != FLASH_CONTROLLER) begin
+        check($sformatf("%s: controller %0d first operation at the pins, cycles after W", c.name, n),
+              cmb_tb_top.u_power.operation_first[n] - start_write,
+              start + timing[n].first_op - start_write);
+        check($sformatf("%s: controller %0d last operation at the pins, cycles after W", c.name, n),
+              cmb_tb_top.u_power.operation_last[n] - start_write,
+              start + timing[n].last_op - start_write);
+        continue;
+      end
+      for (int b = 0; b < cmb_tb_flash_pkg::BANKS; b++) begin
+        longint rise = UNKNOWN;
+        if (!c.flash_cfg.ctrl[b] || held[b]) continue;
+        foreach (cmb_tb_top.u_power.bank_rise[b][k])
+          if (rise < 0 && cmb_tb_top.u_power.bank_rise[b][k] > start_write)
+            rise = cmb_tb_top.u_power.bank_rise[b][k];
+        check($sformatf("%s: flash bank %0d fl_test rise, cycles after W", c.name, b),
+              rise - start_write, start + cmb_ref_sched_pkg::FLASH_TEST_RISE - start_write);
+      end
+    end
+    $display("RESULT scheduler %s: largest summed weight %0d (budget %0d), ctrl_start after W%s, bist_done %0d after W, fl_test low again %0d after W",
+             c.name, cmb_tb_top.u_power.span_max, c.budget, starts,
+             cmb_tb_top.u_power.done_rise - start_write,
+             model.bank_fall[0].size() != 0 && model.bank_fall[0][$] >= 0 ?
+             model.bank_fall[0][$] - start_write : -1);
+  endtask
+
+  held_case held_request;
+  int unsigned held_requested = 0;
+  int unsigned held_served = 0;
+
+  initial begin
+    forever begin
+      wait (held_requested != held_served);
+      held_execute_now(held_request);
+      held_served++;
+    end
+  end
+
+  task automatic held_execute(held_case c);
+    held_request = c;
+    held_requested++;
+    wait (held_served == held_requested);
+  endtask
+
+  // The timed-out run against the flash model, with bank 0 still in test
+  task automatic held_timeout_check(held_case c);
+    flash_run_model model = new(c.flash_cfg);
+    longint offset = flash_offset();
+    bit [31:0] data;
+    model.stuck[0].push_back('{held_from + 1 - offset, held_free_at - 1 - offset});
+    model.run();
+    check($sformatf("%s: model result", c.name), model.result, cmb_ref_flash_pkg::RESULT_TIMEOUT);
+    check_reg($sformatf("%s: FL_STATUS", c.name), FL_STATUS, 32'h20 | cmb_ref_flash_pkg::RESULT_TIMEOUT);
+    check_reg($sformatf("%s: FL_CYCLE_LOW", c.name), FL_CYCLE_LOW, model.done_cycle);
+    check($sformatf("%s: model release of bank 0", c.name), model.engines[0].release_cycle,
+          held_free_at + 3 - offset);
+    check($sformatf("%s: fl_test after the run", c.name), cmb_tb_top.fl_test, 2'b01);
+    check($sformatf("%s: bist_done and bist_fail after the run", c.name),
+          {cmb_tb_top.bist_done, cmb_tb_top.bist_fail, cmb_tb_top.bist_busy}, 3'b110);
+  endtask
+
+  // The report's sequence: controller 3 (demand 8) against BUDGET 12 while
+  // bank 0 (weight 10) is held, so it must wait for the release
+  task automatic test_sched_held_bank();
+    held_case c;
+    flash_fresh_banks();
+    flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
+    flash_show_timing();
+    c = held_timeout_case("flash bank 0 times out and stays held", HELD_BUSY);
+    held_execute(c);
+    held_timeout_check(c);
+
+    c = new("controller 3 beside held bank 0");
+    c.budget = HELD_BUDGET;
+    c.seq_cfg[3] = held_group3();
+    check("RUN_CFG of group 3", c.seq_cfg[3].run_cfg_word(), 32'h2);
+    held_execute(c);
+    sched_report();
+  endtask
+
+  // BUDGET and WEIGHT16 writes between runs, with bank 0 held
+  task automatic held_write_rules(weight_table_t weight);
+    bit [15:0] addrs[6] = '{BUDGET, BUDGET, BUDGET, WEIGHT_FLASH, WEIGHT_FLASH, WEIGHT_FLASH};
+    bit [31:0] values[6];
+    bit [31:0] present;
+    bit [31:0] data;
+    bit error;
+    read_reg(WEIGHT_FLASH, present);
+    values = '{9, HELD_WEIGHT, HELD_BUDGET, {present[31:8], 8'd9}, {present[31:16], 8'd2, present[7:0]},
+               present};
+    check("fl_test before the writes", cmb_tb_top.fl_test, 2'b01);
+    foreach (addrs[k]) begin
+      bit [31:0] before_write;
+      bit refused;
+      read_reg(addrs[k], before_write);
+      refused = addrs[k] == BUDGET ?
+          cmb_ref_sched_pkg::budget_write_refused(values[k], 2'b01, weight) :
+          cmb_ref_sched_pkg::weight16_write_refused(before_write, values[k], 2'b01);
+      access(1, addrs[k], values[k], data, error);
+      check($sformatf("write 0x%04h = 0x%08h beside held bank 0, error", addrs[k], values[k]), error,
+            refused);
+      check_reg($sformatf("0x%04h after the write of 0x%08h", addrs[k], values[k]), addrs[k],
+                refused ? before_write : values[k]);
+    end
+    check("fl_test after the writes", cmb_tb_top.fl_test, 2'b01);
+  endtask
+
+  // Refused writes, then new flash runs on bank 1 beside held bank 0 with
+  // controller 3: DEMAND4 holds both banks, and controller 3 starts in R + 3
+  // of the release or in D + 3 of the flash run, whichever comes later
+  task automatic test_sched_held_demand();
+    held_case c;
+    flash_fresh_banks();
+    flash_set_both(flash_timing(3, 2, 2, 4, 4, 10));
+    flash_show_timing();
+    c = held_timeout_case("flash bank 0 times out and stays held", HELD_LONG);
+    held_execute(c);
+    held_timeout_check(c);
+    held_write_rules(c.weight);
+
+    c = new("parallel flash bank 1 and controller 3, bank 0 released after the flash run");
+    c.budget = HELD_BUDGET;
+    c.seq_cfg[3] = held_group3();
+    c.flash_cfg = sched_flash(3'b010, 0, 0);
+    c.release_after = 1500;
+    held_execute(c);
+
+    c = held_timeout_case("flash bank 0 times out again", HELD_LONG);
+    held_execute(c);
+    held_timeout_check(c);
+
+    c = new("series flash bank 1 and controller 3, bank 0 released during the flash run");
+    c.budget = HELD_BUDGET;
+    c.seq_cfg[3] = held_group3();
+    c.flash_cfg = sched_flash(3'b110, 0, 3000);
+    c.release_after = 1000;
+    held_execute(c);
+    sched_report();
+  endtask
