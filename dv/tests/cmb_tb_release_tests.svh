@@ -355,9 +355,98 @@
     check_true("collar in test from the cycle after the update", seen_next);
   endtask
 
+  // A run with no pass started while the walk of an aborted run still goes
+  // on. Group 2 collar 0 runs (w0), (r0) with analysis on five stuck cells
+  // that no order covers, so the walk takes all 25 cycles. The abort reaches
+  // the sequencer in its pass_end cycle or one cycle later, and COLLAR_EN = 0
+  // and the next start follow the end of the run as closely as APB allows.
+  // Only the abort in the pass_end cycle puts that start far enough inside
+  // the walk for a late ctrl_done to show at the pins.
+  task automatic test_release_restart_in_walk();
+    run_config cfg = new(2, 2);
+    element_t program_elements[$];
+    run_plan plan;
+    bit [7:0] ones[cmb_ref_sched_pkg::MEMORIES];
+    bit [31:0] start_word = {19'b0, 5'b00100, 8'h05};
+    bit [31:0] status;
+    bit error;
+    bit second_error;
+
+    foreach (ones[i]) ones[i] = 8'd1;
+    program_elements.push_back(element('{OP_W0}));
+    program_elements.push_back(element('{OP_R0}));
+    set_program(cfg, program_elements);
+    cfg.collar_en = 1;
+    cfg.analysis = 1;
+    check("RUN_CFG of the aborted runs", cfg.run_cfg_word(), 32'h082);
+    plan = new(cfg);
+
+    for (int offset = 0; offset <= 1; offset++) begin
+      string what = $sformatf("abort at pass_end + %0d", offset);
+      longint abort_write;
+      longint pass_end;
+      longint restart_write;
+      // S = W + 4 and pass_end = S + end_cycle + 1. The abort write reaches
+      // the register port in A = W + 6 + gap and the sequencer in A + 1.
+      int gap = int'(plan.passes[0].end_cycle) + offset - 2;
+
+      configure(cfg);
+      sched_ctrl_setups.delete();
+      power_open({what, ", aborted run"}, ones, 16'hFFFF);
+      cmb_tb_top.u_apb.write_pair(SCHED_CTRL, start_word, SCHED_CTRL, 32'h0000_0002, gap, error,
+                                  second_error);
+      check({what, ": start and abort writes, errors"}, {error, second_error}, 2'b00);
+      while (cmb_tb_top.bist_done !== 1'b1) @(negedge cmb_tb_top.clk);
+      if (sched_ctrl_setups.size() != 2) begin
+        fail_case({what, ": SCHED_CTRL setup phases of the aborted run"}, "2",
+                  $sformatf("%0d", sched_ctrl_setups.size()));
+        return;
+      end
+      abort_write = sched_ctrl_setups[1] + 2;
+      pass_end = sched_ctrl_setups[0] + 2 + 4 + plan.passes[0].end_cycle + 1;
+
+      // COLLAR_EN = 0 and the next start, back to back
+      sched_ctrl_setups.delete();
+      cmb_tb_top.u_apb.write_pair(seq_reg(2, COLLAR_EN), 32'h0, SCHED_CTRL, start_word, 0, error,
+                                  second_error);
+      check({what, ": COLLAR_EN and start writes, errors"}, {error, second_error}, 2'b00);
+      cmb_tb_top.u_power.close();
+      check({what, ": abort at the sequencer, cycles after pass_end"}, abort_write + 1 - pass_end,
+            offset);
+      check({what, ": end of the aborted run, cycles after the abort write"},
+            cmb_tb_top.u_power.done_rise - abort_write,
+            1 + 5 + cmb_ref_sched_pkg::group_latency(2) + cmb_ref_sched_pkg::END_AFTER_DONE);
+      if (sched_ctrl_setups.size() != 1) begin
+        fail_case({what, ": SCHED_CTRL setup phases of the run with no pass"}, "1",
+                  $sformatf("%0d", sched_ctrl_setups.size()));
+        return;
+      end
+      restart_write = sched_ctrl_setups[0] + 2;
+      power_open({what, ", run with no pass"}, ones, 16'hFFFF);
+      while (cmb_tb_top.u_power.done_rise < 0) @(negedge cmb_tb_top.clk);
+      cmb_tb_top.wait_cycles(4);
+      cmb_tb_top.u_power.close();
+      $display("RESULT restart in walk, %s: pass_end %0d, abort write %0d, next start write %0d (pass_end + %0d), bist_done %0d after it",
+               what, pass_end, abort_write, restart_write, restart_write - pass_end,
+               cmb_tb_top.u_power.done_rise - restart_write);
+
+      // S = W + 4, D = S + 2 and the run ends in D + 2
+      check({what, ": end of the run with no pass, cycles after its start write"},
+            cmb_tb_top.u_power.done_rise - restart_write,
+            cmb_ref_sched_pkg::FIRST_DECISION + 1 + 2 + cmb_ref_sched_pkg::END_AFTER_DONE);
+      read_reg(SCHED_STATUS, status);
+      check({what, ": SCHED_STATUS of the run with no pass"}, status & 32'h1F1F_1F0F,
+            32'h0000_0402);
+      read_reg(seq_reg(2, SEQ_STATUS), status);
+      check({what, ": SEQ_STATUS[3:0] of the run with no pass"}, status[3:0], 4'b0010);
+      cmb_tb_top.wait_cycles(100);
+    end
+  endtask
+
   `CMB_LISTED_TEST("release_abort_in_walk", begin repair.power_on(); test_release_abort_in_walk(); end)
   `CMB_LISTED_TEST("release_ring_write_into_run", begin repair.power_on(); test_release_ring_write_into_run(); end)
   `CMB_LISTED_TEST("release_resume_ring_write", begin repair.power_on(); test_release_resume_ring_write(); end)
   `CMB_LISTED_TEST("release_ring_write_into_store", begin repair.power_on(); test_release_ring_write_into_store(); end)
   `CMB_LISTED_TEST("release_abort_at_pass_end", begin repair.power_on(); test_release_abort_at_pass_end(); end)
   `CMB_LISTED_TEST("release_ring_write_at_start", begin repair.power_on(); test_release_ring_write_at_start(); end)
+  `CMB_LISTED_TEST("release_restart_in_walk", begin repair.power_on(); test_release_restart_in_walk(); end)
