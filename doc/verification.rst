@@ -557,6 +557,14 @@ APB unless the test names the TAP.
      - ``por_n`` alone for 40 cycles with the autoload strap at 1 and a valid fused image, while all five controllers run. In reset the summary outputs, ``mem_test``, ``fl_test``, ``fuse_req`` and ``mem_repair`` are 0. ``fuse_req`` rises with ``fuse_write`` at 0 in the second cycle after the reset ends inside the block, which is three cycles after the cycle in which the pin rose. A start set up in the first cycle after the reset is refused, ``REPAIR_STATUS`` reads 0x101 during the load and 0x102 after it, the repair registers and ``mem_repair`` hold the image, the global registers read their reset values and a new run passes.
      - autoload after ``por_n`` in mid-run
      - passes, ``fuse_req`` in cycle c + 3 for the pin rising in cycle c
+   * - ``sched_held_bank``
+     - Flash bank 0 (weight 10) alone runs PROGRAM all zeros over words 0 and 1 with ``FL_PROG_PULSE`` 3 and ``FL_BUSY_TIMEOUT`` 20, and its busy stays high for 3,000 cycles from the pulse, so the run ends with TIMEOUT in k0 + T + 1 (against the flash model) while the bank stays in test. ``BUDGET`` = 12 is then accepted, and group 3 (collars 8 to 15, type G, one element (w0), demand 8) started alone in parallel mode must wait for the release R, three cycles after the bank sees busy low, and start in R + 3. Launches, the end of each run, ``SCHED_STATUS`` and ``DEMAND3`` follow the scheduler model, and the summed weight at the pins never exceeds the budget.
+     - held flash bank against the budget
+     - passes, largest summed weight 10 of 12, group 3 started in R + 3 (W + 2641)
+   * - ``sched_held_demand``
+     - Bank 0 held as above. ``BUDGET`` writes of 9 (refused), 10 and 12 and ``WEIGHT16`` writes that change byte 0 (refused), byte 1 and nothing, each read back. Then bank 1 and group 3 under a budget of 12, once with the flash banks in parallel and bank 0 released after the flash run, and once in series with bank 0 released during a flash pause of 3,000 cycles. ``DEMAND4`` is 11 both times, the flash controller starts at once, and group 3 starts in R + 3 or D + 3 of the flash run, whichever is later, against the scheduler model.
+     - refused writes, flash demand beside a held bank
+     - passes, largest summed weight 11 of 12, group 3 started in R + 3 (W + 1509) and in D + 3 of the flash run (W + 3112)
    * - ``tap_trst_first_tck``
      - Four rounds of ``trst_n`` at a random point, each followed by an IDCODE read and, after a second pulse, a ``REG_ACCESS`` read of ``ID``. The driver releases ``trst_n`` while TCK is high, so the first TMS sample of each scan is the first rising TCK after the release, and the test checks that it is.
      - TAP reset release
@@ -589,6 +597,10 @@ APB unless the test names the TAP.
      - A RESOURCE write to collar 4 of group 0 applies a spare row over a stuck cell, and a March C- run with analysis and apply at end starts at each cycle from three before to three after its ring update (and once far before it). At every offset ``RING_CTRL``, the repair register after the run, ``RESULT``, ``ANALYSIS``, the collar's STATUS and RESOURCE and a rerun are checked against the model, and ``mem_repair`` must hold its ``run_start`` value until ``ctrl_done``. Both outcomes (dropped and landed) and the run that starts in the cycle after the update must be seen.
      - ring update next to a run's start
      - passes, dropped at offsets -3 to 0 and landed at +1 to +3
+   * - ``release_restart_in_walk``
+     - The group bench's ``restart_in_walk`` at the top level on group 2 collar 0, with the five stuck cells of ``group_restart_in_long_walk.flt``. The APB abort reaches the sequencer in its ``pass_end`` cycle or one cycle later, and the run ends in A + 10. ``COLLAR_EN`` = 0 and the next start follow back to back, and that run, which has no pass, must end in W + 8 (``ctrl_done`` in S + 2) with only ``ctrl_done`` of group 2 in ``SCHED_STATUS``. The next start comes 19 or 20 cycles after ``pass_end``, so only the first abort leaves it inside the walk by more than the two cycles that a run with no pass takes.
+     - run with no pass behind an aborted walk
+     - passes, ``bist_done`` in W + 8 after both aborts
 
 Every scheduler test runs with the power monitor of the testbench on, and
 each run prints its largest summed weight, its launches against the
@@ -613,7 +625,15 @@ in S + 5 when the abort meets the busy wait of its first step, no
 pin activity for a rejected controller, and the rise of ``bist_done`` and
 ``irq`` and the fall of ``bist_busy`` in D + 2 of the last controller to end
 (or A + 2). A flash run that times out ends in k0 + T + 1 of its first busy
-wait, although its bank keeps ``fl_test`` high after that. The abort writes
+wait, although its bank keeps ``fl_test`` high after that. The model also
+takes the ``fl_test`` stretches of both banks and their weights. It charges a
+held bank in the decision of cycle t when its ``fl_test`` is high in t - 2,
+except from the flash controller's launch decision L + 1 to its D + 1, and
+wakes a waiting decision in R + 2 of a release R. ``flash_demand`` counts the
+banks held in W, and ``budget_write_refused`` and ``weight16_write_refused``
+give the writes that are refused between runs. The unit test
+``ref_model_held_banks`` holds these against the example of the
+specification's *Held flash banks* section and its variants. The abort writes
 go out with ``write_pair`` of the APB driver, which can place the abort's
 setup phase directly behind the start's access phase.
 
