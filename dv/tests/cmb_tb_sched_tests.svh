@@ -1455,7 +1455,7 @@
           {cmb_tb_top.bist_done, cmb_tb_top.bist_fail, cmb_tb_top.bist_busy}, 3'b110);
   endtask
 
-  // The report's sequence: controller 3 (demand 8) against BUDGET 12 while
+  // Controller 3 (demand 8) against BUDGET 12 while
   // bank 0 (weight 10) is held, so it must wait for the release
   task automatic test_sched_held_bank();
     held_case c;
