@@ -1232,8 +1232,11 @@ m85    ``cmb_seq_issue.v`` 356    data    Operation 0 of every search  killed by
 m86    ``cmb_diag_capture.v`` 358 data    The datalog window's zero    proved equivalent by
                                           fill is ``FAIL_WORDS`` bits  ``m86.ys``
                                           wider
-m87    ``cmb_scheduler.v`` 210    control Flash bank 0 demands 1 while killed by ``sched_unit`` with
-                                          it is disabled               the bank enable block
+m87    ``cmb_scheduler.v`` 210    control Flash bank 0 demands 1 while removed from the table, its
+                                          it is disabled               line gone when the flash
+                                                                       demand came to take the held
+                                                                       banks (it had been killed by
+                                                                       ``sched_unit``)
 ====== ========================== ======= ============================ ==============================
 
 Each mutant is compiled in a bench of its own. ``dv/mutants/benches.txt`` can
