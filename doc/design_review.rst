@@ -11,6 +11,8 @@ RTL against a rule that the specification already had. The plan for the later
 work (transparent runs and ECC) was reviewed in the same way. Cases 33 and 34
 concern transparent runs, and cases 35 to 38 ECC runs. The plan for the
 ternary CAM was reviewed the same way again, which gave cases 39 to 41.
+Cases 42 to 47 are faults of release 1.3 against rules that the
+specification already had, each shown with a concrete case.
 
 The last column names the test, proof or run that covers the case. Every
 named test is in ``dv/tests.txt`` and runs in CI, and so do the proofs of
@@ -369,3 +371,69 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
        to the model's), the fault-free type H diagnosis runs of both, which
        never stall, ``diag_capture_g2``, and the group 2 task of the
        datalog proof in ``make formal``
+   * - 42
+     - Flash bank 0 (weight 10) times out and stays in test until it sees
+       busy low. BUDGET = 12 is written and group 3 with demand 8 starts
+       at once, so 18 is in test against a budget of 12.
+     - serious
+     - A bank whose ``fl_test`` is high outside the flash controller's
+       demand is held and charged to the budget until R + 1 of its
+       release, ``DEMAND4`` includes held banks, and a BUDGET or WEIGHT16
+       write that would put the held weight over the budget is refused.
+     - ``sched_held_bank``, ``sched_held_demand``, ``sched_held``,
+       ``ref_model_held_banks``, the ``held``, ``heldsum`` and ``port``
+       tasks of the scheduler proof
+   * - 43
+     - A run with analysis is aborted while its analyser walks. A run with
+       no pass started six cycles after that done waits for the old walk
+       and ends in S + 10 instead of S + 2.
+     - minor
+     - The sequencer registers the collars whose analysed passes ended in
+       the run, and only their analysers hold ``ctrl_done``.
+     - ``group_dedicated_restart_in_long_walk``,
+       ``release_restart_in_walk``, ``seq0_walks`` to ``seq3_walks``,
+       ``seq_dedicated_walks``
+   * - 44
+     - ``rst_n`` falls just before the edge at which a RESOURCE update or a
+       repair controller write lands. The synchronized reset reaches the
+       load enables of flops that only ``por_n`` clears at different
+       times, so ``mem_repair`` can take a bundle never written, or the
+       repair controller can stay busy until ``por_n``. The arbiter's
+       reset answer has the same shape.
+     - serious
+     - A retimed warm reset, one flop behind the synchronizer's first
+       stage, decides every landing and resets the register path, the
+       repair controller and the analysers. The sweep of every reset's
+       fan-out found no other flop that a reset reaches without clearing
+       it.
+     - ``access_clk_reset`` (a pop at the first edge of the reset lands
+       in the repair window only) and the other reset tests of the access
+       bench and the top level. Zero-delay simulation cannot show the race
+       itself
+   * - 45
+     - ``trst_n`` falls just before the TCK edge that raises a committed
+       access. The raise falls in mid-cycle, so the request can rise with
+       part of the command still the previous one.
+     - serious
+     - A TAP reset reaches the handshake only through the flops it clears,
+       and no asynchronous term reaches the raise or the command load.
+     - ``access_tap_reset``, ``access_trst_stopped``,
+       ``access_stranded_reset`` and the other TAP reset tests
+   * - 46
+     - ``rst_n`` falls just before the edge at which an APB master samples
+       a waiting transfer. ``pready`` and ``pslverr`` rise through two
+       paths in mid-cycle, so the master can complete the transfer as
+       good.
+     - serious
+     - ``pready`` and ``pslverr`` come from flops on the retimed reset and
+       change only after a clock edge.
+     - ``access_apb``, ``access_clk_reset`` and the top-level APB reset
+       tests
+   * - 47
+     - The TAP crossing's command, answer and snapshot buses are never
+       timed, because the two clocks were declared asynchronous, so
+       nothing bounds their settling against the synchronizer latency.
+     - minor
+     - Every path between TCK and ``clk`` is bounded to one ``clk`` period
+       of data path in both SDCs, without a hold check.
+     - ``make synth``, ``make pnr PNR_UNIT=tap_regif``

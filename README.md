@@ -186,14 +186,14 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Longest flash pause, 2^24 - 1 cycles | exact to the cycle | 16,777,223 cycles from READ to READ at unit level, which is FL_READ_WAIT + 6 + FL_PAUSE. Through the whole block, 16,777,215 pause cycles at the pins and every flash pin event in the model's cycle, in 3,201 s of wall time (commit 7fcb678) | `make test` (`flash_pause_max`), `make test-long` (`flash_top_pause_max`) |
 | Program-verify, erase-verify and blank-check examples | cycle by cycle as specified | every command and pulse edge in its specified cycle | `make test` (`flash_top_example_*`) |
 | Source-line program disturb, solid pattern | caught by the blank check, which a READ sweep before PROGRAM misses | caught on both banks, and the READ sweep logs nothing | `make test` (`flash_top_blank_disturb`) |
-| Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 16 top-level scheduler tests | `make test` (`sched_*`) |
-| Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, and 4,080 of 4,080 with every weight at 255 | `make test` (`sched_*`) |
+| Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 18 top-level scheduler tests | `make test` (`sched_*`) |
+| Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, 4,080 of 4,080 with every weight at 255, and 10 and 11 of 12 beside a flash bank held after a timeout, where the next controller waits for the bank's release (`sched_held_bank`, `sched_held_demand`) | `make test` (`sched_*`) |
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK) | 742,471 cells on the RTL with ECC runs (commit d48c17e), worst setup slack +505.7 ps on clk and +3,866 ps on TCK, and at least +582.7 ps between units | `make synth` |
 | Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all fifteen units pass, with worst setup +36.6 ps (diagnosis capture) and worst hold +8.1 ps at BC (TAP register interface). The type A collar (+472.3 ps, 16,617 cells), its compare line (+647.1 ps) and the type A analyser (+525.9 ps, 7,653 cells) were laid out again on the RTL that evaluates their idle logic only when it is used (commits 8a4fc91 and 2971602), the group 0 sequencer (+113.0 ps, 36,675 cells, 13.3 GB) on the RTL with ECC runs (commit 79ba35c), and the scheduler (+421.4 ps) on its new `ID` constant. Each of their routed netlists passed `make gate`. The flash BIST (+370.3 ps) is of the release RTL | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 27 outputs known, with `fuse_autoload` low and high, on the netlist of commit c7eb35e (707,355 cells, with transparent runs) | `make gate GATE_UNIT=cmb_top` |
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On the RTL with ECC runs (commit d48c17e) the five builds whose units changed passed all twelve of their tests, `transparent_marchc_sequential`, `ecc_type_a_slices`, `ecc_group0_sequential` and `ecc_single_bit` among them, so every unit type has run as a netlist of that RTL except the flash and repair units, which are unchanged since. The largest build (group 0, 214,284 cell instances) built in 433 s and peaked at 3.7 GB. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since. After the collars and analysers came to evaluate their idle logic only when it is used, the group 0 collars passed `fault_free_marchc` and `ecc_type_a_slices` as netlists, and the group 0 build with the type A and B analysers and compare lines passed `parallel_group0_faults`. The collars of groups 2 and 3 and the type D analyser have not run as netlists of that RTL | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
-| Scheduler budget and progress proof | proven | all ten tasks pass, unbounded | `make formal` |
+| Scheduler budget and progress proof | proven | all thirteen tasks pass, unbounded, with the held flash banks in the bounded sum | `make formal` |
 | RTL line and branch coverage, 48 exclusions | 90% of each, every cover point hit | 97.6% of lines, 98.2% of branches and all 58 cover points, over the 384 tests of a `.ci/run` of commit 8db82a4 on the release 1.3 RTL (six cores, test stage 967 s) | `make test COVERAGE=1` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 78 rows, with the draws over the ternary CAM lines (m80 to m90, of which m82 and m83 left when the form check moved to a module of its own): all pass `make mutants` against the test results of commit 8db82a4, with m72's proof given the compare line's new search ports, except m89, a listed survivor (see the known issues). 1 row is waived | `make mutants` |
 | CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 472d4c1 passed in 75 min 54 s on two pinned cores (`taskset -c 4,5`) while the machine's other six cores ran layouts and other simulations (load average 5 to 11): lint and proofs 550 s, `make test COVERAGE=1` 3,108 s with 6,013 s of processor time and 327 passed, `make mutants` 872 s with 1,724 s of processor time and all 70 rows passing. The busy machine inflated processor times (the lint and proof stage took 465 s against 291 s on the idle machine), so these are upper bounds. Commit 833fc3c took 108 min 55 s on two cores that another run shared, and commit 3adbff3 105 min 2 s | `.ci/run` |
@@ -246,16 +246,21 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   at 9.7 GB after 28 minutes), so it runs only its reset check, in Icarus.
   In its place every unit type has run as a netlist in one or two top-level
   tests (`make gate-top`), with seed 1, the typical corner and no timing.
-- **Analyser walk after an abort** (limitation). An aborted run ends
-  without waiting for the analysers, and a walk still running finishes up
-  to about 17 cycles later. A run with no passes started in that window
-  ends only when the walk has ended, later than S + 2.
-- **APB across `rst_n`** (limitation). An APB write that lands in W + 1 and
-  meets `rst_n` in W + 2 to W + 4 ends with `pslverr`, so a retry repeats it.
-- **Held flash bank and the budget** (limitation). A bank still held busy
-  from an earlier run's timeout stays in test but is not in the next run's
-  demand, so the power budget does not count it. The specification does not
-  say whether it should.
+- **APB across `rst_n`** (limitation). An APB write that has landed still
+  ends with `pslverr` when the warm reset reaches the slave before its
+  `pready` (from the second clock edge after `rst_n` falls), so a retry
+  repeats it. A TAP write follows the landing rule of the specification.
+- **Single-stage retimed reset** (limitation). The retimed warm reset that
+  decides every landing in state `rst_n` does not clear is one flop behind
+  the synchronizer's first stage, which falls between clock edges. If that
+  flop goes metastable it has one `clk` period to settle before the flops
+  it feeds sample it. A second stage would move every landing decision one
+  more edge.
+- **Held banks in the scheduler proof** (limitation). The budget proof takes
+  as assumptions what the flash controller guarantees about `fl_test` (low
+  after reset, rising only while the flash controller runs, and within
+  `DEMAND4` while it runs). These are argued from the flash RTL and not
+  proven against it.
 - **Flops cleared from their own bits** (limitation). The analysers'
   `list_valid_reg` and the sequencers' `remaining_collars_reg` and
   `remaining_types_reg` are cleared by terms taken from their own bits, the
