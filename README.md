@@ -248,7 +248,7 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   tests (`make gate-top`), with seed 1, the typical corner and no timing.
 - **APB across `rst_n`** (limitation). An APB write that has landed still
   ends with `pslverr` when the warm reset reaches the slave before its
-  `pready` (from the second clock edge after `rst_n` falls), so a retry
+  `pready`, at the edge the specification's APB rules give, so a retry
   repeats it. A TAP write follows the landing rule of the specification.
 - **Single-stage retimed reset** (limitation). The retimed warm reset that
   decides every landing in state `rst_n` does not clear is one flop behind
