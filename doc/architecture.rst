@@ -473,6 +473,16 @@ instruction register are the one exception to synchronous reset. 1149.1 needs
 reset and released by ``trst_n`` itself, without the synchronizer, and the
 controller follows TMS from the first TCK after the release.
 
+A synchronized reset still falls between clock edges, so it must not decide
+a load of state that it does not clear, or one landing could reach only some
+of its flops. The warm reset synchronizer therefore also gives a retimed
+copy, one flop behind its first stage, which falls one edge later and rises
+at the same edge. The APB slave, the arbiter, the ``clk`` side of the
+crossing, the repair controller and the analysers reset on it, and it gates
+the RESOURCE load and the apply at the end of a run into the repair
+registers. On the TCK side a TAP reset reaches the handshake only through
+the flops it clears, never as a term of the request or the command load.
+
 Flow control
 ------------
 
@@ -516,6 +526,16 @@ finish sum off the path from another unit, at the cost of one cycle before a
 waiting controller can use the freed demand. The first controller starts four
 cycles after the start write and a waiting one three cycles after the done
 that made room for it (specification, *Launch timing*).
+
+A flash bank that timed out stays in test until it sees busy low, which can
+be long after its run has ended. The scheduler takes ``fl_test`` through a
+flop and charges such a held bank's weight to the headroom like a running
+controller, until two cycles after its release. The flash controller's own
+demand covers the banks held at its start, so its fit and its launch leave
+them out. The amounts that the flash controller's fit, launch and end move
+are registered a cycle ahead, so the fit compare and the headroom adder keep
+their depth. A BUDGET or weight write between runs that would put a held
+bank over the budget is refused.
 
 Diagnosis
 ---------
