@@ -530,7 +530,7 @@ that made room for it (specification, *Launch timing*).
 A flash bank that timed out stays in test until it sees busy low, which can
 be long after its run has ended. The scheduler takes ``fl_test`` through a
 flop and charges such a held bank's weight to the headroom like a running
-controller, until two cycles after its release. The flash controller's own
+controller, up to the decision in the cycle after its release. The flash controller's own
 demand covers the banks held at its start, so its fit and its launch leave
 them out. The amounts that the flash controller's fit, launch and end move
 are registered a cycle ahead, so the fit compare and the headroom adder keep
