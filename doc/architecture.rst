@@ -527,15 +527,15 @@ waiting controller can use the freed demand. The first controller starts four
 cycles after the start write and a waiting one three cycles after the done
 that made room for it (specification, *Launch timing*).
 
-A flash bank that timed out stays in test until it sees busy low, which can
-be long after its run has ended. The scheduler takes ``fl_test`` through a
-flop and charges such a held bank's weight to the headroom like a running
-controller, up to the decision in the cycle after its release. The flash controller's own
-demand covers the banks held at its start, so its fit and its launch leave
-them out. The amounts that the flash controller's fit, launch and end move
-are registered a cycle ahead, so the fit compare and the headroom adder keep
-their depth. A BUDGET or weight write between runs that would put a held
-bank over the budget is refused.
+A flash bank that timed out stays in test until it sees busy low, which can be
+long after its run has ended. The scheduler takes ``fl_test`` through a flop
+and charges such a held bank's weight to the headroom like a running
+controller, up to the decision in the cycle after its release. The flash
+controller's own demand covers the banks held at its start, so its fit and its
+launch leave them out. The amounts that the flash controller's fit, launch and
+end move are registered a cycle ahead, so the fit compare and the headroom
+adder keep their depth. A BUDGET or weight write between runs that would put a
+held bank over the budget is refused.
 
 Diagnosis
 ---------
