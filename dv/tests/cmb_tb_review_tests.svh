@@ -50,8 +50,8 @@
                     : "not accepted"), error, status[11:8] != CMD_STORE);
     wait_repair_idle_now(20000, status);
 
-    // APPLY, reset one cycle after the request. The apply pulse is cleared
-    // by the reset, so the command must not read back as accepted.
+    // APPLY, reset one cycle after the request. The TAP answer must agree
+    // with whether the command reads back as accepted.
     tap_repair_write_under_rst("APPLY", REPAIR_CMD, {28'd0, CMD_APPLY}, 0, error);
     read_reg(REPAIR_STATUS, status);
     $display("APPLY: TAP error %0d, REPAIR_STATUS 0x%0h", error, status);
