@@ -188,11 +188,11 @@ average of 10 to 37.
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Hold BC  Wall    Memory RTL     Result
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
-``reg_arbiter``        1,433  63.4% 0        0   +1,122.4  +27.2    +1,359.4  +11.9    6 min   1.3 GB 3d5886a pass
-``tap_regif``          1,911  48.7% 0        0   +1,199.4  +28.9    +1,394.7  +8.1     7 min   1.6 GB 3d5886a pass
+``reg_arbiter``        1,446  63.2% 0        0   +945.3    +28.1    +1,292.3  +14.2    9 min   1.3 GB e4a1484 pass
+``tap_regif``          1,913  48.5% 0        0   +1,246.5  +41.4    +1,405.0  +16.7    11 min  1.7 GB e4a1484 pass
 ``tap``                359    45.3% 0        0   +3,740.7  +23.3    +3,881.7  +16.0    6 min   1.2 GB 3d5886a pass
-``apb_slave``          836    65.9% 0        0   +580.0    +30.2    +736.1    +11.1    5 min   1.2 GB 3d5886a pass
-``scheduler``          12,409 43.2% 0        0   +421.4    +96.3    +823.9    +27.1    51 min  4.0 GB 9032418 pass
+``apb_slave``          805    62.4% 0        0   +1,252.5  +27.7    +1,414.1  +9.9     9 min   2.4 GB e4a1484 pass
+``scheduler``          12,628 42.3% 0        0   +70.5     +97.6    +817.8    +29.9    56 min  4.4 GB 0d22b87 pass
 ``collar_g0_a``        16,617 52.7% 0        0   +472.3    +64.4    +710.6    +21.6    37 min  5.1 GB 8a4fc91 pass
 ``compare_desc_g0_a``  3,129  46.5% 0        0   +647.1    +41.6    +777.0    +16.6    7 min   1.8 GB 8a4fc91 pass
 ``analyzer_a``         7,653  40.7% 0        0   +525.9    +58.9    +773.6    +20.6    18 min  3.0 GB 2971602 pass
@@ -203,9 +203,28 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``repair_ctrl``        9,122  19.8% 0        0   +985.4    +51.0    +1,321.1  +13.0    31 min  3.9 GB 0b2a41a pass
 ``flash_bist``         22,995 42.5% 0        0   +370.3    +96.3    +707.6    +45.4    55 min  7.5 GB 4f7c193 pass
 ``sequencer_g0``       36,675 32.8% 0        0   +113.0    +61.6    +523.8    +27.7    92 min  13 GB  79ba35c pass
-``collar_g2_h``        7,017  49.2% 0        0   +610.5    +53.2    +761.1    +18.2    12 min  2.6 GB 7e1f95d pass
+``collar_g2_h``        7,034  48.7% 0        0   +615.8    +57.5    +761.4    +19.8    33 min  2.6 GB e4a1484 pass
 ``sequencer_g2``       39,416 31.6% 0        0   +153.7    +64.2    +557.6    +31.4    105 min 14 GB  d4a1a7c pass
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
+
+The retimed warm reset, the TAP reset that reaches the crossing only
+through flops it clears, and the scheduler's charge for held flash banks
+changed the access units, the collars' ring node, the repair controller and
+the scheduler. These were laid out again on that RTL (e4a1484 and 0d22b87),
+two or three flows at a time beside simulation runs at a load average of 7
+to 10. The TAP register interface was laid out with the bound of one ``clk``
+period on every path between the clocks (``syn/pnr/cmb_pnr.sdc``), and its
+worst crossing path keeps +2,000.1 ps at WC (``access_req_reg`` into the
+request synchronizer) and +2,006.4 ps from the status hold register into the
+snapshot. The scheduler's worst WC path is now the new one from the weight of
+flash bank 1 through the released bank's credit into ``headroom_reg``, at
++70.5 ps. Each of these routed netlists left reset with every control output
+known in ``make gate``, and the scheduler's passed ``sched_unit`` and
+``sched_abort_early`` as well. The two sequencers, whose run end now waits
+only for the walks of the run's own passes, have not been laid out on that
+RTL. The group 2 sequencer's flow was stopped by the machine's out-of-memory
+killer at 13.7 GB in its second detailed-routing iteration, beside two other
+layouts and a test run, and the group 0 sequencer's was not run.
 
 Slacks are in ps. The RTL column names the last commit that had changed
 ``rtl/`` when the unit was laid out. The type H collar and the group 2 sequencer with
@@ -232,8 +251,8 @@ The group 0 sequencer was laid out again on the RTL with ECC runs (79ba35c), wit
 and 13.3 GB at its peak, after a first try had been stopped by the machine's
 out-of-memory killer at 12.8 GB beside other jobs. The flash BIST was laid out on the release RTL
 (4f7c193), whose flash units have not changed since. Every other row is of
-an older commit, whose unit RTL is unchanged since, except the TAP register
-interface, which differs only in a comment.
+an older commit, whose unit RTL is unchanged since, except the two
+sequencers (see above).
 The wall times ran from 5 minutes on an
 idle machine to two hours on one loaded one and a half to two times over its
 cores. The TAP has no clk port, so its figures are those of TCK, and its

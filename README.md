@@ -231,6 +231,12 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   `make synth`, `make gate-top` with the new units and a `.ci/run` on two
   pinned cores have not been run on the release 1.3 RTL. The figures of
   those rows below the ternary CAM rows are of release 1.2.
+- **Sequencer layouts on the current RTL** (open). The sequencer's run end
+  now waits only for the walks of the run's own passes, and neither
+  sequencer has been laid out on that RTL. The group 2 sequencer's flow was
+  stopped by the machine's out-of-memory killer at 13.7 GB in detailed
+  routing, beside other layouts and a test run, and the group 0 sequencer's
+  was not run. The table's sequencer rows are of the earlier RTL.
 - **Transparent element timing** (limitation). A transparent element with
   a write leaves `max(0, 3 + I + O - j)` empty slots before its first write
   (at index `j`) at every address, so an (r0,w1) element on type A takes
