@@ -33,9 +33,14 @@ Before placement every synchronized reset has one unbuffered driver, which in
 the whole block carries 406 pins and alone costs 1.3 ns. ``syn/cmb.sdc``
 therefore starts each synchronized reset at its synchronizer's output at 30%
 of the clock period, the same rule that ``syn/pnr/reset_delays.tcl`` applies
-to the reset ports of a unit once placement has buffered them. This is the
-only timing exception. Without it the worst clk slack before placement was
--1,211 ps, all of it on the reset net.
+to the reset ports of a unit once placement has buffered them, and the
+retimed warm reset gets the same treatment. Without it the worst clk slack
+before placement was -1,211 ps, all of it on the reset net. The other timing
+exception is the TAP crossing. Every path between TCK and ``clk`` is bounded
+to one ``clk`` period of data path without clock latency, and has no hold
+check. Its buses hold still while the other side samples them only if they
+settle within the synchronizer latency of their request or acknowledge,
+which is at least two ``clk`` periods.
 
 The figures are at the ASAP7 slow corner (SS, 0.63 V, 100 C) with ideal
 clocks and every port of cmb_top at 30% of its clock's period.
@@ -43,22 +48,32 @@ clocks and every port of cmb_top at 30% of its clock's period.
 =========================== =========================================================
 Figure                      ``make synth``
 =========================== =========================================================
-Cells                       742,471
-Flops                       89,008
-Area                        101,510.6 µm²
-Worst setup slack, clk      +505.7 ps (flash engine's timer into the fail
-                            counter, 27 cells)
+Cells                       775,985
+Flops                       90,995
+Area                        105,534.4 µm²
+Worst setup slack, clk      +349.4 ps (the scheduler's charged flash banks
+                            into its headroom, 39 cells)
 Worst setup slack, TCK      +3,866.1 ps (``tdo_en`` to its port)
+TAP crossing                +1,571.2 ps from ``clk`` to TCK and +1,969.9 ps
+                            from TCK to ``clk`` under the one-period bound
 Worst hold slack            -17.4 ps, from ports with a minimum delay of 0 straight
                             into a flop, which hold repair fixes at placement
-Run time                    about 12 minutes in all with two unit syntheses
-                            at a time, beside three layout runs
+Run time                    11 minutes in all with two unit syntheses at
+                            a time, beside two layout runs and a test run
 =========================== =========================================================
+
+These figures are of commit fd9c11e, with the retimed warm reset, the
+held flash banks and the run end that waits only for the run's own walks.
+The tables of paths between units and of unit cells below are of the
+release 1.2 run (commit d48c17e). In the new run the worst path between units
+has +535.0 ps, from the retimed warm reset through the register path into
+the group 2 sequencer's program store.
 
 Every clk path holds more than the 222 ps (10% of the period) that we keep as
 margin for placement and routing. The scheduler held only +73.6 ps alone
 before its configuration inputs and the controllers' ends were taken through
-flops, and now holds +622 ps. The worst path between each pair of units:
+flops, and held +622 ps in the release 1.2 run. The worst path between each
+pair of units in that run:
 
 ============================================== ============ ===== ==========================================================
 Path between units                             Slack        Cells Worst path
