@@ -227,10 +227,10 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   least two cycles apart, so no test that keeps the protocol has told it
   apart, and no equivalence proof has been run yet
   (`dv/mutants/known_survivors.txt`).
-- **Release 1.3 sign-off runs not yet repeated** (open). The whole-block
-  `make synth`, `make gate-top` with the new units and a `.ci/run` on two
-  pinned cores have not been run on the release 1.3 RTL. The figures of
-  those rows below the ternary CAM rows are of release 1.2.
+- **Sign-off runs not yet repeated** (open). `make gate-top` with the new
+  units and a `.ci/run` on two pinned cores have not been run on the
+  release 1.3 RTL, so those rows of the table are of release 1.2. The
+  whole-block `make synth` has run on the current RTL.
 - **Sequencer layouts on the current RTL** (open). The sequencer's run end
   now waits only for the walks of the run's own passes, and neither
   sequencer has been laid out on that RTL. The group 2 sequencer's flow was
