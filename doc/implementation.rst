@@ -208,38 +208,42 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``tap``                359    45.3% 0        0   +3,740.7  +23.3    +3,881.7  +16.0    6 min   1.2 GB 3d5886a pass
 ``apb_slave``          805    62.4% 0        0   +1,252.5  +27.7    +1,414.1  +9.9     9 min   2.4 GB e4a1484 pass
 ``scheduler``          12,628 42.3% 0        0   +70.5     +97.6    +817.8    +29.9    56 min  4.4 GB 0d22b87 pass
-``collar_g0_a``        16,617 52.7% 0        0   +472.3    +64.4    +710.6    +21.6    37 min  5.1 GB 8a4fc91 pass
+``collar_g0_a``        16,687 52.8% 0        0   +447.3    +64.4    +703.4    +32.2    75 min  4.9 GB e4a1484 pass
 ``compare_desc_g0_a``  3,129  46.5% 0        0   +647.1    +41.6    +777.0    +16.6    7 min   1.8 GB 8a4fc91 pass
 ``analyzer_a``         7,653  40.7% 0        0   +525.9    +58.9    +773.6    +20.6    18 min  3.0 GB 2971602 pass
 ``repair_register_a``  678    45.0% 0        0   +709.1    +27.9    +809.4    +11.5    5 min   1.2 GB 3d5886a pass
 ``flash_collar``       1,809  88.7% 0        0   +788.5    +27.1    +843.0    +14.8    9 min   4.1 GB 3d5886a pass
 ``diag_capture_g0``    26,825 45.0% 0        0   +36.6     +101.9   +494.2    +50.2    112 min 8.2 GB 3d5886a pass
 ``diag_syndrome``      5,193  41.5% 0        0   +901.1    +65.5    +1,275.3  +25.2    40 min  2.5 GB 3d5886a pass
-``repair_ctrl``        9,122  19.8% 0        0   +985.4    +51.0    +1,321.1  +13.0    31 min  3.9 GB 0b2a41a pass
+``repair_ctrl``        9,122  19.8% 0        0   +985.4    +51.0    +1,321.1  +13.0    38 min  4.0 GB e4a1484 pass
 ``flash_bist``         22,995 42.5% 0        0   +370.3    +96.3    +707.6    +45.4    55 min  7.5 GB 4f7c193 pass
 ``sequencer_g0``       36,675 32.8% 0        0   +113.0    +61.6    +523.8    +27.7    92 min  13 GB  79ba35c pass
 ``collar_g2_h``        7,034  48.7% 0        0   +615.8    +57.5    +761.4    +19.8    33 min  2.6 GB e4a1484 pass
 ``sequencer_g2``       39,416 31.6% 0        0   +153.7    +64.2    +557.6    +31.4    105 min 14 GB  d4a1a7c pass
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
-The retimed warm reset, the TAP reset that reaches the crossing only
-through flops it clears, and the scheduler's charge for held flash banks
-changed the access units, the collars' ring node, the repair controller and
-the scheduler. These were laid out again on that RTL (e4a1484 and 0d22b87),
-two or three flows at a time beside simulation runs at a load average of 7
-to 10. The TAP register interface was laid out with the bound of one ``clk``
-period on every path between the clocks (``syn/pnr/cmb_pnr.sdc``), and its
-worst crossing path keeps +2,000.1 ps at WC (``access_req_reg`` into the
-request synchronizer) and +2,006.4 ps from the status hold register into the
-snapshot. The scheduler's worst WC path is now the new one from the weight of
-flash bank 1 through the released bank's credit into ``headroom_reg``, at
-+70.5 ps. Each of these routed netlists left reset with every control output
-known in ``make gate``, and the scheduler's passed ``sched_unit`` and
+The retimed warm reset, the TAP reset that reaches the crossing only through
+flops it clears, and the scheduler's charge for held flash banks changed the
+access units, the collars' ring node, the repair controller's reset and the
+scheduler. These were laid out again on that RTL (e4a1484 and 0d22b87), the
+type A and type H collars standing for every collar type, two or three flows
+at a time beside simulation runs at a load average of 7 to 10. The TAP
+register interface was laid out with the bound of one ``clk`` period on every
+path between the clocks (``syn/pnr/cmb_pnr.sdc``), and its worst crossing path
+keeps +2,000.1 ps at WC (``access_req_reg`` into the request synchronizer) and
++2,006.4 ps from the status hold register into the snapshot. The scheduler's
+worst WC path is now the new one from the weight of flash bank 1 through the
+released bank's credit into ``headroom_reg``, at +70.5 ps. The repair
+controller's RTL changed only in a comment, since its reset port now takes the
+retimed reset in cmb_top, and it came out with the same figures as before.
+Each of these routed netlists left reset with every control output known in
+``make gate``, and the scheduler's passed ``sched_unit`` and
 ``sched_abort_early`` as well. The two sequencers, whose run end now waits
 only for the walks of the run's own passes, have not been laid out on that
 RTL. The group 2 sequencer's flow was stopped by the machine's out-of-memory
 killer at 13.7 GB in its second detailed-routing iteration, beside two other
-layouts and a test run, and the group 0 sequencer's was not run.
+layouts and a test run, and the group 0 sequencer's flow was stopped early to
+leave memory for the other runs.
 
 Slacks are in ps. The RTL column names the last commit that had changed
 ``rtl/`` when the unit was laid out. The type H collar and the group 2 sequencer with
