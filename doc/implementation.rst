@@ -491,7 +491,7 @@ bit on type B collar 4 of group 0 (RTL in this build) and a stuck check bit
 on type D collar 1 of group 2, whose netlist must correct five reads and
 capture syndrome 8'h08, and it took 432 s. The
 whole-block netlist of d48c17e also passed the reset check of ``make gate
-GATE_UNIT=cmb_top`` (see ``doc/verification.rst``).
+GATE_UNIT=cmb_top`` (see ``doc/verification.rst``), and so did the one of fd9c11e.
 
 In the access build, ``sched_admit_all`` checks the scheduler's admissions,
 start cycles and power budget against the reference model for a parallel

@@ -2067,8 +2067,9 @@ Unrepairable by the solver, marked         757 of 757
 Gate-level checks
 -----------------
 
-The whole-block netlist of ``make synth`` (742,471 ASAP7 RVT cells,
-synthesized from the RTL of commit d48c17e, with ECC runs) is simulated
+The whole-block netlist of ``make synth`` (775,985 ASAP7 RVT cells,
+synthesized from the RTL of commit fd9c11e, with the retimed warm reset and
+the held flash banks) is simulated
 with the PDK's typical-corner cell models and no timing, because Icarus and
 Verilator both skip the models' specify blocks. Every flop starts unknown in
 Icarus and at a random value in Verilator.
@@ -2077,14 +2078,14 @@ Icarus and at a random value in Verilator.
 on this netlist in Icarus. The testbench holds every input at 0 and
 ``rst_n``, ``por_n`` and ``trst_n`` low for two TCK cycles (18 ``clk``
 cycles), releases the three resets together and runs eight more TCK cycles.
-Every bit of the 27 outputs is checked at the end of reset and after each
+Every bit of the 32 outputs is checked at the end of reset and after each
 idle cycle. The run is made once with ``fuse_autoload`` low and once high
 (``+fuse_autoload=1``), and both passed with every output known, so
 ``cmb_top`` needs no row in ``dv/gate/unknown_outputs.tsv``. The memory and
 flash outputs follow their functional inputs in reset, which are held at 0
-here. The Icarus build took 107 s and 7.0 GB, the two runs 85 s and 81 s,
-and the target 4 minutes 34 s in all. The second run peaked at 3.2 GB. The
-netlists of commit c7eb35e (707,355 cells, a build of 103 s and 6.6 GB) and
+here. The Icarus build took 190 s and 6.9 GB beside a test run. The
+netlists of commit d48c17e (742,471 cells, a build of 107 s and 7.0 GB),
+of commit c7eb35e (707,355 cells, a build of 103 s and 6.6 GB) and
 of the release RTL (575,213 cells, commit 4f7c193, 2 minutes and 5.4 GB)
 had passed the same two runs.
 
