@@ -40,10 +40,14 @@ module cmb_tap_regif_checker (
     tck_armed <= 1'b1;
   end
 
-  logic clk_armed = 1'b0;
+  // Flops start random. The retimed warm reset that we take reaches us one
+  // edge after the synchronizer clears, so the checks wait for the second
+  // clock edge.
+  logic [1:0] clk_edges = 2'b00;
+  wire clk_armed = clk_edges[1];
 
   always_ff @(posedge clk) begin
-    clk_armed <= 1'b1;
+    clk_edges <= {clk_edges[0], 1'b1};
   end
 
   // TCK side handshake
