@@ -194,8 +194,8 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On the RTL with ECC runs (commit d48c17e) the five builds whose units changed passed all twelve of their tests, `transparent_marchc_sequential`, `ecc_type_a_slices`, `ecc_group0_sequential` and `ecc_single_bit` among them, so every unit type has run as a netlist of that RTL except the flash and repair units, which are unchanged since. The largest build (group 0, 214,284 cell instances) built in 433 s and peaked at 3.7 GB. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since. After the collars and analysers came to evaluate their idle logic only when it is used, the group 0 collars passed `fault_free_marchc` and `ecc_type_a_slices` as netlists, and the group 0 build with the type A and B analysers and compare lines passed `parallel_group0_faults`. The collars of groups 2 and 3 and the type D analyser have not run as netlists of that RTL | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all thirteen tasks pass, unbounded, with the held flash banks in the bounded sum | `make formal` |
-| RTL line and branch coverage, 48 exclusions | 90% of each, every cover point hit | 97.6% of lines, 98.2% of branches and all 58 cover points, over the 384 tests of a `.ci/run` of commit 8db82a4 on the release 1.3 RTL (six cores, test stage 967 s) | `make test COVERAGE=1` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 78 rows, with the draws over the ternary CAM lines (m80 to m90, of which m82 and m83 left when the form check moved to a module of its own): all pass `make mutants` against the test results of commit 8db82a4, with m72's proof given the compare line's new search ports, except m89, a listed survivor (see the known issues). 1 row is waived | `make mutants` |
+| RTL line and branch coverage, 54 exclusions | 90% of each, every cover point hit | 99.4% of lines, 99.2% of branches and all 60 cover points, over the 396 tests of a `.ci/run` of commit eacdfdd (eight cores, test stage 1,694 s) | `make test COVERAGE=1` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 77 rows, with the draws over the ternary CAM lines (m80 to m90, of which m82 and m83 left when the form check moved to a module of its own, and m87 when the flash demand came to take the held banks): all pass `make mutants` in the `.ci/run` of commit eacdfdd, with m72's proof given the collar's retimed reset port, except m89, a listed survivor (see the known issues). 1 row is waived | `make mutants` |
 | CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 472d4c1 passed in 75 min 54 s on two pinned cores (`taskset -c 4,5`) while the machine's other six cores ran layouts and other simulations (load average 5 to 11): lint and proofs 550 s, `make test COVERAGE=1` 3,108 s with 6,013 s of processor time and 327 passed, `make mutants` 872 s with 1,724 s of processor time and all 70 rows passing. The busy machine inflated processor times (the lint and proof stage took 465 s against 291 s on the idle machine), so these are upper bounds. Commit 833fc3c took 108 min 55 s on two cores that another run shared, and commit 3adbff3 105 min 2 s | `.ci/run` |
 
 ## Known issues
