@@ -303,6 +303,14 @@ module tb_scheduler;
                                                s_reg_error));
   endtask
 
+  // A write to the global window in the cycle after the first cycle with
+  // fl_test low
+  task automatic write_after_release(input logic [11:0] addr, input logic [31:0] wdata);
+    @(posedge clk);
+    flash_test <= 2'b00;
+    write_ok(addr, wdata);
+  endtask
+
   task automatic hold_banks(input logic [1:0] banks);
     @(posedge clk);
     flash_test <= banks;
@@ -464,6 +472,82 @@ module tb_scheduler;
       // Flash demand with held banks
       write_ok(REG_BUDGET, 32'hFFFF);
       held_flash_demand();
+
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("flash_held")) begin
+      // Both banks held (weights 3 and 5). A refused write leaves its
+      // register as it was, and a write one cycle after the release is
+      // judged on fl_test low.
+      write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_0503);
+      write_ok(REG_BUDGET, 32'd12);
+      hold_banks(2'b11);
+      write_refused(REG_BUDGET, 32'd7);
+      expect_read(REG_BUDGET, 32'd12);
+      write_refused(REG_WEIGHT0 + 12'h40, 32'h0101_0504);
+      expect_read(REG_WEIGHT0 + 12'h40, 32'h0101_0503);
+      write_refused(REG_WEIGHT0 + 12'h40, 32'h0101_0603);
+      expect_read(REG_WEIGHT0 + 12'h40, 32'h0101_0503);
+      write_ok(REG_BUDGET, 32'd8);
+      expect_read(REG_BUDGET, 32'd8);
+      write_after_release(REG_BUDGET, 32'd7);
+      expect_read(REG_BUDGET, 32'd7);
+      write_ok(REG_BUDGET, 32'd12);
+
+      // Controller 3 (demand 8) beside both banks. Releasing bank 0 leaves
+      // 8 + 5 over 12, so it waits for bank 1.
+      reset_controllers();
+      hold_banks(2'b11);
+      write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h0800);
+      repeat (30) @(posedge clk);
+      flash_test <= 2'b10;
+      repeat (30) @(posedge clk);
+      if (start_count[3] != 0) fail("controller 3 launched beside held bank 1");
+      flash_test <= 2'b00;
+      wait_run_end();
+      expect_cycle("controller 3 start", start_cycle[3], release_cycle[1] + 3);
+      if (release_cycle[1] <= release_cycle[0]) fail("bank 1 released before bank 0");
+
+      // Releasing bank 1 first leaves 8 + 3 within 12
+      reset_controllers();
+      hold_banks(2'b11);
+      write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h0800);
+      repeat (30) @(posedge clk);
+      flash_test <= 2'b01;
+      wait_run_end();
+      expect_cycle("controller 3 start", start_cycle[3], release_cycle[1] + 3);
+      if (flash_test != 2'b01) fail("bank 0 released early");
+      flash_test <= 2'b00;
+
+      // Bank 0 held (weight 10), flash on bank 1 (DEMAND4 11), sequencer 0
+      // sequential at weight 5 and controller 3 at 8, BUDGET 20. Controller
+      // 0 launches first, controller 3 does not fit beside it and the held
+      // bank, and the flash controller does. Once 0 ends, controller 3 fits
+      // beside the flash demand, which covers the bank for the whole flash
+      // run, so it starts in D + 3 of controller 0.
+      write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_010A);
+      write_ok(REG_WEIGHT0, 32'h0101_0105);
+      write_ok(REG_BUDGET, 32'd20);
+      seq_sequential = 4'b0001;
+      flash_bank_enable = 2'b10;
+      reset_controllers();
+      run_length[4] = 100;
+      hold_banks(2'b01);
+      write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1900);
+      wait_run_end();
+      expect_read(REG_DEMAND0, 32'd5);
+      expect_read(REG_DEMAND0 + 12'd12, 32'd8);
+      expect_read(REG_DEMAND0 + 12'd16, 32'd11);
+      expect_cycle("controller 0 start", start_cycle[0], write_cycle + 4);
+      expect_cycle("controller 4 start", start_cycle[4], write_cycle + 5);
+      expect_cycle("controller 3 start", start_cycle[3], done_cycle[0] + 3);
+      if (start_cycle[3] >= done_cycle[4]) fail("controller 3 did not start during the flash run");
+      expect_cycle("run end", end_cycle, done_cycle[4] + 2);
+      expect_read(REG_SCHED_STATUS, status_word(5'h19, 5'h00, 5'h00));
+      if (flash_test != 2'b01) fail("bank 0 released early");
+      flash_test <= 2'b00;
 
       $display("TEST PASSED");
       $finish;
