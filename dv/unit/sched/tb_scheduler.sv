@@ -525,28 +525,34 @@ module tb_scheduler;
       // sequential at weight 5 and controller 3 at 8, BUDGET 20. Controller
       // 0 launches first, controller 3 does not fit beside it and the held
       // bank, and the flash controller does. Once 0 ends, controller 3 fits
-      // beside the flash demand, which covers the bank for the whole flash
-      // run, so it starts in D + 3 of controller 0.
+      // beside the flash demand, which covers the bank up to D + 1 of the
+      // flash done, so it starts in D + 3 of controller 0. With 0 ending one
+      // cycle before the flash, that decision is D + 1 of the flash done,
+      // the last one in which the bank is not charged.
       write_ok(REG_WEIGHT0 + 12'h40, 32'h0101_010A);
       write_ok(REG_WEIGHT0, 32'h0101_0105);
       write_ok(REG_BUDGET, 32'd20);
       seq_sequential = 4'b0001;
       flash_bank_enable = 2'b10;
-      reset_controllers();
-      run_length[4] = 100;
-      hold_banks(2'b01);
-      write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1900);
-      wait_run_end();
-      expect_read(REG_DEMAND0, 32'd5);
-      expect_read(REG_DEMAND0 + 12'd12, 32'd8);
-      expect_read(REG_DEMAND0 + 12'd16, 32'd11);
-      expect_cycle("controller 0 start", start_cycle[0], write_cycle + 4);
-      expect_cycle("controller 4 start", start_cycle[4], write_cycle + 5);
-      expect_cycle("controller 3 start", start_cycle[3], done_cycle[0] + 3);
-      if (start_cycle[3] >= done_cycle[4]) fail("controller 3 did not start during the flash run");
-      expect_cycle("run end", end_cycle, done_cycle[4] + 2);
-      expect_read(REG_SCHED_STATUS, status_word(5'h19, 5'h00, 5'h00));
-      if (flash_test != 2'b01) fail("bank 0 released early");
+      for (int length = 20; length <= 100; length += 80) begin
+        reset_controllers();
+        run_length[0] = length;
+        run_length[4] = 100;
+        hold_banks(2'b01);
+        write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h1900);
+        wait_run_end();
+        expect_read(REG_DEMAND0, 32'd5);
+        expect_read(REG_DEMAND0 + 12'd12, 32'd8);
+        expect_read(REG_DEMAND0 + 12'd16, 32'd11);
+        expect_cycle("controller 0 start", start_cycle[0], write_cycle + 4);
+        expect_cycle("controller 4 start", start_cycle[4], write_cycle + 5);
+        expect_cycle("controller 3 start", start_cycle[3], done_cycle[0] + 3);
+        if (length == 100) expect_cycle("controller 0 done", done_cycle[0], done_cycle[4] - 1);
+        else if (start_cycle[3] >= done_cycle[4]) fail("controller 3 did not start during the flash run");
+        expect_cycle("run end", end_cycle, (done_cycle[3] > done_cycle[4] ? done_cycle[3] : done_cycle[4]) + 2);
+        expect_read(REG_SCHED_STATUS, status_word(5'h19, 5'h00, 5'h00));
+        if (flash_test != 2'b01) fail("bank 0 released early");
+      end
       flash_test <= 2'b00;
 
       $display("TEST PASSED");
