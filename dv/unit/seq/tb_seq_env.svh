@@ -1517,6 +1517,58 @@ class tb_seq_env #(
     end
   endtask
 
+  // An abort that reaches the sequencer in the pass_end cycle of a pass or
+  // in the cycle before it, with -1 for the last pass. In the last pass the
+  // abort meets the normal end, with or without a walk that would hold it.
+  task automatic abort_near_pass_end(input int enable, input bit run_sequential, input bit analysis,
+                                     input int walk, input int target_pass, input int offset);
+    int spec_latency[4] = '{3, 3, 2, 5};
+    int target = -1;
+    for (int c = 0; c < CMB_COLLARS_MAX; c++) walk_length[c] = walk;
+    configure(2, run_sequential, enable, $urandom_range(0, 3), 0, 0, 0, analysis ? 5'b10000 : 0);
+    fork
+      run_checked();
+      begin
+        do @(negedge vif.clk);
+        while (!(model_on && start_cycle >= 0 && pass_end_due >= 0
+                 && pass_index == (target_pass < 0 ? passes.size() - 1 : target_pass)));
+        target = pass_end_due + offset;
+        while (cycle < target) @(negedge vif.clk);
+        vif.ctrl_abort <= 1;
+        @(negedge vif.clk);
+        vif.ctrl_abort <= 0;
+      end
+    join
+    $display("group %0d: abort at pass_end %0d of pass %0d of %0d, analysis %0d, walk %0d, done %0d cycles after it",
+             GROUP, offset, pass_index, passes.size(), analysis, walk, done_due - abort_cycle);
+    check(abort_cycle == target, $sformatf("abort in cycle %0d, meant for %0d", abort_cycle,
+                                           target));
+    check(done_due == abort_cycle + 5 + spec_latency[GROUP], $sformatf(
+          "done due %0d cycles after the abort, expected %0d", done_due - abort_cycle,
+          5 + spec_latency[GROUP]));
+  endtask
+
+  task automatic test_abort_at_pass_end();
+    int own = analyser_enable();
+    int first = own != 0 ? own & -own : 1;
+    int two = (own & (own - 1)) != 0 ? own : all_enable() & COLLAR_MASK;
+    write_element(0, 24'h020000, 32'h0);
+    write_length(1);
+    // Without a walk the last pass_end cycle is the ctrl_done cycle, and an
+    // abort seen there is the scheduler's case of D = A + 1, left out here
+    for (int offset = -1; offset <= 0; offset++) begin
+      bit walked = own != 0;
+      if (offset < 0 || walked) begin
+        abort_near_pass_end(first, 0, 1, 25, -1, offset);
+        abort_near_pass_end(first, 0, 1, 1, -1, offset);
+        abort_near_pass_end(two, 1, 1, 25, -1, offset);
+      end
+      if (offset < 0) abort_near_pass_end(first, 0, 0, 25, -1, offset);
+      abort_near_pass_end(all_enable(), 1, 1, 25, 0, offset);
+      walk_run(own, 0, 1, 25);
+    end
+  endtask
+
   task automatic test_reset();
     logic [31:0] value;
     bit error;
@@ -1638,6 +1690,7 @@ class tb_seq_env #(
       "search_random": test_search_random();
       "resume": test_resume();
       "walks": test_walks();
+      "abort_at_pass_end": test_abort_at_pass_end();
       default: fail_check($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge vif.clk);

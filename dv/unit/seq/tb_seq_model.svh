@@ -1021,8 +1021,9 @@ class tb_seq_model #(
         pass_begin   = t;
         slot_index   = 0;
         pass_end_due = -1;
+        // An abort in this cycle still ends the run on the abort count
         if (pass_index == passes.size()) begin
-          done_due = walks_end > t ? walks_end : t;
+          if (abort_cycle < 0) done_due = walks_end > t ? walks_end : t;
           pass_index--;
           passes_done = 1;
         end
