@@ -553,6 +553,10 @@ APB unless the test names the TAP.
      - An abort in a pure pause after a read element that failed on every word (groups 0 and 2, beside a passing group 1 and the flash controller), and an abort in the middle of a failing read element repeated 16 times (groups 0 and 3). A failing group ends with ``ctrl_done``, ``ctrl_fail`` and ``ctrl_error``, a passing one without ``ctrl_fail``, and the flash controller with ``ctrl_fail``. ``SEQ_STATUS`` shows done, fail and aborted, ``FAIL_MAP`` holds the failing collars and ``DONE_MAP`` stays 0 because no pass completed.
      - abort after a failing read
      - passes
+   * - ``sched_abort_at_seq_end``
+     - Group 0 collar 8 runs (w0), (r0) without analysis, so nothing holds its ``ctrl_done``, and the abort write reaches the register port one cycle, two cycles and three cycles before the cycle D of that ``ctrl_done``. The sequencer then sees ``ctrl_abort`` in D - 1, in D itself, and (with D = A) not at all. The scheduler model counts a controller with D after A as aborted, so the first two runs must end in A + 1 + 5 + I + O + 2 with ``ctrl_error`` and ``fail``, and the last one in D + 2 as a passing run.
+     - abort that meets a sequencer's own end
+     - fails on the abort seen in D: the sequencer ends in D without ``ctrl_error`` and the run reads as passing (``SCHED_STATUS`` 0x102) in D + 2
    * - ``sched_por_autoload``
      - ``por_n`` alone for 40 cycles with the autoload strap at 1 and a valid fused image, while all five controllers run. In reset the summary outputs, ``mem_test``, ``fl_test``, ``fuse_req`` and ``mem_repair`` are 0. ``fuse_req`` rises with ``fuse_write`` at 0 in the second cycle after the reset ends inside the block, which is three cycles after the cycle in which the pin rose. A start set up in the first cycle after the reset is refused, ``REPAIR_STATUS`` reads 0x101 during the load and 0x102 after it, the repair registers and ``mem_repair`` hold the image, the global registers read their reset values and a new run passes.
      - autoload after ``por_n`` in mid-run

@@ -1093,6 +1093,24 @@
     sched_report();
   endtask
 
+  // An abort whose A + 1 falls on a sequencer's own end, D = S + done of its
+  // plan with nothing to hold ctrl_done: one cycle before it, in it, and one
+  // cycle after it, where the sequencer has ended on its own (D = A). The
+  // start and the abort go out on APB, so S = W + 4 and A = W + 6 + gap.
+  task automatic test_sched_abort_at_seq_end();
+    run_config cfg = sched_group(0, 16'h0100, 0, 0);
+    run_plan plan = new(cfg);
+    cmb_ref_sched_pkg::sequencer_timing timing = new(plan);
+    for (int after = 2; after >= 0; after--) begin
+      sched_case c = new($sformatf("abort with the sequencer's own end in A + %0d", after));
+      c.seq_cfg[0] = sched_group(0, 16'h0100, 0, 0);
+      c.abort_after = int'(timing.done) - 2 - after;
+      sched_execute(c);
+      if (after == 2) sched_check_aborted_group(c.name, 0, 16'h0100, 0);
+    end
+    sched_report();
+  endtask
+
   // trst_n, then a scan that takes the TAP out of Test-Logic-Reset on the
   // first rising TCK after the release: IDCODE, and a register read
   // through REG_ACCESS

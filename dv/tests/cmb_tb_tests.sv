@@ -1175,6 +1175,7 @@ module cmb_tb_tests;
   `CMB_LISTED_TEST("sched_repair_busy", test_sched_repair_busy())
   `CMB_LISTED_TEST("sched_diagnosis_demand", test_sched_diagnosis_demand())
   `CMB_LISTED_TEST("sched_abort_after_fail", test_sched_abort_after_fail())
+  `CMB_LISTED_TEST("sched_abort_at_seq_end", test_sched_abort_at_seq_end())
   `CMB_LISTED_TEST("sched_por_autoload", begin repair.power_on(); test_sched_por_autoload(); end)
   `CMB_LISTED_TEST("sched_held_bank", test_sched_held_bank())
   `CMB_LISTED_TEST("sched_held_demand", test_sched_held_demand())
