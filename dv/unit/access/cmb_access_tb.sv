@@ -976,6 +976,88 @@ module cmb_access_tb;
   endtask
 
   // -------------------------------------------------------------------------
+  // trst_n falling around each of the first TCK edges after the Update-DR of
+  // a write, where the access is committed and raised. Whether or not the
+  // write is performed, it lands whole and once, and its result is never
+  // shown. The access before it is a read elsewhere, so a command half
+  // loaded over it would land as a write to another register.
+  task automatic test_trst_raise();
+    int half = tap.half_period_ps;
+    int before_edge[4] = '{1, 10, half / 2, -1};
+    int performed_rounds = 0;
+    int rounds = 0;
+    tap_select(IR_REG_ACCESS);
+    for (int edge_index = 0; edge_index < 3; edge_index++) begin
+      foreach (before_edge[k]) begin
+        capture_t captured;
+        logic [63:0] data_out;
+        int word = rounds % 32 * 2;
+        logic [31:0] old_value = u_blocks.registers[5][word];
+        logic [31:0] new_value = ~old_value ^ 32'(rounds << 8);
+        int requests;
+        int performed;
+        logic error;
+        logic [31:0] rdata;
+        tap_access(1'b0, {4'h2, OFFSET_ID}, 32'hFFFF_FFFF, error, rdata);
+        settle();
+        requests = total_requests();
+
+        // Issue the write and stop in Update-DR, then run TCK on in
+        // Run-Test/Idle with trst_n falling near edge edge_index
+        do begin
+          tap.dr_scan(ACCESS_WIDTH, {15'd0, new_value, 4'h5, 4'h0, 6'(word), 2'b00, 1'b1}, 1'b0,
+                      data_out);
+          if (data_out[0]) tap.idle(4);
+        end while (data_out[0]);
+        fork
+          tap.idle(4);
+          begin
+            #((2 * edge_index + 1) * half - before_edge[k]);
+            tap.trst_n = 1'b0;
+          end
+        join
+        tap.tms = 1'b1;
+        #(half);
+        tap.trst_n = 1'b1;
+        #(half);
+        tap.idle(3);
+        tap_forget();
+        tap_abandoned = 1;
+        settle();
+
+        performed = total_requests() - requests;
+        if (performed > 1) fail($sformatf("write near TCK edge %0d performed %0d times",
+                                          edge_index, performed));
+        if (u_blocks.registers[5][word] === new_value) begin
+          performed_rounds++;
+          expected_registers[5][word] = new_value;
+        end else if (u_blocks.registers[5][word] !== old_value || performed != 0) begin
+          fail($sformatf("write near TCK edge %0d, %0d ps before it: register 0x%08h, old 0x%08h, new 0x%08h, %0d requests",
+                         edge_index, before_edge[k], u_blocks.registers[5][word], old_value,
+                         new_value, performed));
+        end
+        check_registers();
+        check_pops();
+
+        // The first capture without busy shows no result
+        check_idcode("after trst_n near the raise");
+        tap_select(IR_REG_ACCESS);
+        do begin
+          access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured);
+          if (captured.busy) tap.idle(2);
+        end while (captured.busy);
+        rounds++;
+      end
+    end
+    $display("%0d of %0d writes near the raise were performed", performed_rounds, rounds);
+    if (performed_rounds == 0 || performed_rounds == rounds)
+      fail("trst_n timing never fell on both sides of the raise");
+    settle();
+    check_pops();
+    check_registers();
+  endtask
+
+  // -------------------------------------------------------------------------
   // A TAP reset abandons a write that the clk side is still serving. The write
   // may land once, its result is dropped, and the next access waits for it
   // and then gets its own result. TCK runs faster than clk here so that the
@@ -1576,6 +1658,7 @@ module cmb_access_tb;
       "trst_stopped": test_trst_stopped();
       "trst_release": test_trst_release();
       "abandon": test_abandon();
+      "trst_raise": test_trst_raise();
       "ack_reset": test_ack_reset();
       "stranded_reset": test_stranded_reset();
       "status_reset": test_status_reset();
