@@ -910,6 +910,24 @@ module cmb_access_tb;
       tap_expect_error();
       tap.idle(8);
       if (total_requests() != requests) fail("access during clk reset reached a block");
+
+      // The repair window keeps its state through rst_n, and a write to it
+      // made during the reset is refused all the same
+      begin
+        logic [31:0] kept = expected_registers[6][9];
+        access_scan(1'b1, 16'h6024, ~kept, 1'b1, captured);
+        expected_registers[6][9] = kept;
+        tap_expect_error();
+        tap.idle(8);
+        do begin
+          access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured);
+          if (captured.busy) tap.idle(2);
+        end while (captured.busy);
+        tap_expect_error();
+        tap.idle(8);
+      end
+      if (total_requests() != requests) fail("repair window write during clk reset reached a block");
+      check_registers();
     end
     rst_in_n <= 1'b1;
     clk_cycles(10);
@@ -1466,6 +1484,8 @@ module cmb_access_tb;
     if (!error || cycles != 1) fail("APB write during reset did not fail at once");
     apb.transfer(1'b0, 16'h0018, 32'h1, 4'hF, 1'b0, rdata, error, cycles);
     if (!error || cycles != 1) fail("APB read during reset did not fail at once");
+    apb.transfer(1'b1, 16'h6018, 32'h4, 4'hF, 1'b0, rdata, error, cycles);
+    if (!error || cycles != 1) fail("APB write to the repair window during reset did not fail at once");
     if (total_requests() != requests) fail("APB transfer during reset reached a block");
 
     // Setup in the last reset cycle, access phase after it
