@@ -910,6 +910,24 @@ module cmb_access_tb;
       tap_expect_error();
       tap.idle(8);
       if (total_requests() != requests) fail("access during clk reset reached a block");
+
+      // The repair window keeps its state through rst_n, and a write to it
+      // made during the reset is refused all the same
+      begin
+        logic [31:0] kept = expected_registers[6][9];
+        access_scan(1'b1, 16'h6024, ~kept, 1'b1, captured);
+        expected_registers[6][9] = kept;
+        tap_expect_error();
+        tap.idle(8);
+        do begin
+          access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured);
+          if (captured.busy) tap.idle(2);
+        end while (captured.busy);
+        tap_expect_error();
+        tap.idle(8);
+      end
+      if (total_requests() != requests) fail("repair window write during clk reset reached a block");
+      check_registers();
     end
     rst_in_n <= 1'b1;
     clk_cycles(10);
@@ -970,6 +988,88 @@ module cmb_access_tb;
     end
     u_blocks.min_latency = 1;
     u_blocks.max_latency = 8;
+    settle();
+    check_pops();
+    check_registers();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // trst_n falling around each of the first TCK edges after the Update-DR of
+  // a write, where the access is committed and raised. Whether or not the
+  // write is performed, it lands whole and once, and its result is never
+  // shown. The access before it is a read elsewhere, so a command half
+  // loaded over it would land as a write to another register.
+  task automatic test_trst_raise();
+    int half = tap.half_period_ps;
+    int before_edge[4] = '{1, 10, half / 2, -1};
+    int performed_rounds = 0;
+    int rounds = 0;
+    tap_select(IR_REG_ACCESS);
+    for (int edge_index = 0; edge_index < 3; edge_index++) begin
+      foreach (before_edge[k]) begin
+        capture_t captured;
+        logic [63:0] data_out;
+        int word = rounds % 32 * 2;
+        logic [31:0] old_value = u_blocks.registers[5][word];
+        logic [31:0] new_value = ~old_value ^ 32'(rounds << 8);
+        int requests;
+        int performed;
+        logic error;
+        logic [31:0] rdata;
+        tap_access(1'b0, {4'h2, OFFSET_ID}, 32'hFFFF_FFFF, error, rdata);
+        settle();
+        requests = total_requests();
+
+        // Issue the write and stop in Update-DR, then run TCK on in
+        // Run-Test/Idle with trst_n falling near edge edge_index
+        do begin
+          tap.dr_scan(ACCESS_WIDTH, {15'd0, new_value, 4'h5, 4'h0, 6'(word), 2'b00, 1'b1}, 1'b0,
+                      data_out);
+          if (data_out[0]) tap.idle(4);
+        end while (data_out[0]);
+        fork
+          tap.idle(4);
+          begin
+            #((2 * edge_index + 1) * half - before_edge[k]);
+            tap.trst_n = 1'b0;
+          end
+        join
+        tap.tms = 1'b1;
+        #(half);
+        tap.trst_n = 1'b1;
+        #(half);
+        tap.idle(3);
+        tap_forget();
+        tap_abandoned = 1;
+        settle();
+
+        performed = total_requests() - requests;
+        if (performed > 1) fail($sformatf("write near TCK edge %0d performed %0d times",
+                                          edge_index, performed));
+        if (u_blocks.registers[5][word] === new_value) begin
+          performed_rounds++;
+          expected_registers[5][word] = new_value;
+        end else if (u_blocks.registers[5][word] !== old_value || performed != 0) begin
+          fail($sformatf("write near TCK edge %0d, %0d ps before it: register 0x%08h, old 0x%08h, new 0x%08h, %0d requests",
+                         edge_index, before_edge[k], u_blocks.registers[5][word], old_value,
+                         new_value, performed));
+        end
+        check_registers();
+        check_pops();
+
+        // The first capture without busy shows no result
+        check_idcode("after trst_n near the raise");
+        tap_select(IR_REG_ACCESS);
+        do begin
+          access_scan(1'b0, ADDRESS_NOP, 32'h0, 1'b1, captured);
+          if (captured.busy) tap.idle(2);
+        end while (captured.busy);
+        rounds++;
+      end
+    end
+    $display("%0d of %0d writes near the raise were performed", performed_rounds, rounds);
+    if (performed_rounds == 0 || performed_rounds == rounds)
+      fail("trst_n timing never fell on both sides of the raise");
     settle();
     check_pops();
     check_registers();
@@ -1384,6 +1484,8 @@ module cmb_access_tb;
     if (!error || cycles != 1) fail("APB write during reset did not fail at once");
     apb.transfer(1'b0, 16'h0018, 32'h1, 4'hF, 1'b0, rdata, error, cycles);
     if (!error || cycles != 1) fail("APB read during reset did not fail at once");
+    apb.transfer(1'b1, 16'h6018, 32'h4, 4'hF, 1'b0, rdata, error, cycles);
+    if (!error || cycles != 1) fail("APB write to the repair window during reset did not fail at once");
     if (total_requests() != requests) fail("APB transfer during reset reached a block");
 
     // Setup in the last reset cycle, access phase after it
@@ -1576,6 +1678,7 @@ module cmb_access_tb;
       "trst_stopped": test_trst_stopped();
       "trst_release": test_trst_release();
       "abandon": test_abandon();
+      "trst_raise": test_trst_raise();
       "ack_reset": test_ack_reset();
       "stranded_reset": test_stranded_reset();
       "status_reset": test_status_reset();
