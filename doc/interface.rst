@@ -2215,9 +2215,9 @@ block's answer is present at F + 1, the access has landed and it is passed on
 unchanged, and otherwise the answer carries the error bit. Only the repair
 window can still answer there, because every other window is cleared at F. A
 TAP write that reports success has therefore landed, and one that reports an
-error has not. Note that APB does not follow this rule yet: a transfer still
-waiting when ``rst_n`` asserts completes with ``pslverr``, as listed for APB,
-even when its write has landed.
+error has not. Note that APB does not follow this rule yet: a transfer that
+has not completed by F + 1 completes with ``pslverr``, as listed for APB, even
+when its write has landed.
 
 A reset ends inside the block two rising edges of its clock after the reset
 pin rises, because of the reset synchronizer, and writes land again from the

@@ -222,6 +222,15 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   contents the test reads, and sees 'h9b. It is not yet known whether a
   test write still in the macro's input stage or the RTL is at fault, so it
   is listed in `dv/known_failures.txt`.
+- **Abort in a sequencer's end cycle** (new test that fails).
+  `sched_abort_at_seq_end` has the abort reach a group 0 sequencer that runs
+  without analysis in the very cycle D of its own `ctrl_done`. The sequencer
+  ends in D without `ctrl_error` and the run reads as passing, while the
+  scheduler model counts the controller as aborted, because its D is after
+  A. The abort rules of the specification do not say what an abort seen in
+  the `ctrl_done` cycle does, so the test is listed in
+  `dv/known_failures.txt` until they do. Aborts seen one cycle earlier, and
+  an abort with D = A, end as specified.
 - **Mutant m89** (survivor). It skips the form check's update in the cycle
   after a `PROG_LENGTH` change. The register port keeps two length writes at
   least two cycles apart, so no test that keeps the protocol has told it
