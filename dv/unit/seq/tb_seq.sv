@@ -31,9 +31,8 @@ module tb_seq #(
   assign bus.seq_collar_enable = 18'(seq_collar_enable);
 
   // Analysers as the group wires them: busy from pass_end of an analysed
-  // pass, then for the walk that the test's model plays out. The model's
-  // walk lines may also be high on collars without an analyser, which the
-  // sequencer must ignore.
+  // pass, then for the walk that the test's model plays out. Collars
+  // without an analyser keep their busy line low.
   function automatic logic [17:0] analyser_collars();
     logic [17:0] collars = '0;
     for (int c = 0; c < COLLARS; c++) collars[c] = cmb_type_repairable(cmb_collar_type(GROUP, c)) != 0;
