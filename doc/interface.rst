@@ -2882,7 +2882,7 @@ endurance, pulses   saturate at 0xFFFFFFFF
 Scheduler interface
 ~~~~~~~~~~~~~~~~~~~
 
-The flash controller is the scheduler's controller 4. It reports pass for PASS and fail for every other final result, so a timed-out, aborted or rejected run raises ``bist_fail``. Its power demand uses the weights of collars 64 (bank 0) and 65 (bank 1) and covers every bank that can be in test during its run, including a bank still held after an earlier timeout. In a parallel run it is the sum of the weights of the banks that are enabled or held, and in a series run the larger weight of the enabled banks, or that sum when a bank is held. A run with no bank enabled and none held has demand 0. A held bank is charged to the budget by the scheduler while the flash controller holds no demand (see `Held flash banks`_).
+The flash controller is the scheduler's controller 4. It reports pass for PASS and fail for every other final result, so a timed-out, aborted or rejected run raises ``bist_fail``. Its power demand uses the weights of collars 64 (bank 0) and 65 (bank 1) and covers every bank that can be in test during its run, including a bank still held after an earlier timeout. In a parallel run it is the sum of the weights of the banks that are enabled or held, and in a series run the larger weight of the enabled banks, or that sum when a bank is held. A run with no bank enabled and none held has demand 0. A held bank is charged to the budget by the scheduler in every launch decision that the flash controller's demand does not cover (see `Held flash banks`_).
 
 Protocol models
 ---------------
