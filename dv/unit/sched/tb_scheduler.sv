@@ -461,6 +461,21 @@ module tb_scheduler;
       // bank is charged again from D + 2 of its done until R + 1
       for (int release_delay = -1; release_delay <= 3; release_delay++) flash_beside_held(release_delay);
 
+      // Sequencers one at a time beside held bank 0. BUDGET 20 takes two of
+      // them (demand 8), and beside the bank only one fits, so each launches
+      // when the one before ends and returns its demand.
+      reset_controllers();
+      write_ok(REG_BUDGET, 32'd20);
+      hold_banks(2'b01);
+      write_ok(REG_SCHED_CTRL, CTRL_START | CTRL_PARALLEL | 32'h0F00);
+      wait_run_end();
+      if (most_running != 1) fail($sformatf("%0d sequencers ran at once beside the held bank", most_running));
+      expect_cycle("controller 0 start", start_cycle[0], write_cycle + 4);
+      for (int c = 1; c < 4; c++)
+        expect_cycle($sformatf("controller %0d start", c), start_cycle[c], done_cycle[c-1] + 3);
+      expect_read(REG_SCHED_STATUS, status_word(5'h0F, 5'h00, 5'h00));
+      hold_banks(2'b00);
+
       // Flash demand with held banks
       write_ok(REG_BUDGET, 32'hFFFF);
       held_flash_demand();
