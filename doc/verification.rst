@@ -1055,14 +1055,15 @@ what the load changes.
 Mutants
 ~~~~~~~
 
-The table has had 87 rows drawn. Nine have left it, each with its reason in
-``dv/mutants/mutants.tsv``: m06, m07, m11, m19, m30, m40 and m41 because
-their lines are gone, and m52 and m56 because they do not build. In the CI
-run of commit e4d94ab, 40 of the 51 rows then in the table were killed, 10
-were proved equivalent (see "Surviving mutants") and m09 is waived, with its
-reason in ``dv/mutants/waivers.txt``. No mutant survived. Of the 78 rows in
-the table now, 64 are killed by their tests, 13 are proved equivalent and m09
-is waived, each row as last measured below.
+The table has had 100 rows drawn. Thirteen have left it, each with its
+reason in ``dv/mutants/mutants.tsv``: m06, m07, m11, m19, m25, m30, m40, m41,
+m82, m83 and m87 because their lines are gone, and m52 and m56 because they
+do not build. In the CI run of commit e4d94ab, 40 of the 51 rows then in the
+table were killed, 10 were proved equivalent (see "Surviving mutants") and
+m09 is waived, with its reason in ``dv/mutants/waivers.txt``. No mutant
+survived. Of the 87 rows in the table now, 71 are killed by their tests, 14
+are proved equivalent, m09 is waived and m89 is a known survivor
+(``dv/mutants/known_survivors.txt``), each row as last measured below.
 
 Rows m61 to m69 were drawn over the transparent runs alone. With
 ``MUTANT_BASE`` set to a commit, ``draw.sh`` only draws lines that ``git
@@ -1238,6 +1239,54 @@ m87    ``cmb_scheduler.v`` 210    control Flash bank 0 demands 1 while removed f
                                                                        banks (it had been killed by
                                                                        ``sched_unit``)
 ====== ========================== ======= ============================ ==============================
+
+Rows m91 to m100 cover the fixes made since release 1.3: the held flash
+banks, the run end and the retimed warm reset. They were drawn with
+``MUTANT_BASE=5865627``, the release 1.3 commit, from
+``dv/mutants/units_reset.txt``, and each file runs against the quickest unit
+or group test that reaches its changed lines (``sched_held``, ``seq0_walks``,
+``group_dedicated_repair``, ``collar_random``, ``access_clk_reset``,
+``access_apb`` and ``access_abandon``). ``cmb_repair_ctrl.v`` and
+``cmb_reset_sync.v`` changed only in lines that ``draw.sh`` cannot mutate,
+and ``cmb_top.v`` is left out because only top-level tests reach it. Six of
+the ten rows are control, which brings the listed files to 12 control rows
+of 25. We ran the rows with ``taskset -c 6,7 python3 dv/mutants/run.py -j 2``
+and the ids. Seven were killed at once. m93 survived ``sched_held`` at first,
+because no sequencer there ended while another waited beside a held bank. The
+test now runs four sequencers one at a time beside held bank 0 under a budget
+of 20, each starting in D + 3 of the one before. m95 and m98 are proved
+equivalent (see "Surviving mutants"). The times are the wall seconds of the
+row's build and test, or of its proof, with the baselines built first and the
+load average at about 5:
+
+====== ========================== ======= ============================ ========================== =====
+Mutant Line                       Class   Fault                        Result                     Time
+====== ========================== ======= ============================ ========================== =====
+m91    ``cmb_scheduler.v`` 340    control The flash return is credited killed by ``sched_held``   12 s
+                                          in every cycle but the flash
+                                          controller's end
+m92    ``cmb_scheduler.v`` 584    control The charged banks follow     killed by ``sched_held``   10 s
+                                          ``fl_test`` in every cycle
+                                          but the flash end
+m93    ``cmb_scheduler.v`` 343    control A sequencer's end credits    killed by ``sched_held``   9 s
+                                          its demand plus the          with the sequencers one
+                                          headroom's top bit           at a time
+m94    ``cmb_seq_pass.v`` 371     control Only runs without analysis   killed by ``seq0_walks``   21 s
+                                          wait for walks
+m95    ``cmb_seq_pass.v`` 134     data    Every collar counts as one   proved equivalent by       7 s
+                                          with an analyser             ``m95.sby``
+m96    ``cmb_ram_group.v`` 243    control Apply-at-end only after an   killed by                  145 s
+                                          aborted or timed-out run     ``group_dedicated_repair``
+m97    ``cmb_ring_node.v`` 642    data    RESOURCE loads the repair    killed by                  15 s
+                                          register in every cycle      ``collar_random``
+                                          outside reset
+m98    ``cmb_reg_arbiter.v`` 111  control The in-reset answer takes a  proved equivalent by       3 s
+                                          repair window done without   ``m98.sby``
+                                          its own window
+m99    ``cmb_apb_slave.v`` 118    data    PSLVERR is low in reset      killed by ``access_apb``   26 s
+m100   ``cmb_tap_regif.v`` 192    data    A TAP reset sets the wanted  killed by                  26 s
+                                          flag                         ``access_abandon``
+====== ========================== ======= ============================ ========================== =====
 
 Each mutant is compiled in a bench of its own. ``dv/mutants/benches.txt`` can
 narrow a build for the mutant runner, or make it cheaper to build, by extra
@@ -1990,6 +2039,32 @@ by register, as ``m60.ys`` does. The same file rejected a copy whose window
 sets the lowest of its 28 spare bits. For group 2, eqy with a ``sat`` strategy of depth 5
 also proved the two copies equal, outside the runner, in 465 s of one core.
 
+m95 starts the pass control's table of analyser collars at all ones, so
+``walk_collars_reg`` also takes the collars without an analyser.
+``cmb_ram_group`` ties the busy line of every such collar low, so those bits
+are never read. ``m95.sby`` wraps ``cmb_seq_pass`` with the busy lines tied
+the same way, for every group at the collar count that ``cmb_top`` gives it,
+and proves by the 1-induction of m20 that every other register and every
+output stay equal, with ``walk_collars_reg`` compared only on the analyser
+collars. The same file rejected a copy whose walk set ignores
+``run_analysis_reg`` and one whose table is all zeros, and the m95 copy with
+the busy lines left free, each in every group with an analyser.
+
+m98 lets the arbiter's answer in reset take the repair window's done while
+another window is selected. The repair controller answers exactly two cycles
+after its valid and resets on the same retimed ``rst_n``, so that done only
+comes while the arbiter waits on the repair window. ``m98.sby`` joins the
+arbiter and the repair controller as ``cmb_top`` does, with the other six
+windows free. Its ``invariant`` task proves from reset that a valid, request
+or done of the repair window comes only while the arbiter waits on that
+window, with the watchdog at 0, 1 or 2, and its ``equal`` task is the
+two-copy induction of m25 with that invariant assumed of the clean copy. prep
+drops the unread top byte of the repair controller's write data register,
+which the exposed register then shows as x, so ``setundef`` ties those bits
+to 0 in both copies. The same file rejected a copy that takes every window's
+answer in reset, one that also passes window 0's answer on, and the m98 copy
+without the invariant.
+
 ====== ===================================== ========= ==========================
 Mutant Proof                                 Wall time Result
 ====== ===================================== ========= ==========================
@@ -2006,6 +2081,8 @@ m60    ``m60.ys``, types A, B and D          190 s     proved equivalent
 m62    ``m62.sby``                           1 s       proved equivalent
 m72    ``m72.sby``, types C, E, F and G      5 s       proved equivalent
 m86    ``m86.ys``, groups 0 to 3             37 s      proved equivalent
+m95    ``m95.sby``, groups 0 to 3            7 s       proved equivalent
+m98    ``m98.sby``, two tasks                3 s       proved equivalent
 ====== ===================================== ========= ==========================
 
 Redundancy analyser
