@@ -356,6 +356,12 @@ module cmb_scheduler_checker #(
   budget_never_exceeded :
   assert property (@(posedge clk) disable iff (!clk_armed || !rst_n) drawn <= 19'(shadow_budget));
 
+  // While the flash controller runs, its banks in test stay within its own
+  // demand. The budget proof assumes this of the flash controller.
+  flash_banks_within_demand :
+  assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
+                   running_reg[4] |-> bank_weight(flash_test, shadow_weight) <= demand_reg[4]);
+
   held_write_refused :
   assert property (@(posedge clk) disable iff (!clk_armed || !rst_n)
                    s_reg_done && pending_write_reg && !pending_locked_reg

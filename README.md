@@ -275,7 +275,9 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   as assumptions what the flash controller guarantees about `fl_test` (low
   after reset, rising only while the flash controller runs, and within
   `DEMAND4` while it runs). These are argued from the flash RTL and not
-  proven against it.
+  proven against it. The last one is also a checker assertion
+  (`flash_banks_within_demand`), so every test that runs the flash controller
+  beside the scheduler checks it in simulation.
 - **Flops cleared from their own bits** (limitation). The analysers'
   `list_valid_reg` and the sequencers' `remaining_collars_reg` and
   `remaining_types_reg` are cleared by terms taken from their own bits, the
