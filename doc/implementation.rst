@@ -217,9 +217,9 @@ Unit                   Cells  Util. Unrouted DRC Setup WC  Hold WC  Setup BC  Ho
 ``diag_syndrome``      5,193  41.5% 0        0   +901.1    +65.5    +1,275.3  +25.2    40 min  2.5 GB 3d5886a pass
 ``repair_ctrl``        9,122  19.8% 0        0   +985.4    +51.0    +1,321.1  +13.0    38 min  4.0 GB e4a1484 pass
 ``flash_bist``         22,995 42.5% 0        0   +370.3    +96.3    +707.6    +45.4    55 min  7.5 GB 4f7c193 pass
-``sequencer_g0``       36,675 32.8% 0        0   +113.0    +61.6    +523.8    +27.7    92 min  13 GB  79ba35c pass
+``sequencer_g0``       43,486 32.4% 0        0   +96.7     +62.1    +530.6    +32.1    190 min 15 GB  fd9c11e pass
 ``collar_g2_h``        7,034  48.7% 0        0   +615.8    +57.5    +761.4    +19.8    33 min  2.6 GB e4a1484 pass
-``sequencer_g2``       39,416 31.6% 0        0   +153.7    +64.2    +557.6    +31.4    105 min 14 GB  d4a1a7c pass
+``sequencer_g2``       39,518 31.6% 0        0   +27.9     +53.8    +489.7    +24.0    121 min 15 GB  fd9c11e pass
 ====================== ====== ===== ======== === ========= ======== ========= ======== ======= ====== ======= ======
 
 The retimed warm reset, the TAP reset that reaches the crossing only through
@@ -239,20 +239,23 @@ retimed reset in cmb_top, and it came out with the same figures as before.
 Each of these routed netlists left reset with every control output known in
 ``make gate``, and the scheduler's passed ``sched_unit`` and
 ``sched_abort_early`` as well. The two sequencers, whose run end now waits
-only for the walks of the run's own passes, have not been laid out on that
-RTL. The group 2 sequencer's flow was stopped by the machine's out-of-memory
-killer at 13.7 GB in its second detailed-routing iteration, beside two other
-layouts and a test run, and the group 0 sequencer's flow was stopped early to
-leave memory for the other runs.
+only for the walks of the run's own passes, were then laid out on fd9c11e,
+one after the other with four threads, beside a CI run pinned to two other
+cores and the gate-level top rows. The group 2 sequencer's worst WC path
+now runs from the input port ``analysis_busy[1]`` to the output port
+``ctrl_busy``, combinational through the unit, so it has only part of the
+period between the two port delays. It keeps +27.9 ps, against +153.7 ps on
+d4a1a7c. The group 0 sequencer's runs from the input port ``rst_n`` into
+the register offset, at +96.7 ps against +113.0 ps on 79ba35c. The group 0 sequencer's first flow
+stopped in detailed routing at the flow's 16 GB address-space limit
+(``PNR_MEMORY``), with four threads at 15.3 GB resident. We resumed it from
+global routing (``PNR_KEEP=1``) with three threads and
+``PNR_MEMORY=18500000000``, and it peaked at 15.4 GB. Its wall time adds the
+82 minutes of the stopped flow and the 108 of the resumed one. Both routed
+netlists left reset with every control output known in ``make gate``.
 
 Slacks are in ps. The RTL column names the last commit that had changed
-``rtl/`` when the unit was laid out. The type H collar and the group 2 sequencer with
-its 18 collars were laid out on the TCAM RTL of release 1.3, each beside
-other work on a shared machine, and both routed netlists left reset with
-every control output known in ``make gate``. The sequencer's form check
-moved into a module of its own after its layout (commit 7f77eb3), which
-``dv/formal/equiv/program_equiv.sby`` proves equal to the store it left, so
-that layout was not repeated. The type H collar alone keeps +765.4 ps of
+``rtl/`` when the unit was laid out. The type H collar alone keeps +765.4 ps of
 setup slack before placement and its compare line +748.3 ps, the 18-collar
 group 2 sequencer +441.6 ps (30,297 cells) after the split, group 2's
 diagnosis capture with 17 records +406.4 ps and the scheduler with 68
@@ -266,15 +269,12 @@ reset with every control output known in ``make gate``.
 The type A analyser was laid out again on the RTL that evaluates its idle
 logic only when it has work (2971602), with two cores at a load average of
 6 to 8; on 806348f it had +289.1 ps of setup slack at WC in 67 minutes.
-The group 0 sequencer was laid out again on the RTL with ECC runs (79ba35c), with two cores
-and 13.3 GB at its peak, after a first try had been stopped by the machine's
-out-of-memory killer at 12.8 GB beside other jobs. The flash BIST was laid out on the release RTL
+The flash BIST was laid out on the release RTL
 (4f7c193), whose flash units have not changed since. Every other row is of
-an older commit, whose unit RTL is unchanged since, except the two
-sequencers (see above).
+an older commit, whose unit RTL is unchanged since.
 The wall times ran from 5 minutes on an
 idle machine to two hours on one loaded one and a half to two times over its
-cores. The TAP has no clk port, so its figures are those of TCK, and its
+cores, and the group 0 sequencer's two flows took 190 minutes between them. The TAP has no clk port, so its figures are those of TCK, and its
 smallest hold slack is the removal check of ``trst_n`` at the state
 register, which resets asynchronously. The compare line has data outputs
 only, so its reset check (``dv/gate/unknown_outputs.tsv``) has nothing to
@@ -284,7 +284,8 @@ gate``, and the scheduler's netlist passed ``sched_unit`` and
 
 The repair controller has 2,668 ports, and at 40% utilization the die
 perimeter could not place them, so ``syn/pnr/units.tsv`` gives it 15%. The
-diagnosis capture has the least setup margin. Its worst path runs from the
+group 2 sequencer now has the least setup margin (see above), and the
+diagnosis capture the next least. Its worst path runs from the
 input port ``shadow_cycle`` through the record compare to the output port
 ``credit_return``, which is combinational inside the unit and so has only
 40% of the period between the two port delays, and hold repair added about
@@ -387,88 +388,73 @@ inlines every cell into its unit netlist, and the C++ is compiled at
 ``-O0``. Each process of a build and its tests is limited to 8 GB of
 address space, and we built with two compile jobs, one build at a time.
 
-The table gives the builds. The unit netlists were synthesized by
-``make synth``, and the RTL column gives the commit they were synthesized
-from. The collars_g0, group0 and collars_g23 rows ran on commit d48c17e,
-the RTL with ECC runs, with ``make gate-top GATE_BUILD=<row>``. The groups23
-and access rows ran later on commits 2adab40 and 711e56b, whose ``rtl/`` is
-that of d48c17e, each in a fresh clone whose unit netlists were synthesized
-for the run. The flash_repair row ran on netlists of commit 0b2a41a, and none of
-its unit types has changed since. Cells count the cell instances of the
-chosen types' netlists in the block. Build time is the wall
-time of the Verilator build and its C++ compile, processor is the processor
-time of that build, and memory is the largest resident size of any process
-of the build and its tests. Run is the wall time of each test. The machine
-was shared with a layout, other simulations and CI runs. The load average
-was 4 to 8 during the d48c17e builds, with two layouts and other
-simulations on the same cores, and 5 to 7 during the groups23 and access runs.
-It was 3 to 20 during the c7eb35e builds, 1
-to 4 during the flash_repair build, and 1 to 24 during the builds of the
-release RTL.
+The table gives the builds of the current RTL (commit fd9c11e, with the
+retimed warm reset, the held flash banks and the run end that waits only for
+the run's own walks), each run with ``make gate-top GATE_BUILD=<row>
+GATE_TOP_JOBS=1`` in a clone of main whose unit netlists were synthesized
+for the run, one row at a time and seed 1. The access row also runs
+``sched_held_bank``, so the scheduler's held-bank charge runs as a netlist,
+and groups23 runs ``release_restart_in_walk``, whose faults sit in group 2
+collar 0, so the group 2 sequencer's run end does. Cells count the cell
+instances of the chosen types' netlists in the block. Build time is the
+wall time of the Verilator build and its C++ compile, processor is the
+processor time of that build, and memory is the largest resident size of
+any process of the build and its tests. Run is the wall time of each test.
+The machine was shared with the two sequencer layouts and a CI run pinned
+to two other cores, at a load average of 5 to 7.
 
 ============ ============================================ ======= ======= ================================= ====== ========== ========= ====== ========
 Build        Types                                        Cells   RTL     Test                              Result Build time Processor Memory Run
 ============ ============================================ ======= ======= ================================= ====== ========== ========= ====== ========
-collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        182,768 d48c17e ``fault_free_marchc``             pass   495 s      754 s     4.2 GB 460.4 s
-collars_g0                                                                ``transparent_marchc_sequential`` pass                               1,266.4 s
-collars_g0                                                                ``ecc_type_a_slices``             pass                               357.2 s
-group0       sequencer_g0, diag_capture_g0,               214,284 d48c17e ``parallel_group0_faults``        pass   433 s      622 s     3.7 GB 519.7 s
+access       tap, tap_regif, reg_arbiter, apb_slave,      11,928  fd9c11e ``sched_admit_all``               pass   968 s      966 s     1.8 GB 96.9 s
+             scheduler
+access                                                                    ``marchc_c_tap``                  pass                               71.6 s
+access                                                                    ``sched_held_bank``               pass                               3.8 s
+flash_repair flash_bist, flash_collar, repair_ctrl,       36,695  fd9c11e ``flash_top_example_program``     pass   766 s      763 s     2.2 GB 1.2 s
+             repair_register_a, repair_register_b,
+             repair_register_d
+flash_repair                                                              ``repair_autoload_fused``         pass                               57.3 s
+collars_g0   collar_g0_a, collar_g0_b, collar_g0_c        184,440 fd9c11e ``fault_free_marchc``             pass   1,282 s    1,276 s   4.1 GB 963.4 s
+collars_g0                                                                ``transparent_marchc_sequential`` pass                               1,701.5 s
+collars_g0                                                                ``ecc_type_a_slices``             pass                               523.5 s
+collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       164,720 fd9c11e ``fault_free_marchc``             pass   1,078 s    1,075 s   3.8 GB 552.9 s
+             collar_g3_e, collar_g3_g
+collars_g23                                                               ``ecc_single_bit``                pass                               484.3 s
+group0       sequencer_g0, diag_capture_g0,               222,682 fd9c11e ``parallel_group0_faults``        pass   1,351 s    1,345 s   4.0 GB 692.4 s
              diag_syndrome, compare_desc_g0_a,
              compare_desc_g0_b, compare_desc_g0_c,
              analyzer_a, analyzer_b
-group0                                                                    ``transparent_programs``          pass                               569.3 s
-group0                                                                    ``ecc_group0_sequential``         pass                               211.7 s
-access       tap, tap_regif, reg_arbiter, apb_slave,      11,779  711e56b ``sched_admit_all``               pass   236 s      388 s     1.6 GB 135.8 s
-             scheduler
-access                                                                    ``marchc_c_tap``                  pass                               128.4 s
-collars_g23  collar_g2_d, collar_g2_e, collar_g3_f,       162,276 d48c17e ``fault_free_marchc``             pass   491 s      754 s     3.8 GB 671.6 s
-             collar_g3_e, collar_g3_g
-collars_g23                                                               ``ecc_single_bit``                pass                               431.5 s
-groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 130,899 2adab40 ``faults_diagnosis_log``          pass   456 s      652 s     3.1 GB 303.1 s
+group0                                                                    ``transparent_programs``          pass                               572.1 s
+group0                                                                    ``ecc_group0_sequential``         pass                               249.6 s
+groups23     sequencer_g2, sequencer_g3, diag_capture_g2, 140,863 fd9c11e ``faults_diagnosis_log``          pass   1,057 s    1,055 s   3.3 GB 310.8 s
              diag_capture_g3, compare_desc_g2_d,
              compare_desc_g2_e, compare_desc_g3_f,
              compare_desc_g3_e, compare_desc_g3_g,
              analyzer_d
-groups23                                                                  ``repair_maps_d``                 pass                               331.1 s
-flash_repair flash_bist, flash_collar, repair_ctrl,       36,631  0b2a41a ``flash_top_example_program``     pass   247 s      402 s     1.7 GB 3.1 s
-             repair_register_a, repair_register_b,
-             repair_register_d
-flash_repair                                                              ``repair_autoload_fused``         pass                               44.2 s
+groups23                                                                  ``repair_maps_d``                 pass                               334.5 s
+groups23                                                                  ``release_restart_in_walk``       pass                               63.4 s
 ============ ============================================ ======= ======= ================================= ====== ========== ========= ====== ========
 
-The collars and analysers that evaluate their idle logic only when it is
-used (the ``rtl/`` of commit 3068279) ran as netlists with the types of two
-rows and one test at a time, through ``make gate-top GATE_TYPES=... TESTS=...``
-in a fresh clone whose unit netlists were synthesized for the run, two jobs,
-seed 1. With the types of collars_g0, ``fault_free_marchc`` passed in 279.9 s
-(build 536 s, 801 s of processor time, 4.1 GB) and ``ecc_type_a_slices`` in
-269.3 s. With the types of group0, ``parallel_group0_faults`` passed in
-181.5 s (build 583 s, 847 s, 3.8 GB). The collars_g23 and groups23 rows,
-which hold the collars of groups 2 and 3 and the type D analyser, and the
-other tests of collars_g0 and group0 have not run on this RTL.
-
-The transparent datapath and the CRC signature made the collars much
-larger, and ECC runs added to them again. The collars_g0 row held 100,648
-cell instances on the release RTL, 160,072 on c7eb35e and 182,768 on
-d48c17e, and the group0 row 204,506, 211,442 and 214,284. The collars_g23
-row grew from 94,312 to 153,736 and then to 162,276, and the groups23 row
-from 130,351 on c7eb35e to 130,899. In collars_g23, ``fault_free_marchc`` took 672 s of
-wall time and about as much processor time, against 358 s on c7eb35e.
-
-Every test in the table passed with seed 1, and every test log showed the
-expected number of netlist instances of each chosen type. Between them the
-six builds put every unit type of ``syn/units.tsv`` into a top-level test as
-a netlist, and all six rows whose units changed have run on the RTL with
-ECC runs.
+Every test in the table passed, and every test log showed the expected
+number of netlist instances of each chosen type. Between them the six
+builds put every unit type of ``syn/units.tsv`` into a top-level test as a
+netlist except the type H collar and its compare line, which no row holds
+yet. On the RTL with ECC runs (commit d48c17e) the collars_g0 row held
+182,768 cell instances, group0 214,284, collars_g23 162,276 and groups23
+130,899, and the builds took about half the wall time they took here on a
+less loaded machine. The Yosys check before flattening warns of conflicting
+drivers on the local variables of the ECC functions in the type A, B and D
+collars, and the check after flattening finds nothing, and the netlists
+hold no latch.
 
 The collars_g0 build runs ``transparent_marchc_sequential`` beside
 ``fault_free_marchc``. It makes a transparent March C- run on collars of
 every group one after another (types A, B and C in groups 0 and 1) and
 checks each collar's prediction register and the contents of every memory
 afterwards. The transparent datapath and the CRC signature of all three
-group 0 collar types therefore run as netlists. The test took 1,266 s on
-d48c17e (1,150 s on c7eb35e, about ten times its 118 s on the RTL), and is
-the longest of ``make gate-top``. In the group0 build,
+group 0 collar types therefore run as netlists. The test took 1,701.5 s on
+fd9c11e (1,266 s on d48c17e, on a less loaded machine), and is the longest
+of ``make gate-top``. In the group0 build,
 ``transparent_programs`` has the sequencers' netlists refuse six programs
 that break the transparent program check, with no operation at the pins,
 and then run a valid user program on one collar of group 0 and one of

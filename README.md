@@ -177,7 +177,7 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | TCAM sequence (program 3) on group 2, parallel and sequential, fault-free | both TCAMs pass, D and E invalid with no pin activity, pin stream and STATUS equal the model's | as specified, 7,168 slots a TCAM | `make test` (`tcam_program_parallel`, `tcam_program_sequential`) |
 | TCAM faults: comparator, match line, index bit and multi-hit stuck, and the stored-cell primitives | detected where the model says, every record equal to the model's | every fault class detected at its first failing search as derived from the specification, every record equal to the model's, including a failure at entry 255 in element 15 | `make test` (`tcam_faults_*`, `tcam_model_check`) |
 | Full datalog buffer in a type H diagnosis element | stalls only between entries, every record equal to the model's, no stall when fault-free | 256 records and 13,486 stall cycles in the group bench, every record equal to the model's, and no stall in the fault-free runs | `make test` (`group_tcam_full_log`, `tcam_stall`) |
-| Type H collar and the 18-collar group 2 sequencer, ASAP7 slow corner | no negative setup slack at 2.222 ns | collar +765.4 ps and its compare line +748.3 ps before placement, +610.5 ps at WC after routing (7,017 cells); sequencer +441.6 ps before placement, +153.7 ps at WC after routing (39,416 cells, on the RTL before its form check became a module of its own) | `make synth-units`, `make pnr PNR_UNIT=collar_g2_h`, `make pnr PNR_UNIT=sequencer_g2` |
+| Type H collar and the 18-collar group 2 sequencer, ASAP7 slow corner | no negative setup slack at 2.222 ns | collar +765.4 ps and its compare line +748.3 ps before placement, +610.5 ps at WC after routing (7,017 cells); sequencer +441.6 ps before placement, +27.9 ps at WC after routing on commit fd9c11e (39,518 cells, its worst path from the input port `analysis_busy` to the output port `ctrl_busy`) | `make synth-units`, `make pnr PNR_UNIT=collar_g2_h`, `make pnr PNR_UNIT=sequencer_g2` |
 | Datalog of the diagnosis sequence over the fault primitives | every record as the reference model predicts | 33 records over three groups, each equal to the model's in every field | `make test` (`faults_diagnosis_log`) |
 | Full datalog buffer in mid-element | stall only between address groups, resume at the next operation | 1,024 records and 99,526 stall cycles, every stall where the credit model puts it | `make test` (`diag_stall_mid_element`) |
 | Datalog drained through the TAP alone | every record equal to the model's | 28 records, in order and equal to the model's | `make test` (`diag_tap_drain`) |
@@ -189,19 +189,27 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 18 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, 4,080 of 4,080 with every weight at 255, and 10 and 11 of 12 beside a flash bank held after a timeout, where the next controller waits for the bank's release (`sched_held_bank`, `sched_held_demand`) | `make test` (`sched_*`) |
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK), and the TAP crossing within one clk period | 775,985 cells on commit fd9c11e, worst setup slack +349.4 ps on clk (the scheduler's held-bank charge into its headroom) and +3,866 ps on TCK, at least +535.0 ps between units, and +1,571.2 ps (clk to TCK) and +1,969.9 ps (TCK to clk) under the crossing bound | `make synth` |
-| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all seventeen units of `syn/pnr/units.tsv` passed, with worst setup +36.6 ps (diagnosis capture) and worst hold +9.9 ps at BC (APB slave). On the RTL with the retimed warm reset and the held flash banks (commits e4a1484 and 0d22b87) the register arbiter, TAP register interface, APB slave, type A collar (+447.3 ps, 16,687 cells), type H collar, repair controller and scheduler (+70.5 ps) were laid out again, and the TAP register interface keeps +2,000.1 ps at WC under the crossing bound. Each of their routed netlists passed `make gate`. The two sequencers are of the earlier RTL (see the known issues), the type A compare line and the type A analyser of the RTL that evaluates their idle logic only when it is used (commits 8a4fc91 and 2971602), and the flash BIST (+370.3 ps) of the release RTL | `make pnr PNR_UNIT=<unit>` |
+| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all seventeen units of `syn/pnr/units.tsv` passed, with worst setup +27.9 ps (group 2 sequencer) and worst hold +9.9 ps at BC (APB slave). On the RTL with the retimed warm reset and the held flash banks (commits e4a1484 and 0d22b87) the register arbiter, TAP register interface, APB slave, type A collar (+447.3 ps, 16,687 cells), type H collar, repair controller and scheduler (+70.5 ps) were laid out again, and the TAP register interface keeps +2,000.1 ps at WC under the crossing bound. The two sequencers, whose run end waits only for the run's own walks, were laid out on commit fd9c11e: group 0 +96.7 ps (43,486 cells) and group 2 +27.9 ps (39,518 cells). Each of these routed netlists passed `make gate`. The type A compare line and the type A analyser of the RTL that evaluates their idle logic only when it is used (commits 8a4fc91 and 2971602), and the flash BIST (+370.3 ps) of the release RTL | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 32 outputs known, with `fuse_autoload` low and high, on the netlist of commit fd9c11e (775,985 cells) | `make gate GATE_UNIT=cmb_top` |
-| Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On the RTL with ECC runs (commit d48c17e) the five builds whose units changed passed all twelve of their tests, `transparent_marchc_sequential`, `ecc_type_a_slices`, `ecc_group0_sequential` and `ecc_single_bit` among them, so every unit type has run as a netlist of that RTL except the flash and repair units, which are unchanged since. The largest build (group 0, 214,284 cell instances) built in 433 s and peaked at 3.7 GB. The flash and repair build passed on netlists of commit 0b2a41a, whose units are unchanged since. After the collars and analysers came to evaluate their idle logic only when it is used, the group 0 collars passed `fault_free_marchc` and `ecc_type_a_slices` as netlists, and the group 0 build with the type A and B analysers and compare lines passed `parallel_group0_faults`. The collars of groups 2 and 3 and the type D analyser have not run as netlists of that RTL | `make gate-top GATE_BUILD=<row>` |
+| Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On commit fd9c11e all six builds passed all sixteen of their tests, among them `sched_held_bank` with the scheduler's netlist and `release_restart_in_walk` with the group 2 sequencer's, so every unit type has run as a netlist of the current RTL except the type H collar and its compare line, which no build holds. The largest build (group 0, 222,682 cell instances) built in 1,351 s on a loaded machine and peaked at 4.0 GB | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
 | Scheduler budget and progress proof | proven | all thirteen tasks pass, unbounded, with the held flash banks in the bounded sum | `make formal` |
-| RTL line and branch coverage, 54 exclusions | 90% of each, every cover point hit | 99.4% of lines, 99.2% of branches and all 60 cover points, over the 396 tests of a `.ci/run` of commit eacdfdd (eight cores, test stage 1,694 s) | `make test COVERAGE=1` |
-| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 77 rows, with the draws over the ternary CAM lines (m80 to m90, of which m82 and m83 left when the form check moved to a module of its own, and m87 when the flash demand came to take the held banks): all pass `make mutants` in the `.ci/run` of commit eacdfdd, with m72's proof given the collar's retimed reset port, except m89, a listed survivor (see the known issues). 1 row is waived | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit 472d4c1 passed in 75 min 54 s on two pinned cores (`taskset -c 4,5`) while the machine's other six cores ran layouts and other simulations (load average 5 to 11): lint and proofs 550 s, `make test COVERAGE=1` 3,108 s with 6,013 s of processor time and 327 passed, `make mutants` 872 s with 1,724 s of processor time and all 70 rows passing. The busy machine inflated processor times (the lint and proof stage took 465 s against 291 s on the idle machine), so these are upper bounds. Commit 833fc3c took 108 min 55 s on two cores that another run shared, and commit 3adbff3 105 min 2 s | `.ci/run` |
+| RTL line and branch coverage, 54 exclusions | 90% of each, every cover point hit | 99.4% of lines, 99.2% of branches and all 60 cover points, over the 404 tests of a `.ci/run` of commit f906c82 (two pinned cores, test stage 5,413 s) | `make test COVERAGE=1` |
+| Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 87 rows, with the draws over the ternary CAM lines (m80 to m90, of which m82 and m83 left when the form check moved to a module of its own, and m87 when the flash demand came to take the held banks) and over the held-bank, run-end and reset lines (m91 to m100, two of them proved equivalent): all pass `make mutants` in the `.ci/run` of commit f906c82, except m89, a listed survivor (see the known issues). 1 row is waived | `make mutants` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit f906c82 passed in 120 min 28 s on two pinned cores (`taskset -c 6,7`), over the limit, while the other six cores ran a layout with four threads and the gate-level top rows (load average 5 to 7): lint and proofs 631 s, `make test COVERAGE=1` 5,413 s with 10,728 s of processor time and 401 passed, `make mutants` 1,176 s with 2,346 s of processor time and 86 rows passing. Commit 472d4c1 passed in 75 min 54 s on two pinned cores (`taskset -c 4,5`) while the machine's other six cores ran layouts and other simulations (load average 5 to 11): lint and proofs 550 s, `make test COVERAGE=1` 3,108 s with 6,013 s of processor time and 327 passed, `make mutants` 872 s with 1,724 s of processor time and all 70 rows passing. The busy machine inflated processor times (the lint and proof stage took 465 s against 291 s on the idle machine), so these are upper bounds. Commit 833fc3c took 108 min 55 s on two cores that another run shared, and commit 3adbff3 105 min 2 s | `.ci/run` |
 
 ## Known issues
 
 - **CI time on two cores** (missed target). The goal is `.ci/run` in at most
-  60 minutes on two pinned cores. Commit 472d4c1 passed in 75 min 54 s on
+  60 minutes on two pinned cores, and CI stops a run at 120 minutes. Commit
+  f906c82 passed in 120 min 28 s on two pinned cores while the machine's
+  other six cores ran a layout and the gate-level top rows, so a machine
+  with two cores may now stop CI on time. Since commit 472d4c1 the suite has
+  grown from 327 to 404 tests and from 70 to 87 mutant rows, and the test
+  stage's processor time from 6,013 s to 10,728 s on the same kind of busy
+  machine. The top-level build alone took 1,655 s of processor time in that
+  run. On the machine's eight cores, otherwise nearly idle, a `.ci/run` of commit eacdfdd took 54.5 minutes.
+  Commit 472d4c1 passed in 75 min 54 s on
   two pinned cores while the machine's other six cores were busy, which
   inflated its processor times by up to about 1.6 times. That is the best
   figure of two attempts. The first (commit 833fc3c) cut the testbench's
@@ -236,16 +244,6 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   least two cycles apart, so no test that keeps the protocol has told it
   apart, and no equivalence proof has been run yet
   (`dv/mutants/known_survivors.txt`).
-- **Sign-off runs not yet repeated** (open). `make gate-top` with the new
-  units and a `.ci/run` on two pinned cores have not been run on the
-  release 1.3 RTL, so those rows of the table are of release 1.2. The
-  whole-block `make synth` has run on the current RTL.
-- **Sequencer layouts on the current RTL** (open). The sequencer's run end
-  now waits only for the walks of the run's own passes, and neither
-  sequencer has been laid out on that RTL. The group 2 sequencer's flow was
-  stopped by the machine's out-of-memory killer at 13.7 GB in detailed
-  routing, beside other layouts and a test run, and the group 0
-  sequencer's flow was stopped early to leave memory for the other runs. The table's sequencer rows are of the earlier RTL.
 - **Transparent element timing** (limitation). A transparent element with
   a write leaves `max(0, 3 + I + O - j)` empty slots before its first write
   (at index `j`) at every address, so an (r0,w1) element on type A takes
