@@ -392,7 +392,9 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
        the run, and only their analysers hold ``ctrl_done``.
      - ``group_dedicated_restart_in_long_walk``,
        ``release_restart_in_walk``, ``seq0_walks`` to ``seq3_walks``,
-       ``seq_dedicated_walks``
+       ``seq_dedicated_walks``, ``seq0_abort_at_pass_end`` to
+       ``seq3_abort_at_pass_end``, ``seq_dedicated_abort_at_pass_end``,
+       ``make pnr PNR_UNIT=sequencer_g0`` and ``sequencer_g2``
    * - 44
      - ``rst_n`` falls just before the edge at which a RESOURCE update or a
        repair controller write lands. The synchronized reset reaches the
@@ -407,8 +409,9 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
        fan-out found no other flop that a reset reaches without clearing
        it.
      - ``access_clk_reset`` (a pop at the first edge of the reset lands
-       in the repair window only) and the other reset tests of the access
-       bench and the top level. Zero-delay simulation cannot show the race
+       in the repair window only, and a repair-window write made during
+       ``rst_n`` is refused) and the other reset tests of the access bench
+       and the top level. Zero-delay simulation cannot show the race
        itself
    * - 45
      - ``trst_n`` falls just before the TCK edge that raises a committed
@@ -417,8 +420,10 @@ and ``make synth`` and ``make pnr`` run outside CI as well.
      - serious
      - A TAP reset reaches the handshake only through the flops it clears,
        and no asynchronous term reaches the raise or the command load.
-     - ``access_tap_reset``, ``access_trst_stopped``,
-       ``access_stranded_reset`` and the other TAP reset tests
+     - ``access_trst_raise`` (``trst_n`` falling around the TCK edges
+       that commit and raise a write), ``access_tap_reset``,
+       ``access_trst_stopped``, ``access_stranded_reset`` and the other TAP
+       reset tests
    * - 46
      - ``rst_n`` falls just before the edge at which an APB master samples
        a waiting transfer. ``pready`` and ``pslverr`` rise through two

@@ -1560,6 +1560,28 @@ coverage counts of 27 of 30 tests differed.
 Measured runs
 ^^^^^^^^^^^^^
 
+``.ci/run`` of commit f906c82 passed in a fresh clone with an empty HOME on
+two cores (``taskset -c 6,7``) in 120 min 28 s, just over the 120 minutes at
+which CI stops a run. The other six cores ran the group 0 sequencer's
+layout with three and four threads and the gate-level top rows, at a load
+average of 5 to 7. Since commit 472d4c1 below, the suite has gained the ECC
+runs, the ternary CAMs and the fixes of release 1.3, with 77 more tests
+and 17 more mutant rows, and the test stage's builds grew from 2,533 s to
+3,663 s of processor time.
+
+========================= ========= ============= ==================================
+Stage                     Wall      Processor     Note
+========================= ========= ============= ==================================
+lint, elab and formal     631 s     1,194 s       every proof task passes
+``make test COVERAGE=1``  5,413 s   10,728 s      builds 3,663 s, tests 6,981 s,
+                                                  401 passed, 3 known failures,
+                                                  116 of 982 compilations from
+                                                  ccache
+``make mutants``          1,176 s   2,346 s       86 rows pass and m89 is the
+                                                  known survivor, 874 of 1,626
+                                                  compilations from ccache
+========================= ========= ============= ==================================
+
 ``.ci/run`` of commit 472d4c1, with the collar and analyser RTL and the
 testbench changes above, passed in a fresh clone with an empty HOME on two
 cores (``taskset -c 4,5``) in 75 min 54 s. The other six cores ran two
