@@ -240,23 +240,25 @@ Each of these routed netlists left reset with every control output known in
 ``make gate``, and the scheduler's passed ``sched_unit`` and
 ``sched_abort_early`` as well. The two sequencers, whose run end now waits
 only for the walks of the run's own passes, were then laid out on fd9c11e,
-one after the other with four threads, beside a CI run pinned to two other
-cores and the gate-level top rows. The group 2 sequencer's worst WC path
-now runs from the input port ``analysis_busy[1]`` to the output port
-``ctrl_busy``, combinational through the unit, so it has only part of the
-period between the two port delays. It keeps +27.9 ps, against +153.7 ps on
-d4a1a7c. The group 0 sequencer's runs from the input port ``rst_n`` into
-the register offset, at +96.7 ps against +113.0 ps on 79ba35c. The group 0 sequencer's first flow
+one after the other, beside the gate-level top rows and test runs, and the
+group 0 sequencer also beside a CI run pinned to two other cores. The group
+2 sequencer's worst WC path now runs from the input port
+``analysis_busy[1]`` to the output port ``ctrl_busy``, combinational
+through the unit, so it has only part of the period between the two port
+delays. It keeps +27.9 ps, against +153.7 ps on d4a1a7c. The group 0
+sequencer's runs from the input port ``rst_n`` into the register offset, at
++96.7 ps against +113.0 ps on 79ba35c. The group 2 sequencer ran with four
+threads. The group 0 sequencer's first flow, also with four threads,
 stopped in detailed routing at the flow's 16 GB address-space limit
-(``PNR_MEMORY``), with four threads at 15.3 GB resident. We resumed it from
-global routing (``PNR_KEEP=1``) with three threads and
-``PNR_MEMORY=18500000000``, and it peaked at 15.4 GB. Its wall time adds the
-82 minutes of the stopped flow and the 108 of the resumed one. Both routed
-netlists left reset with every control output known in ``make gate``.
+(``PNR_MEMORY``) at 15.3 GB resident. We resumed it from global routing
+(``PNR_KEEP=1``) with three threads and ``PNR_MEMORY=18500000000``, and it
+peaked at 15.4 GB. Its wall time adds the 82 minutes of the stopped flow
+and the 108 of the resumed one. Both routed netlists left reset with every
+control output known in ``make gate``.
 
 Slacks are in ps. The RTL column names the last commit that had changed
-``rtl/`` when the unit was laid out. The type H collar alone keeps +765.4 ps of
-setup slack before placement and its compare line +748.3 ps, the 18-collar
+``rtl/`` when the unit was laid out. The type H collar alone keeps +765.4
+ps of setup slack before placement and its compare line +748.3 ps, the 18-collar
 group 2 sequencer +441.6 ps (30,297 cells) after the split, group 2's
 diagnosis capture with 17 records +406.4 ps and the scheduler with 68
 weights +554.7 ps, all from ``make synth-units`` rows run one at a time. The type A collar and its compare line
@@ -269,12 +271,11 @@ reset with every control output known in ``make gate``.
 The type A analyser was laid out again on the RTL that evaluates its idle
 logic only when it has work (2971602), with two cores at a load average of
 6 to 8; on 806348f it had +289.1 ps of setup slack at WC in 67 minutes.
-The flash BIST was laid out on the release RTL
-(4f7c193), whose flash units have not changed since. Every other row is of
-an older commit, whose unit RTL is unchanged since.
-The wall times ran from 5 minutes on an
-idle machine to two hours on one loaded one and a half to two times over its
-cores, and the group 0 sequencer's two flows took 190 minutes between them. The TAP has no clk port, so its figures are those of TCK, and its
+The flash BIST was laid out on the release RTL (4f7c193), whose flash
+units have not changed since. Every other row is of an older commit, whose
+unit RTL is unchanged since. The wall times ran from 5 minutes on an idle
+machine to two hours on one loaded one and a half to two times over its
+cores. The TAP has no clk port, so its figures are those of TCK, and its
 smallest hold slack is the removal check of ``trst_n`` at the state
 register, which resets asynchronously. The compare line has data outputs
 only, so its reset check (``dv/gate/unknown_outputs.tsv``) has nothing to

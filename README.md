@@ -196,7 +196,7 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Scheduler budget and progress proof | proven | all thirteen tasks pass, unbounded, with the held flash banks in the bounded sum | `make formal` |
 | RTL line and branch coverage, 54 exclusions | 90% of each, every cover point hit | 99.4% of lines, 99.2% of branches and all 60 cover points, over the 404 tests of a `.ci/run` of commit f906c82 (two pinned cores, test stage 5,413 s) | `make test COVERAGE=1` |
 | Mutants | 30 one-line faults, each killed or proved equivalent, at most 2 waived | 87 rows, with the draws over the ternary CAM lines (m80 to m90, of which m82 and m83 left when the form check moved to a module of its own, and m87 when the flash demand came to take the held banks) and over the held-bank, run-end and reset lines (m91 to m100, two of them proved equivalent): all pass `make mutants` in the `.ci/run` of commit f906c82, except m89, a listed survivor (see the known issues). 1 row is waived | `make mutants` |
-| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit f906c82 passed in 120 min 28 s on two pinned cores (`taskset -c 6,7`), over the limit, while the other six cores ran a layout with four threads and the gate-level top rows (load average 5 to 7): lint and proofs 631 s, `make test COVERAGE=1` 5,413 s with 10,728 s of processor time and 401 passed, `make mutants` 1,176 s with 2,346 s of processor time and 86 rows passing. Commit 472d4c1 passed in 75 min 54 s on two pinned cores (`taskset -c 4,5`) while the machine's other six cores ran layouts and other simulations (load average 5 to 11): lint and proofs 550 s, `make test COVERAGE=1` 3,108 s with 6,013 s of processor time and 327 passed, `make mutants` 872 s with 1,724 s of processor time and all 70 rows passing. The busy machine inflated processor times (the lint and proof stage took 465 s against 291 s on the idle machine), so these are upper bounds. Commit 833fc3c took 108 min 55 s on two cores that another run shared, and commit 3adbff3 105 min 2 s | `.ci/run` |
+| CI run time in a fresh clone with an empty HOME | aims at 30 minutes, and at most 120 minutes on two cores | commit f906c82 passed in 120 min 28 s on two pinned cores (`taskset -c 6,7`), over the limit, while the other six cores ran a layout with four threads and the gate-level top rows (load average 5 to 7): lint and proofs 631 s, `make test COVERAGE=1` 5,413 s with 10,728 s of processor time and 401 passed, `make mutants` 1,176 s with 2,346 s of processor time and 86 rows passing. The earlier two-core runs are in the known issues and `doc/verification.rst` | `.ci/run` |
 
 ## Known issues
 
@@ -208,8 +208,8 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
   grown from 327 to 404 tests and from 70 to 87 mutant rows, and the test
   stage's processor time from 6,013 s to 10,728 s on the same kind of busy
   machine. The top-level build alone took 1,655 s of processor time in that
-  run. On the machine's eight cores, otherwise nearly idle, a `.ci/run` of commit eacdfdd took 54.5 minutes.
-  Commit 472d4c1 passed in 75 min 54 s on
+  run. On the machine's eight cores, otherwise nearly idle, a `.ci/run` of
+  commit eacdfdd took 54.5 minutes. Commit 472d4c1 passed in 75 min 54 s on
   two pinned cores while the machine's other six cores were busy, which
   inflated its processor times by up to about 1.6 times. That is the best
   figure of two attempts. The first (commit 833fc3c) cut the testbench's
