@@ -2294,7 +2294,7 @@ Only a logging run can be a resume run. When the program has no diagnosis elemen
 
 We want a replay to see the repair state that the original pass saw. The replay does not feed the redundancy analysers, and apply-at-end (RUN_CFG[6]) has no effect in any logging run, so a run cannot change the repair state on its own. If the collar's repair register has been written (by APPLY, CLEAR, LOAD or a RESOURCE write) since the start of the group's last logging run that was not a resume run, the resume run still goes ahead, and DLOG_STATUS[12] is set at its start to flag that the replay ran on a different repair state. Syndromes are gathered in a replay as in any logging run.
 
-Every start of a run of this sequencer clears the buffer, C (back to the depth), DLOG_STATUS flags, DLOG_PUSHED, DLOG_DROPPED, DLOG_STALLS, DLOG_DROP_MASK and the syndrome table in the ``run_start`` cycle, S + 1 of `Pass timing`_. Records that software has not popped are lost at that point. A DLOG_POP that completes in that cycle returns no error and has no further effect.
+Every start of a run of this sequencer clears the buffer, C (back to the depth), DLOG_STATUS flags, DLOG_PUSHED, DLOG_DROPPED, DLOG_STALLS, DLOG_DROP_MASK and the syndrome table in the ``run_start`` cycle, S + 1 of `Pass timing`_. Records that software has not popped are lost at that point. A DLOG_POP that completes in that cycle returns no error and has no further effect. The cleared values show from cycle S + 2, and those of the syndrome table from cycle S + 3.
 
 March syndromes
 ~~~~~~~~~~~~~~~
@@ -2450,7 +2450,7 @@ These cases are settled as follows.
 - ANALYSIS[6] is set by every failing word that arrives while the memory is not yet unrepairable.
 - ANALYSIS[11:8] is taken in walk cycle 1, also when the memory is already unrepairable.
 - An aborted pass has no ``pass_end``, so the walk does not run. The pending flag stays clear, ANALYSIS[0] keeps its value, and the partial state stays visible until the next analysed pass of the collar.
-- A walk still running when its run is aborted goes on after ``ctrl_done`` until it ends or until the first cycle of the collar's next analysed pass, which drops it with the rest of the old analysis (ANALYSIS[0] is then set only if that cycle was the walk's last). A run that does not analyse the collar leaves the walk to finish, and its apply-at-end loads the walk's result only if the walk has ended by its ``ctrl_done``.
+- A walk still running when its run is aborted goes on after ``ctrl_done`` until it ends or until the first cycle of the collar's next analysed pass, which drops it with the rest of the old analysis (ANALYSIS[0] is then set only if that cycle was the walk's last). A run that does not analyse the collar leaves the walk to finish, and its apply-at-end loads the walk's result only if its last walk cycle is before that ``ctrl_done``.
 - In a run without analysis the analyser ignores its collar entirely and keeps its last result and pending flag.
 
 Pending result and apply
