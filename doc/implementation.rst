@@ -286,7 +286,7 @@ gate``, and the scheduler's netlist passed ``sched_unit`` and
 The repair controller has 2,668 ports, and at 40% utilization the die
 perimeter could not place them, so ``syn/pnr/units.tsv`` gives it 15%. The
 group 2 sequencer now has the least setup margin (see above), and the
-diagnosis capture the next least. Its worst path runs from the
+diagnosis capture the next least. The capture's worst path runs from the
 input port ``shadow_cycle`` through the record compare to the output port
 ``credit_return``, which is combinational inside the unit and so has only
 40% of the period between the two port delays, and hold repair added about

@@ -189,7 +189,7 @@ with ECC runs, and the synthesis and layout rows name the commit of their RTL. T
 | Scheduler launches, ends and aborts | the cycles of the specification | every one in the model's cycle over the 18 top-level scheduler tests | `make test` (`sched_*`) |
 | Summed weight of the memories in test | never above the budget | at most 578 in parallel and 215 in series under 65,535, 4,080 of 4,080 with every weight at 255, and 10 and 11 of 12 beside a flash bank held after a timeout, where the next controller waits for the bank's release (`sched_held_bank`, `sched_held_demand`) | `make test` (`sched_*`) |
 | Whole cmb_top, ASAP7 slow corner, before placement | no negative setup slack at 2.222 ns (clk) and 20 ns (TCK), and the TAP crossing within one clk period | 775,985 cells on commit fd9c11e, worst setup slack +349.4 ps on clk (the scheduler's held-bank charge into its headroom) and +3,866 ps on TCK, at least +535.0 ps between units, and +1,571.2 ps (clk to TCK) and +1,969.9 ps (TCK to clk) under the crossing bound | `make synth` |
-| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all seventeen units of `syn/pnr/units.tsv` passed, with worst setup +27.9 ps (group 2 sequencer) and worst hold +9.9 ps at BC (APB slave). On the RTL with the retimed warm reset and the held flash banks (commits e4a1484 and 0d22b87) the register arbiter, TAP register interface, APB slave, type A collar (+447.3 ps, 16,687 cells), type H collar, repair controller and scheduler (+70.5 ps) were laid out again, and the TAP register interface keeps +2,000.1 ps at WC under the crossing bound. The two sequencers, whose run end waits only for the run's own walks, were laid out on commit fd9c11e: group 0 +96.7 ps (43,486 cells) and group 2 +27.9 ps (39,518 cells). Each of these routed netlists passed `make gate`. The type A compare line and the type A analyser of the RTL that evaluates their idle logic only when it is used (commits 8a4fc91 and 2971602), and the flash BIST (+370.3 ps) of the release RTL | `make pnr PNR_UNIT=<unit>` |
+| Units placed and routed, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all seventeen units of `syn/pnr/units.tsv` passed, with worst setup +27.9 ps (group 2 sequencer) and worst hold +9.9 ps at BC (APB slave). On the RTL with the retimed warm reset and the held flash banks (commits e4a1484 and 0d22b87) the register arbiter, TAP register interface, APB slave, type A collar (+447.3 ps, 16,687 cells), type H collar, repair controller and scheduler (+70.5 ps) were laid out again, and the TAP register interface keeps +2,000.1 ps at WC under the crossing bound. The two sequencers, whose run end waits only for the run's own walks, were laid out on commit fd9c11e: group 0 +96.7 ps (43,486 cells) and group 2 +27.9 ps (39,518 cells). Each of these routed netlists passed `make gate`. The type A compare line and the type A analyser are of the RTL that evaluates their idle logic only when it is used (commits 8a4fc91 and 2971602), and the flash BIST (+370.3 ps) is of the release RTL | `make pnr PNR_UNIT=<unit>` |
 | Whole-block netlist from X in Icarus | every control output known after reset | all 32 outputs known, with `fuse_autoload` low and high, on the netlist of commit fd9c11e (775,985 cells) | `make gate GATE_UNIT=cmb_top` |
 | Synthesized netlist in a top-level test | passes one top-level test | the whole-block netlist did not build in Verilator (see the known issues). In its place, six builds run top-level tests with unit netlists, with seed 1. On commit fd9c11e all six builds passed all sixteen of their tests, among them `sched_held_bank` with the scheduler's netlist and `release_restart_in_walk` with the group 2 sequencer's, so every unit type has run as a netlist of the current RTL except the type H collar and its compare line, which no build holds. The largest build (group 0, 222,682 cell instances) built in 1,351 s on a loaded machine and peaked at 4.0 GB | `make gate-top GATE_BUILD=<row>` |
 | Datalog no-loss proof, group 0 | proven | passes by k-induction, unbounded | `make formal` |
