@@ -238,35 +238,40 @@ synth-units:
 	@python3 syn/unit_table.py $(SYNTH_UNITS) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/units.md
 	@cat $(BUILD_DIR)/synth/units.md
 
-# Place and route of units through the OpenROAD flow, outside CI. Each unit of
-# syn/pnr/units.tsv runs alone, or PNR_UNIT names one row of syn/units.tsv.
-# Every run is limited in address space and time. PNR_KEEP=1 resumes the
-# flow from the steps already done.
+# Place and route of units through the OpenROAD flow, outside CI. Every unit of
+# syn/pnr/units.tsv runs, several flows at a time within the machine's cores and
+# memory, or PNR_UNIT names the units to run. Each flow is limited in time and
+# in address space, to the memory of its row. PNR_KEEP=1 resumes a flow from
+# the steps already done.
 PNR_UNIT ?=
 PNR_UNITS ?= syn/pnr/units.tsv
-PNR_UTILIZATION ?= 40
-PNR_CORES ?= 2
-PNR_TIMEOUT ?= 7200
-PNR_MEMORY ?= 16000000000
+PNR_TIMEOUT ?= 21600
 PNR_KEEP ?=
+# Threads and address space of one flow, when not those of its row
+PNR_CORES ?=
+PNR_MEMORY ?=
 PNR_DIR = $(abspath $(BUILD_DIR)/pnr)
+# Cores and GB that the flows share
+PNR_MACHINE_CORES ?= $(shell nproc)
+PNR_MACHINE_MEMORY ?= $(shell awk '/^MemTotal:/ {printf "%.1f", $$2 * 1024 / 1e9 - 1}' /proc/meminfo)
 
 pnr:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -f $(PNR_UNITS) || { echo "pnr: $(PNR_UNITS) not found"; exit 1; }
+	@missing=$$(comm -23 <(grep -v '^#' $(SYNTH_UNITS) | cut -f 1 | sort) <(grep -v '^#' $(PNR_UNITS) | cut -f 1 | sort)); \
+	test -z "$$missing" || { echo "pnr: unit types of $(SYNTH_UNITS) without a layout row:" $$missing; exit 1; }
 	@if [ -n "$(PNR_UNIT)" ]; then \
 	  units="$(PNR_UNIT)"; \
 	else \
 	  units=$$(grep -v '^#' $(PNR_UNITS) | cut -f 1); \
 	fi; \
-	failed=; \
+	status=0; \
 	mkdir -p $(PNR_DIR); \
-	for unit in $$units; do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_ONE=$$unit < /dev/null || failed="$$failed $$unit"; \
-	done; \
+	python3 syn/pnr/run_units.py --cores $(PNR_MACHINE_CORES) --memory $(PNR_MACHINE_MEMORY) \
+	  --log-dir $(PNR_DIR)/logs $(PNR_UNITS) $$units -- $(MAKE) --no-print-directory pnr-unit || status=$$?; \
 	python3 syn/pnr/pnr_table.py $(SYNTH_UNITS) $(PNR_DIR) $$units > $(PNR_DIR)/units.md; \
 	cat $(PNR_DIR)/units.md; \
-	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+	exit $$status
 
 pnr-unit:
 	@row=$$(grep -v '^#' $(SYNTH_UNITS) | awk -F '\t' '$$1 == "$(PNR_ONE)"'); \
@@ -274,21 +279,24 @@ pnr-unit:
 	top=$$(cut -f 2 <<< "$$row"); \
 	params=$$(cut -f 3 <<< "$$row"); \
 	if [ "$$params" = - ]; then params=; fi; \
-	utilization=$$(grep -v '^#' $(PNR_UNITS) | awk -F '\t' '$$1 == "$(PNR_ONE)" {print $$2}'); \
-	utilization=$${utilization:-$(PNR_UTILIZATION)}; \
+	layout=$$(grep -v '^#' $(PNR_UNITS) | awk -F '\t' '$$1 == "$(PNR_ONE)"'); \
+	test -n "$$layout" || { echo "pnr: $(PNR_ONE) is not a unit of $(PNR_UNITS)"; exit 1; }; \
+	utilization=$$(cut -f 2 <<< "$$layout"); \
+	memory=$(or $(PNR_MEMORY),$$(awk -v gb=$$(cut -f 3 <<< "$$layout") 'BEGIN {printf "%d", gb * 1e9}')); \
+	threads=$(or $(PNR_CORES),$$(cut -f 4 <<< "$$layout")); \
 	out=$(PNR_DIR)/$(PNR_ONE); \
 	if [ -z "$(PNR_KEEP)" ]; then rm -rf $$out; fi; \
 	mkdir -p $$out; \
 	commit=$$(git log -1 --format=%H -- rtl | cut -c 1-12); \
 	git diff --quiet HEAD -- rtl || commit="$$commit+rtl-changes"; \
 	echo $$commit > $$out/rtl_commit.txt; \
-	echo "pnr $(PNR_ONE): $$top $$params, utilization $$utilization%, RTL $$commit"; \
+	echo "pnr $(PNR_ONE): $$top $$params, utilization $$utilization%, $$threads threads, $$memory bytes, RTL $$commit"; \
 	status=0; \
 	/usr/bin/time -a -f '%e %M' -o $$out/time.txt \
-	  timeout $(PNR_TIMEOUT) prlimit --as=$(PNR_MEMORY) \
+	  timeout $(PNR_TIMEOUT) prlimit --as=$$memory \
 	  $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	    DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	    WORK_HOME=$$out FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
+	    WORK_HOME=$$out FLOW_VARIANT=base NUM_CORES=$$threads \
 	    PNR_REPO=$(CURDIR) PNR_UNIT=$(PNR_ONE) PNR_TOP=$$top \
 	    PNR_PARAMS="$$params" PNR_UTILIZATION=$$utilization \
 	    > $$out/flow.log 2>&1 || status=$$?; \

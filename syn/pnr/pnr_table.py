@@ -3,13 +3,18 @@
 
 import argparse
 import pathlib
+import re
 import sys
 
 CHECKS = ("setup_WC", "hold_WC", "setup_BC", "hold_BC")
 
+# ASCII digits only, and a slack with its sign and at most one point
+COUNT = re.compile(r"[0-9]+")
+SLACK = re.compile(r"[-+]?[0-9]+(\.[0-9]+)?")
+
 
 def read_summary(pnr_dir, unit):
-    """Figures of one unit, or None without a summary."""
+    """Figures of one unit, or None without a summary. A key given twice is kept as a failure."""
     summary = pnr_dir / unit / "reports" / "asap7" / unit / "base" / "pnr_summary.txt"
     if not summary.exists():
         return None
@@ -18,6 +23,8 @@ def read_summary(pnr_dir, unit):
         if line.startswith(" "):
             continue
         key, _, value = line.partition(" ")
+        if key in figures:
+            figures.setdefault("duplicated", []).append(key)
         figures[key] = value
     commit = pnr_dir / unit / "rtl_commit.txt"
     if commit.exists():
@@ -33,30 +40,32 @@ def read_summary(pnr_dir, unit):
 
 
 def slack(figures, key):
-    """Slack in ps, or None when the report has no path."""
-    value = figures.get(key, "none").split(" ")[0]
-    if value == "none":
+    """Slack in ps, or None when the report has no path or no number."""
+    text = figures.get(key, "none").split(" ")[0]
+    if not SLACK.fullmatch(text):
         return None
-    return float(value)
+    return float(text)
 
 
 def failures(figures):
     """Names of the checks that the unit does not meet."""
     if figures is None:
         return ["no summary"]
-    failed = []
-    for key in ("unrouted_nets", "drc", "ports_without_delay"):
+    failed = [f"{key} given twice" for key in figures.get("duplicated", [])]
+    cells = figures.get("cells", "missing")
+    if not COUNT.fullmatch(cells) or int(cells) == 0:
+        failed.append(f"cells {cells}")
+    for key in ("unrouted_nets", "drc", "ports_without_delay", "partially_annotated_drivers"):
         value = figures.get(key, "missing")
-        if not value.isdigit():
-            failed.append(f"{key} {value}")
-        elif int(value) != 0:
+        if not COUNT.fullmatch(value) or int(value) != 0:
             failed.append(f"{key} {value}")
     for key in CHECKS:
+        text = figures.get(key, "none").split(" ")[0]
         value = slack(figures, key)
         if value is None:
-            failed.append(f"{key} no path")
-        elif value < 0:
-            failed.append(f"{key} {value:.1f} ps")
+            failed.append(f"{key} {text or 'empty'}")
+        elif text.startswith("-"):
+            failed.append(f"{key} {text} ps")
     return failed
 
 
@@ -69,6 +78,11 @@ def unit_names(units_file):
         fields = line.split("\t")
         names[fields[0]] = (fields[1], fields[2])
     return names
+
+
+def cell_count(figures):
+    text = figures.get("cells", "")
+    return f"{int(text):,}" if COUNT.fullmatch(text) else text
 
 
 def format_slack(figures, key):
@@ -109,7 +123,7 @@ def main():
         wall = f"{figures['wall'] / 60:.0f} min" if "wall" in figures else ""
         memory = f"{figures['memory'] / 1e6:.1f} GB" if "memory" in figures else ""
         result = "pass" if not failed else "fail: " + ", ".join(failed)
-        print(f"| {unit} | {top} | {figures.get('rtl', '')} | {int(figures.get('cells', 0)):,} | {figures.get('utilization', '')}% "
+        print(f"| {unit} | {top} | {figures.get('rtl', '')} | {cell_count(figures)} | {figures.get('utilization', '')}% "
               f"| {figures.get('unrouted_nets', '')} | {figures.get('drc', '')} "
               f"| {format_slack(figures, 'setup_WC')} | {format_slack(figures, 'hold_WC')} "
               f"| {format_slack(figures, 'setup_BC')} | {format_slack(figures, 'hold_BC')} "

@@ -49,7 +49,8 @@ if {![file exists $drc_file]} {
 }
 
 # Every input except the clocks and every output must carry a min and a max
-# delay. write_sdc lists them, one command per delay.
+# delay for both edges. write_sdc lists them, one command per delay, and
+# names an edge only when the two differ.
 set sdc_copy $::env(REPORTS_DIR)/pnr_signoff.sdc
 write_sdc -no_timestamp $sdc_copy
 set sdc_handle [open $sdc_copy]
@@ -64,8 +65,19 @@ foreach line [split $sdc_text \n] {
       && ![regexp {\[get_ports ([^\[\] ]+)\]} $line -> ports]} {
     continue
   }
+  set transitions {}
+  foreach transition {rise fall} {
+    if {[regexp -- "-$transition\\M" $line]} {
+      lappend transitions $transition
+    }
+  }
+  if {$transitions eq {}} {
+    set transitions {rise fall}
+  }
   foreach port $ports {
-    dict set delayed $direction,$edge,$port 1
+    foreach transition $transitions {
+      dict set delayed $direction,$edge,$transition,$port 1
+    }
   }
 }
 set missing {}
@@ -75,16 +87,20 @@ foreach port [all_inputs] {
     continue
   }
   foreach edge {min max} {
-    if {![dict exists $delayed input,$edge,$name]} {
-      lappend missing "$name $edge"
+    foreach transition {rise fall} {
+      if {![dict exists $delayed input,$edge,$transition,$name]} {
+        lappend missing "$name $edge $transition"
+      }
     }
   }
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
   foreach edge {min max} {
-    if {![dict exists $delayed output,$edge,$name]} {
-      lappend missing "$name $edge"
+    foreach transition {rise fall} {
+      if {![dict exists $delayed output,$edge,$transition,$name]} {
+        lappend missing "$name $edge $transition"
+      }
     }
   }
 }
@@ -93,17 +109,32 @@ foreach item $missing {
   puts $summary "  $item"
 }
 
-# Worst setup and hold slack of each corner, and the path behind it
+# Drivers whose extracted network misses some of their loads, as an open would
+set annotation [sta::redirect_string_begin]
+report_parasitic_annotation
+set annotation [sta::redirect_string_end]
+if {[regexp {Found (\d+) partially unannotated drivers} $annotation -> partial]} {
+  puts $summary "partially_annotated_drivers $partial"
+} else {
+  puts $summary "partially_annotated_drivers missing"
+}
+
+# Worst setup and hold slack of each corner over every path group, and the
+# path behind it. The slack is printed to 0.001 ps so that a miss under
+# 0.05 ps does not round to zero.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -corner $corner -path_delay $delay -sort_by_slack -group_path_count 1]
+    set paths [find_timing_paths -corner $corner -path_delay $delay -sort_by_slack -group_path_count 10]
     if {[llength $paths] == 0} {
       puts $summary "${check}_$corner none"
       continue
     }
+    # Names first, as the slack query drops the paths found
     set path [lindex $paths 0]
-    puts $summary [format "%s_%s %.1f %s -> %s" $check $corner [get_property $path slack] \
-      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    set startpoint [get_full_name [get_property $path startpoint]]
+    set endpoint [get_full_name [get_property $path endpoint]]
+    set worst [sta::worst_slack -corner $corner -$delay]
+    puts $summary [format "%s_%s %.3f %s -> %s" $check $corner $worst $startpoint $endpoint]
   }
 }
 
@@ -118,7 +149,7 @@ if {[llength [get_clocks -quiet clk]] > 0 && [llength [get_clocks -quiet tck]] >
         continue
       }
       set path [lindex $paths 0]
-      puts $summary [format "crossing_%s_%s_%s %.1f %s -> %s" $from $to $corner \
+      puts $summary [format "crossing_%s_%s_%s %.3f %s -> %s" $from $to $corner \
         [get_property $path slack] [get_full_name [get_property $path startpoint]] \
         [get_full_name [get_property $path endpoint]]]
     }
