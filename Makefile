@@ -284,13 +284,15 @@ pnr-unit:
 	utilization=$$(cut -f 2 <<< "$$layout"); \
 	memory=$(or $(PNR_MEMORY),$$(awk -v gb=$$(cut -f 3 <<< "$$layout") 'BEGIN {printf "%d", gb * 1e9}')); \
 	threads=$(or $(PNR_CORES),$$(cut -f 4 <<< "$$layout")); \
+	margin=$$(cut -f 5 <<< "$$layout"); \
+	[[ "$$margin" =~ ^[0-9]+$$ ]] || { echo "pnr: $(PNR_ONE) has no setup margin in $(PNR_UNITS)"; exit 1; }; \
 	out=$(PNR_DIR)/$(PNR_ONE); \
 	if [ -z "$(PNR_KEEP)" ]; then rm -rf $$out; fi; \
 	mkdir -p $$out; \
 	commit=$$(git log -1 --format=%H -- rtl | cut -c 1-12); \
 	git diff --quiet HEAD -- rtl || commit="$$commit+rtl-changes"; \
 	echo $$commit > $$out/rtl_commit.txt; \
-	echo "pnr $(PNR_ONE): $$top $$params, utilization $$utilization%, $$threads threads, $$memory bytes, RTL $$commit"; \
+	echo "pnr $(PNR_ONE): $$top $$params, utilization $$utilization%, setup margin $$margin ps, $$threads threads, $$memory bytes, RTL $$commit"; \
 	status=0; \
 	/usr/bin/time -a -f '%e %M' -o $$out/time.txt \
 	  timeout $(PNR_TIMEOUT) prlimit --as=$$memory \
@@ -298,7 +300,7 @@ pnr-unit:
 	    DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	    WORK_HOME=$$out FLOW_VARIANT=base NUM_CORES=$$threads \
 	    PNR_REPO=$(CURDIR) PNR_UNIT=$(PNR_ONE) PNR_TOP=$$top \
-	    PNR_PARAMS="$$params" PNR_UTILIZATION=$$utilization \
+	    PNR_PARAMS="$$params" PNR_UTILIZATION=$$utilization PNR_SETUP_MARGIN=$$margin \
 	    > $$out/flow.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ]; then \
 	  echo "pnr $(PNR_ONE): flow stopped with status $$status, last lines of $$out/flow.log:"; \

@@ -1,6 +1,6 @@
 # OpenROAD flow configuration of one unit of syn/units.tsv. The pnr target of
-# the top Makefile sets PNR_REPO, PNR_UNIT, PNR_TOP, PNR_PARAMS and
-# PNR_UTILIZATION.
+# the top Makefile sets PNR_REPO, PNR_UNIT, PNR_TOP, PNR_PARAMS,
+# PNR_UTILIZATION and PNR_SETUP_MARGIN.
 
 export PLATFORM = asap7
 
@@ -34,6 +34,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.2
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Setup is repaired at CTS and global routing to the margin of the unit's
+# row in syn/pnr/units.tsv (ps over zero slack)
+export SETUP_SLACK_MARGIN = $(PNR_SETUP_MARGIN)
 
 # Hold is repaired on placement and global route parasitics. The margin keeps
 # it from going negative on the routed parasitics at the fast corner.

@@ -15,8 +15,8 @@ def read_units(units_file):
         if line.startswith("#") or not line.strip():
             continue
         fields = line.split("\t")
-        if len(fields) != 4:
-            raise SystemExit(f"pnr: {units_file}: expected four fields in '{line}'")
+        if len(fields) != 5:
+            raise SystemExit(f"pnr: {units_file}: expected five fields in '{line}'")
         units[fields[0]] = (float(fields[2]), int(fields[3]))
     return units
 
